@@ -1,0 +1,104 @@
+Design review
+=============
+
+The architecture plan was reviewed before any design work against the requirements alone. The
+reviewers worked concrete cases through the plan and reported only faults they could show. A second
+reading of the plan added cases 12 to 14. Each fault below is fixed in the specification, and the
+last column names the test or run that covers it, or says that none exists yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - The regularized QR makes the tree metric ||y-Hs||^2 + sigma^2 ||s||^2. A 16-QAM amplitude
+       flip moves the LLR by several LSBs and the tree minimum is the biased point, not ML.
+     - high
+     - Every level adds -sc2 s^2 + g, the center uses rd/e, and the per-level constants are fixed
+       in the specification (Level constants).
+     - no test yet (accuracy run against the exhaustive float model)
+   * - 2
+     - One ingest pointer for two independent streams drops a channel matrix sent a job ahead of
+       the antenna stream.
+     - high
+     - An ingest pointer and beat count per stream and tenant, each advanced by its own TLAST.
+     - no test yet (channel stream a job ahead)
+   * - 3
+     - 128 reorder entries cap a lone tenant at about 45.5 M elements/s with budget-exhausting
+       elements.
+     - medium
+     - 256 entries per tenant.
+     - no test yet (single-tenant throughput run)
+   * - 4
+     - Round-robin by unit of work in the front end gives a 4-layer tenant 76 % of its share against
+       an 8-layer tenant.
+     - high
+     - QR and rotation arbitrate by weighted deficit in their own cycles.
+     - no test yet (share run with mixed layer counts)
+   * - 5
+     - An early TLAST leaves Q buffers and R slots of groups that get no elements, and the job never
+       completes.
+     - high
+     - A fault closes the job at an element boundary. The rotation frees stale Q buffers and writes
+       release entries for their R slots; completion counts accepted elements.
+     - no test yet (early and late TLAST on each stream, overrun, then a good job)
+   * - 6
+     - After a tenant reset, tags restart and stale beats of an old job are taken as the new job's
+       data.
+     - high
+     - Tags continue across a tenant reset; beats of other tags are dropped and counted.
+     - no test yet (tenant reset mid-element with old beats still arriving)
+   * - 7
+     - The clip level is sampled at submit by the search and live by the LLR unit.
+     - high
+     - Clip, threshold and budget cap are snapshotted at submit; a reset tenant stays disabled.
+     - no test yet (clip change with jobs in flight)
+   * - 8
+     - The mean node count at the throughput condition ranges from 38 to 122 depending on the
+       repeated-tree-search bit order, so utilization or rate can miss.
+     - high
+     - The bit order is fixed (class 1 then class 2, tree order); L and K of the throughput run are
+       fixed from the model's mean node count.
+     - no run yet (model table in the specification)
+   * - 9
+     - Budget 1 at 8 layers reaches no leaf, and a tiny budget escapes the engine-cycle accounting.
+     - high
+     - An effective budget below 2n is malformed; the deficit is charged an overhead per element.
+     - no test yet (validation at 2n-1 and 2n)
+   * - 10
+     - A hog with the largest budget pins borrowed contexts for millions of cycles.
+     - high
+     - Contexts of an enabled tenant are never lent; only elements within the lending limit use the
+       pool of disabled tenants' contexts.
+     - no test yet (isolation run)
+   * - 11
+     - The six-stage search pipeline may not fit 2.6 ns.
+     - medium
+     - Stage plan with a carry-save interference sum and a precomputed compare; early synthesis of
+       the engine.
+     - no run yet (make synth DESIGN=spt_tse)
+   * - 12
+     - Two malformed jobs in a row get no beats, so no TLAST moves the ingest pointers and the next
+       valid job's beats are dropped as unknown tags. The tenant hangs.
+     - high
+     - A malformed job is closed on every stream at submit; the ingest pointers and the next-job test
+       skip it.
+     - no test yet (two malformed jobs then a valid one)
+   * - 13
+     - Charging the whole budget at issue starves a tenant with a large budget and later lets it
+       outbid the others after the refund.
+     - high
+     - The deficit is charged a fixed overhead at issue and node expansions as they happen; saved
+       credit is capped at one quantum.
+     - no test yet (share run with one tenant at budget 65,536)
+   * - 14
+     - Lending the contexts of enabled but idle tenants triples another tenant's job latency when it
+       becomes active.
+     - high
+     - Contexts of an enabled tenant are never lent.
+     - no test yet (latency run with a lending tenant)

@@ -1,0 +1,708 @@
+Spinetail-MIMO interface specification
+======================================
+
+Spinetail-MIMO is a soft-output MIMO detector for up to four tenants. A tenant's driver writes a job
+descriptor into its register page and submits it, then streams channel estimates and antenna samples
+(array build) or rotated front-end data (reduced build). The block detects every resource element
+with a max-log list sphere search followed by a repeated-tree search for the counter-hypotheses that
+the list misses, and returns 8-bit LLRs on one output stream, in each tenant's submission order.
+
+This document fixes everything that can be observed at the ports and registers. Every LLR byte and
+flag is defined bit for bit, so a transaction-level model written from this document predicts the
+output exactly, including elements whose search was cut short by the node budget.
+
+Clock and reset
+---------------
+
+The block has one clock, ``clk``, at 384 MHz, and one asynchronous active-low reset, ``rst_n``. The
+release of ``rst_n`` is synchronized inside the block by two flops, so the block leaves reset on the
+second rising edge after ``rst_n`` rises. While ``rst_n`` is low and until that release, every
+TREADY, every tenant-ready bit, AWREADY, WREADY and ARREADY are low, every TVALID, BVALID and RVALID
+is low, and ``irq`` is zero. The first cycle after the release accepts an AXI4-Lite access and a
+stream beat.
+
+Ports
+-----
+
+.. list-table:: Ports of spt_top_array and spt_top_reduced
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Build
+     - Use
+   * - ``clk``
+     - in
+     - 1
+     - both
+     - clock
+   * - ``rst_n``
+     - in
+     - 1
+     - both
+     - asynchronous reset, active low
+   * - ``s_axil_aw*``, ``s_axil_w*``, ``s_axil_b*``, ``s_axil_ar*``, ``s_axil_r*``
+     - in/out
+     - 16 address, 32 data
+     - both
+     - AXI4-Lite control (AWADDR, AWVALID, AWREADY, WDATA, WSTRB, WVALID, WREADY, BRESP, BVALID,
+       BREADY, ARADDR, ARVALID, ARREADY, RDATA, RRESP, RVALID, RREADY; AWPROT and ARPROT are
+       accepted and ignored)
+   * - ``s_axis_ant_tdata``, ``_tuser``, ``_tlast``, ``_tvalid``, ``_tready``
+     - in
+     - 512, 10
+     - array
+     - antenna samples
+   * - ``ant_tenant_ready``
+     - out
+     - 4
+     - array
+     - tenant can take one more element
+   * - ``s_axis_chan_tdata``, ``_tuser``, ``_tlast``, ``_tvalid``, ``_tready``
+     - in
+     - 256, 10
+     - array
+     - channel estimates
+   * - ``chan_tenant_ready``
+     - out
+     - 4
+     - array
+     - tenant can take one more channel matrix
+   * - ``s_axis_fe_tdata``, ``_tuser``, ``_tlast``, ``_tvalid``, ``_tready``
+     - in
+     - 256, 10
+     - reduced
+     - group records and rotated vectors
+   * - ``fe_tenant_ready``
+     - out
+     - 4
+     - reduced
+     - tenant can take one more group record or vector
+   * - ``m_axis_llr_tdata``, ``_tkeep``, ``_tdest``, ``_tuser``, ``_tlast``, ``_tvalid``, ``_tready``
+     - out
+     - 128, 16, 2, 10
+     - both
+     - LLR bytes, one packet per element
+   * - ``llr_tenant_ready``
+     - in
+     - 4
+     - both
+     - consumer can take one whole element for that TDEST
+   * - ``irq``
+     - out
+     - 4
+     - both
+     - level interrupt per tenant
+
+Input streams
+-------------
+
+Every input beat carries TUSER = ``{tenant[1:0], tag[7:0]}`` (tenant in bits 9:8). TLAST marks the
+last beat of a job on that stream. An input TREADY is high whenever the block is out of reset, so
+flow control is per tenant, through the tenant-ready bits.
+
+A unit of input is one element (antenna stream), one channel matrix (channel stream), or one group
+record or one rotated vector (front-end stream). A source may start a unit for tenant t in a cycle
+only when the tenant-ready bit of t is high in that cycle, and must then send the rest of the unit
+(it may pause with TVALID low, and may interleave beats of other tenants). A tenant-ready bit is a
+flop. It is high in a cycle exactly when the tenant's buffer has room for one more unit beyond every
+unit started before that cycle, the tenant is enabled, and the tenant is not in reset. The first
+beat of a unit that arrives while the bit is low is an overrun (see Errors).
+
+Antenna stream (array build). An element is four beats. Beat k carries receive ports 16k to 16k+15.
+Port 16k+m sits in bits [32m+31:32m], with I in the low half and Q in the high half, each a signed
+16-bit code whose value is code/2^11 in the units the harness uses. A job is 4N beats.
+
+Channel stream (array build). A channel matrix H is 64 rows by n columns and is sent column by column,
+eight beats a column. Beat 8j+b carries rows 8b to 8b+7 of column j, row 8b+m in bits [32m+31:32m]
+packed as above. Column j is original layer j. A job carries M = ceil(N/G) matrices, one per group of
+G consecutive elements, so it is 8nM beats. The antenna and channel streams are independent, and a
+source must not make one wait for the other.
+
+Front-end stream (reduced build). For each group, a group record of 1+n beats, then one beat for each
+element of the group. A job is ceil(N/G) group records with N vectors in total.
+
+.. list-table:: Front-end beats
+   :header-rows: 1
+
+   * - Beat
+     - Bits
+     - Content
+   * - record header
+     - [3k+2:3k], k = 0..7
+     - detection order: sorted layer k is original layer perm[k]; must be a permutation of 0..n-1
+   * -
+     - [59:32]
+     - regularization variance in code^2 units, zero for an unregularized R
+   * - R row k (k = 0..n-1)
+     - [32j+31:32j], j = 0..7
+     - R[k][j] as signed 16-bit I (low) and Q (high) codes; entries j < k and j >= n are ignored; the
+       diagonal R[k][k] is real and positive, its Q half is ignored
+   * - vector
+     - [32k+31:32k], k = 0..7
+     - rotated sample of sorted layer k, signed 16-bit I and Q codes; lanes k >= n are ignored
+
+A record header whose order is not a permutation, or a diagonal that is zero or negative, is a
+format fault of the job (code 12).
+
+Output stream
+-------------
+
+Each element leaves as one packet of ceil(B/16) beats, where B is the number of coded bits of the
+element (the sum of the bits per symbol of its layers). LLR byte i sits in beat i/16, bits
+[8(i%16)+7 : 8(i%16)]. TKEEP is all ones except on the last beat, where bit j is set for the bytes
+that hold LLRs. TLAST marks the last beat. TDEST is the tenant. TUSER is
+``{exhausted, last_of_job, tag[7:0]}``: exhausted is set when the element's node budget ran out,
+last_of_job is set on the element whose index in its job is N-1, and tag is the job's tag.
+
+LLR bytes come in original layer order. Layer 0 gives bytes 0 to Qm0-1 for its bits b0 to b(Qm0-1),
+layer 1 follows, and so on. Bit labels are those of the QAM mappings in 3GPP TS 38.211, section
+5.1.
+
+The block starts an element for tenant t only in a cycle in which ``llr_tenant_ready[t]`` is high,
+and then sends the whole element without interleaving another. TREADY stalls the stream as a whole.
+Within a tenant, elements leave in job order and element order. Between tenants the order is free;
+the block picks round-robin among tenants whose next element is complete and whose ready bit is high.
+
+Register map
+------------
+
+All registers are 32 bits wide. Unused bits read as zero and ignore writes. WSTRB is ignored (every
+write writes the whole register). An access to an address not listed is answered with SLVERR, as is
+a refused submit. AW and W may arrive in either order, and the block takes one access at a time; a
+read and a write that are both pending are served write first.
+
+The global page is at 0x0000. Tenant t's page is at 0x1000 * (t+1).
+
+.. list-table:: Global page
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x5350544D
+     - block identifier
+   * - 0x004
+     - BUILD
+     - RO
+     - build
+     - [0] 1 for the reduced build, [15:8] engines (16), [23:16] contexts per engine (8)
+   * - 0x008
+     - TENANT_EN
+     - RW
+     - 0
+     - [t] tenant t enabled
+   * - 0x00C
+     - TENANT_RST
+     - W1S, RO
+     - 0
+     - [t] writing 1 starts a reset of tenant t; reads 1 while it is in progress
+   * - 0x010
+     - QUANTUM
+     - RW
+     - 1024
+     - [15:0] DRR quantum in engine cycles (a write of 0 stores 1)
+   * - 0x014
+     - LEND_LIMIT
+     - RW
+     - 512
+     - [19:0] largest effective budget that may use lent contexts
+   * - 0x018
+     - CYCLES
+     - RO
+     - 0
+     - [31:0] free-running cycle count, wraps
+   * - 0x01C
+     - FAULT_LOG
+     - RO, read pops
+     - 0
+     - [31] entry valid, [27:24] fault code, [17:16] tenant, [7:0] tag; reading returns the oldest
+       entry and removes it; an empty log reads 0
+   * - 0x020
+     - FAULT_LOG_STATUS
+     - RO
+     - 0
+     - [4:0] entries held (0 to 16), [8] an entry was lost to a full log since reset (cleared by a
+       global reset only)
+   * - 0x030 + 4t
+     - WEIGHT[t]
+     - RW
+     - 1
+     - [3:0] DRR weight 1 to 15 (a write of 0 stores 1)
+   * - 0x040 + 4t
+     - CTX_QUOTA[t]
+     - RW
+     - 32
+     - [7:0] engine contexts owned by the tenant (0 to 128)
+   * - 0x050 + 4t
+     - BUDGET_CAP[t]
+     - RW
+     - 0xFFFFF
+     - [19:0] largest node budget a job of the tenant gets
+   * - 0x060 + 4t
+     - CLIP[t]
+     - RW
+     - 64
+     - [6:0] LLR clip level in LSBs (a write of 0 stores 1)
+   * - 0x070 + 4t
+     - RTS_THR[t]
+     - RW
+     - 8
+     - [6:0] repeated-tree-search threshold in LLR LSBs
+
+.. list-table:: Tenant page
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - DESC_ELEMS
+     - RW
+     - 0
+     - [15:0] element count N
+   * - 0x004
+     - DESC_GROUP
+     - RW
+     - 0
+     - [15:0] channel-group size G
+   * - 0x008
+     - DESC_LAYERS
+     - RW
+     - 0
+     - [3:0] layer count n
+   * - 0x00C
+     - DESC_QAM
+     - RW
+     - 0
+     - [2l+1:2l] QAM of layer l: 0 QPSK, 1 16-QAM, 2 64-QAM, 3 256-QAM
+   * - 0x010
+     - DESC_NVAR
+     - RW
+     - 0
+     - [27:0] noise variance in code^2 units
+   * - 0x014
+     - DESC_LIST
+     - RW
+     - 0
+     - [4:0] list size L
+   * - 0x018
+     - DESC_SPARSE
+     - RW
+     - 0
+     - [4:0] sparse-bit count K
+   * - 0x01C
+     - DESC_BUDGET
+     - RW
+     - 0
+     - [19:0] node budget per element
+   * - 0x020
+     - SUBMIT
+     - WO
+     -
+     - any write submits the staged descriptor; reads return 0
+   * - 0x024
+     - NEXT_TAG
+     - RO
+     - 0
+     - [7:0] the tag the next accepted submit gets
+   * - 0x028
+     - QUEUE
+     - RO
+     - 0
+     - [6:0] jobs submitted and not yet completed, [8] queue full
+   * - 0x02C
+     - DONE_COUNT
+     - RO
+     - 0
+     - [31:0] completed jobs, wraps
+   * - 0x030
+     - LAST_DONE
+     - RO
+     - 0
+     - [31] valid, [11:8] fault code of that job, [7:0] tag of the last completed job
+   * - 0x034
+     - LAST_FAULT
+     - RO
+     - 0
+     - [31] valid, [11:8] fault code, [7:0] tag of the last faulted job
+   * - 0x040
+     - IRQ_STATUS
+     - RW1C
+     - 0
+     - [0] a job completed, [1] a job faulted
+   * - 0x044
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - [1:0] enables of the status bits
+   * - 0x050
+     - ELEMS_IN
+     - RW
+     - 0
+     - elements accepted at the input
+   * - 0x054
+     - ELEMS_OUT
+     - RW
+     - 0
+     - elements sent on the output
+   * - 0x058
+     - NODES
+     - RW
+     - 0
+     - node expansions spent on the tenant's elements
+   * - 0x05C
+     - EXHAUSTED
+     - RW
+     - 0
+     - elements sent with the exhausted flag
+   * - 0x060
+     - FAULTS
+     - RW
+     - 0
+     - jobs faulted
+   * - 0x064
+     - DROPPED
+     - RW
+     - 0
+     - input beats dropped
+   * - 0x068
+     - REFUSED
+     - RW
+     - 0
+     - submits refused
+
+``irq[t]`` is the OR of IRQ_STATUS and IRQ_ENABLE of tenant t, bit by bit, and is a flop. The counters
+are 32 bits and wrap. Writing a counter clears it. An increment in the same cycle as a clearing write
+is applied after the clear, so the counter then holds that increment. Writing 1 to an IRQ_STATUS bit
+in the same cycle as the event that sets it leaves the bit set. The staging registers keep their
+values after a submit, so a driver rewrites only the fields that change.
+
+Jobs
+----
+
+Submit. A write to SUBMIT of tenant t is refused with SLVERR, counted in REFUSED, and queues
+nothing when the tenant is disabled, in reset, or has 64 jobs submitted and not completed. Otherwise
+the job takes the tenant's next tag (NEXT_TAG, which then increments modulo 256) and the queue slot
+tag mod 64, and the write is answered OKAY. The job takes a snapshot of the tenant's CLIP, RTS_THR and
+BUDGET_CAP at that moment, and every later stage uses only the snapshot. Tags continue across a tenant
+reset and are reset to 0 only by ``rst_n``.
+
+Validation. The job is malformed when any row below holds; the first row that holds gives its fault
+code.
+
+.. list-table:: Descriptor validation
+   :header-rows: 1
+
+   * - Code
+     - Condition
+   * - 1
+     - N = 0
+   * - 2
+     - n = 0 or n > 8
+   * - 3
+     - G < Gmin(n), with Gmin = 8, 16, 24, 32, 48, 64, 80, 96 for n = 1 to 8
+   * - 4
+     - noise variance = 0
+   * - 5
+     - L = 0 or L > 16
+   * - 6
+     - K > 16
+   * - 7
+     - effective budget min(budget, BUDGET_CAP snapshot) < 2n
+
+A malformed job is faulted at submit (logged, LAST_FAULT, FAULTS, IRQ_STATUS[1]) and is closed on
+every input stream at once. Its input pointers skip it, beats with its tag are dropped and counted,
+and it completes in order with its fault code and no LLRs.
+
+Ingest. For each tenant and each input stream the block keeps an ingest job: the oldest submitted job
+that is not yet closed on that stream. The next job is the first submitted job after it that is not
+malformed. A beat of tenant t is handled as follows.
+
+.. list-table:: Beat handling
+   :header-rows: 1
+
+   * - Beat
+     - Action
+   * - tenant disabled or in reset
+     - dropped and counted
+   * - tag of the ingest job
+     - taken; see the unit rules below
+   * - tag of the next job
+     - the ingest job closes on this stream as if TLAST had come early (code 11), its partial unit
+       is dropped, and the beat is taken as the first beat of the next job
+   * - any other tag, or no ingest job
+     - dropped and counted, no job faulted
+
+The ingress learns of a newly submitted job within 8 cycles after the SUBMIT write is answered, and
+of the job after a closing job within 8 cycles of the close. A source must not send a job's beats
+before its SUBMIT write has been answered. A beat of the next job that arrives before the block has
+learned of that job is dropped as an unknown tag.
+
+A job closes on a stream when one of these happens, and each fault is the job's first fault only:
+
+- its last expected beat arrives with TLAST: a clean close;
+- its last expected beat arrives without TLAST: the close is clean for the data, and the job is
+  faulted with code 9 (late TLAST). Later beats with its tag are dropped and counted;
+- TLAST arrives on an earlier beat: code 8. A partial unit is dropped;
+- a beat of the next job arrives: code 11, as above;
+- the first beat of a unit arrives while the tenant-ready bit is low: code 10 (overrun). The beat is
+  dropped and counted, and any partial unit is dropped.
+
+The accepted elements of a job are those whose four antenna beats were received and whose group's
+channel matrix was received completely (array build), or whose vector beat was received after its
+group record (reduced build). A job's ingest is complete when it has closed on both of its streams.
+A faulted job still delivers every accepted element, in order.
+
+Completion. A job completes when its ingest is complete and all its accepted elements have left on
+the output, after every older job of the tenant has completed. Completion updates DONE_COUNT and
+LAST_DONE and sets IRQ_STATUS[0]. A job fault updates LAST_FAULT, FAULTS and the fault log and sets
+IRQ_STATUS[1] when the job closes with a fault (at submit for a malformed job). The fault log is a
+16-entry FIFO shared by all tenants. A fault that finds it full is not logged there, and
+FAULT_LOG_STATUS[8] is set.
+
+Numeric conventions
+-------------------
+
+All quantities are integers. A value in format Fk holds the real value times 2^k in units of the
+sample code (for amplitudes) or the squared sample code (for energies and metrics). ``x >>> k`` is an
+arithmetic shift right (floor division by 2^k), ``rnd(x, k) = (x + 2^(k-1)) >>> k`` rounds half up,
+``sat_w(x)`` saturates to the signed w-bit range and ``usat_w(x)`` to [0, 2^w - 1].
+``isqrt(x)`` is the floor of the square root and ``bitlen(x)`` is the position of the leading one
+plus one (bitlen(1) = 1). Products, sums and comparisons are exact unless a rounding or saturation is
+written.
+
+The QAM order of a layer gives Qm bits, a PAM amplitude range A = 1, 3, 7 or 15 (the largest odd
+integer per real dimension), an amplitude scale c = 46341, 20724, 10112 or 5026 (F16 of
+1/sqrt(2(M-1)/3)), and an energy scale c2 = 32768, 6554, 1560 or 386 (F16 of 1/(2(M-1)/3)), for
+QPSK, 16, 64 and 256-QAM. A symbol's real and imaginary parts are odd integers s in [-A, A].
+
+Per-job constants
+-----------------
+
+At submit, from the noise variance v (code^2, F0), the clip level C and the threshold T of the
+snapshot:
+
+- sigma = isqrt(v * 256), F4;
+- t = bitlen(v), inv_mant = floor(2^(t+16) / v) (17 bits), inv_shift = t;
+- clip_radius = C * v and thr_radius = T * v, F2 metric units (36 bits);
+- budget_eff = min(budget, BUDGET_CAP snapshot).
+
+Sorted regularized QR (array build)
+-----------------------------------
+
+For each group the QR works on an augmented matrix of 72 rows and n columns with complex entries in
+F4, saturated to 24 bits per part. Rows 0 to 63 of column j are H[i][j] * 16. Row 64+j of column j
+is sigma (real), and every other row from 64 to 71 is zero. The norms are F8.
+
+.. code-block:: text
+
+   for each column j: norm[j] = sum over 72 rows of re^2 + im^2
+   for k = 0 .. n-1:
+     p = the unchosen column with the least norm[p], the lowest index on a tie; perm[k] = p
+     nrm = sum over 72 rows of |a_p[i]|^2         (recomputed exactly from the current column)
+     r = isqrt(nrm)                                (F4, R[k][k])
+     t = bitlen(r); inv = floor(2^(t+17) / r)
+     q_k[i] = sat16(rnd(a_p[i] * inv, t+2))         (F15, each part, all 72 rows)
+     for each unchosen j in increasing index order:
+       x = sum over 72 rows of conj(q_k[i]) * a_j[i]   (F19, exact complex sum)
+       r_kj = sat24(rnd(x, 15))                      (F4, each part)
+       a_j[i] = sat24(a_j[i] - rnd(r_kj * q_k[i], 15))   (complex product exact, then rounded)
+       norm[j] = max(0, norm[j] - re(r_kj)^2 - im(r_kj)^2)
+   R[k][m] = r_k,perm[m] for m > k
+
+Q (the top 64 rows of q_0 to q_(n-1), F15) rotates each element of the group, and R goes through the
+level constants below with a regularization variance equal to v. A zero norm cannot occur because
+sigma is at least 16.
+
+Rotation (array build). For every element, with y the 64 received codes (F0),
+``ybar[k] = sat24(rnd(sum over 64 rows of conj(q_k[i]) * y[i], 11))``, F4.
+
+Reduced build. R[k][j] F4 is the stream's code times 16, ybar[k] F4 is the vector code times 16, the
+regularization variance is the record's, and the order is the record's.
+
+Level constants
+---------------
+
+The search uses R scaled by the symbol amplitude of each column. For sorted layers k and m > k, with
+cm the amplitude scale of layer perm[m] and ck, c2k, Ak those of layer perm[k], and w the
+regularization variance:
+
+- ``Rs[k][m] = sat24(rnd(R[k][m] * cm, 16))`` per part, F4;
+- ``rd[k] = usat24(rnd(R[k][k] * ck, 16))``, F4;
+- ``sc2[k] = rnd(w * c2k, 14)``, F2;
+- ``e[k] = usat36(max(0, rnd(rd[k]^2, 6) - sc2[k]))``, F2;
+- ``g[k] = usat36(sc2[k] * Ak^2)``, F2;
+- ``cs[k] = 2^24 - 1`` when e[k] = 0, else ``min(2^24 - 1, floor(rd[k] * 2^26 / e[k]))``.
+
+The regularized R makes ||ybar - R s||^2 equal to ||y - H s||^2 + w ||s||^2 plus a constant. The
+term -sc2 s^2 + g of every level removes the bias and keeps each increment non-negative, so the tree
+metric is the ML metric plus a constant that cancels in every LLR.
+
+Tree search
+-----------
+
+The tree has 2n real levels. Depth d = 2(n-1-k) is the real part of sorted layer k and depth
+d = 2(n-1-k)+1 its imaginary part, so the search starts at the real part of layer n-1 and ends at the
+imaginary part of layer 0. A path fixes integer symbols x[m] = sr[m] + j si[m].
+
+Residual. At depth d of layer k, with the deeper layers m > k fixed,
+
+- real part: ``b = sat26(re(ybar[k]) - sum over m > k of (re(Rs[k][m]) sr[m] - im(Rs[k][m]) si[m]))``;
+- imaginary part: ``b = sat26(im(ybar[k]) - sum over m > k of (im(Rs[k][m]) sr[m] + re(Rs[k][m]) si[m]))``.
+
+Increment of symbol s at that level, F2, 36 bits:
+``inc = usat36(max(0, rnd(b*b - 2*b*rd[k]*s, 6) + e[k]*s*s + g[k]))``.
+The child's partial distance is ``pd_child = usat36(pd_parent + inc)``; the root's is 0.
+
+Child order. ``c = (b * cs[k]) >>> 24`` is the center in F8 symbol units. The first child is
+``s0 = 2 * (c >>> 9) + 1`` clamped to [-A, A]. The direction is dir = +1 when c >= 256 * s0 and
+dir = -1 otherwise. The children are visited in the order s0, s0 + 2 dir, s0 - 2 dir, s0 + 4 dir,
+s0 - 4 dir and so on, skipping values outside [-A, A], until all 2^(Qm/2) values are used.
+
+Node expansion. One node expansion evaluates exactly one child: its increment, its partial distance
+and its comparison with the radius. It is the unit of the budget and of the engine-cycle accounting.
+Moving up the tree after a pruned child or an exhausted level costs nothing.
+
+List search. Radius starts infinite (larger than every 36-bit metric). The search is depth first:
+
+.. code-block:: text
+
+   nodes = 0; d = 0; pd[0] = 0; start the child order at depth 0
+   loop
+     if depth d has no child left:
+       if d = 0: list phase complete
+       d = d - 1; continue                       (next child of the parent's level)
+     if nodes = budget_eff: budget exhausted, stop
+     s = next child at d; nodes = nodes + 1
+     p = pd[d] + inc(d, s)                        (saturating)
+     if p >= radius: drop the rest of depth d; continue
+     if d = 2n-1: insert the leaf (p, path with s) in the list; update the radius; continue
+     fix s at d; pd[d+1] = p; d = d + 1; start the child order at d
+
+The list holds up to L leaves. A leaf goes into a free entry (the lowest free index) while the list
+is not full, and otherwise replaces the entry with the largest metric (the lowest index among equal
+metrics). After every insertion the radius is ``best + clip_radius`` (saturating), and when the list
+is full it is the smaller of that and the largest metric in the list. The ML leaf is the entry with
+the smallest metric, the lowest index on a tie, and lambda_ML is its metric.
+
+Counter-hypotheses. Every coded bit has a counter-hypothesis metric lambda_bar, initially the
+smallest metric of a list entry whose value of that bit differs from the ML leaf's, or missing when
+no entry differs.
+
+Repeated-tree search. It runs only when the list phase completed without exhausting the budget. A bit
+is a candidate when its lambda_bar is missing (class 1) or when lambda_bar - lambda_ML < thr_radius
+(class 2). Tree order lists the bits by depth, root first, and within a real level by label (the
+real part of a layer carries its even labels b0, b2, b4, b6 and the imaginary part its odd labels,
+in increasing order). The selected bits are the class-1 candidates in tree order followed by the
+class-2 candidates in tree order, at most K of them in all. For each selected bit, in that order, the
+search restarts at the root with:
+
+- the radius ``min(lambda_bar, lambda_ML + clip_radius)``, or lambda_ML + clip_radius when
+  lambda_bar is missing;
+- at the bit's level, children whose label for that bit equals the ML leaf's are skipped at no cost;
+- a leaf with p < radius goes into no list. For every bit whose value in the leaf differs from the ML
+  leaf's, lambda_bar becomes min(lambda_bar, p). The radius becomes p.
+
+The node count and the budget continue across the list phase and every constrained search. When the
+budget runs out in a constrained search, the search stops, what its leaves already gave is kept, and
+the remaining selected bits are not searched. The element is then flagged as exhausted, as it is when
+the budget runs out in the list phase (in which case no repeated-tree search runs and the ML leaf is
+the best leaf found).
+
+LLR. For each bit, ``delta = lambda_bar - lambda_ML``, or clip_radius when lambda_bar is missing, and
+then ``delta = min(delta, clip_radius)``. The magnitude is
+``min(C, (delta * inv_mant + 2^(inv_shift+15)) >>> (inv_shift+16))``, so one LSB is 0.25 in natural
+log units. The byte is the magnitude when the ML leaf's bit is 0 and its two's complement negation
+when the bit is 1. The bits of a layer's real and imaginary symbols follow the labels of 3GPP TS
+38.211 section 5.1, as in the table below.
+
+.. list-table:: Bit labels of one real dimension (s is the odd integer symbol)
+   :header-rows: 1
+
+   * - QAM
+     - labels (real part b0, b2, ...; imaginary part b1, b3, ... in the same pattern)
+   * - QPSK
+     - b0 = s < 0
+   * - 16-QAM
+     - b0 = s < 0; b2 = abs(s) = 3
+   * - 64-QAM
+     - b0 = s < 0; b2 = abs(s) >= 5; b4 = abs(s) in {1, 7}
+   * - 256-QAM
+     - b0 = s < 0; b2 = abs(s) >= 9; b4 = abs(s) in {1, 3, 13, 15}; b6 = abs(s) in {1, 7, 9, 15}
+
+These follow from the 38.211 mapping, for example 64-QAM amplitude (1-2b0)(4-(1-2b2)(2-(1-2b4))).
+
+Engine-cycle accounting and scheduling
+--------------------------------------
+
+Each tenant has a deficit D (signed, 24 bits, saturating), a weight w and an owned context quota.
+An element of tenant t is contending when it is at the head of the tenant's rotated-vector queue, the
+tenant is enabled and not in reset, the tenant has a free reorder entry (256 per tenant), and a
+context is available to it. A context is available when the tenant holds fewer contexts than its
+CTX_QUOTA, or when the element's effective budget is at most LEND_LIMIT and the lendable pool is not
+used up. The lendable pool is 128 minus the sum of the CTX_QUOTA of the enabled tenants (at least
+zero), and it is used by the contexts that tenants hold beyond their own quota. Contexts of an
+enabled tenant are never lent, even when that tenant is idle.
+
+A contending tenant is eligible when D > 0. Among eligible tenants the scheduler issues round-robin,
+starting after the tenant it issued last. At issue, D falls by the element's overhead, its load beats
+plus its coded bits (for example 6 + 24 = 30 at 4 layers of 64-QAM). In every cycle, D of each tenant
+falls by the node expansions its elements performed in that cycle. In a cycle in which at least one
+tenant is contending and no contending tenant has D > 0, every enabled tenant gets
+``D = min(D + w * QUANTUM, w * QUANTUM)``, so saved credit never exceeds one quantum. A tenant reset
+sets D to 0. The engine for an issued element is the one with the most free contexts, the lowest
+index on a tie.
+
+The front end divides its time the same way, in its own cycles: the QR takes groups and the rotation
+takes elements by weighted deficit among tenants whose work is ready and whose next downstream
+resource is free.
+
+Tenant reset
+------------
+
+Writing 1 to TENANT_RST[t] starts a reset of tenant t while the others run. From the next cycle
+until the reset ends, the tenant's ready bits are low, its submits are refused, its input beats are
+dropped, every unit drops the tenant's queued work and data, engine contexts of the tenant are killed
+(expansions in flight are squashed), an element of the tenant already started on the output is
+finished, and no further element of the tenant is sent. Completions of its jobs are not reported.
+The reset ends when every unit holds nothing of the tenant, at most 2,048 cycles after it starts plus
+the cycles in which the output stream is stalled by TREADY while an element of the tenant is on it.
+TENANT_RST[t] then reads 0. The tenant's staging registers, queue, IRQ_STATUS, IRQ_ENABLE, counters,
+LAST_DONE, LAST_FAULT, WEIGHT, CTX_QUOTA, BUDGET_CAP, CLIP and RTS_THR return to their reset values,
+its TENANT_EN bit is cleared, and NEXT_TAG keeps its value, so beats of old jobs cannot match a new
+job. A write of 1 to TENANT_RST[t] while the reset is in progress has no further effect. The first
+cycle after the reset ends accepts a write to the tenant's registers.
+
+Errors
+------
+
+.. list-table:: Error handling
+   :header-rows: 1
+
+   * - Error
+     - Action
+   * - malformed descriptor
+     - job faulted at submit with codes 1 to 7, completes in order, no LLRs
+   * - submit to a full queue, a disabled tenant or one in reset
+     - SLVERR, REFUSED counted, nothing queued
+   * - beat whose tag is neither the ingest job's nor the next job's
+     - dropped, DROPPED counted, no job faulted
+   * - early TLAST, missing TLAST, beat of the next job
+     - job faulted (8, 9, 11) and closed, accepted elements still come out
+   * - unit started while the tenant-ready bit is low
+     - beat dropped and counted, job faulted (10) and closed
+   * - front-end record with a bad order or diagonal
+     - job faulted (12) and closed at the group boundary
+   * - budget exhausted
+     - search stops, TUSER exhausted set, EXHAUSTED counted
+   * - unmapped AXI4-Lite address
+     - SLVERR; a read returns 0

@@ -1,0 +1,502 @@
+Spinetail-MIMO microarchitecture
+================================
+
+The block is a chain of decoupled units. Each unit takes work for a tenant only when the next
+per-tenant resource that the work needs is already reserved, so a shared unit never waits on one
+tenant's downstream space. Shared types, widths and helper functions live in ``rtl/spt_pkg.sv``.
+Signal names are ``source_destination_meaning``. Unit abbreviations are csr, desc, ing, qrd, rot,
+sto (``spt_rstore``), sch, eng and egr.
+
+.. code-block:: text
+
+   s_axis_ant  --+                                          +--> m_axis_llr
+   s_axis_chan --+--> ing --> qrd --> rot --+               |
+   s_axis_fe   --+    (reduced: ing straight to sto)        +--> sto --> load bus --> 16 x eng --> egr
+   s_axil --> csr <--> desc <---- job reads, closes, sent ---------------------------------------+
+                                        sch (DRR, reorder entry, engine choice) <-- node reports --+
+
+Common signals
+--------------
+
+Every unit has ``clk``, ``rst_n`` (the synchronized block reset) and ``cfg_i`` (``spt_cfg_t`` from
+the csr). ``cfg_i.tenant_flush[t]`` is high while tenant t is in reset. Each unit drives
+``<unit>_csr_flush_done_o[t]``, a flop that is high only in a cycle after it has seen
+``tenant_flush[t]`` high and while it holds no work, data, credit or pending event of tenant t. The
+csr ends the reset in the first cycle in which flush has been high for at least two cycles and every
+done bit of the tenant is high. After the reset ends every per-tenant pointer, count and credit of the
+tenant is back at its reset value in every unit.
+
+Handshakes are valid/ready unless stated otherwise. A pulse is a one-cycle event with no back
+pressure, and the receiver must take it.
+
+spt_csr
+-------
+
+AXI4-Lite slave, the registers of the interface specification, counters, fault log and interrupts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Type
+     - Meaning
+   * - ``s_axil_*``
+     - in/out
+     -
+     - control port
+   * - ``build_reduced_i``
+     - in
+     - 1
+     - value of BUILD[0]
+   * - ``csr_cfg_o``
+     - out
+     - spt_cfg_t
+     - configuration to every unit
+   * - ``csr_desc_submit_valid_o``, ``_tenant_o``, ``_desc_o``
+     - out
+     - 1, 2, spt_desc_t
+     - submit request, held until done
+   * - ``desc_csr_submit_done_i``, ``desc_csr_submit_ok_i``
+     - in
+     - pulse, 1
+     - submit answered; ok low means refused (SLVERR, REFUSED counted)
+   * - ``desc_csr_next_tag_i``, ``desc_csr_queue_count_i``
+     - in
+     - 4 x 8, 4 x 7
+     - NEXT_TAG and QUEUE
+   * - ``desc_csr_done_valid_i``, ``_tenant_i``, ``_tag_i``, ``_fault_i``
+     - in
+     - pulse
+     - job completed
+   * - ``desc_csr_fault_valid_i``, ``_tenant_i``, ``_tag_i``, ``_code_i``
+     - in
+     - pulse
+     - job faulted
+   * - ``ing_csr_elem_in_i``
+     - in
+     - 4
+     - pulse per accepted element
+   * - ``ing_csr_drop_i``
+     - in
+     - 4 x 2
+     - dropped beats this cycle
+   * - ``sch_csr_nodes_i``
+     - in
+     - 4 x 5
+     - node expansions this cycle
+   * - ``egr_csr_elem_out_i``, ``egr_csr_exhausted_i``
+     - in
+     - 4, 4
+     - pulse per element sent, and per element sent with the exhausted flag
+   * - ``flush_done_i``
+     - in
+     - 4
+     - AND of every unit's done bits (formed at the top)
+   * - ``irq_o``
+     - out
+     - 4
+     - interrupts
+
+spt_desc
+--------
+
+Four 64-entry queues in one RAM (``spt_job_t`` per entry, slot = tag mod 64), validation, the per-job
+constants, the job read port, job closes and in-order completion. The reciprocal and square root of
+the per-job constants are computed by an iterative unit while the submit is pending, so the submit is
+answered only after the entry is written.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Type
+     - Meaning
+   * - submit, next tag, queue count, done and fault events
+     - 
+     -
+     - the csr's counterparts above
+   * - ``desc_ing_next_tag_o``
+     - out
+     - 4 x 8
+     - tag the next submit gets; the jobs from an ingest pointer up to it are queued
+   * - ``desc_ing_malformed_o``
+     - out
+     - 4 x 64
+     - bit (t, slot) set while the job in that slot is queued and malformed
+   * - ``<c>_desc_rd_req_i``, ``_tenant_i``, ``_tag_i``
+     - in
+     - 1, 2, 8
+     - job read request of client c (ing, qrd), held until granted
+   * - ``desc_<c>_rd_gnt_o``
+     - out
+     - 1
+     - request taken this cycle
+   * - ``desc_<c>_rd_valid_o``, ``desc_<c>_rd_job_o``
+     - out
+     - 1, spt_job_t
+     - read data, exactly two cycles after the grant
+   * - ``ing_desc_close_valid_i``, ``ing_desc_close_i``
+     - in
+     - pulse, spt_close_t
+     - job closed on both streams, in tag order per tenant
+   * - ``egr_desc_sent_valid_i``, ``_tenant_i``, ``_tag_i``
+     - in
+     - pulse
+     - one element of the tenant's oldest open job left the output
+
+The read port grants one request a cycle, round-robin between clients. A malformed job is reported
+closed internally at submit with zero accepted elements.
+
+spt_ingress
+-----------
+
+Per-tenant antenna buffers (32 elements) and channel buffers (two matrices), or the front-end record
+parser in the reduced build (parameter ``Reduced``). It keeps an ingest pointer and beat count per
+stream per tenant, drives the tenant-ready bits, classifies and drops beats, closes jobs, and hands
+accepted elements on in order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Type
+     - Meaning
+   * - ``s_axis_ant_*``, ``ant_tenant_ready_o``, ``s_axis_chan_*``, ``chan_tenant_ready_o``
+     - in/out
+     -
+     - array-build streams (tied off in the reduced build)
+   * - ``s_axis_fe_*``, ``fe_tenant_ready_o``
+     - in/out
+     -
+     - reduced-build stream (tied off in the array build)
+   * - desc read port, ``desc_ing_next_tag_i``, ``desc_ing_malformed_i``
+     - in/out
+     -
+     - job parameters
+   * - ``ing_desc_close_valid_o``, ``ing_desc_close_o``
+     - out
+     - pulse, spt_close_t
+     - job closes
+   * - ``ing_csr_elem_in_o``, ``ing_csr_drop_o``
+     - out
+     - 4, 4 x 2
+     - counter events
+   * - ``ing_qrd_matrix_valid_o``, ``ing_qrd_matrix_id_o``
+     - out
+     - 4, 4 x spt_matrix_id_t
+     - tenant's oldest channel matrix is complete in its buffer
+   * - ``qrd_ing_chan_rd_en_i``, ``_tenant_i``, ``_addr_i``
+     - in
+     - 1, 2, 6
+     - read beat (column * 8 + row beat) of the tenant's oldest matrix
+   * - ``ing_qrd_chan_rd_data_o``
+     - out
+     - 256
+     - read data one cycle after the read
+   * - ``qrd_ing_matrix_pop_i``
+     - in
+     - 4
+     - pulse, oldest matrix consumed
+   * - ``ing_rot_elem_valid_o``, ``ing_rot_elem_o``
+     - out
+     - 4, 4 x spt_ing_elem_t
+     - tenant's oldest accepted element
+   * - ``rot_ing_ant_rd_en_i``, ``_tenant_i``, ``_beat_i``
+     - in
+     - 1, 2, 2
+     - read one antenna beat of that element
+   * - ``ing_rot_ant_rd_data_o``
+     - out
+     - 512
+     - read data one cycle after the read
+   * - ``rot_ing_elem_pop_i``
+     - in
+     - 4
+     - pulse, oldest element consumed
+   * - slot and vector write ports
+     - out
+     -
+     - reduced build only, same signals as the qrd and rot drive into the store
+
+An element is handed to the rotation only when it is accepted (its group's matrix is complete in the
+buffer or already taken by the QR). ``last_of_group`` is set on element G-1 of a group and on element
+N-1 of the job. Elements of a group whose matrix will never arrive are discarded when the channel
+stream closes.
+
+spt_qrd (array build)
+---------------------
+
+Sorted regularized modified Gram-Schmidt on 72 rows with 16 complex MAC lanes (one column operation
+takes five cycles), an exact reciprocal and square-root unit, and ``spt_lvlconst`` for the level
+constants. It picks a tenant by weighted deficit in QR cycles among tenants with a complete matrix, a
+free Q buffer and a free R slot, fetches the job through the desc read port, and writes Q to the
+rotation and the R slot record to the store.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Type
+     - Meaning
+   * - ingress matrix interface, desc read port
+     - in/out
+     -
+     - as above
+   * - ``qrd_rot_q_wr_en_o``, ``_tenant_o``, ``_buf_o``, ``_col_o``, ``_data_o``
+     - out
+     - 1, 2, 1, 3, 64 x spt_cplx16_t
+     - write one Q column (sorted layer) of a Q buffer, row i in bits [32i+31:32i]
+   * - ``qrd_rot_q_commit_o``, ``_tenant_o``, ``_meta_o``
+     - out
+     - pulse, 2, spt_qbuf_meta_t
+     - the buffer at the tenant's Q write pointer is complete
+   * - ``rot_qrd_qbuf_free_i``
+     - in
+     - 4
+     - pulse, the tenant's oldest Q buffer is free
+   * - ``qrd_sto_slot_wr_en_o``, ``_tenant_o``, ``_slot_o``, ``_beat_o``, ``_data_o``
+     - out
+     - 1, 2, 3, 4, 256
+     - write one beat of an R slot record
+   * - ``qrd_sto_slot_commit_o``, ``_tenant_o``, ``_meta_o``
+     - out
+     - pulse, 2, spt_slot_meta_t
+     - the slot at the tenant's slot write pointer is complete
+   * - ``sto_slot_avail_i``, ``sto_slot_next_i``
+     - in
+     - 4, 4 x 3
+     - tenant has a free slot, and its index
+
+spt_lvlconst is shared with the reduced-build ingress. It takes one R entry a cycle (``in_diag_i``,
+the entry, the QAM of its column, the regularization variance and 8 user bits) and returns after a
+fixed latency either the scaled off-diagonal entry Rs or the ``spt_layer_const_t`` of a diagonal.
+
+spt_rot (array build)
+---------------------
+
+Q^H y with 64 complex MAC lanes and an adder tree, one output layer a cycle, two Q buffers per tenant
+(a RAM of 4 x 2 x 8 columns of 2,048 bits). It picks an element by weighted deficit in rotation
+cycles among tenants whose next element is accepted, whose Q buffer for that element is complete, and
+who have a vector credit in the store.
+
+Before it rotates an element, the rotation compares the tenant's oldest Q buffer with the element.
+Tags compare modulo 256 within a window of 128. A buffer of an older job, or of an older group of the
+same job, is stale: it is freed, and a release entry for its R slot is written to the store. A
+buffer that matches is used, and it is freed after the element with ``last_of_group``. The vector
+entry carries ``slot_last_use`` on that element.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Type
+     - Meaning
+   * - ingress element interface, Q buffer write port, ``rot_qrd_qbuf_free_o``
+     - in/out
+     -
+     - as above
+   * - ``rot_sto_vec_valid_o``, ``_tenant_o``, ``_entry_o``
+     - out
+     - pulse, 2, spt_vec_entry_t
+     - write one entry to the tenant's vector queue
+   * - ``sto_vec_pop_i``
+     - in
+     - 4
+     - pulse, one entry left the tenant's queue (a credit back; 64 credits per tenant at reset)
+
+spt_rstore
+----------
+
+Per tenant eight R slots (records of up to 11 beats of 256 bits) and a 64-entry vector queue, both in
+RAMs, with slot metadata in flops. Slots are allocated and freed in ring order per tenant. A slot is
+freed when an element with ``slot_last_use`` has been fully loaded, or when a release entry for it
+reaches the head of the queue; the store consumes release entries by itself. It streams the load
+beats of an issued element onto the load bus.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Type
+     - Meaning
+   * - slot write port and commit
+     - in
+     -
+     - from the qrd (array) or the ingress (reduced)
+   * - ``sto_slot_avail_o``, ``sto_slot_next_o``
+     - out
+     - 4, 4 x 3
+     - free slot and its index
+   * - vector write port, ``sto_vec_pop_o``
+     - in/out
+     -
+     - from the rot (array) or the ingress (reduced)
+   * - ``sto_sch_head_valid_o``, ``sto_sch_head_meta_o``
+     - out
+     - 4, 4 x spt_slot_meta_t
+     - the head of the tenant's queue is an element ready to load, and its slot's metadata
+   * - ``sch_sto_issue_valid_i``, ``_tenant_i``, ``_engine_i``, ``_ctx_i``, ``_rob_i``
+     - in
+     - 1, 2, 4, 3, 8
+     - load the head element of the tenant into that context
+   * - ``sto_sch_issue_ready_o``
+     - out
+     - 1
+     - an issue is taken in this cycle
+   * - ``sto_eng_load_valid_o``, ``sto_eng_load_o``
+     - out
+     - 1, spt_load_beat_t
+     - load bus, one beat a cycle, no back pressure
+
+Load beats of one element, in order: the header (``spt_load_hdr_t`` in the low bits), ceil(n/2)
+constant beats (sorted layer 2i in bits [119:0] and 2i+1 in bits [247:128], each
+``spt_layer_const_t``), ceil(n(n-1)/10) beats of Rs (five ``spt_cplx24_t`` a beat at [48m+47:48m],
+upper triangle row by row, k ascending and m > k ascending), and ceil(n/5) vector beats (five
+entries a beat, the same packing). ``load_beats(n)`` in the package gives the total. An R slot record
+holds the header's job part in beat 0, then the constant and Rs beats in the same layout.
+
+spt_sched
+---------
+
+One issue decision a cycle. It keeps each tenant's deficit, context count and reorder allocation
+pointer, each engine's free contexts (a bitmap), and the owner of every context. The context for an
+issue is the lowest free one of the chosen engine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Type
+     - Meaning
+   * - store head and issue interface
+     - in/out
+     -
+     - as above
+   * - ``eng_sch_node_valid_i``, ``eng_sch_node_tenant_i``
+     - in
+     - 16, 16 x 2
+     - one node expansion per engine and cycle
+   * - ``eng_sch_ctx_free_valid_i``, ``eng_sch_ctx_free_ctx_i``
+     - in
+     - 16, 16 x 3
+     - pulse, a context of that engine is free again
+   * - ``egr_sch_rob_free_i``
+     - in
+     - 4
+     - pulse, one reorder entry of the tenant retired
+   * - ``sch_csr_nodes_o``
+     - out
+     - 4 x 5
+     - node expansions of the tenant this cycle
+
+spt_engine
+----------
+
+One tree-search engine: ``spt_tse`` (context store, six-stage partial-distance pipeline, eight
+contexts round-robin, list), ``spt_rts`` (counter-hypotheses, bit selection and constrained-search
+control) and ``spt_llr`` (one LLR a cycle). Parameter ``EngineIndex`` selects the load beats it takes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Type
+     - Meaning
+   * - ``sto_eng_load_valid_i``, ``sto_eng_load_i``
+     - in
+     - 1, spt_load_beat_t
+     - load bus (beats for this engine only)
+   * - ``eng_sch_node_valid_o``, ``eng_sch_node_tenant_o``
+     - out
+     - 1, 2
+     - a node expansion of a live context this cycle
+   * - ``eng_sch_ctx_free_valid_o``, ``eng_sch_ctx_free_ctx_o``
+     - out
+     - pulse, 3
+     - a context is free (its last result beat was taken, or it was killed)
+   * - ``eng_egr_res_valid_o``, ``eng_egr_res_o``, ``egr_eng_res_ready_i``
+     - out/in
+     - 1, spt_result_beat_t, 1
+     - result beats; ready is the arbiter's grant
+
+A context of a tenant in reset is killed at once: its expansions in flight are squashed, no result
+beat of it is offered after the cycle in which flush is seen, and it is reported free.
+
+spt_egress
+----------
+
+Round-robin result arbiter over the 16 engines, per-tenant reorder buffers (256 entries of up to 4
+beats, in a RAM), in-order retirement, and the output stream.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Type
+     - Meaning
+   * - engine result interface
+     - in/out
+     - 16 x
+     - as above
+   * - ``m_axis_llr_*``, ``llr_tenant_ready_i``
+     - out/in
+     -
+     - output stream
+   * - ``egr_sch_rob_free_o``
+     - out
+     - 4
+     - pulse per retired entry
+   * - ``egr_desc_sent_valid_o``, ``_tenant_o``, ``_tag_o``
+     - out
+     - pulse
+     - element sent (at its last beat)
+   * - ``egr_csr_elem_out_o``, ``egr_csr_exhausted_o``
+     - out
+     - 4, 4
+     - counter events
+
+Memories
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory
+     - Unit
+     - Organization
+   * - descriptor queues
+     - desc
+     - 256 x spt_job_t, 1R1W
+   * - antenna buffers
+     - ing
+     - 4 x 32 x 4 beats of 512 bits, 1R1W
+   * - channel buffers
+     - ing
+     - 4 x 2 x 64 beats of 256 bits, 1R1W
+   * - Q buffers
+     - rot
+     - 4 x 2 x 8 columns of 2,048 bits, 1R1W
+   * - R slots
+     - sto
+     - 4 x 8 x 11 beats of 256 bits, 1R1W
+   * - vector queues
+     - sto
+     - 4 x 64 x spt_vec_entry_t, 1R1W
+   * - engine contexts
+     - eng
+     - per engine 8 contexts of R, constants and vector
+   * - leaf lists
+     - eng
+     - per engine 8 x 16 leaves
+   * - reorder buffers
+     - egr
+     - 4 x 256 x 4 beats of 128 bits, 1R1W

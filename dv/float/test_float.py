@@ -1,0 +1,320 @@
+import itertools
+import pathlib
+import subprocess
+import sys
+import tempfile
+import traceback
+
+import numpy as np
+
+HERE = pathlib.Path(__file__).resolve().parent
+sys.path.insert(0, str(HERE))
+import spt_float as model  # noqa: E402
+
+TESTS = []
+
+
+def test(function):
+    TESTS.append(function)
+    return function
+
+
+def brute_force(job):
+    sigma2 = model.nvar_float(job.nvar)
+    tables = [model.symbol_bits(order) for order in job.orders]
+    llr = np.empty((job.count, job.bits))
+    ml_bits = np.empty((job.count, job.bits), dtype=np.uint8)
+    for e in range(job.count):
+        h = model.to_float(job.channels[job.group_of[e]])
+        y = model.to_float(job.received[e])
+        best = {}
+        ml = (np.inf, None)
+        for choice in itertools.product(*[range(order) for order in job.orders]):
+            bits = np.concatenate([tables[l][s] for l, s in enumerate(choice)])
+            x = [model.modulate(tables[l][s], job.orders[l]) for l, s in enumerate(choice)]
+            metric = 0.0
+            for port in range(model.PORTS):
+                residual = y[port] - sum(h[port, l] * x[l] for l in range(job.layers))
+                metric += residual.real ** 2 + residual.imag ** 2
+            if metric < ml[0]:
+                ml = (metric, bits)
+            for position, bit in enumerate(bits):
+                key = (position, int(bit))
+                best[key] = min(best.get(key, np.inf), metric)
+        for position in range(job.bits):
+            llr[e, position] = (best[(position, 1)] - best[(position, 0)]) / sigma2
+        ml_bits[e] = ml[1]
+    return llr, ml_bits
+
+
+@test
+def mapping_round_trip():
+    for order, width in model.QAM_BITS.items():
+        table = model.symbol_bits(order)
+        points = model.modulate(table, order)
+        assert len(np.unique(np.round(points, 12))) == order
+        assert abs(np.mean(np.abs(points) ** 2) - 1.0) < 1e-12
+        assert np.array_equal(model.demodulate(points, order), table)
+        rng = np.random.default_rng(order)
+        bits = rng.integers(0, 2, size=(500, width))
+        assert np.array_equal(model.demodulate(model.modulate(bits, order), order), bits)
+
+
+@test
+def mapping_matches_38211_formulas():
+    for b in itertools.product((0, 1), repeat=2):
+        assert np.isclose(model.modulate(b, 4), ((1 - 2 * b[0]) + 1j * (1 - 2 * b[1])) / np.sqrt(2))
+    for b in itertools.product((0, 1), repeat=4):
+        expected = ((1 - 2 * b[0]) * (2 - (1 - 2 * b[2]))
+                    + 1j * (1 - 2 * b[1]) * (2 - (1 - 2 * b[3]))) / np.sqrt(10)
+        assert np.isclose(model.modulate(b, 16), expected)
+    for b in itertools.product((0, 1), repeat=6):
+        expected = ((1 - 2 * b[0]) * (4 - (1 - 2 * b[2]) * (2 - (1 - 2 * b[4])))
+                    + 1j * (1 - 2 * b[1]) * (4 - (1 - 2 * b[3]) * (2 - (1 - 2 * b[5])))) / np.sqrt(42)
+        assert np.isclose(model.modulate(b, 64), expected)
+    for b in itertools.product((0, 1), repeat=8):
+        expected = ((1 - 2 * b[0]) * (8 - (1 - 2 * b[2]) * (4 - (1 - 2 * b[4]) * (2 - (1 - 2 * b[6]))))
+                    + 1j * (1 - 2 * b[1]) * (8 - (1 - 2 * b[3]) * (4 - (1 - 2 * b[5]) * (2 - (1 - 2 * b[7]))))
+                    ) / np.sqrt(170)
+        assert np.isclose(model.modulate(b, 256), expected)
+
+
+@test
+def mapping_matches_label_table():
+    rules = {
+        4: [lambda s: s < 0],
+        16: [lambda s: s < 0, lambda s: abs(s) == 3],
+        64: [lambda s: s < 0, lambda s: abs(s) >= 5, lambda s: abs(s) in (1, 7)],
+        256: [lambda s: s < 0, lambda s: abs(s) >= 9, lambda s: abs(s) in (1, 3, 13, 15),
+              lambda s: abs(s) in (1, 7, 9, 15)],
+    }
+    for order, labels in rules.items():
+        scale = np.sqrt(2.0 * (order - 1) / 3.0)
+        for bits, point in zip(model.symbol_bits(order), model.constellation(order)):
+            real, imag = int(round(point.real * scale)), int(round(point.imag * scale))
+            assert list(bits[0::2]) == [int(rule(real)) for rule in labels]
+            assert list(bits[1::2]) == [int(rule(imag)) for rule in labels]
+
+
+@test
+def quantization_rounding_and_saturation():
+    values = np.array([0.5, -0.5, 1.5, -1.5, 0.49, -0.49, 32767.5, -32768.5, 40000.0]) / 2048
+    codes = model.quantize(values + 1j * values[::-1])
+    expected = np.array([1, -1, 2, -2, 0, 0, 32767, -32768, 32767])
+    assert np.array_equal(codes.real, expected) and np.array_equal(codes.imag, expected[::-1])
+    assert model.nvar_code(model.noise_variance(15.0)) == int(np.floor(10 ** -1.5 * 2 ** 22 + 0.5))
+    assert model.nvar_code(1e-12) == 1
+    assert model.nvar_code(1e9) == model.NVAR_MAX
+
+
+@test
+def qr_against_scipy():
+    rng = np.random.default_rng(3)
+    for layers, snr_db in [(1, 10), (2, 0), (4, 15), (4, 30), (8, 20), (8, -5)]:
+        for _ in range(10):
+            h = model.to_float(model.quantize(
+                (rng.standard_normal((64, layers)) + 1j * rng.standard_normal((64, layers))) / np.sqrt(2)))
+            sigma2 = model.nvar_float(model.nvar_code(model.noise_variance(snr_db)))
+            order, q, r = model.sorted_mmse_qr(h, sigma2)
+            ok, errors = model.check_qr(h, sigma2, order, q, r)
+            assert ok, (layers, snr_db, errors)
+            assert sorted(order) == list(range(layers))
+
+
+@test
+def qr_identical_columns():
+    rng = np.random.default_rng(4)
+    column = model.quantize((rng.standard_normal(64) + 1j * rng.standard_normal(64)) / np.sqrt(2))
+    h = model.to_float(np.stack([column, column, column * 0 + 1], axis=1))
+    for sigma2 in (1e-3, 0.1):
+        order, q, r = model.sorted_mmse_qr(h, sigma2)
+        ok, errors = model.check_qr(h, sigma2, order, q, r)
+        assert ok, errors
+        assert np.all(np.diag(r).real >= np.sqrt(sigma2) * (1 - 1e-12))
+
+
+@test
+def qr_sort_takes_least_residual():
+    rng = np.random.default_rng(5)
+    for layers in (2, 4, 8):
+        h = (rng.standard_normal((64, layers)) + 1j * rng.standard_normal((64, layers))) / np.sqrt(2)
+        h *= rng.uniform(0.2, 2.0, size=layers)
+        sigma2 = 0.05
+        order, q, r = model.sorted_mmse_qr(h, sigma2)
+        full = model.augmented(h, sigma2)
+        for k in range(layers):
+            basis = q[:, :k]
+            for j in range(layers):
+                if j in order[:k]:
+                    continue
+                residual = full[:, j] - basis @ (basis.conj().T @ full[:, j])
+                assert r[k, k].real <= np.linalg.norm(residual) + 1e-12
+
+
+@test
+def qr_ties_take_lowest_index():
+    h = np.zeros((64, 3), dtype=complex)
+    h[0, 0] = h[1, 1] = h[2, 2] = 1.0
+    order, _, _ = model.sorted_mmse_qr(h, 0.01)
+    assert list(order) == [0, 1, 2]
+    h[2, 2] = 0.5
+    order, _, _ = model.sorted_mmse_qr(h, 0.01)
+    assert list(order) == [2, 0, 1]
+
+
+@test
+def regularized_tree_metric_is_ml_plus_constant():
+    rng = np.random.default_rng(6)
+    orders = (16, 4, 64)
+    job, _ = model.generate(orders, 3.0, 1, 6, 1)
+    h = model.to_float(job.channels[0])
+    y = model.to_float(job.received[0])
+    sigma2 = model.nvar_float(job.nvar)
+    order, q, r = model.sorted_mmse_qr(h, sigma2)
+    offsets = []
+    for _ in range(50):
+        x = np.array([rng.choice(model.constellation(o)) for o in orders])
+        offsets.append(model.tree_metric(q, r, order, sigma2, orders, y, x) - np.sum(np.abs(y - h @ x) ** 2))
+    assert np.ptp(offsets) < 1e-9 * (1 + abs(offsets[0])), np.ptp(offsets)
+
+
+@test
+def exhaustive_matches_brute_force():
+    for orders, snr_db in [((4,), -10.0), ((4, 4), -10.0), ((16,), -8.0), ((4, 16), -10.0), ((4, 16, 4), -12.0)]:
+        job, _ = model.generate(orders, snr_db, 3, sum(orders) + len(orders), 2)
+        llr, ml_bits, ml_metric = model.max_log(job, batch=2)
+        reference_llr, reference_bits = brute_force(job)
+        assert np.allclose(llr, reference_llr, rtol=1e-9, atol=1e-9), orders
+        assert np.array_equal(ml_bits, reference_bits), orders
+        codes = model.llr_codes(llr, ml_bits, job.clip)
+        assert np.array_equal(codes, model.llr_codes(reference_llr, reference_bits, job.clip))
+        assert np.any(np.abs(codes) < job.clip), "every llr clipped, case too easy"
+
+
+def direct(job, e):
+    h = model.to_float(job.channels[job.group_of[e]])
+    y = model.to_float(job.received[e])
+    grids = np.meshgrid(*[np.arange(order) for order in job.orders], indexing="ij")
+    choice = np.stack([grid.ravel() for grid in grids], axis=1)
+    x = np.stack([model.constellation(order)[choice[:, l]] for l, order in enumerate(job.orders)], axis=1)
+    bits = np.concatenate([model.symbol_bits(order)[choice[:, l]] for l, order in enumerate(job.orders)], axis=1)
+    metric = np.sum(np.abs(y[None, :] - x @ h.T) ** 2, axis=1)
+    llr = [(metric[bits[:, k] == 1].min() - metric[bits[:, k] == 0].min()) / model.nvar_float(job.nvar)
+           for k in range(job.bits)]
+    return np.array(llr), bits[metric.argmin()], metric.min()
+
+
+@test
+def exhaustive_matches_direct_metric():
+    for orders, snr_db in [((4, 16, 4, 4), -10.0), ((16,) * 4, -6.0), ((256, 256), 3.0), ((4,) * 5, -12.0),
+                           ((64, 4, 16), -4.0)]:
+        job, _ = model.generate(orders, snr_db, 2, len(orders) * 7, 1)
+        llr, ml_bits, ml_metric = model.max_log(job)
+        for e in range(job.count):
+            reference_llr, reference_bits, reference_metric = direct(job, e)
+            assert np.allclose(llr[e], reference_llr, rtol=1e-9, atol=1e-7), orders
+            assert np.array_equal(ml_bits[e], reference_bits), orders
+            assert np.isclose(ml_metric[e], reference_metric, rtol=1e-10), orders
+
+
+@test
+def llr_code_rounding():
+    llr = np.array([0.125, 0.124, 0.375, -0.375, 15.875, 100.0, 0.0])
+    bits = np.array([0, 0, 0, 1, 0, 1, 0], dtype=np.uint8)
+    assert list(model.llr_codes(llr, bits, 64)) == [1, 0, 2, -2, 64, -64, 0]
+    assert list(model.llr_codes(llr, bits, 1)) == [1, 0, 1, -1, 1, -1, 0]
+
+
+@test
+def llr_sign_is_ml_bit_and_within_clip():
+    for orders, snr_db, clip in [((16,) * 4, 0.0, 64), ((256, 256), 12.0, 127), ((4, 64, 16), -4.0, 1),
+                                 ((64, 16, 4), 8.0, 20)]:
+        job, _ = model.generate(orders, snr_db, 40, 11, 8, clip)
+        llr, ml_bits, _ = model.max_log(job)
+        codes = model.llr_codes(llr, ml_bits, clip)
+        assert np.all(np.abs(codes) <= clip)
+        assert np.all((codes >= 0) | (ml_bits == 1)) and np.all((codes <= 0) | (ml_bits == 0))
+        assert np.all(np.sign(llr[codes != 0]) == np.sign(codes[codes != 0]))
+
+
+@test
+def all_zero_received_vector_ties():
+    job, _ = model.generate((16, 16), 10.0, 2, 12, 2)
+    job.received[:] = 0
+    llr, ml_bits, ml_metric = model.max_log(job)
+    codes = model.llr_codes(llr, ml_bits, job.clip)
+    sign_bits = [0, 1, 4, 5]
+    assert np.all(codes[:, sign_bits] == 0)
+    assert np.all(np.abs(llr[:, sign_bits]) < 1e-9)
+    assert np.all(ml_metric >= 0)
+
+    # the tie between x and -x goes to the lower hypothesis index, which has b0 = 0 on layer 0
+    assert np.all(ml_bits[:, 0] == 0)
+
+
+@test
+def case_and_result_files_round_trip():
+    with tempfile.TemporaryDirectory() as folder:
+        path = pathlib.Path(folder)
+        first, _ = model.generate((4, 16), 5.0, 7, 21, 3, 50)
+        second, _ = model.generate((64,), 9.0, 4, 22, 4)
+        model.write_cases(path / "x.cases", [first, second], ["round trip"])
+        jobs = model.read_cases(path / "x.cases")
+        assert len(jobs) == 2
+        for original, copy in zip((first, second), jobs):
+            assert copy.orders == original.orders and copy.group == original.group
+            assert copy.nvar == original.nvar and copy.clip == original.clip
+            assert np.array_equal(copy.channels, original.channels)
+            assert np.array_equal(copy.received, original.received)
+            assert np.array_equal(copy.group_of, original.group_of)
+        codes = [np.array([5, -3, 0]), np.array([1, 2, 3, 4, -5, -6])]
+        model.write_results(path / "x.res", codes, [0, 1], [17, 300], [[0, 1, 0], [0, 0, 0, 0, 1, 1]])
+        rows = model.read_results(path / "x.res")
+        assert rows[1][:3] == (1, 1, 300) and list(rows[1][3]) == [0, 0, 0, 0, 1, 1]
+        assert list(rows[0][4]) == [5, -3, 0]
+
+
+@test
+def compare_passes_model_and_catches_errors():
+    script = [sys.executable, str(HERE / "accuracy.py")]
+    with tempfile.TemporaryDirectory() as folder:
+        cases, results = f"{folder}/c.cases", f"{folder}/c.res"
+        subprocess.run(script + ["gen", "--layers", "2", "--qam", "4,16", "--snr-db", "-2", "--count", "60",
+                                 "--seed", "5", "--group", "32", "--out", cases], check=True, capture_output=True)
+        subprocess.run(script + ["ref", "--cases", cases, "--out", results], check=True, capture_output=True)
+        bounds = ["--llr-bound", "1.0", "--ml-bound", "1.0", "--max-flagged", "0"]
+        run = subprocess.run(script + ["compare", "--cases", cases, "--results", results] + bounds,
+                             capture_output=True, text=True)
+        assert run.returncode == 0, run.stdout + run.stderr
+        assert "llr_within_1lsb              1.000000" in run.stdout
+
+        lines = open(results).read().splitlines()
+        tokens = lines[3].split()
+        small = next(i for i in range(5, len(tokens)) if abs(int(tokens[i])) < 60)
+        tokens[small] = str(int(tokens[small]) + 2)
+        tokens[2] = "1"
+        lines[3] = " ".join(tokens)
+        open(results, "w").write("\n".join(lines) + "\n")
+        run = subprocess.run(script + ["compare", "--cases", cases, "--results", results] + bounds,
+                             capture_output=True, text=True)
+        assert run.returncode != 0
+        assert "FAIL llr_within_1lsb" in run.stdout and "FAIL budget_exhausted" in run.stdout
+
+
+def main():
+    passed = failed = 0
+    for function in TESTS:
+        try:
+            function()
+            passed += 1
+            print(f"pass {function.__name__}")
+        except Exception:
+            failed += 1
+            print(f"FAIL {function.__name__}")
+            traceback.print_exc()
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
