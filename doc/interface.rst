@@ -442,6 +442,8 @@ malformed. A beat of tenant t is handled as follows.
    * - any other tag, or no ingest job
      - dropped and counted, no job faulted
 
+DROPPED counts beats dropped on arrival only, not the beats of a partial unit thrown away at a close.
+
 The ingress learns of a newly submitted job within 8 cycles after the SUBMIT write is answered, and
 of the job after a closing job within 8 cycles of the close. A source must not send a job's beats
 before its SUBMIT write has been answered. A beat of the next job that arrives before the block has
@@ -492,9 +494,13 @@ At submit, from the noise variance v (code^2, F0), the clip level C and the thre
 snapshot:
 
 - sigma = isqrt(v * 256), F4;
-- t = bitlen(v), inv_mant = floor(2^(t+16) / v) (17 bits), inv_shift = t;
+- t = bitlen(v), inv_mant = min(2^17 - 1, floor(2^(t+16) / v)) (17 bits; the minimum matters only
+  when v is a power of two), inv_shift = t;
 - clip_radius = C * v and thr_radius = T * v, F2 metric units (36 bits);
 - budget_eff = min(budget, BUDGET_CAP snapshot).
+
+The job part of the load header (``spt_slot_hdr_t``) carries all eight QAM fields of the descriptor,
+the detection order with entries n to 7 zero, and budget_eff as its budget.
 
 Sorted regularized QR (array build)
 -----------------------------------
@@ -612,14 +618,17 @@ search restarts at the root with:
 - a leaf with p < radius goes into no list. For every bit whose value in the leaf differs from the ML
   leaf's, lambda_bar becomes min(lambda_bar, p). The radius becomes p.
 
-The node count and the budget continue across the list phase and every constrained search. When the
+The selection is made once, from the list. A later constrained search starts from lambda_bar as the
+earlier ones left it. A level whose remaining children are all skipped by the constraint has no child
+left, which costs nothing. The node count and the budget continue across the list phase and every
+constrained search. When the
 budget runs out in a constrained search, the search stops, what its leaves already gave is kept, and
 the remaining selected bits are not searched. The element is then flagged as exhausted, as it is when
 the budget runs out in the list phase (in which case no repeated-tree search runs and the ML leaf is
 the best leaf found).
 
-LLR. For each bit, ``delta = lambda_bar - lambda_ML``, or clip_radius when lambda_bar is missing, and
-then ``delta = min(delta, clip_radius)``. The magnitude is
+LLR. For each bit, ``delta = lambda_bar - lambda_ML`` (at least 0), or clip_radius when lambda_bar is
+missing, and then ``delta = min(delta, clip_radius)``. The magnitude is
 ``min(C, (delta * inv_mant + 2^(inv_shift+15)) >>> (inv_shift+16))``, so one LSB is 0.25 in natural
 log units. The byte is the magnitude when the ML leaf's bit is 0 and its two's complement negation
 when the bit is 1. The bits of a layer's real and imaginary symbols follow the labels of 3GPP TS
@@ -706,3 +715,57 @@ Errors
      - search stops, TUSER exhausted set, EXHAUSTED counted
    * - unmapped AXI4-Lite address
      - SLVERR; a read returns 0
+
+Measurement conditions
+----------------------
+
+The targets are measured under these conditions. Uncorrelated Rayleigh channels with unit-variance
+entries, 64 receive ports and sigma^2 = 10^(-SNR/10) per port are used throughout.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Condition
+   * - throughput, utilization, isolation
+     - 4 layers, 64-QAM, 20 dB, budget 128, G = 64, L = 8, K = 14, clip 64, threshold 8
+   * - accuracy, unlimited budget
+     - budget 2^20 - 1, L = 16, K = 16, 20,000 elements each of 4-layer 16-QAM and 2-layer 256-QAM
+       at 10, 15 and 20 dB with clip 64, and at 0 dB (16-QAM) and 5 dB (256-QAM) with clip 127
+   * - accuracy, default budget
+     - 4-layer 16-QAM, 15 dB, budget 128, L = 8, K = 14
+
+L and K of the throughput condition were fixed from the bit-exact model before any RTL measurement,
+so that the mean node count lies between 60 and 100. At this condition every LLR clips, so the count
+is the same for every element: 16 nodes for the list phase plus 2d + 1 for each selected bit at
+depth d, whatever L is.
+
+.. list-table:: Mean nodes per element at the throughput condition, any L from 1 to 16
+   :header-rows: 1
+
+   * - K
+     - 0
+     - 2
+     - 4
+     - 6
+     - 8
+     - 10
+     - 11
+     - 12
+     - 13
+     - 14
+     - 15
+     - 16
+   * - nodes
+     - 16
+     - 18
+     - 22
+     - 28
+     - 38
+     - 50
+     - 57
+     - 64
+     - 73
+     - 82
+     - 91
+     - 102

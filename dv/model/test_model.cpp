@@ -1,0 +1,1272 @@
+#include <algorithm>
+#include <cmath>
+#include <complex>
+#include <cstdio>
+#include <functional>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "spt_job_model.h"
+#include "spt_model.h"
+#include "spt_model_dpi.h"
+
+using namespace spt;
+
+namespace {
+
+int passed = 0;
+int failed = 0;
+
+void check(bool condition, const std::string& name) {
+  if (condition) {
+    ++passed;
+  } else {
+    ++failed;
+    std::printf("FAIL %s\n", name.c_str());
+  }
+}
+
+// all checks of one group count as one test, with the first failure reported
+class Group {
+ public:
+  explicit Group(std::string name) : name_(std::move(name)) {}
+  ~Group() { check(errors_ == 0, name_ + (errors_ ? " (" + std::to_string(errors_) + " errors, first: " + first_ + ")" : "")); }
+  void expect(bool condition, const std::string& what) {
+    if (condition) return;
+    if (errors_++ == 0) first_ = what;
+  }
+
+ private:
+  std::string name_;
+  std::string first_;
+  int errors_ = 0;
+};
+
+constexpr uint64_t kSeedArithmetic = 0x5eed0001;
+constexpr uint64_t kSeedQrd = 0x5eed0002;
+constexpr uint64_t kSeedBrute = 0x5eed0003;
+constexpr uint64_t kSeedBudget = 0x5eed0004;
+constexpr uint64_t kSeedPacking = 0x5eed0005;
+constexpr uint64_t kSeedJobs = 0x5eed0006;
+
+using Rng = std::mt19937_64;
+
+int16_t code(double value) {
+  return static_cast<int16_t>(std::max(-32768.0, std::min(32767.0, std::round(value))));
+}
+
+// random element stimulus
+
+struct Stimulus {
+  int layers = 1;
+  std::array<int, kMaxLayers> qam{};
+  Channel h{};
+  Received y{};
+  uint32_t nvar = 1;
+};
+
+int amplitude_of(int qam, Rng& rng) {
+  const int amax = qam_amax(qam);
+  std::uniform_int_distribution<int> pick(0, amax);
+  return 2 * pick(rng) - amax;
+}
+
+Stimulus stimulus(Rng& rng, int layers, const std::array<int, kMaxLayers>& qam, double snr_db, int active_rows) {
+  Stimulus s;
+  s.layers = layers;
+  s.qam = qam;
+  std::normal_distribution<double> normal(0.0, std::sqrt(0.5));
+  const double unit = 2048.0;
+  for (int i = 0; i < active_rows; ++i) {
+    for (int j = 0; j < layers; ++j) s.h[i][j] = Cplx{code(normal(rng) * unit), code(normal(rng) * unit)};
+  }
+  std::array<std::complex<double>, kMaxLayers> x{};
+  for (int j = 0; j < layers; ++j) {
+    const double scale = qam_scale(qam[j]) / 65536.0;
+    x[j] = std::complex<double>(amplitude_of(qam[j], rng) * scale, amplitude_of(qam[j], rng) * scale);
+  }
+  const double sigma2 = std::pow(10.0, -snr_db / 10.0);
+  const double noise = std::sqrt(sigma2);
+  for (int i = 0; i < kPorts; ++i) {
+    std::complex<double> sum = 0.0;
+    for (int j = 0; j < layers; ++j) sum += std::complex<double>(double(s.h[i][j].re), double(s.h[i][j].im)) * x[j];
+    sum += std::complex<double>(normal(rng), normal(rng)) * noise * unit;
+    s.y[i] = Cplx{code(sum.real()), code(sum.imag())};
+  }
+  s.nvar = static_cast<uint32_t>(std::max(1.0, std::round(sigma2 * unit * unit)));
+  return s;
+}
+
+Descriptor descriptor_of(const Stimulus& s, uint32_t list, uint32_t sparse, uint32_t budget) {
+  Descriptor desc;
+  desc.elems = 1;
+  desc.group = 96;
+  desc.layers = static_cast<uint32_t>(s.layers);
+  desc.qam = s.qam;
+  desc.nvar = s.nvar;
+  desc.list = list;
+  desc.sparse = sparse;
+  desc.budget = budget;
+  return desc;
+}
+
+LoadRecord record_of(const Stimulus& s, const JobConst& job) {
+  const QrdResult qr = qrd_group(s.h, s.layers, job.sigma);
+  LoadRecord load;
+  load.slot = slot_record(job, 0, qr);
+  load.ybar = rotate(qr, s.y);
+  return load;
+}
+
+// independent reading of the tree metric
+
+int64_t ref_round(int64_t x, int k) { return (x + (int64_t(1) << (k - 1))) >> k; }
+
+uint64_t ref_increment(int64_t b, const LayerConst& lc, int s) {
+  int64_t v = ref_round(b * b - 2 * b * lc.rd * s, 6) + lc.e * s * s + lc.g;
+  if (v < 0) v = 0;
+  return std::min<uint64_t>(static_cast<uint64_t>(v), kMetricMax);
+}
+
+int64_t ref_residual(const LoadRecord& rec, int k, bool imag, const std::vector<int>& sr, const std::vector<int>& si) {
+  int64_t b = imag ? rec.ybar[k].im : rec.ybar[k].re;
+  for (int m = k + 1; m < rec.slot.layers; ++m) {
+    const Cplx& rs = rec.slot.rs[k][m];
+    if (imag)
+      b -= rs.im * sr[m] + rs.re * si[m];
+    else
+      b -= rs.re * sr[m] - rs.im * si[m];
+  }
+  const int64_t limit = int64_t(1) << 25;
+  return std::max(-limit, std::min(limit - 1, b));
+}
+
+// bits of one real dimension from the 38.211 amplitude formula
+int ref_amplitude(const std::vector<int>& bits) {
+  const int depth = static_cast<int>(bits.size());
+  int inner = 1;
+  for (int i = depth - 1; i >= 1; --i) inner = (1 << (depth - i)) - (1 - 2 * bits[i]) * inner;
+  return (1 - 2 * bits[0]) * inner;
+}
+
+struct Brute {
+  uint64_t ml = 0;
+  std::vector<int> ml_bits;
+  bool ml_unique = true;
+  std::vector<uint64_t> lambda;
+};
+
+// exhaustive enumeration over every symbol vector; lambda is taken against the given ml bits
+Brute brute(const LoadRecord& rec, const std::vector<int>& reference) {
+  const SlotRecord& slot = rec.slot;
+  const int n = slot.layers;
+  std::vector<int> inverse(n);
+  for (int k = 0; k < n; ++k) inverse[slot.perm[k]] = k;
+
+  Brute out;
+  out.ml = ~uint64_t(0);
+  out.lambda.assign(reference.size(), ~uint64_t(0));
+  std::vector<int> sr(n), si(n), bits;
+  std::function<void(int, uint64_t)> walk = [&](int d, uint64_t pd) {
+    if (d == 2 * n) {
+      bits.clear();
+      for (int l = 0; l < n; ++l) {
+        const int k = inverse[l];
+        const int qam = slot.qam[l];
+        for (int j = 0; j < qam_bits(qam); ++j) bits.push_back(label(qam, j >> 1, (j & 1) ? si[k] : sr[k]));
+      }
+      if (pd < out.ml) {
+        out.ml = pd;
+        out.ml_bits = bits;
+        out.ml_unique = true;
+      } else if (pd == out.ml) {
+        out.ml_unique = false;
+      }
+      for (size_t b = 0; b < reference.size(); ++b) {
+        if (bits[b] != reference[b]) out.lambda[b] = std::min(out.lambda[b], pd);
+      }
+      return;
+    }
+    const int k = n - 1 - d / 2;
+    const bool imag = d & 1;
+    const int64_t b = ref_residual(rec, k, imag, sr, si);
+    const int amax = qam_amax(slot.qam[slot.perm[k]]);
+    for (int s = -amax; s <= amax; s += 2) {
+      (imag ? si : sr)[k] = s;
+      walk(d + 1, std::min(kMetricMax, pd + ref_increment(b, slot.lc[k], s)));
+    }
+  };
+  walk(0, 0);
+  return out;
+}
+
+int ref_llr(const Brute& ref, const std::vector<int>& ml_bits, size_t b, const SlotRecord& slot) {
+  uint64_t delta = ref.lambda[b] == ~uint64_t(0) ? slot.clip_radius : ref.lambda[b] - ref.ml;
+  delta = std::min(delta, slot.clip_radius);
+  const __int128 scaled = (static_cast<__int128>(delta) * slot.inv_mant + (__int128(1) << (slot.inv_shift + 15))) >>
+                          (slot.inv_shift + 16);
+  const int magnitude = static_cast<int>(std::min<__int128>(slot.clip, scaled));
+  return ml_bits[b] ? -magnitude : magnitude;
+}
+
+std::array<int, kMaxLayers> random_qams(Rng& rng, int layers, int max_bits) {
+  std::array<int, kMaxLayers> qam{};
+  for (;;) {
+    int total = 0;
+    for (int l = 0; l < layers; ++l) {
+      qam[l] = static_cast<int>(rng() % 4);
+      total += qam_bits(qam[l]);
+    }
+    if (total <= max_bits) return qam;
+  }
+}
+
+// tests
+
+void test_arithmetic() {
+  Group g("arithmetic helpers");
+  Rng rng(kSeedArithmetic);
+  g.expect(rnd(3, 1) == 2 && rnd(-3, 1) == -1 && rnd(5, 2) == 1 && rnd(6, 2) == 2 && rnd(-6, 2) == -1, "rnd");
+  g.expect(sat(1 << 23, 24) == (1 << 23) - 1 && sat(-(1 << 23) - 5, 24) == -(1 << 23) && sat(17, 24) == 17, "sat");
+  g.expect(usat(-4, 36) == 0 && usat(int64_t(1) << 40, 36) == int64_t(kMetricMax), "usat");
+  g.expect(bitlen(1) == 1 && bitlen(2) == 2 && bitlen(255) == 8 && bitlen(256) == 9, "bitlen");
+  for (int i = 0; i < 20000; ++i) {
+    const uint64_t x = rng() >> (8 + rng() % 56);
+    const uint64_t r = isqrt(x);
+    const unsigned __int128 lo = static_cast<unsigned __int128>(r) * r;
+    const unsigned __int128 hi = static_cast<unsigned __int128>(r + 1) * (r + 1);
+    g.expect(lo <= x && x < hi, "isqrt " + std::to_string(x));
+  }
+  for (uint64_t x = 0; x < 5000; ++x) g.expect(isqrt(x) * isqrt(x) <= x && (isqrt(x) + 1) * (isqrt(x) + 1) > x, "isqrt small");
+}
+
+void test_labels() {
+  Group g("bit labels against the 38.211 amplitude formula");
+  for (int qam = 0; qam < 4; ++qam) {
+    const int depth = qam_bits(qam) / 2;
+    std::vector<bool> seen(qam_amax(qam) + 1);
+    for (int pattern = 0; pattern < (1 << depth); ++pattern) {
+      std::vector<int> bits(depth);
+      for (int i = 0; i < depth; ++i) bits[i] = (pattern >> (depth - 1 - i)) & 1;
+      const int s = ref_amplitude(bits);
+      g.expect(std::abs(s) <= qam_amax(qam) && (s & 1), "amplitude range");
+      seen[(s + qam_amax(qam)) / 2] = true;
+      for (int i = 0; i < depth; ++i) g.expect(label(qam, i, s) == bits[i], "label qam " + std::to_string(qam));
+    }
+    for (bool hit : seen) g.expect(hit, "every amplitude labelled");
+  }
+}
+
+void test_job_constants() {
+  Group g("descriptor validation and per-job constants");
+  Descriptor ok;
+  ok.elems = 100;
+  ok.group = 32;
+  ok.layers = 4;
+  ok.nvar = 41943;
+  ok.list = 8;
+  ok.sparse = 14;
+  ok.budget = 128;
+  g.expect(job_constants(ok, 64, 8, 0xfffff).fault == kFaultNone, "good descriptor");
+
+  auto fault_of = [&](std::function<void(Descriptor&)> change, uint32_t cap = 0xfffff) {
+    Descriptor d = ok;
+    change(d);
+    return job_constants(d, 64, 8, cap).fault;
+  };
+  g.expect(fault_of([](Descriptor& d) { d.elems = 0; }) == 1, "code 1");
+  g.expect(fault_of([](Descriptor& d) { d.layers = 0; }) == 2, "code 2 zero");
+  g.expect(fault_of([](Descriptor& d) { d.layers = 9; }) == 2, "code 2 nine");
+  g.expect(fault_of([](Descriptor& d) { d.group = 31; }) == 3, "code 3");
+  g.expect(fault_of([](Descriptor& d) { d.layers = 8; d.group = 95; d.budget = 200; }) == 3, "code 3 at 8 layers");
+  g.expect(fault_of([](Descriptor& d) { d.layers = 8; d.group = 96; d.budget = 200; }) == 0, "gmin at 8 layers");
+  g.expect(fault_of([](Descriptor& d) { d.nvar = 0; }) == 4, "code 4");
+  g.expect(fault_of([](Descriptor& d) { d.list = 0; }) == 5, "code 5 zero");
+  g.expect(fault_of([](Descriptor& d) { d.list = 17; }) == 5, "code 5 seventeen");
+  g.expect(fault_of([](Descriptor& d) { d.sparse = 17; }) == 6, "code 6");
+  g.expect(fault_of([](Descriptor& d) { d.budget = 7; }) == 7, "code 7 at 2n-1");
+  g.expect(fault_of([](Descriptor& d) { d.budget = 8; }) == 0, "budget 2n legal");
+  g.expect(fault_of([](Descriptor&) {}, 7) == 7, "code 7 from the cap");
+  g.expect(fault_of([](Descriptor& d) { d.elems = 0; d.nvar = 0; d.list = 0; }) == 1, "first row wins");
+  g.expect(fault_of([](Descriptor& d) { d.group = 0; d.sparse = 20; }) == 3, "group before sparse");
+  g.expect(job_constants(ok, 64, 8, 100).budget_eff == 100 && job_constants(ok, 64, 8, 500).budget_eff == 128,
+           "effective budget");
+
+  Rng rng(kSeedArithmetic + 1);
+  for (int i = 0; i < 5000; ++i) {
+    Descriptor d = ok;
+    d.nvar = static_cast<uint32_t>(1 + rng() % ((1u << 28) - 1));
+    if (i < 28) d.nvar = 1u << i;
+    const int clip = 1 + static_cast<int>(rng() % 127);
+    const int thr = static_cast<int>(rng() % 128);
+    const JobConst job = job_constants(d, clip, thr, 0xfffff);
+    const uint64_t v = d.nvar;
+    g.expect(job.sigma * job.sigma <= 256 * v && (job.sigma + 1) * (job.sigma + 1) > 256 * v, "sigma");
+    int t = 0;
+    while ((uint64_t(1) << t) <= v) ++t;
+    g.expect(job.inv_shift == t, "inv_shift");
+    const unsigned __int128 exact = (static_cast<unsigned __int128>(1) << (t + 16)) / v;
+    g.expect(job.inv_mant == std::min<unsigned __int128>(exact, (1u << 17) - 1), "inv_mant");
+    g.expect(job.inv_mant < (1u << 17), "inv_mant fits 17 bits");
+    g.expect(job.clip_radius == uint64_t(clip) * v && job.thr_radius == uint64_t(thr) * v, "radii");
+    SlotRecord slot;
+    slot.clip = clip;
+    slot.inv_mant = job.inv_mant;
+    slot.inv_shift = job.inv_shift;
+    g.expect(llr_magnitude(job.clip_radius, slot) == uint64_t(clip), "clip radius maps to the clip");
+    g.expect(llr_magnitude(0, slot) == 0, "zero delta");
+  }
+}
+
+void test_load_beats() {
+  Group g("load-bus beat counts against the package table");
+  const int table[9] = {0, 3, 4, 5, 6, 7, 9, 12, 13};
+  for (int n = 1; n <= 8; ++n) g.expect(load_beats(n) == table[n], "load_beats " + std::to_string(n));
+  const int gmin[9] = {0, 8, 16, 24, 32, 48, 64, 80, 96};
+  for (int n = 1; n <= 8; ++n) g.expect(min_group(n) == gmin[n], "min_group");
+}
+
+bool bit_of(const Beat& beat, int bit) { return (beat[bit / 32] >> (bit % 32)) & 1; }
+
+int ones(const Beat& beat) {
+  int count = 0;
+  for (uint32_t w : beat) count += __builtin_popcount(w);
+  return count;
+}
+
+void test_packing() {
+  {
+    Group g("load header field placement");
+    LoadRecord rec;
+    rec.slot.list = 0;
+    rec.slot.clip = 0;
+    rec.slot.layers = 1;
+    rec.tenant = 3;
+    std::vector<Beat> beats = pack_load(rec);
+    g.expect(ones(beats[0]) == 3 && bit_of(beats[0], 217) && bit_of(beats[0], 216) && bit_of(beats[0], 171),
+             "tenant at [217:216], layers at [174:171]");
+    rec = LoadRecord{};
+    rec.slot.list = 0;
+    rec.slot.clip = 0;
+    rec.slot.layers = 0;
+    rec.elem_tag = 0x80;
+    rec.index = 1;
+    rec.last_of_job = true;
+    rec.rob = 0x80;
+    beats = pack_load(rec);
+    g.expect(ones(beats[0]) == 4 && bit_of(beats[0], 215) && bit_of(beats[0], 192) && bit_of(beats[0], 191) &&
+                 bit_of(beats[0], 190),
+             "tag, index, last_of_job and rob");
+    rec = LoadRecord{};
+    rec.slot.list = 0;
+    rec.slot.clip = 0;
+    rec.slot.layers = 0;
+    rec.slot.tag = 1;
+    rec.slot.inv_shift = 16;
+    rec.slot.clip_radius = uint64_t(1) << 35;
+    rec.slot.qam[7] = 2;
+    rec.slot.perm[1] = 4;
+    beats = pack_load(rec);
+    g.expect(ones(beats[0]) == 5 && bit_of(beats[0], 175) && bit_of(beats[0], 4) && bit_of(beats[0], 93) &&
+                 bit_of(beats[0], 170) && bit_of(beats[0], 136),
+             "job tag at 175, inv_shift [4:0], clip_radius [93:58], qam[7] [170:169], perm[1] [136:134]");
+    rec = LoadRecord{};
+    rec.slot.list = 0;
+    rec.slot.clip = 0;
+    rec.slot.layers = 3;
+    rec.slot.lc[1].rd = 1 << 23;
+    rec.slot.lc[0].cs = 1;
+    rec.slot.lc[2].e = int64_t(1) << 35;
+    rec.slot.rs[1][2].re = 1;
+    rec.slot.rs[0][2].im = -1;
+    rec.ybar[2].re = 1 << 23;
+    beats = pack_load(rec);
+    g.expect(beats.size() == 5, "three-layer record is five beats");
+    g.expect(ones(beats[1]) == 2 && bit_of(beats[1], 247) && bit_of(beats[1], 0), "constants of layers 0 and 1");
+    g.expect(ones(beats[2]) == 1 && bit_of(beats[2], 95), "e of layer 2");
+    g.expect(ones(beats[3]) == 25 && bit_of(beats[3], 96) && bit_of(beats[3], 72) && bit_of(beats[3], 95) &&
+                 !bit_of(beats[3], 71),
+             "rs entries 1 (im, negative) and 2 (re)");
+    g.expect(ones(beats[4]) == 1 && bit_of(beats[4], 96 + 23), "vector entry 2");
+  }
+
+  Group g("load record pack and parse round trip");
+  Rng rng(kSeedPacking);
+  auto bits = [&](int width) { return static_cast<int64_t>(rng() & ((uint64_t(1) << width) - 1)); };
+  auto sbits = [&](int width) { return bits(width) - (int64_t(1) << (width - 1)); };
+  for (int i = 0; i < 2000; ++i) {
+    LoadRecord rec;
+    rec.tenant = static_cast<int>(bits(2));
+    rec.elem_tag = static_cast<int>(bits(8));
+    rec.index = static_cast<int>(bits(16));
+    rec.last_of_job = bits(1);
+    rec.rob = static_cast<int>(bits(8));
+    SlotRecord& s = rec.slot;
+    s.layers = 1 + static_cast<int>(rng() % 8);
+    s.tag = static_cast<int>(bits(8));
+    for (int l = 0; l < 8; ++l) {
+      s.qam[l] = static_cast<int>(bits(2));
+      s.perm[l] = static_cast<int>(bits(3));
+    }
+    s.list = static_cast<int>(bits(5));
+    s.sparse = static_cast<int>(bits(5));
+    s.budget = static_cast<uint32_t>(bits(20));
+    s.clip = static_cast<int>(bits(7));
+    s.clip_radius = static_cast<uint64_t>(bits(36));
+    s.thr_radius = static_cast<uint64_t>(bits(36));
+    s.inv_mant = static_cast<uint64_t>(bits(17));
+    s.inv_shift = static_cast<int>(bits(5));
+    for (int k = 0; k < s.layers; ++k) {
+      s.lc[k] = LayerConst{bits(24), bits(36), bits(36), bits(24)};
+      rec.ybar[k] = Cplx{sbits(24), sbits(24)};
+      for (int m = k + 1; m < s.layers; ++m) s.rs[k][m] = Cplx{sbits(24), sbits(24)};
+    }
+    const std::vector<Beat> beats = pack_load(rec);
+    g.expect(static_cast<int>(beats.size()) == load_beats(s.layers), "beat count");
+    const LoadRecord back = parse_load(beats);
+    bool same = back.tenant == rec.tenant && back.elem_tag == rec.elem_tag && back.index == rec.index &&
+                back.last_of_job == rec.last_of_job && back.rob == rec.rob && back.slot.layers == s.layers &&
+                back.slot.tag == s.tag && back.slot.qam == s.qam && back.slot.perm == s.perm &&
+                back.slot.list == s.list && back.slot.sparse == s.sparse && back.slot.budget == s.budget &&
+                back.slot.clip == s.clip && back.slot.clip_radius == s.clip_radius &&
+                back.slot.thr_radius == s.thr_radius && back.slot.inv_mant == s.inv_mant &&
+                back.slot.inv_shift == s.inv_shift;
+    for (int k = 0; k < s.layers; ++k) {
+      same = same && back.slot.lc[k].rd == s.lc[k].rd && back.slot.lc[k].e == s.lc[k].e &&
+             back.slot.lc[k].g == s.lc[k].g && back.slot.lc[k].cs == s.lc[k].cs && back.ybar[k].re == rec.ybar[k].re &&
+             back.ybar[k].im == rec.ybar[k].im;
+      for (int m = k + 1; m < s.layers; ++m)
+        same = same && back.slot.rs[k][m].re == s.rs[k][m].re && back.slot.rs[k][m].im == s.rs[k][m].im;
+    }
+    g.expect(same, "round trip");
+    for (const Beat& beat : beats) g.expect(beat[7] >> 26 == 0 || &beat != &beats[0], "header above bit 217 clear");
+    const std::vector<Beat> slot_beats = pack_slot(s);
+    for (size_t b = 1; b < slot_beats.size(); ++b) g.expect(slot_beats[b] == beats[b], "slot record beats");
+  }
+}
+
+void test_qrd() {
+  Group g("sorted regularized QR against double precision");
+  Rng rng(kSeedQrd);
+  for (int trial = 0; trial < 300; ++trial) {
+    const int n = 1 + trial % 8;
+    const std::array<int, kMaxLayers> qam = random_qams(rng, n, 64);
+    Stimulus s = stimulus(rng, n, qam, 5.0 + trial % 20, trial % 3 == 0 ? 8 : 64);
+    const bool duplicate = trial % 10 == 9 && n >= 2;
+    if (duplicate) {
+      for (int i = 0; i < kPorts; ++i) s.h[i][1] = s.h[i][0];
+    }
+    const uint64_t sigma = isqrt(uint64_t(s.nvar) * 256);
+    const QrdResult qr = qrd_group(s.h, n, sigma);
+
+    // augmented columns in double, f4
+    std::vector<std::vector<std::complex<double>>> a(n, std::vector<std::complex<double>>(kQrdRows));
+    std::vector<double> norm0(n);
+    for (int j = 0; j < n; ++j) {
+      for (int i = 0; i < kPorts; ++i) a[j][i] = std::complex<double>(16.0 * s.h[i][j].re, 16.0 * s.h[i][j].im);
+      a[j][kPorts + j] = double(sigma);
+      for (int i = 0; i < kQrdRows; ++i) norm0[j] += std::norm(a[j][i]);
+    }
+    int first = 0;
+    for (int j = 1; j < n; ++j) {
+      if (norm0[j] < norm0[first]) first = j;
+    }
+    g.expect(qr.perm[0] == first, "first pick is the least norm");
+    std::vector<bool> used(n);
+    for (int k = 0; k < n; ++k) {
+      g.expect(qr.perm[k] >= 0 && qr.perm[k] < n && !used[qr.perm[k]], "perm is a permutation");
+      used[qr.perm[k]] = true;
+    }
+
+    // double mgs in the model's order
+    std::vector<std::vector<std::complex<double>>> res = a;
+    double scale = 0;
+    for (int j = 0; j < n; ++j) scale = std::max(scale, std::sqrt(norm0[j]));
+    for (int k = 0; k < n; ++k) {
+      const int p = qr.perm[k];
+      double nrm = 0;
+      for (int i = 0; i < kQrdRows; ++i) nrm += std::norm(res[p][i]);
+      const double r = std::sqrt(nrm);
+      g.expect((duplicate || std::abs(qr.r[k][k].re - r) <= 4.0 + 2e-4 * scale) && qr.r[k][k].im == 0 &&
+                   qr.r[k][k].re > 0,
+               "diagonal");
+      std::vector<std::complex<double>> q(kQrdRows);
+      for (int i = 0; i < kQrdRows; ++i) {
+        q[i] = res[p][i] / r;
+        const double got_re = qr.q[k][i].re / 32768.0;
+        const double got_im = qr.q[k][i].im / 32768.0;
+        g.expect(duplicate || (std::abs(got_re - q[i].real()) < 2e-3 && std::abs(got_im - q[i].imag()) < 2e-3),
+                 "q column");
+      }
+      for (int m = k + 1; m < n; ++m) {
+        const int j = qr.perm[m];
+        std::complex<double> x = 0;
+        for (int i = 0; i < kQrdRows; ++i) x += std::conj(q[i]) * res[j][i];
+        const double off_error = std::max(std::abs(qr.r[k][m].re - x.real()), std::abs(qr.r[k][m].im - x.imag()));
+        g.expect(duplicate || off_error <= 4.0 + 2e-4 * scale, "off-diagonal");
+        for (int i = 0; i < kQrdRows; ++i) res[j][i] -= x * q[i];
+      }
+    }
+    // backward error: q r reproduces the permuted augmented matrix
+    for (int m = 0; m < n; ++m) {
+      for (int i = 0; i < kQrdRows; ++i) {
+        std::complex<double> sum = 0;
+        for (int k = 0; k <= m; ++k)
+          sum += std::complex<double>(qr.q[k][i].re, qr.q[k][i].im) * std::complex<double>(qr.r[k][m].re, qr.r[k][m].im);
+        sum /= 32768.0;
+        g.expect(std::abs(sum - a[qr.perm[m]][i]) <= 16.0 * n + 1e-4 * scale, "q r reproduces the matrix");
+      }
+    }
+    if (duplicate && (qr.perm[0] <= 1) && (qr.perm[1] <= 1))
+      g.expect(std::abs(double(qr.r[1][1].re) - std::sqrt(2.0) * sigma) < 0.05 * sigma + 8,
+               "identical columns leave the regularization");
+
+    // rotation
+    const std::array<Cplx, kMaxLayers> ybar = rotate(qr, s.y);
+    for (int k = 0; k < n; ++k) {
+      std::complex<double> z = 0;
+      for (int i = 0; i < kPorts; ++i)
+        z += std::conj(std::complex<double>(qr.q[k][i].re, qr.q[k][i].im)) * std::complex<double>(s.y[i].re, s.y[i].im);
+      z *= 16.0 / 32768.0;
+      g.expect(std::abs(ybar[k].re - z.real()) <= 1.0 && std::abs(ybar[k].im - z.imag()) <= 1.0, "rotation");
+    }
+
+    // level constants
+    JobConst job = job_constants(descriptor_of(s, 4, 4, 1000), 64, 8, 0xfffff);
+    const SlotRecord slot = slot_record(job, 0, qr);
+    for (int k = 0; k < n; ++k) {
+      const int qk = qam[qr.perm[k]];
+      const double ck = qam_scale(qk) / 65536.0;
+      const double rd = qr.r[k][k].re * ck;
+      g.expect(std::abs(slot.lc[k].rd - rd) <= 1.0, "rd");
+      const double sc2 = double(s.nvar) * qam_energy(qk) / 16384.0;
+      const double e = std::max(0.0, rd * rd / 64.0 - sc2);
+      g.expect(std::abs(slot.lc[k].e - e) <= 2.0 + 1e-6 * e + std::abs(rd) / 16.0, "e");
+      g.expect(std::abs(slot.lc[k].g - sc2 * qam_amax(qk) * qam_amax(qk)) <= qam_amax(qk) * qam_amax(qk), "g");
+      if (slot.lc[k].e > 0)
+        g.expect(std::abs(slot.lc[k].cs - std::min(16777215.0, slot.lc[k].rd * 67108864.0 / slot.lc[k].e)) <= 1.0,
+                 "cs");
+      for (int m = k + 1; m < n; ++m) {
+        const double cm = qam_scale(qam[qr.perm[m]]) / 65536.0;
+        g.expect(std::abs(slot.rs[k][m].re - qr.r[k][m].re * cm) <= 0.5 + 1e-9 &&
+                     std::abs(slot.rs[k][m].im - qr.r[k][m].im * cm) <= 0.5 + 1e-9,
+                 "rs");
+      }
+    }
+  }
+}
+
+void test_tree_arithmetic() {
+  Group g("residual and increment against an independent reading");
+  Rng rng(kSeedBrute + 7);
+  for (int trial = 0; trial < 200; ++trial) {
+    const int n = 1 + trial % 8;
+    Stimulus s = stimulus(rng, n, random_qams(rng, n, 64), 10.0, 64);
+    const JobConst job = job_constants(descriptor_of(s, 4, 4, 1000), 64, 8, 0xfffff);
+    const LoadRecord rec = record_of(s, job);
+    std::array<int, kMaxLayers> sr{}, si{};
+    std::vector<int> vr(n), vi(n);
+    for (int k = 0; k < n; ++k) {
+      const int amax = qam_amax(rec.slot.qam[rec.slot.perm[k]]);
+      sr[k] = vr[k] = 2 * static_cast<int>(rng() % (amax + 1)) - amax;
+      si[k] = vi[k] = 2 * static_cast<int>(rng() % (amax + 1)) - amax;
+    }
+    for (int k = 0; k < n; ++k) {
+      for (int imag = 0; imag < 2; ++imag) {
+        const int64_t b = residual(rec, k, imag, sr, si);
+        g.expect(b == ref_residual(rec, k, imag, vr, vi), "residual");
+        for (int sym = -15; sym <= 15; sym += 2) g.expect(increment(b, rec.slot.lc[k], sym) == ref_increment(b, rec.slot.lc[k], sym), "increment");
+      }
+    }
+  }
+}
+
+struct Tally {
+  int cases = 0;
+  int llr_mismatch = 0;
+};
+
+void test_brute_force() {
+  Rng rng(kSeedBrute);
+  Tally tally;
+  {
+    Group g("search against brute force (unlimited budget, L = 16, K = 16)");
+    for (int trial = 0; trial < 1000; ++trial) {
+      const int n = 1 + trial % 4;
+      const std::array<int, kMaxLayers> qam = random_qams(rng, n, trial % 4 == 0 ? 16 : 12);
+      const int rows = trial % 2 ? 4 : (trial % 3 ? 64 : 2);
+      const double snr = -4.0 + (trial % 17);
+      Stimulus s = stimulus(rng, n, qam, snr, rows);
+      if (trial % 50 == 7) s.y = Received{};
+      if (trial % 50 == 8 && n >= 2) {
+        for (int i = 0; i < kPorts; ++i) s.h[i][1] = s.h[i][0];
+      }
+      const int clip = trial % 5 == 0 ? 127 : (trial % 5 == 1 ? 6 : 64);
+      const JobConst job = job_constants(descriptor_of(s, 16, 16, (1u << 20) - 1), clip, static_cast<int>(trial % 20), 0xfffff);
+      const LoadRecord rec = record_of(s, job);
+      const ElementResult got = search_element(rec);
+      const Brute ref = brute(rec, got.ml_bits);
+      ++tally.cases;
+      g.expect(!got.exhausted, "not exhausted");
+      g.expect(got.ml_metric == ref.ml, "ml metric equals the brute-force minimum");
+      if (ref.ml_unique) g.expect(got.ml_bits == ref.ml_bits, "ml bits equal the brute-force argmin");
+      bool all_equal = true;
+      for (size_t b = 0; b < got.llr.size(); ++b) {
+        const int want = ref_llr(ref, got.ml_bits, b, rec.slot);
+        all_equal = all_equal && got.llr[b] == want;
+        g.expect(std::abs(got.llr[b]) <= clip, "magnitude within the clip");
+        g.expect(got.llr[b] == 0 || (got.llr[b] < 0) == (got.ml_bits[b] == 1), "sign is the ml bit");
+      }
+      if (!all_equal) ++tally.llr_mismatch;
+      g.expect(all_equal, "llrs equal brute-force max-log (trial " + std::to_string(trial) + ")");
+    }
+  }
+  std::printf("brute force: %d cases, %d with an llr mismatch\n", tally.cases, tally.llr_mismatch);
+
+  Group g("search invariants at any L and K (unlimited budget)");
+  for (int trial = 0; trial < 600; ++trial) {
+    const int n = 1 + trial % 4;
+    const std::array<int, kMaxLayers> qam = random_qams(rng, n, 14);
+    Stimulus s = stimulus(rng, n, qam, -3.0 + trial % 15, trial % 2 ? 4 : 64);
+    const uint32_t list = 1 + static_cast<uint32_t>(rng() % 16);
+    const uint32_t sparse = static_cast<uint32_t>(rng() % 17);
+    const int clip = 1 + static_cast<int>(rng() % 127);
+    const JobConst job = job_constants(descriptor_of(s, list, sparse, (1u << 20) - 1), clip, static_cast<int>(rng() % 40), 0xfffff);
+    const LoadRecord rec = record_of(s, job);
+    const ElementResult got = search_element(rec);
+    const Brute ref = brute(rec, got.ml_bits);
+    g.expect(!got.exhausted, "not exhausted");
+    g.expect(got.ml_metric == ref.ml, "ml metric is minimal");
+    for (size_t b = 0; b < got.llr.size(); ++b) {
+      const int want = ref_llr(ref, got.ml_bits, b, rec.slot);
+      g.expect(std::abs(got.llr[b]) >= std::abs(want), "magnitude never below the exact max-log");
+      g.expect(std::abs(got.llr[b]) <= clip, "magnitude within the clip");
+      g.expect(got.llr[b] == 0 || (got.llr[b] < 0) == (got.ml_bits[b] == 1), "sign is the ml bit");
+    }
+  }
+}
+
+void test_budget() {
+  Group g("budget accounting: nodes within budget, exhausted exactly when cut");
+  Rng rng(kSeedBudget);
+  int cut_in_list = 0;
+  int cut_in_rts = 0;
+  for (int trial = 0; trial < 600; ++trial) {
+    const int n = 1 + trial % 4;
+    const std::array<int, kMaxLayers> qam = random_qams(rng, n, 24);
+    Stimulus s = stimulus(rng, n, qam, -2.0 + trial % 20, trial % 2 ? 4 : 64);
+    const uint32_t list = 1 + static_cast<uint32_t>(rng() % 16);
+    const uint32_t sparse = static_cast<uint32_t>(rng() % 17);
+    Descriptor desc = descriptor_of(s, list, sparse, (1u << 20) - 1);
+    const JobConst full_job = job_constants(desc, 64, 8, 0xfffff);
+    const LoadRecord full_rec = record_of(s, full_job);
+    const ElementResult full = search_element(full_rec);
+    g.expect(!full.exhausted, "unlimited budget completes");
+
+    ElementResult list_only;
+    {
+      LoadRecord rec = full_rec;
+      rec.slot.sparse = 0;
+      list_only = search_element(rec);
+    }
+    for (int pick = 0; pick < 6; ++pick) {
+      uint32_t budget = 2 * n + static_cast<uint32_t>(rng() % (full.nodes + 4));
+      if (pick == 0) budget = 2 * n;
+      if (pick == 1) budget = full.nodes;
+      if (pick == 2 && full.nodes > 1) budget = std::max<uint32_t>(2 * n, full.nodes - 1);
+      LoadRecord rec = full_rec;
+      rec.slot.budget = budget;
+      const ElementResult got = search_element(rec);
+      g.expect(got.nodes <= budget, "nodes within budget");
+      if (full.nodes <= budget) {
+        g.expect(!got.exhausted && got.nodes == full.nodes && got.llr == full.llr, "uncut search equals unlimited");
+      } else {
+        g.expect(got.exhausted && got.nodes == budget, "cut search is flagged and spends its budget");
+        if (budget < list_only.nodes)
+          ++cut_in_list;
+        else
+          ++cut_in_rts;
+      }
+      for (size_t b = 0; b < got.llr.size(); ++b) {
+        g.expect(std::abs(got.llr[b]) <= rec.slot.clip, "clip under a cut");
+        g.expect(got.llr[b] == 0 || (got.llr[b] < 0) == (got.ml_bits[b] == 1), "sign under a cut");
+      }
+    }
+  }
+  g.expect(cut_in_list > 50 && cut_in_rts > 50, "cuts seen in both phases");
+  std::printf("budget: %d cuts in the list phase, %d in the repeated-tree search\n", cut_in_list, cut_in_rts);
+}
+
+void test_selection_order() {
+  Group g("repeated-tree search order and cost at a fully clipped element");
+  Rng rng(kSeedBrute + 11);
+  std::array<int, kMaxLayers> qam{};
+  for (int l = 0; l < 4; ++l) qam[l] = kQam64;
+  for (int trial = 0; trial < 20; ++trial) {
+    const Stimulus s = stimulus(rng, 4, qam, 30.0, 64);
+    for (uint32_t k = 0; k <= 16; ++k) {
+      const JobConst job = job_constants(descriptor_of(s, 8, k, 1000), 64, 8, 0xfffff);
+      const ElementResult got = search_element(record_of(s, job));
+      // every other leaf is beyond the clip radius, so a bit at depth d costs 2d + 1 nodes
+      uint32_t want = 16;
+      for (uint32_t i = 0; i < k; ++i) want += 2 * (i / 3) + 1;
+      g.expect(got.nodes == want, "node count for K = " + std::to_string(k));
+    }
+  }
+}
+
+void test_child_order() {
+  Group g("child order against hand-worked zigzags");
+  // with cs = 2^20 the center c is b / 16 exactly
+  LayerConst lc;
+  lc.cs = 1 << 20;
+  struct Case {
+    int qam;
+    int c;
+    std::vector<int> order;
+  };
+  const std::vector<Case> cases = {
+      {kQam16, 256, {1, 3, -1, -3}},
+      {kQam16, 255, {1, -1, 3, -3}},
+      {kQam16, 0, {1, -1, 3, -3}},
+      {kQam16, -1, {-1, 1, -3, 3}},
+      {kQam16, -256, {-1, 1, -3, 3}},
+      {kQam16, -257, {-1, -3, 1, 3}},
+      {kQam16, -512, {-1, -3, 1, 3}},
+      {kQam16, 1280, {3, 1, -1, -3}},
+      {kQam16, -5000, {-3, -1, 1, 3}},
+      {kQpsk, 100, {1, -1}},
+      {kQpsk, -100, {-1, 1}},
+      {kQam64, 1024, {5, 3, 7, 1, -1, -3, -5, -7}},
+      {kQam64, 1025, {5, 3, 7, 1, -1, -3, -5, -7}},
+      {kQam64, 1280, {5, 7, 3, 1, -1, -3, -5, -7}},
+      {kQam256, 3839, {15, 13, 11, 9, 7, 5, 3, 1, -1, -3, -5, -7, -9, -11, -13, -15}},
+      {kQam256, -300, {-1, -3, 1, -5, 3, -7, 5, -9, 7, -11, 9, -13, 11, -15, 13, 15}},
+  };
+  for (const Case& test : cases) {
+    const std::vector<int> got = child_order(16 * int64_t(test.c), lc, test.qam);
+    g.expect(got == test.order, "order at c = " + std::to_string(test.c));
+  }
+  lc.cs = (1 << 24) - 1;
+  lc.rd = 1000;
+  lc.e = 0;
+  g.expect(child_order(-(int64_t(1) << 25), lc, kQam256).front() == -15, "saturated residual clamps to -A");
+}
+
+void test_selection() {
+  Group g("repeated-tree search selection and exact counter-hypotheses");
+  Rng rng(kSeedBrute + 23);
+  int partial = 0;
+  for (int trial = 0; trial < 600; ++trial) {
+    const int n = 1 + trial % 4;
+    const std::array<int, kMaxLayers> qam = random_qams(rng, n, 14);
+    Stimulus s = stimulus(rng, n, qam, -3.0 + trial % 12, trial % 2 ? 4 : 2);
+    const uint32_t list = 1 + static_cast<uint32_t>(rng() % 4);
+    const uint32_t sparse = static_cast<uint32_t>(rng() % 10);
+    const JobConst job = job_constants(descriptor_of(s, list, sparse, (1u << 20) - 1), 1 + static_cast<int>(rng() % 127),
+                                       static_cast<int>(rng() % 60), 0xfffff);
+    LoadRecord rec = record_of(s, job);
+    ElementResult got = search_element(rec);
+
+    // a threshold exactly at one bit's distance leaves that bit out of class 2
+    if (trial % 3 == 0) {
+      for (size_t b = 0; b < got.list_lambda.size(); ++b) {
+        if (got.list_lambda[b] != kLambdaMissing) {
+          rec.slot.thr_radius = got.list_lambda[b] - got.ml_metric + (trial % 6 == 0 ? 0 : 1);
+          got = search_element(rec);
+          break;
+        }
+      }
+    }
+
+    // tree order from the specification's reading: depth, then label
+    std::vector<int> inverse(n);
+    for (int k = 0; k < n; ++k) inverse[rec.slot.perm[k]] = k;
+    std::vector<std::pair<int, int>> keys;
+    for (int l = 0; l < n; ++l) {
+      for (int j = 0; j < qam_bits(qam[l]); ++j) keys.push_back({2 * (n - 1 - inverse[l]) + (j & 1), j});
+    }
+    std::vector<int> order(keys.size());
+    for (size_t b = 0; b < order.size(); ++b) order[b] = static_cast<int>(b);
+    std::sort(order.begin(), order.end(), [&](int x, int y) { return keys[x] < keys[y]; });
+    std::vector<int> want;
+    for (int b : order) {
+      if (got.list_lambda[b] == kLambdaMissing) want.push_back(b);
+    }
+    for (int b : order) {
+      if (got.list_lambda[b] != kLambdaMissing && got.list_lambda[b] - got.ml_metric < rec.slot.thr_radius)
+        want.push_back(b);
+    }
+    if (want.size() > sparse) want.resize(sparse);
+    g.expect(got.list_complete && got.selected == want, "selected bits (trial " + std::to_string(trial) + ")");
+
+    // a searched bit gets the exact counter-hypothesis, the others keep the list value
+    const Brute ref = brute(rec, got.ml_bits);
+    std::vector<bool> searched(got.llr.size());
+    for (int b : got.selected) searched[b] = true;
+    partial += got.selected.size() < keys.size();
+    for (size_t b = 0; b < got.llr.size(); ++b) {
+      if (searched[b]) {
+        g.expect(got.llr[b] == ref_llr(ref, got.ml_bits, b, rec.slot), "searched bit is exact");
+      } else {
+        // leaves of other bits' searches may lower it, never below the exact value
+        Brute listed = ref;
+        listed.lambda[b] = got.list_lambda[b];
+        const int from_list = std::abs(ref_llr(listed, got.ml_bits, b, rec.slot));
+        const int exact = std::abs(ref_llr(ref, got.ml_bits, b, rec.slot));
+        const int magnitude = std::abs(got.llr[b]);
+        g.expect(magnitude <= from_list && magnitude >= exact, "unsearched bit between exact and list value");
+        if (got.selected.empty()) g.expect(magnitude == from_list, "unsearched bit keeps its list value");
+      }
+    }
+  }
+  g.expect(partial > 100, "cases with unsearched bits");
+}
+
+// one QPSK layer with inc(b, s) = (b - 512 s)^2 / 64, worked by hand: leaves (1, 1) 3625,
+// (1, -1) 6953, (-1, 1) 11817, (-1, -1) 15145; clip radius 6400, one LSB 100
+void test_hand_traced() {
+  Group g("hand-traced QPSK tree: node accounting, radius rule and cuts");
+  LoadRecord rec;
+  SlotRecord& slot = rec.slot;
+  slot.layers = 1;
+  slot.qam[0] = kQpsk;
+  slot.clip = 64;
+  slot.clip_radius = 6400;
+  slot.inv_mant = 83886;
+  slot.inv_shift = 7;
+  slot.lc[0] = LayerConst{512, 4096, 0, 1 << 23};
+  rec.ybar[0] = Cplx{256, 104};
+
+  struct Case {
+    int list;
+    int sparse;
+    int threshold;
+    uint32_t budget;
+    std::vector<int> llr;
+    uint32_t nodes;
+    bool exhausted;
+    std::vector<int> selected;
+  };
+  const std::vector<Case> cases = {
+      {1, 2, 8, 1000, {64, 33}, 9, false, {0, 1}},
+      {1, 1, 8, 1000, {64, 64}, 6, false, {0}},
+      {1, 0, 8, 1000, {64, 64}, 4, false, {}},
+      {2, 2, 8, 1000, {64, 33}, 6, false, {0}},
+      {2, 2, 40, 1000, {64, 33}, 9, false, {0, 1}},
+      {1, 2, 8, 9, {64, 33}, 9, false, {0, 1}},
+      {1, 2, 8, 8, {64, 33}, 8, true, {0, 1}},
+      {1, 2, 8, 7, {64, 64}, 7, true, {0, 1}},
+      {1, 2, 8, 4, {64, 64}, 4, true, {0, 1}},
+      {1, 2, 8, 3, {64, 64}, 3, true, {}},
+      {2, 2, 8, 3, {64, 33}, 3, true, {}},
+  };
+  for (size_t i = 0; i < cases.size(); ++i) {
+    const Case& c = cases[i];
+    slot.list = c.list;
+    slot.sparse = c.sparse;
+    slot.thr_radius = uint64_t(c.threshold) * 100;
+    slot.budget = c.budget;
+    const ElementResult got = search_element(rec);
+    const std::string name = "case " + std::to_string(i);
+    g.expect(got.llr == c.llr, name + " llr");
+    g.expect(got.nodes == c.nodes, name + " nodes");
+    g.expect(got.exhausted == c.exhausted, name + " exhausted");
+    g.expect(got.selected == c.selected, name + " selected");
+    g.expect(got.ml_metric == 3625, name + " ml metric");
+  }
+}
+
+void test_dpi() {
+  Group g("DPI-C entry points");
+  Rng rng(kSeedPacking + 1);
+  for (int trial = 0; trial < 40; ++trial) {
+    const int n = 1 + trial % 8;
+    const std::array<int, kMaxLayers> qam = random_qams(rng, n, 64);
+    const Stimulus s = stimulus(rng, n, qam, 8.0, 64);
+    int qam_word = 0;
+    for (int l = 0; l < 8; ++l) qam_word |= qam[l] << (2 * l);
+    std::vector<uint32_t> chan(512);
+    for (int j = 0; j < n; ++j) {
+      for (int i = 0; i < kPorts; ++i)
+        chan[64 * j + i] = (uint32_t(uint16_t(s.h[i][j].im)) << 16) | uint16_t(s.h[i][j].re);
+    }
+    int perm[8];
+    std::vector<uint32_t> q(512), slot(88);
+    int r[128];
+    int slot_beats = 0;
+    const int budget = 300 + trial;
+    spt_model_qrd_group(n, qam_word, static_cast<int>(s.nvar), 5, 8, 6, budget, 50, 9, chan.data(), perm, q.data(), r,
+                        slot.data(), &slot_beats);
+
+    const JobConst job = job_constants(descriptor_of(s, 8, 6, budget), 50, 9, 0xfffff);
+    const QrdResult qr = qrd_group(s.h, n, job.sigma);
+    const SlotRecord record = slot_record(job, 5, qr);
+    const std::vector<Beat> want = pack_slot(record);
+    g.expect(slot_beats == static_cast<int>(want.size()), "slot beat count");
+    for (size_t b = 0; b < want.size(); ++b) {
+      for (int w = 0; w < 8; ++w) g.expect(slot[8 * b + w] == want[b][w], "slot words");
+    }
+    for (int k = 0; k < n; ++k) {
+      g.expect(perm[k] == qr.perm[k], "perm");
+      g.expect(r[2 * (8 * k + k)] == qr.r[k][k].re, "r diagonal");
+      for (int i = 0; i < kPorts; ++i)
+        g.expect(int16_t(q[64 * k + i] & 0xffff) == qr.q[k][i].re && int16_t(q[64 * k + i] >> 16) == qr.q[k][i].im, "q words");
+    }
+
+    std::vector<uint32_t> y(64);
+    for (int i = 0; i < kPorts; ++i) y[i] = (uint32_t(uint16_t(s.y[i].im)) << 16) | uint16_t(s.y[i].re);
+    int ybar[16];
+    spt_model_rotate(n, q.data(), y.data(), ybar);
+    const std::array<Cplx, kMaxLayers> want_ybar = rotate(qr, s.y);
+    for (int k = 0; k < n; ++k) g.expect(ybar[2 * k] == want_ybar[k].re && ybar[2 * k + 1] == want_ybar[k].im, "ybar");
+
+    LoadRecord load;
+    load.slot = record;
+    load.ybar = want_ybar;
+    load.tenant = trial & 3;
+    const std::vector<Beat> beats = pack_load(load);
+    std::vector<uint32_t> words(104);
+    for (size_t b = 0; b < beats.size(); ++b) std::copy(beats[b].begin(), beats[b].end(), words.begin() + 8 * b);
+    int llr[64];
+    int bytes = 0;
+    int exhausted = 0;
+    int nodes = 0;
+    const int status = spt_model_element(words.data(), llr, &bytes, &exhausted, &nodes);
+    const ElementResult direct = search_element(load);
+    g.expect(status == 0 && bytes == static_cast<int>(direct.llr.size()) && exhausted == int(direct.exhausted) &&
+                 nodes == static_cast<int>(direct.nodes),
+             "element flags");
+    for (int b = 0; b < bytes; ++b) g.expect(llr[b] == direct.llr[b], "element bytes");
+
+    int fault = 0, budget_eff = 0, sigma = 0, inv_mant = 0, inv_shift = 0;
+    long long clip_radius = 0, thr_radius = 0;
+    spt_model_job(10, 96, n, qam_word, static_cast<int>(s.nvar), 8, 6, budget, 50, 9, 0xfffff, &fault, &budget_eff,
+                  &sigma, &inv_mant, &inv_shift, &clip_radius, &thr_radius);
+    g.expect(fault == 0 && budget_eff == budget && sigma == static_cast<int>(job.sigma) &&
+                 inv_mant == static_cast<int>(job.inv_mant) && clip_radius == static_cast<long long>(job.clip_radius),
+             "job constants");
+  }
+}
+
+// job model
+
+struct ArrayJob {
+  Descriptor desc;
+  std::vector<Channel> channels;
+  std::vector<Received> elements;
+};
+
+ArrayJob array_job(Rng& rng, int n, uint32_t elems, uint32_t group, uint32_t budget) {
+  ArrayJob job;
+  std::array<int, kMaxLayers> qam = random_qams(rng, n, 8 * n);
+  job.desc.elems = elems;
+  job.desc.group = group;
+  job.desc.layers = static_cast<uint32_t>(n);
+  job.desc.qam = qam;
+  job.desc.list = 4;
+  job.desc.sparse = 6;
+  job.desc.budget = budget;
+  for (uint32_t e = 0; e < elems; ++e) {
+    if (e % group == 0) {
+      Stimulus s = stimulus(rng, n, qam, 3.0, 64);
+      job.channels.push_back(s.h);
+      job.desc.nvar = s.nvar;
+    }
+    Stimulus s = stimulus(rng, n, qam, 3.0, 64);
+    s.h = job.channels.back();
+    job.elements.push_back(s.y);
+  }
+  return job;
+}
+
+uint32_t word(const Cplx& c) { return (uint32_t(uint16_t(c.im)) << 16) | uint16_t(c.re); }
+
+std::vector<std::vector<uint32_t>> chan_beats(const ArrayJob& job) {
+  std::vector<std::vector<uint32_t>> beats;
+  for (const Channel& h : job.channels) {
+    for (uint32_t j = 0; j < job.desc.layers; ++j) {
+      for (int b = 0; b < 8; ++b) {
+        std::vector<uint32_t> data(8);
+        for (int m = 0; m < 8; ++m) data[m] = word(h[8 * b + m][j]);
+        beats.push_back(data);
+      }
+    }
+  }
+  return beats;
+}
+
+std::vector<std::vector<uint32_t>> ant_beats(const ArrayJob& job) {
+  std::vector<std::vector<uint32_t>> beats;
+  for (const Received& y : job.elements) {
+    for (int k = 0; k < 4; ++k) {
+      std::vector<uint32_t> data(16);
+      for (int m = 0; m < 16; ++m) data[m] = word(y[16 * k + m]);
+      beats.push_back(data);
+    }
+  }
+  return beats;
+}
+
+ExpectedElement direct(const ArrayJob& job, int tag, uint32_t index, int clip, int thr, uint32_t cap) {
+  const JobConst constants = job_constants(job.desc, clip, thr, cap);
+  const QrdResult qr = qrd_group(job.channels[index / job.desc.group], static_cast<int>(job.desc.layers), constants.sigma);
+  LoadRecord load;
+  load.slot = slot_record(constants, tag, qr);
+  load.ybar = rotate(qr, job.elements[index]);
+  const ElementResult result = search_element(load);
+  ExpectedElement e;
+  e.tag = tag;
+  e.index = static_cast<int>(index);
+  e.last_of_job = index + 1 == job.desc.elems;
+  e.exhausted = result.exhausted;
+  e.nodes = result.nodes;
+  e.bytes = result.llr;
+  return e;
+}
+
+void send(JobModel& model, int tenant, bool ant, int tag, const std::vector<std::vector<uint32_t>>& beats, size_t from,
+          size_t to, bool last_at_end) {
+  for (size_t i = from; i < to; ++i) {
+    const bool last = last_at_end && i + 1 == to;
+    if (ant)
+      model.ant_beat(tenant, tag, last, beats[i].data());
+    else
+      model.chan_beat(tenant, tag, last, beats[i].data());
+  }
+}
+
+bool same_element(const ExpectedElement& a, const ExpectedElement& b) {
+  return a.tag == b.tag && a.index == b.index && a.last_of_job == b.last_of_job && a.exhausted == b.exhausted &&
+         a.nodes == b.nodes && a.bytes == b.bytes;
+}
+
+void test_job_model() {
+  Rng rng(kSeedJobs);
+  {
+    Group g("job model: clean jobs, streams a job apart, completion order");
+    JobModel model;
+    const int t = 2;
+    check(!model.submit(t, Descriptor{}, 64, 8, 0xfffff).ok, "job model: submit to a disabled tenant is refused");
+    g.expect(model.counters(t).refused == 1, "refused counted");
+    model.set_enabled(t, true);
+    const ArrayJob first = array_job(rng, 2, 40, 16, 200);
+    const ArrayJob second = array_job(rng, 3, 30, 24, 300);
+    const SubmitResult a = model.submit(t, first.desc, 64, 8, 0xfffff);
+    const SubmitResult b = model.submit(t, second.desc, 40, 4, 250);
+    g.expect(a.ok && b.ok && a.tag == 0 && b.tag == 1 && a.fault == 0 && b.fault == 0, "tags 0 and 1");
+
+    // channel stream runs a whole job ahead of the antenna stream
+    const auto c1 = chan_beats(first);
+    const auto c2 = chan_beats(second);
+    const auto a1 = ant_beats(first);
+    const auto a2 = ant_beats(second);
+    send(model, t, false, 0, c1, 0, c1.size(), true);
+    send(model, t, false, 1, c2, 0, c2.size(), true);
+    g.expect(model.expected(t).empty(), "nothing accepted before antenna data");
+    send(model, t, true, 0, a1, 0, 4 * 17, false);
+    g.expect(model.expected(t).size() == 17, "17 elements accepted");
+    send(model, t, true, 0, a1, 4 * 17, a1.size(), true);
+    send(model, t, true, 1, a2, 0, a2.size(), true);
+    g.expect(model.expected(t).size() == 70, "70 elements expected");
+    for (uint32_t e = 0; e < 40; ++e) {
+      const ExpectedElement got = model.pop_expected(t);
+      g.expect(same_element(got, direct(first, 0, e, 64, 8, 0xfffff)), "first job element " + std::to_string(e));
+      if (e < 39) g.expect(model.completions(t).empty(), "no completion before the last element");
+    }
+    g.expect(model.completions(t).size() == 1 && model.completions(t).front().tag == 0 &&
+                 model.completions(t).front().accepted == 40 && model.completions(t).front().fault == 0,
+             "first job completes");
+    for (uint32_t e = 0; e < 30; ++e) {
+      const ExpectedElement got = model.pop_expected(t);
+      g.expect(same_element(got, direct(second, 1, e, 40, 4, 250)), "second job element with its snapshot");
+    }
+    g.expect(model.completions(t).size() == 2 && model.queue_count(t) == 0, "second job completes");
+    g.expect(model.counters(t).elems_in == 70 && model.counters(t).elems_out == 70 && model.counters(t).dropped == 0,
+             "counters");
+  }
+  {
+    Group g("job model: faults and drops");
+    JobModel model;
+    const int t = 0;
+    model.set_enabled(t, true);
+    const ArrayJob early = array_job(rng, 1, 20, 8, 50);
+    const ArrayJob bad_job = array_job(rng, 1, 20, 8, 50);
+    const ArrayJob cut = array_job(rng, 1, 20, 8, 50);
+    const ArrayJob after = array_job(rng, 1, 10, 8, 50);
+    Descriptor malformed = bad_job.desc;
+    malformed.list = 0;
+    const SubmitResult s0 = model.submit(t, early.desc, 64, 8, 0xfffff);
+    const SubmitResult s1 = model.submit(t, malformed, 64, 8, 0xfffff);
+    const SubmitResult s2 = model.submit(t, cut.desc, 64, 8, 0xfffff);
+    const SubmitResult s3 = model.submit(t, after.desc, 64, 8, 0xfffff);
+    g.expect(s1.ok && s1.fault == kFaultList && model.faults(t).size() == 1, "malformed job faults at submit");
+
+    // early antenna tlast inside element 5, channel complete
+    const auto c0 = chan_beats(early);
+    const auto a0 = ant_beats(early);
+    send(model, t, false, s0.tag, c0, 0, c0.size(), true);
+    send(model, t, true, s0.tag, a0, 0, 4 * 5 + 2, true);
+    g.expect(model.expected(t).size() == 5, "partial element dropped at an early tlast");
+    g.expect(model.faults(t).size() == 2 && model.faults(t).back().code == kFaultEarlyLast, "code 8");
+
+    // stale beat of the closed job and a beat of the malformed job are dropped
+    const uint32_t dropped = model.counters(t).dropped;
+    model.ant_beat(t, s0.tag, false, a0[0].data());
+    model.ant_beat(t, s1.tag, false, a0[0].data());
+    g.expect(model.counters(t).dropped == dropped + 2, "stale and malformed beats dropped");
+
+    // beat of the next job cuts the current one on the channel stream, late tlast on antenna
+    const auto c2 = chan_beats(cut);
+    const auto a2 = ant_beats(cut);
+    const auto c3 = chan_beats(after);
+    const auto a3 = ant_beats(after);
+    send(model, t, false, s2.tag, c2, 0, 8 + 3, false);
+    send(model, t, false, s3.tag, c3, 0, c3.size(), true);
+    g.expect(model.faults(t).size() == 3 && model.faults(t).back().code == kFaultCut && model.faults(t).back().tag == s2.tag,
+             "code 11");
+    send(model, t, true, s2.tag, a2, 0, a2.size(), false);
+    g.expect(model.faults(t).size() == 3, "late tlast does not replace the first fault");
+    model.ant_beat(t, s2.tag, true, a2[0].data());
+    send(model, t, true, s3.tag, a3, 0, 4, false);
+    model.ant_beat(t, s3.tag, false, a3[4].data(), false);
+    g.expect(model.faults(t).size() == 4 && model.faults(t).back().code == kFaultOverrun, "code 10");
+    g.expect(model.expected(t).size() == 5 + 8 + 1, "accepted elements of the faulted jobs");
+
+    while (!model.expected(t).empty()) model.pop_expected(t);
+    const auto& done = model.completions(t);
+    g.expect(done.size() == 4, "four completions");
+    if (done.size() == 4) {
+      g.expect(done[0].tag == s0.tag && done[0].fault == kFaultEarlyLast && done[0].accepted == 5, "completion 0");
+      g.expect(done[1].tag == s1.tag && done[1].fault == kFaultList && done[1].accepted == 0, "completion 1");
+      g.expect(done[2].tag == s2.tag && done[2].fault == kFaultCut && done[2].accepted == 8, "completion 2");
+      g.expect(done[3].tag == s3.tag && done[3].fault == kFaultOverrun && done[3].accepted == 1, "completion 3");
+    }
+  }
+  {
+    Group g("job model: late tlast, queue limit, tenant reset");
+    JobModel model;
+    const int t = 1;
+    model.set_enabled(t, true);
+    const ArrayJob job = array_job(rng, 1, 8, 8, 20);
+    const SubmitResult s = model.submit(t, job.desc, 64, 8, 0xfffff);
+    const auto c = chan_beats(job);
+    const auto a = ant_beats(job);
+    send(model, t, false, s.tag, c, 0, c.size(), true);
+    send(model, t, true, s.tag, a, 0, a.size(), false);
+    g.expect(model.faults(t).size() == 1 && model.faults(t).front().code == kFaultLateLast, "code 9");
+    g.expect(model.expected(t).size() == 8, "late tlast keeps the data");
+    while (!model.expected(t).empty()) model.pop_expected(t);
+    g.expect(model.completions(t).size() == 1, "late job completes");
+
+    for (int i = 0; i < 64; ++i) g.expect(model.submit(t, job.desc, 64, 8, 0xfffff).ok, "fill the queue");
+    g.expect(!model.submit(t, job.desc, 64, 8, 0xfffff).ok && model.queue_count(t) == 64, "full queue refuses");
+    g.expect(model.next_tag(t) == 65, "next tag");
+    model.begin_reset(t);
+    g.expect(!model.submit(t, job.desc, 64, 8, 0xfffff).ok, "refused in reset");
+    model.ant_beat(t, 65, false, a[0].data());
+    model.end_reset(t);
+    g.expect(model.queue_count(t) == 0 && model.expected(t).empty() && model.next_tag(t) == 65, "reset keeps the tag");
+    g.expect(!model.submit(t, job.desc, 64, 8, 0xfffff).ok, "disabled after reset");
+    model.set_enabled(t, true);
+    for (int i = 0; i < 200; ++i) model.submit(t, job.desc, 64, 8, 0xfffff);
+    g.expect(model.next_tag(t) == 129, "tags continue");
+  }
+  {
+    Group g("job model: reduced build records and vectors");
+    JobModel model(true);
+    const int t = 3;
+    model.set_enabled(t, true);
+    Descriptor desc;
+    desc.elems = 20;
+    desc.group = 16;
+    desc.layers = 2;
+    desc.qam[0] = kQam16;
+    desc.qam[1] = kQam64;
+    desc.nvar = 30000;
+    desc.list = 4;
+    desc.sparse = 8;
+    desc.budget = 400;
+    const SubmitResult s = model.submit(t, desc, 64, 8, 0xfffff);
+    const SubmitResult bad = model.submit(t, desc, 64, 8, 0xfffff);
+    const JobConst constants = job_constants(desc, 64, 8, 0xfffff);
+
+    auto record = [&](int p0, int p1, int diag0) {
+      std::vector<std::vector<uint32_t>> beats(3, std::vector<uint32_t>(8));
+      beats[0][0] = uint32_t(p0) | uint32_t(p1) << 3;
+      beats[0][1] = 25000;
+      beats[1][0] = word(Cplx{diag0, 777});
+      beats[1][1] = word(Cplx{-3000, 1500});
+      beats[2][0] = word(Cplx{-5, -5});
+      beats[2][1] = word(Cplx{9000, 0});
+      return beats;
+    };
+    const auto good = record(1, 0, 12000);
+    for (const auto& beat : good) model.fe_beat(t, s.tag, false, beat.data());
+    std::vector<ExpectedElement> want;
+    SlotRecord slot;
+    {
+      std::array<int, kMaxLayers> perm{1, 0};
+      std::array<std::array<Cplx, kMaxLayers>, kMaxLayers> r{};
+      r[0][0] = Cplx{12000 * 16, 0};
+      r[0][1] = Cplx{-3000 * 16, 1500 * 16};
+      r[1][1] = Cplx{9000 * 16, 0};
+      slot = slot_record(constants, s.tag, perm, r, 25000);
+    }
+    for (int e = 0; e < 16; ++e) {
+      std::vector<uint32_t> data(8);
+      LoadRecord load;
+      load.slot = slot;
+      for (int k = 0; k < 2; ++k) {
+        const Cplx c{int64_t(rng() % 20000) - 10000, int64_t(rng() % 20000) - 10000};
+        data[k] = word(c);
+        load.ybar[k] = Cplx{c.re * 16, c.im * 16};
+      }
+      model.fe_beat(t, s.tag, false, data.data());
+      const ElementResult result = search_element(load);
+      ExpectedElement x;
+      x.tag = s.tag;
+      x.index = e;
+      x.bytes = result.llr;
+      x.nodes = result.nodes;
+      x.exhausted = result.exhausted;
+      want.push_back(x);
+    }
+    g.expect(model.expected(t).size() == 16, "16 vectors accepted");
+    for (int e = 0; e < 16 && e < static_cast<int>(model.expected(t).size()); ++e)
+      g.expect(same_element(model.expected(t)[e], want[e]), "reduced element " + std::to_string(e));
+
+    const auto broken = record(1, 1, 12000);
+    for (const auto& beat : broken) model.fe_beat(t, s.tag, false, beat.data());
+    g.expect(model.faults(t).size() == 1 && model.faults(t).front().code == kFaultFormat, "bad order is code 12");
+    g.expect(bad.ok, "second job queued");
+    const auto zero_diag = record(0, 1, 0);
+    for (const auto& beat : zero_diag) model.fe_beat(t, bad.tag, false, beat.data());
+    g.expect(model.faults(t).size() == 2 && model.faults(t).back().code == kFaultFormat, "zero diagonal is code 12");
+    while (!model.expected(t).empty()) model.pop_expected(t);
+    g.expect(model.completions(t).size() == 2 && model.completions(t).front().accepted == 16, "reduced completions");
+  }
+}
+
+}  // namespace
+
+int main() {
+  test_arithmetic();
+  test_labels();
+  test_job_constants();
+  test_load_beats();
+  test_packing();
+  test_qrd();
+  test_tree_arithmetic();
+  test_brute_force();
+  test_budget();
+  test_selection_order();
+  test_child_order();
+  test_hand_traced();
+  test_selection();
+  test_dpi();
+  test_job_model();
+  std::printf("%d passed, %d failed\n", passed, failed);
+  return failed == 0 ? 0 : 1;
+}
