@@ -728,17 +728,20 @@ entries, 64 receive ports and sigma^2 = 10^(-SNR/10) per port are used throughou
    * - Target
      - Condition
    * - throughput, utilization, isolation
-     - 4 layers, 64-QAM, 20 dB, budget 128, G = 64, L = 8, K = 14, clip 64, threshold 8
+     - 4 layers, 64-QAM, 20 dB, budget 128, G = 64, L = 8, K = 15, clip 64, threshold 8
    * - accuracy, unlimited budget
      - budget 2^20 - 1, L = 16, K = 16, 20,000 elements each of 4-layer 16-QAM and 2-layer 256-QAM
        at 10, 15 and 20 dB with clip 64, and at 0 dB (16-QAM) and 5 dB (256-QAM) with clip 127
    * - accuracy, default budget
-     - 4-layer 16-QAM, 15 dB, budget 128, L = 8, K = 14
+     - 4-layer 16-QAM, 15 dB, budget 128, L = 8, K = 15
 
 L and K of the throughput condition were fixed from the bit-exact model before any RTL measurement,
 so that the mean node count lies between 60 and 100. At this condition every LLR clips, so the count
 is the same for every element: 16 nodes for the list phase plus 2d + 1 for each selected bit at
-depth d, whatever L is.
+depth d, whatever L is. The load bus takes six beats an element at 4 layers and so delivers at most
+64 M elements per second. Engine utilization of 85 % therefore needs at least 0.85 x 6.144 G / 64 M =
+82 nodes per element, and 48 M elements per second at that utilization allows at most 108. K = 15
+(91 nodes) is the choice inside both bounds.
 
 .. list-table:: Mean nodes per element at the throughput condition, any L from 1 to 16
    :header-rows: 1
