@@ -1,0 +1,70 @@
+module spt_ingress_jobs_checker
+  import spt_pkg::*;
+  import spt_ingress_pkg::*;
+#(
+    parameter int unsigned Streams = 2
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [NumTenants-1:0] flush_i,
+    input logic [NumTenants-1:0][TagW-1:0] desc_ing_next_tag_i,
+    input spt_tag_t [NumTenants-1:0] next_tag_q,
+    input logic [Streams-1:0][1:0] rec_valid_i,
+    input spt_ing_rec_t [Streams-1:0][1:0] rec_i,
+    input logic [Streams-1:0][NumTenants-1:0][$clog2(CloseFifoDepth):0] fifo_count_q,
+    input spt_tag_t [NumTenants-1:0] close_pos_q,
+    input logic ing_desc_close_valid_o,
+    // verilator lint_off UNUSEDSIGNAL
+    // the order check reads the tenant and tag of a close
+    input spt_close_t ing_desc_close_o,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic [NumTenants-1:0] lookup_take_o
+);
+
+  // a submit moves the next tag by one
+  for (genvar t = 0; t < NumTenants; t++) begin : gen_tenant
+    assert property (@(posedge clk) disable iff (!rst_n)
+        desc_ing_next_tag_i[t] == next_tag_q[t] || desc_ing_next_tag_i[t] == next_tag_q[t] + 1'b1);
+    assert property (@(posedge clk) disable iff (!rst_n)
+        TagW'(next_tag_q[t] - close_pos_q[t]) <= TagW'(QueueDepth));
+  end
+
+  // close records: two at most, of one tenant, second only behind a first
+  for (genvar s = 0; s < Streams; s++) begin : gen_stream
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rec_valid_i[s][1] |-> rec_valid_i[s][0] && rec_i[s][1].tenant == rec_i[s][0].tenant &&
+        rec_i[s][1].tag != rec_i[s][0].tag);
+    for (genvar t = 0; t < NumTenants; t++) begin : gen_fifo
+      assert property (@(posedge clk) disable iff (!rst_n) fifo_count_q[s][t] <= ($clog2(
+          CloseFifoDepth
+      ) + 1)'(CloseFifoDepth));
+    end
+  end
+
+  // closes leave in tag order per tenant
+  for (genvar t = 0; t < NumTenants; t++) begin : gen_order
+    spt_tag_t last_tag_q;
+    logic     last_valid_q;
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        last_valid_q <= 1'b0;
+        last_tag_q   <= '0;
+      end else if (flush_i[t]) begin
+        last_valid_q <= 1'b0;
+      end else if (ing_desc_close_valid_o && ing_desc_close_o.tenant == spt_tenant_t'(t)) begin
+        last_valid_q <= 1'b1;
+        last_tag_q   <= ing_desc_close_o.tag;
+      end
+    end
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ing_desc_close_valid_o && ing_desc_close_o.tenant == spt_tenant_t'(t) && last_valid_q |->
+        tag_older(
+        last_tag_q, ing_desc_close_o.tag
+    ));
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(lookup_take_o));
+
+endmodule
+
+bind spt_ingress_jobs spt_ingress_jobs_checker #(.Streams(Streams)) u_spt_ingress_jobs_checker (.*);

@@ -1,0 +1,337 @@
+module spt_ingress_ant
+  import spt_pkg::*;
+  import spt_ingress_pkg::*;
+(
+    input  logic                                       clk,
+    input  logic                                       rst_n,
+    input  logic          [NumTenants-1:0]             en_i,
+    input  logic          [NumTenants-1:0]             flush_i,
+    input  logic          [  AntDataW-1:0]             s_axis_ant_tdata_i,
+    input  logic          [   InUserW-1:0]             s_axis_ant_tuser_i,
+    input  logic                                       s_axis_ant_tlast_i,
+    input  logic                                       s_axis_ant_tvalid_i,
+    output logic          [NumTenants-1:0]             room_o,
+    input  logic          [NumTenants-1:0]             cur_valid_i,
+    input  spt_tag_t      [NumTenants-1:0]             cur_tag_i,
+    input  spt_job_t      [NumTenants-1:0]             cur_job_i,
+    input  logic          [NumTenants-1:0]             nxt_valid_i,
+    input  spt_tag_t      [NumTenants-1:0]             nxt_tag_i,
+    input  spt_job_t      [NumTenants-1:0]             nxt_job_i,
+    input  spt_tag_t      [NumTenants-1:0]             other_pos_i,
+    output logic          [NumTenants-1:0]             close_o,
+    output logic          [NumTenants-1:0]             close_next_o,
+    output logic          [           1:0]             rec_valid_o,
+    output spt_ing_rec_t  [           1:0]             rec_o,
+    output logic          [NumTenants-1:0]             drop_o,
+    input  logic          [NumTenants-1:0]             chan_live_valid_i,
+    input  spt_tag_t      [NumTenants-1:0]             chan_live_tag_i,
+    input  logic          [NumTenants-1:0][CountW-1:0] chan_live_count_i,
+    input  spt_tag_t      [NumTenants-1:0]             chan_closed_pos_i,
+    output logic          [NumTenants-1:0]             lookup_req_o,
+    output spt_tag_t      [NumTenants-1:0]             lookup_tag_o,
+    input  logic          [NumTenants-1:0]             lookup_take_i,
+    input  logic                                       lookup_valid_i,
+    input  spt_tenant_t                                lookup_tenant_i,
+    input  spt_tag_t                                   lookup_tag_i,
+    input  logic          [    CountW-1:0]             lookup_count_i,
+    output logic          [NumTenants-1:0]             ing_rot_elem_valid_o,
+    output spt_ing_elem_t [NumTenants-1:0]             ing_rot_elem_o,
+    input  logic                                       rot_ing_ant_rd_en_i,
+    input  spt_tenant_t                                rot_ing_ant_rd_tenant_i,
+    input  logic          [           1:0]             rot_ing_ant_rd_beat_i,
+    output logic          [  AntDataW-1:0]             ing_rot_ant_rd_data_o,
+    input  logic          [NumTenants-1:0]             rot_ing_elem_pop_i,
+    output logic          [NumTenants-1:0]             elem_in_o,
+    output logic          [NumTenants-1:0]             idle_o
+);
+
+  typedef struct packed {
+    logic [1:0]            beat;
+    logic [ElemCountW-1:0] elem;
+    logic [ElemCountW-1:0] elem_p1;
+    logic [ElemCountW-1:0] group_p1;
+  } ant_state_t;
+
+  localparam ant_state_t Fresh = '{beat: '0, elem: '0, elem_p1: 1, group_p1: 1};
+
+  ant_state_t [NumTenants-1:0] state_q;
+  logic [NumTenants-1:0][AntSlotW-1:0] wr_slot_q;
+  logic [NumTenants-1:0][AntSlotW-1:0] rd_slot_q;
+  logic [NumTenants-1:0][AntOccW-1:0] occ_q;
+  logic [NumTenants-1:0] room_q;
+  spt_ing_ant_meta_t [NumTenants-1:0][AntBufElems-1:0] meta_q;
+
+  // beat classification
+  spt_tenant_t beat_tenant;
+  spt_tag_t beat_tag;
+  ant_state_t state;
+  ant_state_t state_next;
+  // verilator lint_off UNUSEDSIGNAL
+  // the stream reads only the counts of its job
+  spt_job_t job;
+  // verilator lint_on UNUSEDSIGNAL
+  spt_tag_t job_tag;
+  logic handle;
+  logic cut;
+  logic drop;
+  logic take;
+  logic complete;
+  logic last_elem;
+  logic closing;
+  spt_fault_e close_fault;
+  logic [CountW-1:0] close_count;
+  spt_ing_ant_meta_t meta_new;
+
+  assign beat_tenant = s_axis_ant_tuser_i[InUserW-1:TagW];
+  assign beat_tag = s_axis_ant_tuser_i[TagW-1:0];
+
+  always_comb begin
+    state = state_q[beat_tenant];
+    job = cur_job_i[beat_tenant];
+    job_tag = cur_tag_i[beat_tenant];
+    handle = 1'b0;
+    cut = 1'b0;
+    drop = 1'b0;
+    rec_valid_o = '0;
+    rec_o = '0;
+
+    if (s_axis_ant_tvalid_i) begin
+      if (!en_i[beat_tenant] || flush_i[beat_tenant]) begin
+        drop = 1'b1;
+      end else if (cur_valid_i[beat_tenant] && beat_tag == cur_tag_i[beat_tenant]) begin
+        handle = 1'b1;
+      end else if (cur_valid_i[beat_tenant] && nxt_valid_i[beat_tenant] &&
+                   beat_tag == nxt_tag_i[beat_tenant]) begin
+        handle = 1'b1;
+        cut = 1'b1;
+        rec_valid_o[0] = 1'b1;
+        rec_o[0] = '{
+            tenant: beat_tenant,
+            tag: job_tag,
+            fault: FaultCut,
+            second: tag_older(job_tag, other_pos_i[beat_tenant]),
+            count: CountW'(state.elem)
+        };
+        state = Fresh;
+        job = nxt_job_i[beat_tenant];
+        job_tag = nxt_tag_i[beat_tenant];
+      end else begin
+        drop = 1'b1;
+      end
+    end
+
+    take = 1'b0;
+    complete = 1'b0;
+    closing = 1'b0;
+    close_fault = FaultNone;
+    close_count = CountW'(state.elem);
+    last_elem = state.elem_p1 == job.desc.elems;
+    state_next = state;
+    if (handle) begin
+      if (state.beat == '0 && !room_q[beat_tenant]) begin
+        drop = 1'b1;
+        closing = 1'b1;
+        close_fault = FaultOverrun;
+      end else begin
+        take = 1'b1;
+        complete = state.beat == 2'd3;
+        state_next.beat = state.beat + 1'b1;
+        if (complete) begin
+          state_next.elem = state.elem_p1;
+          state_next.elem_p1 = state.elem_p1 + 1'b1;
+          state_next.group_p1 = state.group_p1 == job.desc.group ? ElemCountW'(1) :
+              state.group_p1 + 1'b1;
+        end
+        if (complete && last_elem) begin
+          closing = 1'b1;
+          close_fault = s_axis_ant_tlast_i ? FaultNone : FaultLateLast;
+          close_count = CountW'(state.elem_p1);
+        end else if (s_axis_ant_tlast_i) begin
+          closing = 1'b1;
+          close_fault = FaultEarlyLast;
+          close_count = CountW'(state.elem) + CountW'(complete);
+        end
+      end
+    end
+
+    if (closing) begin
+      state_next = Fresh;
+      rec_valid_o[cut] = 1'b1;
+      rec_o[cut] = '{
+          tenant: beat_tenant,
+          tag: job_tag,
+          fault: close_fault,
+          second: tag_older(job_tag, other_pos_i[beat_tenant]),
+          count: close_count
+      };
+    end
+
+    meta_new = '{
+        tag: job_tag,
+        index: state.elem,
+        last_of_group: state.group_p1 == job.desc.group || last_elem,
+        last_of_job: last_elem
+    };
+  end
+
+  always_comb begin
+    close_o = '0;
+    close_next_o = '0;
+    drop_o = '0;
+    close_o[beat_tenant] = cut || closing;
+    close_next_o[beat_tenant] = cut && closing;
+    drop_o[beat_tenant] = drop;
+  end
+
+  // antenna buffer
+  spt_ram_1r1w #(
+      .Depth(NumTenants * AntBufElems * AntBeatsPerElem),
+      .Width(AntDataW)
+  ) u_ant_ram (
+      .clk(clk),
+      .wen_i(take),
+      .waddr_i({beat_tenant, wr_slot_q[beat_tenant], state.beat}),
+      .wdata_i(s_axis_ant_tdata_i),
+      .ren_i(rot_ing_ant_rd_en_i),
+      .raddr_i({
+        rot_ing_ant_rd_tenant_i, rd_slot_q[rot_ing_ant_rd_tenant_i], rot_ing_ant_rd_beat_i
+      }),
+      .rdata_o(ing_rot_ant_rd_data_o)
+  );
+
+  always_ff @(posedge clk) begin
+    if (complete) begin
+      meta_q[beat_tenant][wr_slot_q[beat_tenant]] <= meta_new;
+    end
+  end
+
+  // per-tenant buffer state and hand-off
+  for (genvar t = 0; t < NumTenants; t++) begin : gen_tenant
+
+    logic                                head_acc_q;
+    logic                                head_disc_q;
+    spt_ing_ant_meta_t                   head_q;
+    logic              [GroupCountW-1:0] head_group_q;
+    logic              [GroupCountW-1:0] next_group_q;
+    logic                                cov_valid_q;
+    spt_tag_t                            cov_tag_q;
+    logic              [     CountW-1:0] cov_count_q;
+    logic                                lookup_pend_q;
+
+    logic                                here;
+    logic                                retire;
+    logic                                pop;
+    logic              [   AntSlotW-1:0] cand_slot;
+    logic              [    AntOccW-1:0] occ_left;
+    logic              [    AntOccW-1:0] occ_next;
+    logic                                cand_valid;
+    spt_ing_ant_meta_t                   cand;
+    logic                                live_hit;
+    logic                                cov_hit;
+    logic                                cand_acc;
+    logic                                cand_disc;
+    logic              [GroupCountW-1:0] group_base;
+    logic                                partial_next;
+
+    assign here = beat_tenant == spt_tenant_t'(t);
+    assign pop = head_acc_q && rot_ing_elem_pop_i[t];
+    assign retire = !flush_i[t] && (pop || head_disc_q);
+    assign cand_slot = rd_slot_q[t] + AntSlotW'(retire);
+    assign occ_left = occ_q[t] - AntOccW'(retire);
+    assign occ_next = occ_left + AntOccW'(here && complete);
+    assign cand_valid = occ_left != '0;
+    assign cand = meta_q[t][cand_slot];
+
+    // a group becomes known once the channel stream has covered its elements
+    assign live_hit = chan_live_valid_i[t] && chan_live_tag_i[t] == cand.tag;
+    assign cov_hit = cov_valid_q && cov_tag_q == cand.tag;
+    assign cand_acc = cand_valid && (live_hit ? CountW'(cand.index) < chan_live_count_i[t] :
+                                                cov_hit && CountW'(cand.index) < cov_count_q);
+    assign cand_disc = cand_valid && !live_hit && cov_hit && !(CountW'(cand.index) < cov_count_q);
+    assign group_base = retire ? head_group_q + GroupCountW'(head_q.last_of_group) : next_group_q;
+
+    assign partial_next = here && handle ? state_next.beat != '0 : state_q[t].beat != '0;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        state_q[t]    <= Fresh;
+        wr_slot_q[t]  <= '0;
+        rd_slot_q[t]  <= '0;
+        occ_q[t]      <= '0;
+        room_q[t]     <= 1'b0;
+        head_acc_q    <= 1'b0;
+        head_disc_q   <= 1'b0;
+        head_group_q  <= '0;
+        next_group_q  <= '0;
+        cov_valid_q   <= 1'b0;
+        lookup_pend_q <= 1'b0;
+      end else begin
+        if (lookup_take_i[t]) begin
+          lookup_pend_q <= 1'b1;
+        end else if (lookup_valid_i && lookup_tenant_i == spt_tenant_t'(t)) begin
+          lookup_pend_q <= 1'b0;
+        end
+        if (flush_i[t]) begin
+          state_q[t]   <= Fresh;
+          wr_slot_q[t] <= '0;
+          rd_slot_q[t] <= '0;
+          occ_q[t]     <= '0;
+          room_q[t]    <= 1'b0;
+          head_acc_q   <= 1'b0;
+          head_disc_q  <= 1'b0;
+          head_group_q <= '0;
+          next_group_q <= '0;
+          cov_valid_q  <= 1'b0;
+        end else begin
+          if (here && handle) begin
+            state_q[t] <= state_next;
+          end
+          if (here && complete) begin
+            wr_slot_q[t] <= wr_slot_q[t] + 1'b1;
+          end
+          rd_slot_q[t] <= cand_slot;
+          occ_q[t] <= occ_next;
+          room_q[t] <= occ_next + AntOccW'(partial_next) < AntOccW'(AntBufElems);
+          head_acc_q <= (head_acc_q && !retire) || cand_acc;
+          head_disc_q <= cand_disc;
+          if (retire) begin
+            next_group_q <= group_base;
+          end
+          head_group_q <= cand.index == '0 ? '0 : group_base;
+          if (lookup_valid_i && lookup_tenant_i == spt_tenant_t'(t)) begin
+            cov_valid_q <= 1'b1;
+            cov_tag_q   <= lookup_tag_i;
+            cov_count_q <= lookup_count_i;
+          end else if (cand_valid && cov_valid_q && cand.tag != cov_tag_q) begin
+            cov_valid_q <= 1'b0;
+          end
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      head_q <= cand;
+    end
+
+    assign lookup_req_o[t] = occ_q[t] != '0 && !head_acc_q && !head_disc_q && !lookup_pend_q &&
+        !(chan_live_valid_i[t] && chan_live_tag_i[t] == head_q.tag) &&
+        !(cov_valid_q && cov_tag_q == head_q.tag) &&
+        tag_older(
+        head_q.tag, chan_closed_pos_i[t]
+    ) && !flush_i[t];
+    assign lookup_tag_o[t] = head_q.tag;
+
+    assign ing_rot_elem_valid_o[t] = head_acc_q && !flush_i[t];
+    assign ing_rot_elem_o[t] = '{
+            elem: '{tag: head_q.tag, index: head_q.index, last_of_job: head_q.last_of_job},
+            group: head_group_q,
+            last_of_group: head_q.last_of_group
+        };
+    assign elem_in_o[t] = pop && !flush_i[t];
+    assign idle_o[t] = occ_q[t] == '0 && state_q[t].beat == '0 && !lookup_pend_q;
+
+  end
+
+  assign room_o = room_q;
+
+endmodule

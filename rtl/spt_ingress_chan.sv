@@ -1,0 +1,240 @@
+module spt_ingress_chan
+  import spt_pkg::*;
+  import spt_ingress_pkg::*;
+(
+    input  logic                                        clk,
+    input  logic                                        rst_n,
+    input  logic           [NumTenants-1:0]             en_i,
+    input  logic           [NumTenants-1:0]             flush_i,
+    input  logic           [ ChanDataW-1:0]             s_axis_chan_tdata_i,
+    input  logic           [   InUserW-1:0]             s_axis_chan_tuser_i,
+    input  logic                                        s_axis_chan_tlast_i,
+    input  logic                                        s_axis_chan_tvalid_i,
+    output logic           [NumTenants-1:0]             room_o,
+    input  logic           [NumTenants-1:0]             cur_valid_i,
+    input  spt_tag_t       [NumTenants-1:0]             cur_tag_i,
+    input  spt_job_t       [NumTenants-1:0]             cur_job_i,
+    input  logic           [NumTenants-1:0]             nxt_valid_i,
+    input  spt_tag_t       [NumTenants-1:0]             nxt_tag_i,
+    input  spt_job_t       [NumTenants-1:0]             nxt_job_i,
+    input  spt_tag_t       [NumTenants-1:0]             other_pos_i,
+    output logic           [NumTenants-1:0]             close_o,
+    output logic           [NumTenants-1:0]             close_next_o,
+    output logic           [           1:0]             rec_valid_o,
+    output spt_ing_rec_t   [           1:0]             rec_o,
+    output logic           [NumTenants-1:0]             drop_o,
+    output logic           [NumTenants-1:0][CountW-1:0] live_count_o,
+    output logic           [NumTenants-1:0]             ing_qrd_matrix_valid_o,
+    output spt_matrix_id_t [NumTenants-1:0]             ing_qrd_matrix_id_o,
+    input  logic                                        qrd_ing_chan_rd_en_i,
+    input  spt_tenant_t                                 qrd_ing_chan_rd_tenant_i,
+    input  logic           [ ChanBeatW-1:0]             qrd_ing_chan_rd_addr_i,
+    output logic           [ ChanDataW-1:0]             ing_qrd_chan_rd_data_o,
+    input  logic           [NumTenants-1:0]             qrd_ing_matrix_pop_i,
+    output logic           [NumTenants-1:0]             idle_o
+);
+
+  typedef struct packed {
+    logic [ChanBeatW-1:0]   beat;
+    logic                   started;
+    logic [CountW-1:0]      remain;
+    logic [CountW-1:0]      count;
+    logic [GroupCountW-1:0] group;
+  } chan_state_t;
+
+  localparam chan_state_t Fresh = '{beat: '0, started: 1'b0, remain: '0, count: '0, group: '0};
+
+  chan_state_t    [NumTenants-1:0]                      state_q;
+  logic           [NumTenants-1:0]                      wr_buf_q;
+  logic           [NumTenants-1:0]                      rd_buf_q;
+  logic           [NumTenants-1:0][                1:0] occ_q;
+  logic           [NumTenants-1:0]                      room_q;
+  spt_matrix_id_t [NumTenants-1:0][ChanBufMatrices-1:0] id_q;
+
+  // beat classification
+  spt_tenant_t                                          beat_tenant;
+  spt_tag_t                                             beat_tag;
+  chan_state_t                                          state;
+  chan_state_t                                          state_next;
+  // verilator lint_off UNUSEDSIGNAL
+  // the stream reads only the counts of its job
+  spt_job_t                                             job;
+  // verilator lint_on UNUSEDSIGNAL
+  spt_tag_t                                             job_tag;
+  logic                                                 handle;
+  logic                                                 cut;
+  logic                                                 drop;
+  logic                                                 take;
+  logic                                                 complete;
+  logic                                                 last_matrix;
+  logic           [    CountW-1:0]                      remain;
+  logic                                                 closing;
+  spt_fault_e                                           close_fault;
+
+  assign beat_tenant = s_axis_chan_tuser_i[InUserW-1:TagW];
+  assign beat_tag = s_axis_chan_tuser_i[TagW-1:0];
+
+  always_comb begin
+    state = state_q[beat_tenant];
+    job = cur_job_i[beat_tenant];
+    job_tag = cur_tag_i[beat_tenant];
+    handle = 1'b0;
+    cut = 1'b0;
+    drop = 1'b0;
+    rec_valid_o = '0;
+    rec_o = '0;
+
+    if (s_axis_chan_tvalid_i) begin
+      if (!en_i[beat_tenant] || flush_i[beat_tenant]) begin
+        drop = 1'b1;
+      end else if (cur_valid_i[beat_tenant] && beat_tag == cur_tag_i[beat_tenant]) begin
+        handle = 1'b1;
+      end else if (cur_valid_i[beat_tenant] && nxt_valid_i[beat_tenant] &&
+                   beat_tag == nxt_tag_i[beat_tenant]) begin
+        handle = 1'b1;
+        cut = 1'b1;
+        rec_valid_o[0] = 1'b1;
+        rec_o[0] = '{
+            tenant: beat_tenant,
+            tag: job_tag,
+            fault: FaultCut,
+            second: tag_older(job_tag, other_pos_i[beat_tenant]),
+            count: state.count
+        };
+        state = Fresh;
+        job = nxt_job_i[beat_tenant];
+        job_tag = nxt_tag_i[beat_tenant];
+      end else begin
+        drop = 1'b1;
+      end
+    end
+
+    // the matrix that reaches the element count is the job's last
+    remain = state.started ? state.remain : CountW'(job.desc.elems);
+    last_matrix = remain <= CountW'(job.desc.group);
+    complete = state.beat[2:0] == 3'd7 &&
+        {1'b0, state.beat[ChanBeatW-1:3]} + 1'b1 == job.desc.layers;
+
+    take = 1'b0;
+    closing = 1'b0;
+    close_fault = FaultNone;
+    state_next = state;
+    if (handle) begin
+      if (state.beat == '0 && !room_q[beat_tenant]) begin
+        drop = 1'b1;
+        closing = 1'b1;
+        close_fault = FaultOverrun;
+      end else begin
+        take = 1'b1;
+        state_next.beat = complete ? '0 : state.beat + 1'b1;
+        if (complete) begin
+          state_next.started = 1'b1;
+          state_next.remain = remain - CountW'(job.desc.group);
+          state_next.count = last_matrix ? CountW'(job.desc.elems) :
+              state.count + CountW'(job.desc.group);
+          state_next.group = state.group + 1'b1;
+        end
+        if (complete && last_matrix) begin
+          closing = 1'b1;
+          close_fault = s_axis_chan_tlast_i ? FaultNone : FaultLateLast;
+        end else if (s_axis_chan_tlast_i) begin
+          closing = 1'b1;
+          close_fault = FaultEarlyLast;
+        end
+      end
+    end
+
+    if (closing) begin
+      rec_valid_o[cut] = 1'b1;
+      rec_o[cut] = '{
+          tenant: beat_tenant,
+          tag: job_tag,
+          fault: close_fault,
+          second: tag_older(job_tag, other_pos_i[beat_tenant]),
+          count: state_next.count
+      };
+      state_next = Fresh;
+    end
+  end
+
+  always_comb begin
+    close_o = '0;
+    close_next_o = '0;
+    drop_o = '0;
+    close_o[beat_tenant] = cut || closing;
+    close_next_o[beat_tenant] = cut && closing;
+    drop_o[beat_tenant] = drop;
+  end
+
+  // channel buffer
+  spt_ram_1r1w #(
+      .Depth(NumTenants * ChanBufMatrices * 64),
+      .Width(ChanDataW)
+  ) u_chan_ram (
+      .clk(clk),
+      .wen_i(take),
+      .waddr_i({beat_tenant, wr_buf_q[beat_tenant], state.beat}),
+      .wdata_i(s_axis_chan_tdata_i),
+      .ren_i(qrd_ing_chan_rd_en_i),
+      .raddr_i({
+        qrd_ing_chan_rd_tenant_i, rd_buf_q[qrd_ing_chan_rd_tenant_i], qrd_ing_chan_rd_addr_i
+      }),
+      .rdata_o(ing_qrd_chan_rd_data_o)
+  );
+
+  always_ff @(posedge clk) begin
+    if (take && complete) begin
+      id_q[beat_tenant][wr_buf_q[beat_tenant]] <= '{tag: job_tag, group: state.group};
+    end
+  end
+
+  for (genvar t = 0; t < NumTenants; t++) begin : gen_tenant
+
+    logic       here;
+    logic       pop;
+    logic [1:0] occ_next;
+    logic       partial_next;
+
+    assign here = beat_tenant == spt_tenant_t'(t);
+    assign pop = qrd_ing_matrix_pop_i[t] && occ_q[t] != '0 && !flush_i[t];
+    assign occ_next = occ_q[t] + 2'(here && take && complete) - 2'(pop);
+    assign partial_next = here && handle ? state_next.beat != '0 : state_q[t].beat != '0;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        state_q[t]  <= Fresh;
+        wr_buf_q[t] <= 1'b0;
+        rd_buf_q[t] <= 1'b0;
+        occ_q[t]    <= '0;
+        room_q[t]   <= 1'b0;
+      end else if (flush_i[t]) begin
+        state_q[t]  <= Fresh;
+        wr_buf_q[t] <= 1'b0;
+        rd_buf_q[t] <= 1'b0;
+        occ_q[t]    <= '0;
+        room_q[t]   <= 1'b0;
+      end else begin
+        if (here && handle) begin
+          state_q[t] <= state_next;
+        end
+        if (here && take && complete) begin
+          wr_buf_q[t] <= !wr_buf_q[t];
+        end
+        if (pop) begin
+          rd_buf_q[t] <= !rd_buf_q[t];
+        end
+        occ_q[t]  <= occ_next;
+        room_q[t] <= 2'(occ_next) + 2'(partial_next) < 2'(ChanBufMatrices);
+      end
+    end
+
+    assign live_count_o[t] = state_q[t].count;
+    assign ing_qrd_matrix_valid_o[t] = occ_q[t] != '0 && !flush_i[t];
+    assign ing_qrd_matrix_id_o[t] = id_q[t][rd_buf_q[t]];
+    assign idle_o[t] = occ_q[t] == '0 && state_q[t].beat == '0;
+
+  end
+
+  assign room_o = room_q;
+
+endmodule

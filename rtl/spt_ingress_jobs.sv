@@ -1,0 +1,463 @@
+module spt_ingress_jobs
+  import spt_pkg::*;
+  import spt_ingress_pkg::*;
+#(
+    parameter int unsigned Streams = 2
+) (
+    input  logic                                          clk,
+    input  logic                                          rst_n,
+    input  logic         [NumTenants-1:0]                 flush_i,
+    input  logic         [NumTenants-1:0][      TagW-1:0] desc_ing_next_tag_i,
+    input  logic         [NumTenants-1:0][QueueDepth-1:0] desc_ing_malformed_i,
+    output spt_tag_t     [NumTenants-1:0]                 next_tag_o,
+    output logic         [NumTenants-1:0][QueueDepth-1:0] malformed_o,
+    input  logic         [   Streams-1:0][NumTenants-1:0] fetch_req_i,
+    input  spt_tag_t     [   Streams-1:0][NumTenants-1:0] fetch_tag_i,
+    output logic         [   Streams-1:0][NumTenants-1:0] fetch_take_o,
+    output logic         [   Streams-1:0]                 fetch_valid_o,
+    output spt_tenant_t                                   fetch_tenant_o,
+    output spt_tag_t                                      fetch_tag_o,
+    output spt_job_t                                      fetch_job_o,
+    output logic                                          ing_desc_rd_req_o,
+    output spt_tenant_t                                   ing_desc_rd_tenant_o,
+    output spt_tag_t                                      ing_desc_rd_tag_o,
+    input  logic                                          desc_ing_rd_gnt_i,
+    input  logic                                          desc_ing_rd_valid_i,
+    input  spt_job_t                                      desc_ing_rd_job_i,
+    input  logic         [   Streams-1:0][           1:0] rec_valid_i,
+    input  spt_ing_rec_t [   Streams-1:0][           1:0] rec_i,
+    output spt_tag_t     [   Streams-1:0][NumTenants-1:0] closed_pos_o,
+    input  logic         [NumTenants-1:0]                 lookup_req_i,
+    input  spt_tag_t     [NumTenants-1:0]                 lookup_tag_i,
+    output logic         [NumTenants-1:0]                 lookup_take_o,
+    output logic                                          lookup_valid_o,
+    output spt_tenant_t                                   lookup_tenant_o,
+    output spt_tag_t                                      lookup_tag_o,
+    output logic         [    CountW-1:0]                 lookup_count_o,
+    output logic                                          ing_desc_close_valid_o,
+    output spt_close_t                                    ing_desc_close_o,
+    output logic         [NumTenants-1:0]                 idle_o
+);
+
+  localparam int unsigned StreamW = Streams > 1 ? $clog2(Streams) : 1;
+  localparam int unsigned RequesterW = StreamW + TenantW;
+  localparam int unsigned Requesters = 2 ** RequesterW;
+  localparam int unsigned FifoW = $clog2(CloseFifoDepth);
+  localparam int unsigned RecAddrW = TenantW + QueueSlotW;
+  localparam int unsigned RecDataW = $bits(spt_ing_rec_data_t);
+
+  // submitted jobs as seen by the ingress
+  spt_tag_t [NumTenants-1:0]                 next_tag_q;
+  logic     [NumTenants-1:0][QueueDepth-1:0] malformed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_tag_q  <= '0;
+      malformed_q <= '0;
+    end else begin
+      for (int unsigned t = 0; t < NumTenants; t++) begin
+        next_tag_q[t] <= desc_ing_next_tag_i[t];
+        if (desc_ing_next_tag_i[t] != next_tag_q[t]) begin
+          malformed_q[t][next_tag_q[t][QueueSlotW-1:0]] <=
+              desc_ing_malformed_i[t][next_tag_q[t][QueueSlotW-1:0]];
+        end
+      end
+    end
+  end
+
+  assign next_tag_o  = next_tag_q;
+  assign malformed_o = malformed_q;
+
+  // fetch arbitration over every stream and tenant
+  // verilator lint_off UNUSEDSIGNAL
+  // each function reads one field of the requester index
+  function automatic spt_tenant_t req_tenant(logic [RequesterW-1:0] id);
+    return id[TenantW-1:0];
+  endfunction
+
+  function automatic logic [StreamW-1:0] req_stream(logic [RequesterW-1:0] id);
+    return Streams > 1 ? id[RequesterW-1:TenantW] : '0;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  logic     [Requesters-1:0] fetch_req_flat;
+  logic                      req_q;
+  logic     [RequesterW-1:0] req_id_q;
+  spt_tag_t                  req_tag_q;
+  logic     [RequesterW-1:0] req_last_q;
+  logic                      req_load;
+  logic                      req_pick_found;
+  logic     [RequesterW-1:0] req_pick;
+  logic                      fetch_s1_q;
+  logic     [RequesterW-1:0] fetch_s1_id_q;
+  spt_tag_t                  fetch_s1_tag_q;
+  logic                      fetch_s2_q;
+  logic     [RequesterW-1:0] fetch_s2_id_q;
+  spt_tag_t                  fetch_s2_tag_q;
+
+  always_comb begin
+    fetch_req_flat = '0;
+    for (int unsigned s = 0; s < Streams; s++) begin
+      for (int unsigned t = 0; t < NumTenants; t++) begin
+        fetch_req_flat[{StreamW'(s), TenantW'(t)}] = fetch_req_i[s][t];
+      end
+    end
+  end
+
+  assign req_load = !req_q || desc_ing_rd_gnt_i;
+
+  always_comb begin
+    req_pick_found = 1'b0;
+    req_pick = '0;
+    for (int unsigned k = 1; k <= Requesters; k++) begin
+      logic [RequesterW-1:0] id;
+      id = req_last_q + RequesterW'(k);
+      if (!req_pick_found && fetch_req_flat[id]) begin
+        req_pick_found = 1'b1;
+        req_pick = id;
+      end
+    end
+  end
+
+  always_comb begin
+    fetch_take_o = '0;
+    if (req_load && req_pick_found) begin
+      fetch_take_o[req_stream(req_pick)][req_tenant(req_pick)] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_q      <= 1'b0;
+      req_id_q   <= '0;
+      req_tag_q  <= '0;
+      req_last_q <= '0;
+      fetch_s1_q <= 1'b0;
+      fetch_s2_q <= 1'b0;
+    end else begin
+      if (req_load) begin
+        req_q <= req_pick_found;
+        if (req_pick_found) begin
+          req_id_q   <= req_pick;
+          req_tag_q  <= fetch_tag_i[req_stream(req_pick)][req_tenant(req_pick)];
+          req_last_q <= req_pick;
+        end
+      end
+      fetch_s1_q <= req_q && desc_ing_rd_gnt_i;
+      fetch_s2_q <= fetch_s1_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (req_q && desc_ing_rd_gnt_i) begin
+      fetch_s1_id_q  <= req_id_q;
+      fetch_s1_tag_q <= req_tag_q;
+    end
+    if (fetch_s1_q) begin
+      fetch_s2_id_q  <= fetch_s1_id_q;
+      fetch_s2_tag_q <= fetch_s1_tag_q;
+    end
+  end
+
+  assign ing_desc_rd_req_o    = req_q;
+  assign ing_desc_rd_tenant_o = req_tenant(req_id_q);
+  assign ing_desc_rd_tag_o    = req_tag_q;
+
+  always_comb begin
+    fetch_valid_o = '0;
+    if (desc_ing_rd_valid_i && fetch_s2_q) begin
+      fetch_valid_o[req_stream(fetch_s2_id_q)] = 1'b1;
+    end
+  end
+  assign fetch_tenant_o = req_tenant(fetch_s2_id_q);
+  assign fetch_tag_o    = fetch_s2_tag_q;
+  assign fetch_job_o    = desc_ing_rd_job_i;
+
+  // close records, one write a cycle per stream
+  spt_tag_t          [ Streams-1:0][NumTenants-1:0]          closed_pos_q;
+  logic              [ Streams-1:0][NumTenants-1:0]          fifo_busy;
+  logic              [ Streams-1:0][NumTenants-1:0][FifoW:0] fifo_count_q;
+  logic              [ Streams-1:0]                          rec_ren;
+  logic              [RecAddrW-1:0]                          rec_raddr    [Streams];
+  spt_ing_rec_data_t [ Streams-1:0]                          rec_rdata;
+
+  for (genvar s = 0; s < Streams; s++) begin : gen_stream
+
+    spt_ing_rec_t [NumTenants-1:0][CloseFifoDepth-1:0] fifo_q;
+    logic [NumTenants-1:0][FifoW-1:0] fifo_rd_q;
+    logic [NumTenants-1:0][FifoW-1:0] fifo_wr_q;
+    logic [NumTenants-1:0] fifo_nonempty;
+    logic [NumTenants-1:0] fifo_pop;
+    logic write_found;
+    spt_tenant_t write_tenant;
+    spt_tenant_t write_last_q;
+    spt_ing_rec_t write_rec;
+    logic [RecDataW-1:0] rdata_raw;
+
+    for (genvar t = 0; t < NumTenants; t++) begin : gen_nonempty
+      assign fifo_nonempty[t] = fifo_count_q[s][t] != '0;
+      assign fifo_busy[s][t]  = fifo_nonempty[t];
+    end
+
+    always_comb begin
+      write_found  = 1'b0;
+      write_tenant = '0;
+      for (int unsigned k = 1; k <= NumTenants; k++) begin
+        spt_tenant_t t;
+        t = write_last_q + TenantW'(k);
+        if (!write_found && fifo_nonempty[t] && !flush_i[t]) begin
+          write_found  = 1'b1;
+          write_tenant = t;
+        end
+      end
+      write_rec = fifo_q[write_tenant][fifo_rd_q[write_tenant]];
+      fifo_pop = '0;
+      fifo_pop[write_tenant] = write_found;
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        fifo_rd_q    <= '0;
+        fifo_wr_q    <= '0;
+        fifo_count_q[s] <= '0;
+        write_last_q <= '0;
+        closed_pos_q[s] <= '0;
+      end else begin
+        if (write_found) begin
+          write_last_q <= write_tenant;
+        end
+        for (int unsigned t = 0; t < NumTenants; t++) begin
+          logic [1:0] pushes;
+          pushes = 2'(rec_valid_i[s][0] && rec_i[s][0].tenant == spt_tenant_t'(t)) +
+              2'(rec_valid_i[s][1] && rec_i[s][1].tenant == spt_tenant_t'(t));
+          if (flush_i[t]) begin
+            fifo_rd_q[t]       <= '0;
+            fifo_wr_q[t]       <= '0;
+            fifo_count_q[s][t] <= '0;
+            closed_pos_q[s][t] <= next_tag_q[t];
+          end else begin
+            fifo_wr_q[t] <= fifo_wr_q[t] + FifoW'(pushes);
+            fifo_count_q[s][t] <= fifo_count_q[s][t] + (FifoW + 1)'(pushes) -
+                (FifoW + 1)'(fifo_pop[t]);
+            if (fifo_pop[t]) begin
+              fifo_rd_q[t]       <= fifo_rd_q[t] + 1'b1;
+              closed_pos_q[s][t] <= fifo_q[t][fifo_rd_q[t]].tag + 1'b1;
+            end
+          end
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      for (int unsigned t = 0; t < NumTenants; t++) begin
+        if (rec_valid_i[s][0] && rec_i[s][0].tenant == spt_tenant_t'(t)) begin
+          fifo_q[t][fifo_wr_q[t]] <= rec_i[s][0];
+          if (rec_valid_i[s][1]) begin
+            fifo_q[t][fifo_wr_q[t]+1'b1] <= rec_i[s][1];
+          end
+        end else if (rec_valid_i[s][1] && rec_i[s][1].tenant == spt_tenant_t'(t)) begin
+          fifo_q[t][fifo_wr_q[t]] <= rec_i[s][1];
+        end
+      end
+    end
+
+    spt_ram_1r1w #(
+        .Depth(NumTenants * QueueDepth),
+        .Width(RecDataW)
+    ) u_rec_ram (
+        .clk    (clk),
+        .wen_i  (write_found),
+        .waddr_i({write_rec.tenant, write_rec.tag[QueueSlotW-1:0]}),
+        .wdata_i({write_rec.fault, write_rec.second, write_rec.count}),
+        .ren_i  (rec_ren[s]),
+        .raddr_i(rec_raddr[s]),
+        .rdata_o(rdata_raw)
+    );
+
+    assign rec_rdata[s] = spt_ing_rec_data_t'(rdata_raw);
+
+  end
+
+  assign closed_pos_o = closed_pos_q;
+
+  // close emitter in tag order per tenant
+  spt_tag_t    [NumTenants-1:0] close_pos_q;
+  logic        [NumTenants-1:0] close_ready;
+  logic        [NumTenants-1:0] close_skip;
+  logic                         close_found;
+  spt_tenant_t                  close_tenant;
+  spt_tenant_t                  close_last_q;
+  logic                         emit_s1_q;
+  spt_tenant_t                  emit_s1_tenant_q;
+  spt_tag_t                     emit_s1_tag_q;
+  logic                         emit_s2_q;
+  spt_close_t                   emit_s2_q_data;
+  logic        [    CountW-1:0] merged_count;
+  spt_fault_e                   merged_fault;
+
+  always_comb begin
+    for (int unsigned t = 0; t < NumTenants; t++) begin
+      logic all_closed;
+      all_closed = 1'b1;
+      for (int unsigned s = 0; s < Streams; s++) begin
+        all_closed &= tag_older(close_pos_q[t], closed_pos_q[s][t]);
+      end
+      close_skip[t]  = !flush_i[t] && close_pos_q[t] != next_tag_q[t] &&
+          malformed_q[t][close_pos_q[t][QueueSlotW-1:0]];
+      close_ready[t] = !flush_i[t] && close_pos_q[t] != next_tag_q[t] &&
+          !malformed_q[t][close_pos_q[t][QueueSlotW-1:0]] && all_closed;
+    end
+  end
+
+  always_comb begin
+    close_found  = 1'b0;
+    close_tenant = '0;
+    for (int unsigned k = 1; k <= NumTenants; k++) begin
+      spt_tenant_t t;
+      t = close_last_q + TenantW'(k);
+      if (!close_found && close_ready[t]) begin
+        close_found  = 1'b1;
+        close_tenant = t;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      close_pos_q  <= '0;
+      close_last_q <= '0;
+    end else begin
+      if (close_found) begin
+        close_last_q <= close_tenant;
+      end
+      for (int unsigned t = 0; t < NumTenants; t++) begin
+        if (flush_i[t]) begin
+          close_pos_q[t] <= next_tag_q[t];
+        end else if ((close_found && close_tenant == spt_tenant_t'(t)) || close_skip[t]) begin
+          close_pos_q[t] <= close_pos_q[t] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // the lookup takes the last stream's read port when the emitter leaves it idle
+  logic        lookup_found;
+  spt_tenant_t lookup_pick;
+  spt_tenant_t lookup_last_q;
+  logic        lookup_s1_q;
+  spt_tenant_t lookup_s1_tenant_q;
+  spt_tag_t    lookup_s1_tag_q;
+
+  always_comb begin
+    lookup_found = 1'b0;
+    lookup_pick  = '0;
+    for (int unsigned k = 1; k <= NumTenants; k++) begin
+      spt_tenant_t t;
+      t = lookup_last_q + TenantW'(k);
+      if (!lookup_found && lookup_req_i[t] && !flush_i[t]) begin
+        lookup_found = 1'b1;
+        lookup_pick  = t;
+      end
+    end
+    lookup_take_o = '0;
+    lookup_take_o[lookup_pick] = lookup_found && !close_found;
+  end
+
+  always_comb begin
+    for (int unsigned s = 0; s < Streams; s++) begin
+      rec_ren[s]   = close_found;
+      rec_raddr[s] = {close_tenant, close_pos_q[close_tenant][QueueSlotW-1:0]};
+    end
+    if (!close_found && lookup_found) begin
+      rec_ren[Streams-1]   = 1'b1;
+      rec_raddr[Streams-1] = {lookup_pick, lookup_tag_i[lookup_pick][QueueSlotW-1:0]};
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lookup_last_q <= '0;
+      lookup_s1_q   <= 1'b0;
+    end else begin
+      lookup_s1_q <= lookup_found && !close_found;
+      if (lookup_found && !close_found) begin
+        lookup_last_q <= lookup_pick;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (lookup_found && !close_found) begin
+      lookup_s1_tenant_q <= lookup_pick;
+      lookup_s1_tag_q    <= lookup_tag_i[lookup_pick];
+    end
+  end
+
+  assign lookup_valid_o  = lookup_s1_q;
+  assign lookup_tenant_o = lookup_s1_tenant_q;
+  assign lookup_tag_o    = lookup_s1_tag_q;
+  assign lookup_count_o  = rec_rdata[Streams-1].count;
+
+  // accepted count and first fault of the two streams
+  if (Streams > 1) begin : gen_merge
+    always_comb begin
+      merged_count = rec_rdata[0].count < rec_rdata[1].count ? rec_rdata[0].count :
+          rec_rdata[1].count;
+      if (!rec_rdata[0].second) begin
+        merged_fault = rec_rdata[0].fault != FaultNone ? rec_rdata[0].fault : rec_rdata[1].fault;
+      end else begin
+        merged_fault = rec_rdata[1].fault != FaultNone ? rec_rdata[1].fault : rec_rdata[0].fault;
+      end
+    end
+  end else begin : gen_single
+    assign merged_count = rec_rdata[0].count;
+    assign merged_fault = rec_rdata[0].fault;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      emit_s1_q <= 1'b0;
+      emit_s2_q <= 1'b0;
+    end else begin
+      emit_s1_q <= close_found;
+      emit_s2_q <= emit_s1_q && !flush_i[emit_s1_tenant_q];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (close_found) begin
+      emit_s1_tenant_q <= close_tenant;
+      emit_s1_tag_q    <= close_pos_q[close_tenant];
+    end
+    if (emit_s1_q) begin
+      emit_s2_q_data <= '{
+          tenant: emit_s1_tenant_q,
+          tag: emit_s1_tag_q,
+          accepted: merged_count,
+          fault: merged_fault
+      };
+    end
+  end
+
+  assign ing_desc_close_valid_o = emit_s2_q && !flush_i[emit_s2_q_data.tenant];
+  assign ing_desc_close_o       = emit_s2_q_data;
+
+  // nothing of the tenant left in flight
+  always_comb begin
+    for (int unsigned t = 0; t < NumTenants; t++) begin
+      logic busy;
+      busy = 1'b0;
+      for (int unsigned s = 0; s < Streams; s++) begin
+        busy |= fifo_busy[s][t];
+      end
+      busy |= req_q && req_tenant(req_id_q) == spt_tenant_t'(t);
+      busy |= fetch_s1_q && req_tenant(fetch_s1_id_q) == spt_tenant_t'(t);
+      busy |= fetch_s2_q && req_tenant(fetch_s2_id_q) == spt_tenant_t'(t);
+      busy |= emit_s1_q && emit_s1_tenant_q == spt_tenant_t'(t);
+      busy |= emit_s2_q && emit_s2_q_data.tenant == spt_tenant_t'(t);
+      busy |= lookup_s1_q && lookup_s1_tenant_q == spt_tenant_t'(t);
+      idle_o[t] = !busy;
+    end
+  end
+
+endmodule

@@ -1,0 +1,46 @@
+package spt_ingress_pkg;
+
+  import spt_pkg::*;
+
+  // verilator lint_off UNUSEDPARAM
+  // each stream module uses only its own sizes
+  localparam int unsigned AntSlotW = $clog2(AntBufElems);
+  localparam int unsigned AntOccW = AntSlotW + 1;
+  localparam int unsigned ChanBeatW = 6;
+  localparam int unsigned CountW = ElemCountW + 1;
+  localparam int unsigned CloseFifoDepth = 4;
+  localparam int unsigned CreditW = VecFifoW + 1;
+  // verilator lint_on UNUSEDPARAM
+
+  // job closed on one stream, waiting for its record write
+  typedef struct packed {
+    spt_tenant_t       tenant;
+    spt_tag_t          tag;
+    spt_fault_e        fault;
+    logic              second;
+    logic [CountW-1:0] count;
+  } spt_ing_rec_t;
+
+  // stored part of a close record
+  typedef struct packed {
+    spt_fault_e        fault;
+    logic              second;
+    logic [CountW-1:0] count;
+  } spt_ing_rec_data_t;
+
+  // buffered antenna element
+  typedef struct packed {
+    spt_tag_t              tag;
+    logic [ElemCountW-1:0] index;
+    logic                  last_of_group;
+    logic                  last_of_job;
+  } spt_ing_ant_meta_t;
+
+  // a is older than b within a window of 128 tags
+  function automatic logic tag_older(spt_tag_t a, spt_tag_t b);
+    spt_tag_t diff;
+    diff = b - a;
+    return diff != '0 && !diff[TagW-1];
+  endfunction
+
+endpackage
