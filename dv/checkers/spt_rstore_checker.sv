@@ -1,0 +1,141 @@
+module spt_rstore_checker
+  import spt_pkg::*;
+(
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic [NumTenants-1:0] flush,
+
+    input logic                                     slot_wr_en,
+    input spt_tenant_t                              slot_wr_tenant,
+    input logic        [    RSlotW-1:0]             slot_wr_slot,
+    input logic        [           3:0]             slot_wr_beat,
+    input logic                                     slot_commit_valid,
+    input spt_tenant_t                              slot_commit_tenant,
+    input logic        [NumTenants-1:0][RSlotW-1:0] slot_wptr,
+    input logic        [NumTenants-1:0][RSlotW-1:0] slot_rptr,
+    input logic        [NumTenants-1:0][  RSlotW:0] slot_count,
+    input logic        [NumTenants-1:0]             slot_free,
+    input logic        [NumTenants-1:0]             slot_avail,
+
+    input logic                                     vec_valid,
+    input spt_tenant_t                              vec_tenant,
+    input logic        [NumTenants-1:0][VecFifoW:0] vq_count,
+    input logic        [NumTenants-1:0]             vq_pop,
+    input logic        [NumTenants-1:0][RSlotW+1:0] head_side,
+
+    input logic        [NumTenants-1:0] head_valid,
+    input logic        [NumTenants-1:0] release_take,
+    input logic                         issue_valid,
+    input spt_tenant_t                  issue_tenant,
+    input logic                         issue_ready,
+    input logic                         issue_take,
+    input logic                         load_free_valid,
+    input spt_tenant_t                  load_free_tenant,
+    input logic        [NumTenants-1:0] load_busy,
+    input logic        [NumTenants-1:0] flush_done
+);
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // slot records written only into the free slot at the ring's write end
+  a_slot_wr_target :
+  assert property (slot_wr_en && !flush[slot_wr_tenant] |->
+                   slot_wr_beat < 4'd11 && slot_wr_slot == slot_wptr[slot_wr_tenant] &&
+                   slot_count[slot_wr_tenant] < (RSlotW + 1)'(RSlots))
+  else
+    $error(
+        "slot write t%0d slot %0d beat %0d wptr %0d count %0d",
+        slot_wr_tenant,
+        slot_wr_slot,
+        slot_wr_beat,
+        slot_wptr[slot_wr_tenant],
+        slot_count[slot_wr_tenant]
+    );
+  a_slot_commit_room :
+  assert property (slot_commit_valid && !flush[slot_commit_tenant] |->
+                   slot_count[slot_commit_tenant] < (RSlotW + 1)'(RSlots));
+
+  // vector queue
+  a_vec_room :
+  assert property (vec_valid && !flush[vec_tenant] |->
+                   vq_count[vec_tenant] < (VecFifoW + 1)'(VecFifoDepth));
+
+  // scheduler handshake
+  a_issue_head :
+  assert property (issue_valid && issue_ready |-> issue_take);
+  a_issue_valid_head :
+  assert property (issue_valid |-> head_valid[issue_tenant]);
+
+  for (genvar t = 0; t < NumTenants; t++) begin : gen_tenant
+    logic [RSlotW-1:0] head_slot;
+    logic [RSlotW-1:0] head_age;
+    assign head_slot = head_side[t][RSlotW:1];
+    assign head_age  = head_slot - slot_rptr[t];
+
+    a_slot_count_range :
+    assert property (slot_count[t] <= (RSlotW + 1)'(RSlots));
+    a_vq_count_range :
+    assert property (vq_count[t] <= (VecFifoW + 1)'(VecFifoDepth));
+    a_pop_nonempty :
+    assert property (vq_pop[t] |-> vq_count[t] != '0);
+    a_free_allocated :
+    assert property (slot_free[t] && !flush[t] |-> slot_count[t] != '0);
+
+    // every queued entry points into the allocated part of the ring
+    a_head_slot_allocated :
+    assert property (vq_count[t] != '0 && !flush[t] |-> (RSlotW + 1)'(head_age) < slot_count[t]);
+    a_release_oldest :
+    assert property (release_take[t] |-> head_slot == slot_rptr[t] && !load_busy[t]);
+    a_release_not_loading :
+    assert property (!(release_take[t] && load_free_valid && load_free_tenant == spt_tenant_t'(t)));
+    a_head_release_hidden :
+    assert property (release_take[t] |-> !head_valid[t]);
+
+    a_avail :
+    assert property (slot_avail[t] |-> slot_count[t] < (RSlotW + 1)'(RSlots) && !flush[t]);
+    a_done_after_flush :
+    assert property (flush_done[t] |-> $past(flush[t]));
+    a_no_head_in_flush :
+    assert property (flush[t] |-> !head_valid[t] && !release_take[t]);
+  end
+
+  c_release_taken :
+  cover property (|release_take);
+  c_slots_full :
+  cover property (slot_count[0] == (RSlotW + 1)'(RSlots));
+
+endmodule
+
+bind spt_rstore spt_rstore_checker u_spt_rstore_checker (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .flush             (cfg_i.tenant_flush),
+    .slot_wr_en        (fe_sto_slot_wr_en_i),
+    .slot_wr_tenant    (fe_sto_slot_wr_tenant_i),
+    .slot_wr_slot      (fe_sto_slot_wr_slot_i),
+    .slot_wr_beat      (fe_sto_slot_wr_beat_i),
+    .slot_commit_valid (fe_sto_slot_commit_i),
+    .slot_commit_tenant(fe_sto_slot_commit_tenant_i),
+    .slot_wptr         (slot_wptr_q),
+    .slot_rptr         (slot_rptr_q),
+    .slot_count        (slot_count_q),
+    .slot_free         (slot_free),
+    .slot_avail        (sto_slot_avail_o),
+    .vec_valid         (fe_sto_vec_valid_i),
+    .vec_tenant        (fe_sto_vec_tenant_i),
+    .vq_count          (vq_count_q),
+    .vq_pop            (vq_pop),
+    .head_side         (head_side),
+    .head_valid        (sto_sch_head_valid_o),
+    .release_take      (release_take),
+    .issue_valid       (sch_sto_issue_valid_i),
+    .issue_tenant      (sch_sto_issue_tenant_i),
+    .issue_ready       (sto_sch_issue_ready_o),
+    .issue_take        (issue_take),
+    .load_free_valid   (load_free_valid),
+    .load_free_tenant  (load_free_tenant),
+    .load_busy         (load_busy),
+    .flush_done        (sto_csr_flush_done_o)
+);

@@ -1,0 +1,79 @@
+module spt_rstore_load_checker
+  import spt_pkg::*;
+(
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic           [ NumTenants-1:0] flush,
+    input logic                             cmd_valid,
+    input logic                             cmd_ready,
+    input logic           [LayerCountW-1:0] cmd_layers,
+    input logic                             pend_valid,
+    input logic                             cur_valid,
+    input logic                             advance,
+    input logic                             load_valid,
+    input spt_load_beat_t                   load,
+    input spt_tenant_t                      load_tenant,
+    input logic                             slot_rd_en,
+    input logic                             vec_rd_en
+);
+
+  spt_load_hdr_t hdr;
+  assign hdr = spt_load_hdr_t'(load.data[$bits(spt_load_hdr_t)-1:0]);
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // command register
+  a_cmd_layers :
+  assert property (cmd_valid && cmd_ready |-> cmd_layers inside {[1 : MaxLayers]});
+
+  // the next element starts right after the last beat when one is pending
+  a_back_to_back :
+  assert property (cur_valid && advance && pend_valid && flush == '0 |=> cur_valid);
+
+  // beats of one element leave in order, one a cycle
+  a_beat_order :
+  assert property (load_valid && !load.last |=> (load_valid && load.beat == $past(
+      load.beat
+  ) + 1'b1 && load.engine == $past(
+      load.engine
+  ) && load.ctx == $past(
+      load.ctx
+  )) || flush[$past(
+      load_tenant
+  )]);
+  a_first_beat :
+  assert property (load_valid && load.last |=> !load_valid || load.beat == '0);
+  a_header_tenant :
+  assert property (load_valid && load.beat == '0 |-> hdr.tenant == load_tenant);
+  a_header_pad :
+  assert property (load_valid && load.beat == '0 |-> load.data[LoadDataW-1:$bits(
+      spt_load_hdr_t
+  )] == '0);
+  a_not_in_flush :
+  assert property (load_valid |-> !flush[load_tenant]);
+  a_vec_read_once :
+  assert property (vec_rd_en |-> slot_rd_en);
+
+  c_back_to_back :
+  cover property (load_valid && load.last ##1 load_valid && load.beat == '0);
+
+endmodule
+
+bind spt_rstore_load spt_rstore_load_checker u_spt_rstore_load_checker (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .flush      (flush_i),
+    .cmd_valid  (cmd_valid_i),
+    .cmd_ready  (cmd_ready_o),
+    .cmd_layers (cmd_layers_i),
+    .pend_valid (pend_valid_q),
+    .cur_valid  (cur_valid_q),
+    .advance    (advance),
+    .load_valid (load_valid_o),
+    .load       (load_o),
+    .load_tenant(load_tenant_q),
+    .slot_rd_en (slot_rd_en_o),
+    .vec_rd_en  (vec_rd_en_o)
+);

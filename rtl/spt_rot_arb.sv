@@ -1,0 +1,91 @@
+module spt_rot_arb
+  import spt_pkg::*;
+#(
+    parameter int unsigned Quantum = 32,
+    parameter int unsigned ChargeW = 4
+) (
+    input  logic                                      clk,
+    input  logic                                      rst_n,
+    input  logic        [NumTenants-1:0]              flush_i,
+    input  logic        [NumTenants-1:0][WeightW-1:0] weight_i,
+    input  logic        [NumTenants-1:0]              req_i,
+    input  logic        [NumTenants-1:0][ChargeW-1:0] charge_i,
+    output logic                                      gnt_valid_o,
+    output spt_tenant_t                               gnt_tenant_o
+);
+
+  localparam int unsigned TopW = WeightW + $clog2(Quantum + 1);
+  localparam int unsigned CountW = TopW + 2;
+
+  typedef logic signed [CountW-1:0] deficit_t;
+
+  deficit_t    [NumTenants-1:0] deficit_q;
+  deficit_t    [NumTenants-1:0] deficit_d;
+  spt_tenant_t                  last_q;
+  logic        [NumTenants-1:0] positive;
+  logic        [NumTenants-1:0] eligible;
+  logic        [NumTenants-1:0] pool;
+  logic                         replenish;
+  logic                         gnt_valid;
+  spt_tenant_t                  gnt_tenant;
+
+  // eligibility and refill
+  always_comb begin
+    for (int unsigned t = 0; t < NumTenants; t++) begin
+      positive[t] = deficit_q[t] > deficit_t'(0);
+    end
+    eligible  = req_i & positive;
+    replenish = |req_i && !(|eligible);
+    pool      = replenish ? req_i : eligible;
+  end
+
+  // round robin after the last grant
+  always_comb begin
+    gnt_valid  = 1'b0;
+    gnt_tenant = last_q;
+    for (int unsigned offset = 1; offset <= NumTenants; offset++) begin
+      spt_tenant_t candidate;
+      candidate = last_q + spt_tenant_t'(offset);
+      if (!gnt_valid && pool[candidate]) begin
+        gnt_valid  = 1'b1;
+        gnt_tenant = candidate;
+      end
+    end
+  end
+
+  assign gnt_valid_o  = gnt_valid;
+  assign gnt_tenant_o = gnt_tenant;
+
+  // deficit update
+  always_comb begin
+    for (int unsigned t = 0; t < NumTenants; t++) begin
+      deficit_t top;
+      deficit_t refilled;
+      top = deficit_t'(weight_i[t]) * deficit_t'(Quantum);
+      refilled = deficit_q[t] + top;
+      deficit_d[t] = deficit_q[t];
+      if (replenish) begin
+        deficit_d[t] = refilled < top ? refilled : top;
+      end
+      if (gnt_valid && gnt_tenant == spt_tenant_t'(t)) begin
+        deficit_d[t] = deficit_d[t] - deficit_t'(charge_i[t]);
+      end
+      if (flush_i[t]) begin
+        deficit_d[t] = '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      deficit_q <= '0;
+      last_q    <= '0;
+    end else begin
+      deficit_q <= deficit_d;
+      if (gnt_valid) begin
+        last_q <= gnt_tenant;
+      end
+    end
+  end
+
+endmodule
