@@ -1,0 +1,91 @@
+SHELL := /bin/bash
+export TMPDIR := /tmp
+
+VARIANT ?= array
+DESIGN ?= spt_top_array
+UNIT ?=
+SEED ?= 1
+
+LINT_TOPS ?=
+LINT_UNITS ?= spt_rst_sync spt_ram_sp spt_ram_1r1w
+LINT_PARAMS_spt_ram_sp := -GDepth=512 -GWidth=40
+LINT_PARAMS_spt_ram_1r1w := -GDepth=512 -GWidth=40
+
+SYN_WORK ?= $(CURDIR)/build/syn
+
+HARNESS_DIR_array := obj_dir
+HARNESS_DIR_reduced := obj_dir_reduced
+HARNESS_SOURCES = $(wildcard dv/harness/*.cpp) $(shell grep -L 'int main' dv/model/*.cpp 2> /dev/null)
+
+VERILATOR_LINT := verilator --lint-only -Wall --quiet $(wildcard dv/lint/*.vlt)
+SLANG_LINT := slang -q -Wunused -Werror -f dv/lint/slang.f
+COMMON_SOURCES := $(shell grep -v '^-' rtl/spt_common.f)
+
+build_list = rtl/$(patsubst spt_top_%,spt_%,$(1)).f
+
+# tops once they exist, otherwise each unit alone
+ifneq ($(strip $(LINT_TOPS)),)
+CHECK_TARGETS := $(LINT_TOPS)
+check_sources = -f $(call build_list,$(1))
+else
+CHECK_TARGETS := $(LINT_UNITS)
+check_sources = -f rtl/spt_common.f $(filter-out $(COMMON_SOURCES),rtl/$(1).sv) $(LINT_PARAMS_$(1))
+endif
+
+LATCH_CELLS := t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$sr
+elab_script = read_slang --top $(1) $(call check_sources,$(1)); hierarchy -check -top $(1); proc; flatten; \
+  select -assert-none $(LATCH_CELLS); check -assert
+
+.PHONY: lint elab test unit harness synth pnr flow-home
+.PHONY: $(addprefix lint-,$(CHECK_TARGETS)) $(addprefix elab-,$(CHECK_TARGETS))
+
+lint: $(addprefix lint-,$(CHECK_TARGETS))
+
+$(addprefix lint-,$(CHECK_TARGETS)): lint-%:
+	$(VERILATOR_LINT) --top-module $* $(call check_sources,$*)
+	$(SLANG_LINT) --top $* $(call check_sources,$*)
+
+elab: $(addprefix elab-,$(CHECK_TARGETS))
+
+$(addprefix elab-,$(CHECK_TARGETS)): elab-%:
+	@mkdir -p build/elab
+	yosys -q -l build/elab/$*.log -p '$(call elab_script,$*)'
+
+test:
+	dv/run_tests.sh dv/tests/$(VARIANT).list
+
+# unit testbench, built and run from a random initial state
+unit:
+	@test -n "$(UNIT)" || { echo "unit: set UNIT=<name>"; exit 1; }
+	@mkdir -p build/unit/$(UNIT)
+	verilator --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique -j 0 \
+	  --quiet -CFLAGS -I$(CURDIR)/dv/model --top-module tb_$(UNIT) \
+	  -f dv/unit/$(UNIT)/files.f dv/unit/$(UNIT)/tb_$(UNIT).sv \
+	  -Mdir build/unit/$(UNIT) -o tb_$(UNIT)
+	build/unit/$(UNIT)/tb_$(UNIT) +verilator+rand+reset+2 +verilator+seed+$(SEED) \
+	  | tee build/unit/$(UNIT)/run.log; test $${PIPESTATUS[0]} -eq 0
+	@grep -q '^PASS' build/unit/$(UNIT)/run.log && ! grep -q '^FAIL' build/unit/$(UNIT)/run.log \
+	  || { echo "unit $(UNIT): no PASS line"; exit 1; }
+
+# array harness in obj_dir, reduced harness in obj_dir_reduced
+harness:
+	@test -n "$(HARNESS_DIR_$(VARIANT))" || { echo "harness: VARIANT must be array or reduced"; exit 1; }
+	verilator --cc --exe --build -j 0 --assert -Wno-fatal --x-assign unique --x-initial unique \
+	  -CFLAGS -O2 -CFLAGS -I$(CURDIR)/dv/model -CFLAGS -I$(CURDIR)/dv/harness \
+	  -CFLAGS -DSPT_VARIANT_$(VARIANT) --top-module spt_top_$(VARIANT) \
+	  -f $(call build_list,spt_top_$(VARIANT)) $(HARNESS_SOURCES) \
+	  --Mdir $(HARNESS_DIR_$(VARIANT)) -o spt_harness
+
+ORFS := $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+  SPT_ROOT=$(CURDIR) SPT_DESIGN=$(DESIGN) WORK_HOME=$(SYN_WORK)
+
+synth pnr: flow-home
+
+flow-home:
+	@test -f "$(FLOW_HOME)/Makefile" || { echo "set FLOW_HOME to the OpenROAD flow folder"; exit 1; }
+
+synth:
+	$(ORFS) synth
+
+pnr:
+	$(ORFS) finish

@@ -1,0 +1,34 @@
+export SPT_ROOT ?= $(abspath $(dir $(DESIGN_CONFIG))..)
+export SPT_DESIGN ?= spt_top_array
+SPT_FILE_LIST := rtl/$(if $(filter spt_top_reduced,$(SPT_DESIGN)),spt_reduced,spt_array).f
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(SPT_DESIGN)
+export DESIGN_NICKNAME = $(SPT_DESIGN)
+export VERILOG_FILES := $(shell $(SPT_ROOT)/scripts/flist.sh $(SPT_ROOT) $(SPT_FILE_LIST))
+export SDC_FILE = $(SPT_ROOT)/syn/constraint.sdc
+
+# synthesis
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export VERILOG_DEFINES = -D SPT_ASAP7_MACROS
+
+# arithmetic maps through the generic flow, not the platform adder cells
+export ADDER_MAP_FILE :=
+
+# macros
+export ADDITIONAL_LEFS = $(sort $(wildcard $(PLATFORM_DIR)/lef/fakeram7_*.lef $(PLATFORM_DIR)/lef/fakeregfile_*.lef))
+export ADDITIONAL_LIBS = $(sort $(wildcard $(PLATFORM_DIR)/lib/NLDM/fakeram7_*.lib $(PLATFORM_DIR)/lib/NLDM/fakeregfile_*.lib))
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# floorplan and placement
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.60
+export TNS_END_PERCENT = 100
