@@ -36,7 +36,7 @@ LATCH_CELLS := t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$sr
 elab_script = read_slang --top $(1) $(call check_sources,$(1)); hierarchy -check -top $(1); proc; flatten; \
   select -assert-none $(LATCH_CELLS); check -assert
 
-.PHONY: lint elab test unit harness synth pnr flow-home
+.PHONY: lint elab test unit harness model synth pnr flow-home
 .PHONY: $(addprefix lint-,$(CHECK_TARGETS)) $(addprefix elab-,$(CHECK_TARGETS))
 
 lint: $(addprefix lint-,$(CHECK_TARGETS))
@@ -66,6 +66,13 @@ unit:
 	  | tee build/unit/$(UNIT)/run.log; test $${PIPESTATUS[0]} -eq 0
 	@grep -q '^PASS' build/unit/$(UNIT)/run.log && ! grep -q '^FAIL' build/unit/$(UNIT)/run.log \
 	  || { echo "unit $(UNIT): no PASS line"; exit 1; }
+
+# bit-exact model self-tests
+model:
+	@mkdir -p build/model
+	g++ -std=c++17 -O2 -o build/model/test_model dv/model/test_model.cpp dv/model/spt_model.cpp \
+	  dv/model/spt_job_model.cpp dv/model/spt_model_dpi.cpp
+	build/model/test_model
 
 # array harness in obj_dir, reduced harness in obj_dir_reduced
 harness:
