@@ -1,0 +1,38 @@
+module spt_llr_checker
+  import spt_pkg::*;
+  import spt_tse_pkg::*;
+(
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic                             kill,
+    input logic                             eng_egr_res_valid_o,
+    input spt_result_beat_t                 eng_egr_res_o,
+    input logic                             egr_eng_res_ready_i,
+    input logic             [BitCountW-1:0] total_bits_q,
+    input logic             [BitCountW-1:0] walk_index_q,
+    input logic             [BitCountW-1:0] landed_q,
+    input logic                             walk_active_q,
+    input logic                             assembly_full_q
+);
+
+  // an offered beat stays unchanged until taken, unless its context is killed
+  assert property (@(posedge clk) disable iff (!rst_n)
+      eng_egr_res_valid_o && !egr_eng_res_ready_i && !kill |=>
+      eng_egr_res_valid_o && $stable(
+      eng_egr_res_o
+  ));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      eng_egr_res_valid_o |-> eng_egr_res_o.bytes inside {[1 : 16]} &&
+      (eng_egr_res_o.last || eng_egr_res_o.bytes == 5'd16));
+
+  // bits are issued once and land in order
+  assert property (@(posedge clk) disable iff (!rst_n) walk_active_q |-> walk_index_q < total_bits_q);
+
+  assert property (@(posedge clk) disable iff (!rst_n) landed_q <= walk_index_q);
+
+  assert property (@(posedge clk) disable iff (!rst_n) walk_active_q |-> !assembly_full_q);
+
+endmodule
+
+bind spt_llr spt_llr_checker u_spt_llr_checker (.*);

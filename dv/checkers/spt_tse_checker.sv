@@ -1,0 +1,105 @@
+module spt_tse_checker
+  import spt_pkg::*;
+  import spt_tse_pkg::*;
+(
+    input logic                             clk,
+    input logic                             rst_n,
+    input spt_ctx_phase_e                   phase_q                 [NumContexts],
+    input logic                             busy_q                  [NumContexts],
+    input spt_load_hdr_t                    hdr_q                   [NumContexts],
+    input logic           [    BudgetW-1:0] nodes_q                 [NumContexts],
+    input logic           [     LevelW-1:0] depth_q                 [NumContexts],
+    input logic           [    RadiusW-1:0] radius_q                [NumContexts],
+    input logic           [NumContexts-1:0] free_pending_q,
+    input logic           [NumContexts-1:0] kill_now,
+    input logic                             hdr_valid,
+    input logic           [   ContextW-1:0] hdr_ctx,
+    input logic                             last_valid,
+    input logic           [   ContextW-1:0] last_ctx,
+    input logic                             copy_done,
+    input logic           [   ContextW-1:0] copy_ctx,
+    input logic                             issue_valid,
+    input logic           [   ContextW-1:0] issue_ctx,
+    input logic                             wb_live,
+    input logic           [   ContextW-1:0] wb_ctx,
+    input logic           [    MetricW-1:0] wb_metric,
+    input logic                             wb_prune,
+    input logic                             wb_leaf_taken,
+    input logic                             list_insert,
+    input logic                             list_radius_valid,
+    input logic           [   ContextW-1:0] list_radius_ctx,
+    input logic           [    RadiusW-1:0] list_radius,
+    input logic                             eng_sch_node_valid_o,
+    input logic                             eng_sch_ctx_free_valid_o,
+    input logic           [   ContextW-1:0] eng_sch_ctx_free_ctx_o,
+    input logic                             rts_tse_init_done_i,
+    input logic           [   ContextW-1:0] rts_tse_init_ctx_i,
+    input logic                             rts_tse_start_done_i,
+    input logic           [   ContextW-1:0] rts_tse_start_ctx_i,
+    input logic                             llr_tse_done_i,
+    input logic           [   ContextW-1:0] llr_tse_done_ctx_i
+);
+
+  // load beats reach a context in the right phase
+  assert property (@(posedge clk) disable iff (!rst_n) hdr_valid |-> phase_q[hdr_ctx] == CtxFree)
+  else $error("header beat for context %0d in phase %0d", hdr_ctx, phase_q[hdr_ctx]);
+
+  assert property (@(posedge clk) disable iff (!rst_n) last_valid |-> phase_q[last_ctx] == CtxLoad)
+  else $error("last load beat for context %0d in phase %0d", last_ctx, phase_q[last_ctx]);
+
+  assert property (@(posedge clk) disable iff (!rst_n) copy_done |-> phase_q[copy_ctx] == CtxCopy)
+  else $error("row copy done for context %0d in phase %0d", copy_ctx, phase_q[copy_ctx]);
+
+  // one expansion in flight per context
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue_valid |-> phase_q[issue_ctx] == CtxSearch && !busy_q[issue_ctx]);
+
+  assert property (@(posedge clk) disable iff (!rst_n) issue_valid |=> eng_sch_node_valid_o);
+
+  assert property (@(posedge clk) disable iff (!rst_n) !issue_valid |=> !eng_sch_node_valid_o);
+
+  // search state stays inside the tree and the budget
+  for (genvar c = 0; c < NumContexts; c++) begin : gen_context
+    assert property (@(posedge clk) disable iff (!rst_n)
+        phase_q[c] == CtxSearch |-> {1'b0, depth_q[c]} < {hdr_q[c].job.layers, 1'b0})
+    else $error("context %0d depth %0d outside the tree", c, depth_q[c]);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        phase_q[c] inside {CtxSearch, CtxInit, CtxStart, CtxOut} |-> nodes_q[c] <= hdr_q[c].job.budget)
+    else $error("context %0d spent %0d nodes of %0d", c, nodes_q[c], hdr_q[c].job.budget);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        phase_q[c] == CtxSearch && !busy_q[c] |-> nodes_q[c] < hdr_q[c].job.budget)
+    else $error("context %0d waits to expand with the budget spent", c);
+
+    assert property (@(posedge clk) disable iff (!rst_n) kill_now[c] |=> phase_q[c] inside {CtxFree, CtxLoad, CtxCopy});
+  end
+
+  // the radius only shrinks in the list phase, and a taken leaf is inside it
+  assert property (@(posedge clk) disable iff (!rst_n)
+      list_radius_valid && phase_q[list_radius_ctx] == CtxSearch |->
+      list_radius <= radius_q[list_radius_ctx]);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wb_leaf_taken |-> {1'b0, wb_metric} < radius_q[wb_ctx]);
+
+  assert property (@(posedge clk) disable iff (!rst_n) list_insert |-> wb_live && !wb_prune);
+
+  // answers of the repeated-tree search and the llr reach the phase that asked
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rts_tse_init_done_i |-> phase_q[rts_tse_init_ctx_i] inside {CtxInit, CtxFree});
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rts_tse_start_done_i |-> phase_q[rts_tse_start_ctx_i] inside {CtxStart, CtxFree});
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      llr_tse_done_i |-> phase_q[llr_tse_done_ctx_i] inside {CtxOut, CtxFree});
+
+  // a context is reported free once, while it is free
+  assert property (@(posedge clk) disable iff (!rst_n)
+      eng_sch_ctx_free_valid_o |-> phase_q[eng_sch_ctx_free_ctx_o] == CtxFree &&
+      !free_pending_q[eng_sch_ctx_free_ctx_o]);
+
+endmodule
+
+bind spt_tse spt_tse_checker u_spt_tse_checker (.*);

@@ -1,0 +1,19 @@
+rtl/spt_pkg.sv
+rtl/spt_ram_sp.sv
+rtl/spt_ram_1r1w.sv
+rtl/spt_tse_pkg.sv
+rtl/spt_tse_order.sv
+rtl/spt_tse_load.sv
+rtl/spt_tse_pd.sv
+rtl/spt_tse_list.sv
+rtl/spt_tse.sv
+rtl/spt_rts.sv
+rtl/spt_llr.sv
+rtl/spt_engine.sv
+dv/checkers/spt_tse_checker.sv
+dv/checkers/spt_tse_load_checker.sv
+dv/checkers/spt_tse_list_checker.sv
+dv/checkers/spt_rts_checker.sv
+dv/checkers/spt_llr_checker.sv
+dv/model/spt_model.cpp
+dv/unit/spt_engine/tb_spt_engine.cpp

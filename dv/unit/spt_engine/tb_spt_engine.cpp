@@ -1,0 +1,144 @@
+#include <algorithm>
+#include <cmath>
+#include <cstdint>
+#include <random>
+#include <vector>
+
+#include "../../model/spt_model.h"
+#include "svdpi.h"
+
+namespace {
+
+enum Kind { kRayleigh = 0, kZeroVector = 1, kIdenticalColumns = 2 };
+
+struct Element {
+  std::vector<spt::Beat> beats;
+  spt::ElementResult expected;
+  int bits = 0;
+};
+
+std::mt19937_64 rng(1);
+std::vector<Element> elements;
+
+double gauss(double variance) {
+  std::normal_distribution<double> dist(0.0, std::sqrt(variance));
+  return dist(rng);
+}
+
+int16_t code(double value) {
+  const double scaled = std::round(value * 2048.0);
+  return static_cast<int16_t>(std::max(-32768.0, std::min(32767.0, scaled)));
+}
+
+// unit-energy qam point from random labels, real and imaginary odd integers times the scale
+double pam_level(int qam) {
+  const int amax = spt::qam_amax(qam);
+  std::uniform_int_distribution<int> pick(0, amax);
+  return 2.0 * pick(rng) - amax;
+}
+
+}  // namespace
+
+extern "C" void tb_seed(int seed) { rng.seed(static_cast<uint64_t>(seed)); }
+
+// builds one element and its expected result; returns its handle
+extern "C" int tb_make_element(int layers, int qam_field, int kind, double snr_db, int list, int sparse,
+                               int budget, int clip, int threshold, int tenant, int rob, int tag,
+                               int index) {
+  const int n = layers;
+  spt::Descriptor desc;
+  desc.elems = 1;
+  desc.group = spt::min_group(n);
+  desc.layers = n;
+  for (int l = 0; l < spt::kMaxLayers; ++l) desc.qam[l] = (qam_field >> (2 * l)) & 3;
+  const double noise = std::pow(10.0, -snr_db / 10.0);
+  desc.nvar = static_cast<uint32_t>(std::max(1.0, std::round(noise * 2048.0 * 2048.0)));
+  desc.list = list;
+  desc.sparse = sparse;
+  desc.budget = budget;
+  const spt::JobConst job = spt::job_constants(desc, clip, threshold, (1u << 20) - 1);
+
+  // channel and received codes
+  spt::Channel h{};
+  spt::Received y{};
+  for (int i = 0; i < spt::kPorts; ++i) {
+    for (int j = 0; j < n; ++j) {
+      const int source = (kind == kIdenticalColumns && j == 1) ? 0 : j;
+      if (source != j) {
+        h[i][j] = h[i][source];
+        continue;
+      }
+      h[i][j].re = code(gauss(0.5 / n));
+      h[i][j].im = code(gauss(0.5 / n));
+    }
+  }
+  std::vector<double> sym_re(n), sym_im(n);
+  for (int j = 0; j < n; ++j) {
+    const int qam = desc.qam[j];
+    const double scale = spt::qam_scale(qam) / 65536.0;
+    sym_re[j] = pam_level(qam) * scale;
+    sym_im[j] = pam_level(qam) * scale;
+  }
+  for (int i = 0; i < spt::kPorts; ++i) {
+    double re = 0.0;
+    double im = 0.0;
+    for (int j = 0; j < n; ++j) {
+      const double hr = h[i][j].re / 2048.0;
+      const double hi = h[i][j].im / 2048.0;
+      re += hr * sym_re[j] - hi * sym_im[j];
+      im += hr * sym_im[j] + hi * sym_re[j];
+    }
+    re += gauss(noise / 2);
+    im += gauss(noise / 2);
+    if (kind == kZeroVector) {
+      re = 0.0;
+      im = 0.0;
+    }
+    y[i].re = code(re);
+    y[i].im = code(im);
+  }
+
+  const spt::QrdResult qr = spt::qrd_group(h, n, job.sigma);
+  spt::LoadRecord record;
+  record.tenant = tenant & 3;
+  record.elem_tag = tag & 0xff;
+  record.index = index & 0xffff;
+  record.last_of_job = (index & 1) != 0;
+  record.rob = rob & 0xff;
+  record.slot = spt::slot_record(job, tag, qr);
+  record.ybar = spt::rotate(qr, y);
+
+  Element element;
+  element.beats = spt::pack_load(record);
+  element.expected = spt::search_element(record);
+  element.bits = static_cast<int>(element.expected.llr.size());
+  elements.push_back(element);
+  return static_cast<int>(elements.size()) - 1;
+}
+
+// the same element with another budget, for cuts placed from its full node count
+extern "C" int tb_rebudget(int handle, int budget) {
+  spt::LoadRecord record = spt::parse_load(elements[handle].beats);
+  record.slot.budget = static_cast<uint32_t>(budget);
+  Element element;
+  element.beats = spt::pack_load(record);
+  element.expected = spt::search_element(record);
+  element.bits = static_cast<int>(element.expected.llr.size());
+  elements.push_back(element);
+  return static_cast<int>(elements.size()) - 1;
+}
+
+extern "C" int tb_beat_count(int handle) { return static_cast<int>(elements[handle].beats.size()); }
+
+extern "C" void tb_beat(int handle, int beat, svBitVecVal* data) {
+  const spt::Beat& b = elements[handle].beats[beat];
+  for (int w = 0; w < spt::kBeatWords; ++w) data[w] = b[w];
+}
+
+extern "C" int tb_bits(int handle) { return elements[handle].bits; }
+
+extern "C" int tb_llr(int handle, int bit) { return elements[handle].expected.llr[bit] & 0xff; }
+
+extern "C" int tb_exhausted(int handle) { return elements[handle].expected.exhausted ? 1 : 0; }
+
+extern "C" int tb_nodes(int handle) { return static_cast<int>(elements[handle].expected.nodes); }

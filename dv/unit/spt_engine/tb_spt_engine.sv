@@ -1,0 +1,698 @@
+module tb_spt_engine;
+
+  import spt_pkg::*;
+  import spt_tse_pkg::*;
+
+  import "DPI-C" function void tb_seed(int seed);
+  import "DPI-C" function int tb_make_element(
+    int  layers,
+    int  qam_field,
+    int  kind,
+    real snr_db,
+    int  list,
+    int  sparse,
+    int  budget,
+    int  clip,
+    int  threshold,
+    int  tenant,
+    int  rob,
+    int  tag,
+    int  index
+  );
+  import "DPI-C" function int tb_rebudget(
+    int handle,
+    int budget
+  );
+  import "DPI-C" function int tb_beat_count(int handle);
+  import "DPI-C" function void tb_beat(
+    int handle,
+    int beat,
+    output bit [LoadDataW-1:0] data
+  );
+  import "DPI-C" function int tb_bits(int handle);
+  import "DPI-C" function int tb_llr(
+    int handle,
+    int bit_index
+  );
+  import "DPI-C" function int tb_exhausted(int handle);
+  import "DPI-C" function int tb_nodes(int handle);
+
+  localparam int unsigned EngineIndex = 5;
+  localparam int unsigned TimeoutCycles = 4_000_000;
+  localparam int KindRayleigh = 0;
+  localparam int KindZero = 1;
+  localparam int KindIdentical = 2;
+  localparam int BigBudget = 6000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  spt_cfg_t cfg;
+  logic load_valid;
+  spt_load_beat_t load_beat;
+  logic node_valid;
+  spt_tenant_t node_tenant;
+  logic free_valid;
+  logic [ContextW-1:0] free_ctx;
+  logic res_valid;
+  spt_result_beat_t res;
+  logic res_ready;
+  logic [NumTenants-1:0] flush_done;
+
+  always #1 clk = ~clk;
+
+  spt_engine #(
+      .EngineIndex(EngineIndex)
+  ) u_dut (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .cfg_i                   (cfg),
+      .sto_eng_load_valid_i    (load_valid),
+      .sto_eng_load_i          (load_beat),
+      .eng_sch_node_valid_o    (node_valid),
+      .eng_sch_node_tenant_o   (node_tenant),
+      .eng_sch_ctx_free_valid_o(free_valid),
+      .eng_sch_ctx_free_ctx_o  (free_ctx),
+      .eng_egr_res_valid_o     (res_valid),
+      .eng_egr_res_o           (res),
+      .egr_eng_res_ready_i     (res_ready),
+      .eng_csr_flush_done_o    (flush_done)
+  );
+
+  // scoreboard
+  int unsigned errors = 0;
+  int unsigned checked_elements = 0;
+  int unsigned checked_bytes = 0;
+  int unsigned exhausted_seen = 0;
+  int pending[$];
+  bit ctx_free[NumContexts];
+  int ctx_handle[NumContexts];
+  int ctx_nodes[NumContexts];
+  int ctx_tenant[NumContexts];
+  int rob_handle[256];
+  int rob_ctx[256];
+  int rob_next_beat[256];
+  bit rob_live[256];
+  bit rob_flushed[256];
+  int unsigned rob_counter = 0;
+  int unsigned outstanding = 0;
+  int unsigned ready_percent = 100;
+  int unsigned gap_percent = 0;
+  int unsigned all_busy_cycles = 0;
+  int unsigned all_busy_issues = 0;
+  int unsigned search_cycles = 0;
+  int unsigned search_issues = 0;
+  int unsigned node_reports = 0;
+  longint unsigned expected_total_nodes = 0;
+  longint unsigned phase_cycles[8];
+  int unsigned cycle = 0;
+
+  task automatic fail(string text);
+    errors++;
+    if (errors <= 20) $display("ERROR %0d: %s", cycle, text);
+  endtask
+
+  // free contexts and node counts seen at the ports
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (rst_n) begin
+      if (free_valid) begin
+        if (ctx_free[free_ctx]) fail($sformatf("context %0d reported free twice", free_ctx));
+        ctx_free[free_ctx] = 1'b1;
+      end
+      if (u_dut.u_tse.issue_valid) begin
+        ctx_nodes[u_dut.u_tse.issue_ctx]++;
+      end
+      if (node_valid) node_reports++;
+    end
+  end
+
+  // utilization while every context holds an element
+  always @(posedge clk) begin
+    if (rst_n) begin
+      int held;
+      int searching;
+      held = 0;
+      searching = 0;
+      for (int c = 0; c < NumContexts; c++) begin
+        if (u_dut.u_tse.phase_q[c] != CtxFree) held++;
+        if (u_dut.u_tse.phase_q[c] == CtxSearch) searching++;
+        phase_cycles[u_dut.u_tse.phase_q[c]]++;
+      end
+      if (held == NumContexts) begin
+        all_busy_cycles++;
+        if (u_dut.u_tse.issue_valid) all_busy_issues++;
+      end
+      if (searching >= 6) begin
+        search_cycles++;
+        if (u_dut.u_tse.issue_valid) search_issues++;
+      end
+    end
+  end
+
+  // result beats against the model
+  always @(posedge clk) begin
+    if (rst_n && res_valid && res_ready) begin
+      int handle;
+      int bits;
+      int first;
+      int count;
+      handle = rob_handle[res.rob];
+      if (!rob_live[res.rob]) begin
+        fail($sformatf("result beat for idle reorder entry %0d", res.rob));
+      end else if (rob_flushed[res.rob]) begin
+        fail($sformatf("result beat of a flushed element, entry %0d", res.rob));
+      end else begin
+        bits  = tb_bits(handle);
+        first = 16 * rob_next_beat[res.rob];
+        count = bits - first < 16 ? bits - first : 16;
+        if (res.beat != 2'(rob_next_beat[res.rob])) begin
+          fail($sformatf(
+               "entry %0d beat %0d, expected %0d", res.rob, res.beat, rob_next_beat[res.rob]));
+        end
+        if (res.bytes != 5'(count)) begin
+          fail($sformatf(
+               "entry %0d beat %0d bytes %0d, expected %0d", res.rob, res.beat, res.bytes, count));
+        end
+        if (res.last != (first + 16 >= bits)) begin
+          fail($sformatf("entry %0d beat %0d last flag %0b", res.rob, res.beat, res.last));
+        end
+        if (res.exhausted != 1'(tb_exhausted(handle))) begin
+          fail($sformatf(
+               "entry %0d handle %0d exhausted %0b, expected %0d",
+               res.rob,
+               handle,
+               res.exhausted,
+               tb_exhausted(
+                   handle
+               )
+               ));
+        end
+        if (res.tenant != 2'(ctx_tenant[rob_ctx[res.rob]])) begin
+          fail($sformatf("entry %0d tenant %0d", res.rob, res.tenant));
+        end
+        for (int i = 0; i < count; i++) begin
+          int expected;
+          expected = tb_llr(handle, first + i);
+          checked_bytes++;
+          if (res.data[8*i+:8] != 8'(expected)) begin
+            fail($sformatf(
+                 "handle %0d byte %0d: 0x%02x, expected 0x%02x",
+                 handle,
+                 first + i,
+                 res.data[8*i+:8],
+                 expected
+                 ));
+          end
+        end
+        rob_next_beat[res.rob]++;
+        if (res.last) begin
+          if (ctx_nodes[rob_ctx[res.rob]] != tb_nodes(handle)) begin
+            fail($sformatf(
+                 "handle %0d nodes %0d, expected %0d",
+                 handle,
+                 ctx_nodes[rob_ctx[res.rob]],
+                 tb_nodes(
+                     handle
+                 )
+                 ));
+          end
+          if (res.exhausted) exhausted_seen++;
+          expected_total_nodes += longint'(tb_nodes(handle));
+          rob_live[res.rob] = 1'b0;
+          checked_elements++;
+          outstanding--;
+        end
+      end
+    end
+  end
+
+  // load bus: elements into free contexts, with beats for other engines in between
+  task automatic drive_idle();
+    load_valid <= 1'b0;
+    load_beat  <= '0;
+    if ($urandom_range(99) < 10) begin
+      load_valid       <= 1'b1;
+      load_beat.engine <= EngineW'(EngineIndex + 1);
+      load_beat.ctx    <= ContextW'($urandom_range(NumContexts - 1));
+      load_beat.beat   <= '0;
+      load_beat.last   <= 1'b1;
+      load_beat.data   <= {8{$urandom()}};
+    end
+    @(posedge clk);
+  endtask
+
+  task automatic issue_element(int handle, int ctx);
+    int beats;
+    bit [LoadDataW-1:0] data;
+    int unsigned rob;
+    beats = tb_beat_count(handle);
+    tb_beat(handle, 0, data);
+    rob = rob_counter % 256;
+    rob_counter++;
+    data[$bits(spt_load_hdr_t)-TenantW-$bits(spt_elem_id_t)-1-:RobW] = RobW'(rob);
+    ctx_free[ctx] = 1'b0;
+    ctx_handle[ctx] = handle;
+    ctx_nodes[ctx] = 0;
+    ctx_tenant[ctx] = int'(data[$bits(spt_load_hdr_t)-1-:TenantW]);
+    rob_handle[rob] = handle;
+    rob_ctx[rob] = ctx;
+    rob_next_beat[rob] = 0;
+    rob_live[rob] = 1'b1;
+    rob_flushed[rob] = 1'b0;
+    outstanding++;
+    for (int b = 0; b < beats; b++) begin
+      if (b != 0) tb_beat(handle, b, data);
+      load_valid       <= 1'b1;
+      load_beat.engine <= EngineW'(EngineIndex);
+      load_beat.ctx    <= ContextW'(ctx);
+      load_beat.beat   <= LoadBeatW'(b);
+      load_beat.last   <= b == beats - 1;
+      load_beat.data   <= data;
+      @(posedge clk);
+    end
+  endtask
+
+  task automatic run_pending(string name);
+    int unsigned start;
+    int unsigned start_elements;
+    start = cycle;
+    start_elements = checked_elements;
+    while (pending.size() != 0 || outstanding != 0) begin
+      int free_list[$];
+      free_list = {};
+      for (int c = 0; c < NumContexts; c++) begin
+        if (ctx_free[c]) free_list.push_back(c);
+      end
+      if (pending.size() != 0 && free_list.size() != 0 && $urandom_range(99) >= gap_percent) begin
+        issue_element(pending.pop_front(), free_list[$urandom_range(free_list.size()-1)]);
+      end else begin
+        drive_idle();
+      end
+      if (cycle - start > TimeoutCycles) begin
+        fail($sformatf("%s: timeout with %0d outstanding", name, outstanding));
+        return;
+      end
+    end
+    $display("scenario %-16s elements %4d cycles %8d", name, checked_elements - start_elements,
+             cycle - start);
+  endtask
+
+  always @(posedge clk) begin
+    res_ready <= $urandom_range(99) < ready_percent;
+  end
+
+  function automatic int random_qam_field(int layers, int fixed_qam);
+    int field;
+    field = 0;
+    for (int l = 0; l < MaxLayers; l++) begin
+      int qam;
+      qam = fixed_qam >= 0 ? fixed_qam : $urandom_range(3);
+      field |= qam << (2 * l);
+    end
+    return field;
+  endfunction
+
+  function automatic int make(int layers, int qam_field, int kind, real snr, int list, int sparse,
+                              int budget, int clip = 64, int threshold = 8);
+    return tb_make_element(
+        layers,
+        qam_field,
+        kind,
+        snr,
+        list,
+        sparse,
+        budget,
+        clip,
+        threshold,
+        $urandom_range(
+            NumTenants - 1
+        ),
+        0,
+        $urandom_range(
+            255
+        ),
+        $urandom_range(
+            65535)
+    );
+  endfunction
+
+  initial begin
+    int seed;
+    int handle;
+    int unsigned throughput_nodes;
+    int throughput_list;
+    int throughput_sparse;
+    if (!$value$plusargs("seed=%d", seed)) seed = 11;
+    tb_seed(seed);
+    cfg        = '0;
+    load_valid = 1'b0;
+    load_beat  = '0;
+    for (int c = 0; c < NumContexts; c++) ctx_free[c] = 1'b1;
+    for (int r = 0; r < 256; r++) rob_live[r] = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (2) @(posedge clk);
+
+    // four layers of qpsk, list only
+    for (int i = 0; i < 40; i++)
+    pending.push_back(make(4, random_qam_field(4, 0), KindRayleigh, 20.0, 4, 0, BigBudget));
+    run_pending("qpsk4_list");
+
+    // every qam and layer count, list only
+    for (int i = 0; i < 120; i++) begin
+      int layers;
+      int qam;
+      layers = 1 + $urandom_range(7);
+      qam = $urandom_range(3);
+      pending.push_back(make(
+                        layers,
+                        random_qam_field(
+                            layers, layers > 4 && qam == 3 ? 2 : qam
+                        ),
+                        KindRayleigh,
+                        15.0 + $urandom_range(
+                            15
+                        ),
+                        1 + $urandom_range(
+                            15
+                        ),
+                        0,
+                        BigBudget
+                        ));
+    end
+    run_pending("qam_layers");
+
+    // mixed orders in one tree
+    for (int i = 0; i < 60; i++) begin
+      int layers;
+      layers = 2 + $urandom_range(4);
+      pending.push_back(make(
+                        layers,
+                        random_qam_field(
+                            layers, -1
+                        ),
+                        KindRayleigh,
+                        10.0 + $urandom_range(
+                            20
+                        ),
+                        1 + $urandom_range(
+                            15
+                        ),
+                        0,
+                        BigBudget
+                        ));
+    end
+    run_pending("mixed_qam");
+
+    // list of 16 and the radius rule at low snr and small clip levels
+    for (int i = 0; i < 60; i++) begin
+      int layers;
+      layers = 2 + $urandom_range(2);
+      pending.push_back(make(
+                        layers,
+                        random_qam_field(
+                            layers, $urandom_range(2)
+                        ),
+                        KindRayleigh,
+                        real'($urandom_range(
+                            12
+                        )),
+                        16,
+                        0,
+                        BigBudget,
+                        1 + $urandom_range(
+                            40
+                        ),
+                        $urandom_range(
+                            20)
+                        ));
+    end
+    run_pending("list16_radius");
+
+    // repeated-tree search
+    for (int i = 0; i < 120; i++) begin
+      int layers;
+      layers = 1 + $urandom_range(4);
+      pending.push_back(make(
+                        layers,
+                        random_qam_field(
+                            layers, $urandom_range(layers > 3 ? 2 : 3)
+                        ),
+                        KindRayleigh,
+                        real'($urandom_range(
+                            25
+                        )),
+                        1 + $urandom_range(
+                            15
+                        ),
+                        $urandom_range(
+                            16
+                        ),
+                        BigBudget,
+                        1 + $urandom_range(
+                            126
+                        ),
+                        $urandom_range(
+                            127)
+                        ));
+    end
+    run_pending("rts");
+
+    // list size and sparse-bit extremes
+    for (int i = 0; i < 40; i++) begin
+      int layers;
+      int list;
+      int sparse;
+      layers = 1 + $urandom_range(3);
+      list   = i % 2 == 0 ? 1 : 16;
+      sparse = i % 4 < 2 ? 0 : 16;
+      pending.push_back(make(
+                        layers,
+                        random_qam_field(
+                            layers, $urandom_range(2)
+                        ),
+                        KindRayleigh,
+                        real'($urandom_range(
+                            20
+                        )),
+                        list,
+                        sparse,
+                        BigBudget,
+                        64,
+                        40
+                        ));
+    end
+    run_pending("list_sparse_ends");
+
+    // corner cases: all-zero vector, identical columns
+    for (int i = 0; i < 40; i++) begin
+      int layers;
+      layers = 2 + $urandom_range(2);
+      pending.push_back(make(
+                        layers,
+                        random_qam_field(
+                            layers, $urandom_range(3)
+                        ),
+                        i % 2 == 0 ? KindZero : KindIdentical,
+                        15.0,
+                        1 + $urandom_range(
+                            15
+                        ),
+                        $urandom_range(
+                            16
+                        ),
+                        BigBudget,
+                        64,
+                        32
+                        ));
+    end
+    run_pending("corners");
+
+    // budget cuts in the list phase and in constrained searches
+    for (int i = 0; i < 120; i++) begin
+      int layers;
+      int full;
+      int budget;
+      layers = 1 + $urandom_range(4);
+      handle = make(
+          layers,
+          random_qam_field(
+              layers, $urandom_range(2)
+          ),
+          KindRayleigh,
+          real'($urandom_range(
+              20
+          )),
+          1 + $urandom_range(
+              15
+          ),
+          $urandom_range(
+              16
+          ),
+          BigBudget,
+          64,
+          64
+      );
+      full = tb_nodes(handle);
+      budget = 2 * layers + $urandom_range(full > 2 * layers ? full - 2 * layers : 0);
+      pending.push_back(tb_rebudget(handle, budget));
+    end
+    run_pending("budget_cuts");
+
+    // deep trees under the budget, with back pressure on the results
+    ready_percent = 40;
+    gap_percent   = 20;
+    for (int i = 0; i < 40; i++) begin
+      int layers;
+      layers = 5 + $urandom_range(3);
+      pending.push_back(make(layers, random_qam_field(layers, -1), KindRayleigh, 20.0, 16, 16, 400
+                        ));
+    end
+    run_pending("deep_backpressure");
+    ready_percent = 100;
+    gap_percent = 0;
+
+    // throughput: four layers of 64-qam, 20 db, budget 128, contexts kept full
+    all_busy_cycles = 0;
+    all_busy_issues = 0;
+    for (int p = 0; p < 8; p++) phase_cycles[p] = 0;
+    search_cycles = 0;
+    search_issues = 0;
+    if (!$value$plusargs("throughput_list=%d", throughput_list)) throughput_list = 16;
+    if (!$value$plusargs("throughput_sparse=%d", throughput_sparse)) throughput_sparse = 12;
+    for (int i = 0; i < 200; i++) begin
+      pending.push_back(
+          make(
+          4, random_qam_field(4, 2), KindRayleigh, 20.0, throughput_list, throughput_sparse, 128));
+    end
+    throughput_nodes = node_reports;
+    run_pending("throughput");
+    $display("throughput: mean %.1f nodes an element",
+             real'(node_reports - throughput_nodes) / 200.0);
+    $display(
+        "utilization: %0d expansions in %0d cycles with all eight contexts held (%.3f a cycle)",
+        all_busy_issues, all_busy_cycles, real'(all_busy_issues) / real'(all_busy_cycles));
+    $display(
+        "utilization: %0d expansions in %0d cycles with six or more contexts searching (%.3f a cycle)",
+        search_issues, search_cycles, real'(search_issues) / real'(search_cycles));
+
+    $display("context phases: free %0d load %0d copy %0d search %0d init %0d start %0d out %0d",
+             phase_cycles[CtxFree], phase_cycles[CtxLoad], phase_cycles[CtxCopy],
+             phase_cycles[CtxSearch], phase_cycles[CtxInit], phase_cycles[CtxStart],
+             phase_cycles[CtxOut]);
+    repeat (4) @(posedge clk);
+    if (longint'(node_reports) != expected_total_nodes) begin
+      fail($sformatf(
+           "node reports %0d, the model's elements need %0d", node_reports, expected_total_nodes));
+    end
+
+    flush_test();
+    repeat (20) @(posedge clk);
+    $display("checked %0d elements, %0d bytes, %0d exhausted", checked_elements, checked_bytes,
+             exhausted_seen);
+    if (errors == 0 && checked_elements > 0) $display("PASS");
+    else $display("FAIL: %0d errors", errors);
+    $finish;
+  end
+
+  // tenant flush in mid-search: the tenant's contexts come back free and send nothing more
+  task automatic flush_test();
+    int flushed_tenant;
+    int unsigned start;
+    flushed_tenant = 1;
+    for (int i = 0; i < NumContexts; i++) begin
+      pending.push_back(tb_make_element(
+                        4,
+                        random_qam_field(
+                            4, 2
+                        ),
+                        KindRayleigh,
+                        10.0,
+                        16,
+                        16,
+                        3000,
+                        64,
+                        64,
+                        i % 2 == 0 ? flushed_tenant : 2,
+                        0,
+                        1,
+                        i
+                        ));
+    end
+    while (pending.size() != 0) begin
+      int free_list[$];
+      free_list = {};
+      for (int c = 0; c < NumContexts; c++) if (ctx_free[c]) free_list.push_back(c);
+      if (free_list.size() != 0) issue_element(pending.pop_front(), free_list[0]);
+      else drive_idle();
+    end
+    repeat (200) drive_idle();
+    cfg.tenant_flush[flushed_tenant] <= 1'b1;
+    @(posedge clk);
+    for (int r = 0; r < 256; r++) begin
+      if (rob_live[r] && ctx_tenant[rob_ctx[r]] == flushed_tenant) begin
+        rob_flushed[r] = 1'b1;
+        rob_live[r] = 1'b0;
+        outstanding--;
+      end
+    end
+    start = cycle;
+    while (!flush_done[flushed_tenant] && cycle - start < 2048) drive_idle();
+    if (!flush_done[flushed_tenant]) fail("flush done not reached");
+    for (int c = 0; c < NumContexts; c++) begin
+      if (u_dut.u_tse.phase_q[c] != CtxFree && u_dut.u_tse.hdr_q[c].tenant == TenantW'(flushed_tenant)) begin
+        fail($sformatf("context %0d still held after flush", c));
+      end
+    end
+    cfg.tenant_flush[flushed_tenant] <= 1'b0;
+    start = cycle;
+    while (outstanding != 0 && cycle - start < TimeoutCycles) drive_idle();
+    if (outstanding != 0) fail("flush: elements of the other tenant lost");
+
+    // flush while an element of the tenant is still on the load bus
+    begin
+      int handle;
+      int ctx;
+      int unsigned rob;
+      handle = tb_make_element(
+          8,
+          random_qam_field(
+              8, 2
+          ),
+          KindRayleigh,
+          10.0,
+          16,
+          16,
+          3000,
+          64,
+          64,
+          flushed_tenant,
+          0,
+          2,
+          0
+      );
+      ctx = 0;
+      for (int c = NumContexts - 1; c >= 0; c--) if (ctx_free[c]) ctx = c;
+      rob = rob_counter % 256;
+      fork
+        issue_element(handle, ctx);
+        begin
+          repeat (3) @(posedge clk);
+          cfg.tenant_flush[flushed_tenant] <= 1'b1;
+        end
+      join
+      rob_flushed[rob] = 1'b1;
+      rob_live[rob] = 1'b0;
+      outstanding--;
+      load_valid <= 1'b0;
+      start = cycle;
+      while (!flush_done[flushed_tenant] && cycle - start < 2048) @(posedge clk);
+      if (!flush_done[flushed_tenant]) fail("flush done not reached after a flush during a load");
+      if (!ctx_free[ctx]) fail("context loading at the flush not reported free");
+      cfg.tenant_flush[flushed_tenant] <= 1'b0;
+      repeat (10) @(posedge clk);
+    end
+    $display("scenario %-16s done", "flush");
+  endtask
+
+endmodule

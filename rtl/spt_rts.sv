@@ -1,0 +1,430 @@
+module spt_rts
+  import spt_pkg::*;
+  import spt_tse_pkg::*;
+(
+    input  logic                                    clk,
+    input  logic                                    rst_n,
+    input  spt_ctx_phase_e                          tse_phase_i             [NumContexts],
+    input  logic                                    tse_kill_i              [NumContexts],
+    input  spt_load_hdr_t                           tse_hdr_i               [NumContexts],
+    input  logic            [   MaxLayers-1:0][1:0] tse_qam_i               [NumContexts],
+    input  logic                                    tse_exhausted_i         [NumContexts],
+    input  logic            [  ListCountW-1:0]      tse_list_count_i        [NumContexts],
+    input  logic            [  ListIndexW-1:0]      tse_ml_index_i          [NumContexts],
+    input  logic            [     MetricW-1:0]      tse_best_i              [NumContexts],
+    output logic                                    rts_tse_list_rd_en_o,
+    output logic            [    ContextW-1:0]      rts_tse_list_rd_ctx_o,
+    output logic            [  ListIndexW-1:0]      rts_tse_list_rd_index_o,
+    input  logic            [       PathW-1:0]      tse_rts_list_rd_path_i,
+    input  logic            [     MetricW-1:0]      tse_rts_list_rd_metric_i,
+    input  logic                                    tse_rts_leaf_valid_i,
+    input  logic            [    ContextW-1:0]      tse_rts_leaf_ctx_i,
+    input  logic            [     MetricW-1:0]      tse_rts_leaf_metric_i,
+    input  logic            [       PathW-1:0]      tse_rts_leaf_path_i,
+    output logic                                    rts_tse_init_done_o,
+    output logic            [    ContextW-1:0]      rts_tse_init_ctx_o,
+    output logic                                    rts_tse_start_done_o,
+    output logic            [    ContextW-1:0]      rts_tse_start_ctx_o,
+    output logic                                    rts_tse_start_search_o,
+    output logic            [      LevelW-1:0]      rts_tse_start_depth_o,
+    output logic            [   PamPoints-1:0]      rts_tse_start_mask_o,
+    output logic            [     RadiusW-1:0]      rts_tse_start_radius_o,
+    input  logic                                    llr_rts_row_req_i,
+    input  logic            [    ContextW-1:0]      llr_rts_row_ctx_i,
+    output logic                                    rts_llr_row_gnt_o,
+    output logic                                    rts_llr_row_valid_o,
+    output spt_lambda_row_t                         rts_llr_row_o,
+    output logic            [BitPositions-1:0]      rts_llr_ml_labels_o     [NumContexts]
+);
+
+  typedef enum logic [2:0] {
+    RtsIdle       = 3'd0,
+    RtsInitMl     = 3'd1,
+    RtsInitMlData = 3'd2,
+    RtsInitScan   = 3'd3,
+    RtsInitWrite  = 3'd4,
+    RtsStartPick  = 3'd5,
+    RtsStartRead  = 3'd6,
+    RtsStartData  = 3'd7
+  } spt_rts_state_e;
+
+  spt_rts_state_e                     state_q;
+  logic            [    ContextW-1:0] seq_ctx_q;
+  logic            [    ContextW-1:0] last_pick_q;
+  logic                               settle_q;
+  logic            [  ListCountW-1:0] scan_index_q;
+  spt_lambda_row_t                    acc_q;
+  logic            [     BitPosW-1:0] bit_q;
+  logic            [BitPositions-1:0] ml_labels_q     [NumContexts];
+  logic            [BitPositions-1:0] class1_q        [NumContexts];
+  logic            [BitPositions-1:0] class2_q        [NumContexts];
+  logic            [     SparseW-1:0] selected_q      [NumContexts];
+
+  logic            [ NumContexts-1:0] request;
+  logic                               pick_valid;
+  logic            [    ContextW-1:0] pick_ctx;
+  logic                               seq_kill;
+
+  // lambda memory ports
+  logic                               ram_ren;
+  logic            [    ContextW-1:0] ram_raddr;
+  spt_lambda_row_t                    ram_rdata;
+  logic                               ram_wen;
+  logic            [    ContextW-1:0] ram_waddr;
+  spt_lambda_row_t                    ram_wdata;
+
+  // leaf update, read then write
+  logic                               leaf_valid_b;
+  logic            [    ContextW-1:0] leaf_ctx_b;
+  logic            [     MetricW-1:0] leaf_metric_b;
+  logic            [BitPositions-1:0] leaf_differ_b;
+  logic            [BitPositions-1:0] leaf_differ;
+  spt_lambda_row_t                    leaf_row;
+
+  logic                               seq_read_ok;
+  logic                               llr_read_ok;
+  logic                               seq_write_ok;
+  logic                               init_write;
+  logic                               start_read;
+  logic                               llr_pending_q;
+
+  logic            [    ContextW-1:0] ctx;
+  logic            [ LayerCountW-1:0] layers;
+  logic            [BitPositions-1:0] valid_positions;
+  logic            [     MetricW-1:0] lambda_ml;
+  spt_lambda_row_t                    scan_row;
+  logic            [BitPositions-1:0] scan_differ;
+  logic            [BitPositions-1:0] acc_class1;
+  logic            [BitPositions-1:0] acc_class2;
+  logic            [BitPositions-1:0] pending_bits;
+  logic            [     BitPosW-1:0] next_bit;
+  logic                               finish;
+
+  logic            [     RadiusW-1:0] reach;
+  spt_lambda_t                        start_lambda;
+  logic            [     RadiusW-1:0] start_radius;
+  logic            [      LayerW-1:0] start_layer;
+  logic                               start_part;
+  logic            [             1:0] start_label;
+  spt_qam_e                           start_qam;
+  logic            [   PamPoints-1:0] start_mask;
+  logic            [      LevelW-1:0] start_depth;
+
+  assign ctx = seq_ctx_q;
+  assign layers = tse_hdr_i[ctx].job.layers;
+  assign valid_positions = position_valid(layers, tse_qam_i[ctx]);
+  assign lambda_ml = tse_best_i[ctx];
+  assign seq_kill = tse_kill_i[ctx];
+
+  // round-robin over contexts waiting for the sequencer
+  always_comb begin
+    for (int c = 0; c < NumContexts; c++) begin
+      request[c] = (tse_phase_i[c] == CtxInit || tse_phase_i[c] == CtxStart) && !tse_kill_i[c];
+    end
+    pick_valid = 1'b0;
+    pick_ctx   = '0;
+    for (int offset = NumContexts; offset >= 1; offset--) begin
+      logic [ContextW-1:0] candidate;
+      candidate = last_pick_q + ContextW'(offset);
+      if (request[candidate]) begin
+        pick_valid = 1'b1;
+        pick_ctx   = candidate;
+      end
+    end
+  end
+
+  // memory arbitration: leaf updates first
+  assign seq_read_ok = !tse_rts_leaf_valid_i && !(tse_rts_leaf_valid_i && tse_rts_leaf_ctx_i == ctx) &&
+      !(leaf_valid_b && leaf_ctx_b == ctx);
+  assign start_read = state_q == RtsStartRead && seq_read_ok && !seq_kill;
+  assign llr_read_ok = !tse_rts_leaf_valid_i && !start_read &&
+      !(leaf_valid_b && leaf_ctx_b == llr_rts_row_ctx_i);
+  assign rts_llr_row_gnt_o = llr_rts_row_req_i && llr_read_ok;
+  assign seq_write_ok = !leaf_valid_b;
+  assign init_write = state_q == RtsInitWrite && seq_write_ok && !seq_kill;
+
+  always_comb begin
+    ram_ren   = 1'b0;
+    ram_raddr = '0;
+    if (tse_rts_leaf_valid_i) begin
+      ram_ren   = 1'b1;
+      ram_raddr = tse_rts_leaf_ctx_i;
+    end else if (start_read) begin
+      ram_ren   = 1'b1;
+      ram_raddr = ctx;
+    end else if (rts_llr_row_gnt_o) begin
+      ram_ren   = 1'b1;
+      ram_raddr = llr_rts_row_ctx_i;
+    end
+  end
+
+  always_comb begin
+    ram_wen   = 1'b0;
+    ram_waddr = '0;
+    ram_wdata = leaf_row;
+    if (leaf_valid_b) begin
+      ram_wen   = 1'b1;
+      ram_waddr = leaf_ctx_b;
+    end else if (init_write) begin
+      ram_wen   = 1'b1;
+      ram_waddr = ctx;
+      ram_wdata = acc_q;
+    end
+  end
+
+  spt_ram_1r1w #(
+      .Depth(NumContexts),
+      .Width($bits(spt_lambda_row_t))
+  ) u_lambda_ram (
+      .clk    (clk),
+      .wen_i  (ram_wen),
+      .waddr_i(ram_waddr),
+      .wdata_i(ram_wdata),
+      .ren_i  (ram_ren),
+      .raddr_i(ram_raddr),
+      .rdata_o(ram_rdata)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      llr_pending_q <= 1'b0;
+    end else begin
+      llr_pending_q <= rts_llr_row_gnt_o;
+    end
+  end
+
+  assign rts_llr_row_valid_o = llr_pending_q;
+  assign rts_llr_row_o = ram_rdata;
+
+  // leaf of a constrained search lowers every counter-hypothesis it beats
+  assign leaf_differ = (path_labels(
+      tse_rts_leaf_path_i, tse_qam_i[tse_rts_leaf_ctx_i]
+  ) ^ ml_labels_q[tse_rts_leaf_ctx_i]) & position_valid(
+      tse_hdr_i[tse_rts_leaf_ctx_i].job.layers, tse_qam_i[tse_rts_leaf_ctx_i]
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      leaf_valid_b <= 1'b0;
+    end else begin
+      leaf_valid_b <= tse_rts_leaf_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (tse_rts_leaf_valid_i) begin
+      leaf_ctx_b    <= tse_rts_leaf_ctx_i;
+      leaf_metric_b <= tse_rts_leaf_metric_i;
+      leaf_differ_b <= leaf_differ;
+    end
+  end
+
+  always_comb begin
+    leaf_row = ram_rdata;
+    for (int i = 0; i < BitPositions; i++) begin
+      if (leaf_differ_b[i] && (ram_rdata[i].missing || leaf_metric_b < ram_rdata[i].metric)) begin
+        leaf_row[i] = '{missing: 1'b0, metric: leaf_metric_b};
+      end
+    end
+  end
+
+  // list entries fold into the counter-hypotheses
+  assign scan_differ = (path_labels(
+      tse_rts_list_rd_path_i, tse_qam_i[ctx]
+  ) ^ ml_labels_q[ctx]) & valid_positions;
+
+  always_comb begin
+    scan_row = acc_q;
+    for (int i = 0; i < BitPositions; i++) begin
+      if (scan_differ[i] && (acc_q[i].missing || tse_rts_list_rd_metric_i < acc_q[i].metric)) begin
+        scan_row[i] = '{missing: 1'b0, metric: tse_rts_list_rd_metric_i};
+      end
+    end
+  end
+
+  // candidate classes
+  always_comb begin
+    for (int i = 0; i < BitPositions; i++) begin
+      logic [MetricW:0] gap;
+      gap = {1'b0, acc_q[i].metric} - {1'b0, lambda_ml};
+      acc_class1[i] = valid_positions[i] && acc_q[i].missing;
+      acc_class2[i] = valid_positions[i] && !acc_q[i].missing &&
+          (gap[MetricW] || gap[MetricW-1:0] < tse_hdr_i[ctx].job.thr_radius);
+    end
+  end
+
+  // next selected bit, missing ones first
+  assign pending_bits = class1_q[ctx] != '0 ? class1_q[ctx] : class2_q[ctx];
+  assign next_bit = first_set(pending_bits);
+  assign finish = tse_exhausted_i[ctx] || selected_q[ctx] == tse_hdr_i[ctx].job.sparse ||
+      pending_bits == '0;
+
+  // constrained search setup
+  assign reach = {1'b0, lambda_ml} + {1'b0, tse_hdr_i[ctx].job.clip_radius};
+  assign start_lambda = ram_rdata[bit_q];
+  assign start_radius = start_lambda.missing || {1'b0, start_lambda.metric} >= reach ? reach :
+      {1'b0, start_lambda.metric};
+  assign start_layer = LayerW'(MaxLayers - 1) - bit_q[5:3];
+  assign start_part = bit_q[2];
+  assign start_label = bit_q[1:0];
+  assign start_qam = spt_qam_e'(tse_qam_i[ctx][start_layer]);
+  assign start_depth = LevelW'({LayerW'(layers - 1'b1) - start_layer, start_part});
+
+  always_comb begin
+    start_mask = pam_mask(start_qam);
+    for (int u = 0; u < PamPoints; u++) begin
+      logic [LabelsPerDim-1:0] labels;
+      labels = sym_labels(start_qam, SymIndexW'(u));
+      if (labels[start_label] == ml_labels_q[ctx][bit_q]) start_mask[u] = 1'b0;
+    end
+  end
+
+  // sequencer
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q                <= RtsIdle;
+      seq_ctx_q              <= '0;
+      last_pick_q            <= ContextW'(NumContexts - 1);
+      settle_q               <= 1'b0;
+      scan_index_q           <= '0;
+      bit_q                  <= '0;
+      rts_tse_init_done_o    <= 1'b0;
+      rts_tse_init_ctx_o     <= '0;
+      rts_tse_start_done_o   <= 1'b0;
+      rts_tse_start_ctx_o    <= '0;
+      rts_tse_start_search_o <= 1'b0;
+      rts_tse_start_depth_o  <= '0;
+      rts_tse_start_mask_o   <= '0;
+      rts_tse_start_radius_o <= '0;
+      for (int c = 0; c < NumContexts; c++) begin
+        ml_labels_q[c] <= '0;
+        class1_q[c]    <= '0;
+        class2_q[c]    <= '0;
+        selected_q[c]  <= '0;
+      end
+    end else begin
+      rts_tse_init_done_o  <= 1'b0;
+      rts_tse_start_done_o <= 1'b0;
+      settle_q             <= 1'b0;
+
+      if (state_q != RtsIdle && seq_kill) begin
+        state_q <= RtsIdle;
+      end else begin
+        unique case (state_q)
+          RtsIdle: begin
+            // one cycle between operations lets the context's phase move on
+            if (pick_valid && !settle_q) begin
+              seq_ctx_q   <= pick_ctx;
+              last_pick_q <= pick_ctx;
+              state_q     <= tse_phase_i[pick_ctx] == CtxInit ? RtsInitMl : RtsStartPick;
+            end
+          end
+
+          RtsInitMl: begin
+            state_q <= RtsInitMlData;
+          end
+
+          RtsInitMlData: begin
+            ml_labels_q[ctx] <= tse_list_count_i[ctx] == '0 ? '0 : path_labels(
+                tse_rts_list_rd_path_i, tse_qam_i[ctx]
+            );
+            scan_index_q <= ListCountW'(1);
+            state_q <= tse_list_count_i[ctx] == '0 ? RtsInitWrite : RtsInitScan;
+          end
+
+          RtsInitScan: begin
+            if (scan_index_q == tse_list_count_i[ctx]) begin
+              state_q <= RtsInitWrite;
+            end else begin
+              scan_index_q <= scan_index_q + 1'b1;
+            end
+          end
+
+          RtsInitWrite: begin
+            if (init_write) begin
+              class1_q[ctx]       <= acc_class1;
+              class2_q[ctx]       <= acc_class2;
+              selected_q[ctx]     <= '0;
+              rts_tse_init_done_o <= 1'b1;
+              rts_tse_init_ctx_o  <= ctx;
+              settle_q            <= 1'b1;
+              state_q             <= RtsIdle;
+            end
+          end
+
+          RtsStartPick: begin
+            if (finish) begin
+              rts_tse_start_done_o   <= 1'b1;
+              rts_tse_start_ctx_o    <= ctx;
+              rts_tse_start_search_o <= 1'b0;
+              settle_q               <= 1'b1;
+              state_q                <= RtsIdle;
+            end else begin
+              bit_q           <= next_bit;
+              selected_q[ctx] <= selected_q[ctx] + 1'b1;
+              if (class1_q[ctx] != '0) begin
+                class1_q[ctx][next_bit] <= 1'b0;
+              end else begin
+                class2_q[ctx][next_bit] <= 1'b0;
+              end
+              state_q <= RtsStartRead;
+            end
+          end
+
+          RtsStartRead: begin
+            if (start_read) begin
+              state_q <= RtsStartData;
+            end
+          end
+
+          RtsStartData: begin
+            rts_tse_start_done_o   <= 1'b1;
+            rts_tse_start_ctx_o    <= ctx;
+            rts_tse_start_search_o <= 1'b1;
+            rts_tse_start_depth_o  <= start_depth;
+            rts_tse_start_mask_o   <= start_mask;
+            rts_tse_start_radius_o <= start_radius;
+            settle_q               <= 1'b1;
+            state_q                <= RtsIdle;
+          end
+
+          default: state_q <= RtsIdle;
+        endcase
+      end
+    end
+  end
+
+  // working row of the list scan
+  always_ff @(posedge clk) begin
+    if (state_q == RtsInitMlData) begin
+      for (int i = 0; i < BitPositions; i++) begin
+        acc_q[i] <= '{missing: 1'b1, metric: '0};
+      end
+    end else if (state_q == RtsInitScan) begin
+      acc_q <= scan_row;
+    end
+  end
+
+  // list reads: the ml leaf, then every entry in index order
+  always_comb begin
+    rts_tse_list_rd_en_o    = 1'b0;
+    rts_tse_list_rd_ctx_o   = ctx;
+    rts_tse_list_rd_index_o = '0;
+    if (state_q == RtsInitMl) begin
+      rts_tse_list_rd_en_o    = 1'b1;
+      rts_tse_list_rd_index_o = tse_ml_index_i[ctx];
+    end else if (state_q == RtsInitMlData && tse_list_count_i[ctx] != '0) begin
+      rts_tse_list_rd_en_o = 1'b1;
+    end else if (state_q == RtsInitScan && scan_index_q != tse_list_count_i[ctx]) begin
+      rts_tse_list_rd_en_o    = 1'b1;
+      rts_tse_list_rd_index_o = ListIndexW'(scan_index_q);
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NumContexts; c++) begin
+      rts_llr_ml_labels_o[c] = ml_labels_q[c];
+    end
+  end
+
+endmodule

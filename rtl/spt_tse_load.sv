@@ -1,0 +1,240 @@
+module spt_tse_load
+  import spt_pkg::*;
+  import spt_tse_pkg::*;
+#(
+    parameter int unsigned EngineIndex = 0
+) (
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic                          sto_eng_load_valid_i,
+    input  spt_load_beat_t                sto_eng_load_i,
+    output logic                          load_tse_hdr_valid_o,
+    output logic           [ContextW-1:0] load_tse_hdr_ctx_o,
+    output spt_load_hdr_t                 load_tse_hdr_o,
+    output logic                          load_tse_last_valid_o,
+    output logic           [ContextW-1:0] load_tse_last_ctx_o,
+    output logic                          load_tse_copy_done_o,
+    output logic           [ContextW-1:0] load_tse_copy_ctx_o,
+    output logic                          load_row_wen_o,
+    output logic           [RowAddrW-1:0] load_row_waddr_o,
+    output spt_tse_row_t                  load_row_even_o,
+    output spt_tse_row_t                  load_row_odd_o
+);
+
+  localparam int unsigned LaneW = 3;
+  localparam int unsigned EntryW = 2 * RW;
+  localparam int unsigned PairW = 2;
+
+  // beat and lane of an Rs entry for a given layer count, counted out to avoid a divide
+  function automatic int unsigned rs_beat(int unsigned layers, int unsigned row, int unsigned col);
+    int unsigned entry;
+    int unsigned beat;
+    int unsigned lane;
+    entry = 0;
+    for (int unsigned r = 0; r < row; r++) entry += layers - 1 - r;
+    entry += col - row - 1;
+    beat = 1 + (layers + 1) / 2;
+    lane = 0;
+    for (int unsigned e = 0; e < entry; e++) begin
+      if (lane == 4) begin
+        lane = 0;
+        beat++;
+      end else begin
+        lane++;
+      end
+    end
+    return beat;
+  endfunction
+
+  function automatic int unsigned rs_lane(int unsigned layers, int unsigned row, int unsigned col);
+    int unsigned entry;
+    int unsigned lane;
+    entry = 0;
+    for (int unsigned r = 0; r < row; r++) entry += layers - 1 - r;
+    entry += col - row - 1;
+    lane = 0;
+    for (int unsigned e = 0; e < entry; e++) begin
+      lane = lane == 4 ? 0 : lane + 1;
+    end
+    return lane;
+  endfunction
+
+  // first vector beat per layer count
+  function automatic logic [LoadBeatW-1:0] vector_base(logic [LayerCountW-1:0] layers);
+    unique case (layers)
+      4'd1:    vector_base = 5'd2;
+      4'd2:    vector_base = 5'd3;
+      4'd3:    vector_base = 5'd4;
+      4'd4:    vector_base = 5'd5;
+      4'd5:    vector_base = 5'd6;
+      4'd6:    vector_base = 5'd7;
+      4'd7:    vector_base = 5'd10;
+      default: vector_base = 5'd11;
+    endcase
+  endfunction
+
+  logic                               beat_mine;
+  logic                               beat_header;
+  logic             [  LoadBeatW-1:0] beat_index;
+  logic             [  LoadDataW-1:0] beat_data;
+  spt_load_hdr_t                      beat_hdr;
+  logic             [LayerCountW-1:0] layers_q;
+  logic             [  LoadBeatW-1:0] vec_base;
+
+  logic             [     EntryW-1:0] stage_rs            [MaxLayers] [RowSlots];
+  logic             [     2*VecW-1:0] stage_ybar_q        [MaxLayers];
+  spt_layer_const_t                   stage_lc_q          [MaxLayers];
+
+  logic                               copy_active_q;
+  logic             [   ContextW-1:0] copy_ctx_q;
+  logic             [      PairW-1:0] copy_pair_q;
+  logic             [      PairW-1:0] copy_last_pair_q;
+  logic                               copy_done_q;
+  logic             [   ContextW-1:0] copy_done_ctx_q;
+  logic                               pending_q;
+  logic             [   ContextW-1:0] pending_ctx_q;
+  logic             [      PairW-1:0] pending_last_pair_q;
+  logic             [      PairW-1:0] last_pair;
+  logic                               copy_finish;
+  logic                               start_now;
+
+  assign beat_mine = sto_eng_load_valid_i && sto_eng_load_i.engine == EngineW'(EngineIndex);
+  assign beat_index = sto_eng_load_i.beat;
+  assign beat_header = beat_mine && beat_index == '0;
+  assign beat_data = sto_eng_load_i.data;
+  assign beat_hdr = spt_load_hdr_t'(beat_data[$bits(spt_load_hdr_t)-1:0]);
+  assign vec_base = vector_base(layers_q);
+
+  // header
+  assign load_tse_hdr_valid_o = beat_header;
+  assign load_tse_hdr_ctx_o = sto_eng_load_i.ctx;
+  assign load_tse_hdr_o = beat_hdr;
+  assign load_tse_last_valid_o = beat_mine && sto_eng_load_i.last;
+  assign load_tse_last_ctx_o = sto_eng_load_i.ctx;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      layers_q <= '0;
+    end else if (beat_header) begin
+      layers_q <= beat_hdr.job.layers;
+    end
+  end
+
+  // staging rows
+  for (genvar k = 0; k < MaxLayers; k++) begin : gen_stage
+
+    always_ff @(posedge clk) begin
+      if (beat_mine && LayerCountW'(k) < layers_q && beat_index == LoadBeatW'(1 + k / 2)) begin
+        stage_lc_q[k] <= spt_layer_const_t'(beat_data[(k%2)*128+:$bits(spt_layer_const_t)]);
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (beat_mine && LayerCountW'(k) < layers_q && beat_index == vec_base + LoadBeatW'(k / 5)) begin
+        stage_ybar_q[k] <= beat_data[(k%5)*EntryW+:EntryW];
+      end
+    end
+
+    for (genvar m = k + 1; m < MaxLayers; m++) begin : gen_rs
+      logic             hit;
+      logic [LaneW-1:0] lane;
+
+      always_comb begin
+        hit  = 1'b0;
+        lane = '0;
+        for (int unsigned layers = m + 1; layers <= MaxLayers; layers++) begin
+          if (layers_q == LayerCountW'(layers) && beat_index == LoadBeatW'(rs_beat(
+                  layers, k, m
+              ))) begin
+            hit  = 1'b1;
+            lane = LaneW'(rs_lane(layers, k, m));
+          end
+        end
+      end
+
+      logic [EntryW-1:0] entry_q;
+
+      always_ff @(posedge clk) begin
+        if (beat_mine && hit) begin
+          entry_q <= beat_data[lane*EntryW+:EntryW];
+        end
+      end
+
+      assign stage_rs[k][m-1] = entry_q;
+    end
+
+    for (genvar m = 1; m <= k; m++) begin : gen_unused
+      assign stage_rs[k][m-1] = '0;
+    end
+  end
+
+  // row copy, two sorted layers a cycle
+  assign last_pair   = PairW'((layers_q - 1'b1) >> 1);
+  assign copy_finish = copy_active_q && copy_pair_q == copy_last_pair_q;
+  assign start_now   = load_tse_last_valid_o && (!copy_active_q || copy_finish) && !pending_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      copy_active_q       <= 1'b0;
+      copy_ctx_q          <= '0;
+      copy_pair_q         <= '0;
+      copy_last_pair_q    <= '0;
+      pending_q           <= 1'b0;
+      pending_ctx_q       <= '0;
+      pending_last_pair_q <= '0;
+      copy_done_q         <= 1'b0;
+      copy_done_ctx_q     <= '0;
+    end else begin
+      copy_done_q     <= copy_finish;
+      copy_done_ctx_q <= copy_ctx_q;
+
+      if (start_now) begin
+        copy_active_q    <= 1'b1;
+        copy_ctx_q       <= load_tse_last_ctx_o;
+        copy_pair_q      <= '0;
+        copy_last_pair_q <= last_pair;
+      end else if (copy_finish && pending_q) begin
+        copy_active_q    <= 1'b1;
+        copy_ctx_q       <= pending_ctx_q;
+        copy_pair_q      <= '0;
+        copy_last_pair_q <= pending_last_pair_q;
+      end else if (copy_finish) begin
+        copy_active_q <= 1'b0;
+      end else if (copy_active_q) begin
+        copy_pair_q <= copy_pair_q + 1'b1;
+      end
+
+      // an element that ends while the previous copy runs waits one cycle at most
+      if (load_tse_last_valid_o && !start_now) begin
+        pending_q           <= 1'b1;
+        pending_ctx_q       <= load_tse_last_ctx_o;
+        pending_last_pair_q <= last_pair;
+      end else if (copy_finish) begin
+        pending_q <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    load_row_wen_o = copy_active_q;
+    load_row_waddr_o = {copy_ctx_q, copy_pair_q};
+    load_row_even_o = '{
+        rs: '0,
+        ybar: stage_ybar_q[{copy_pair_q, 1'b0}],
+        lc: stage_lc_q[{copy_pair_q, 1'b0}]
+    };
+    load_row_odd_o = '{
+        rs: '0,
+        ybar: stage_ybar_q[{copy_pair_q, 1'b1}],
+        lc: stage_lc_q[{copy_pair_q, 1'b1}]
+    };
+    for (int j = 0; j < RowSlots; j++) begin
+      load_row_even_o.rs[j] = stage_rs[{copy_pair_q, 1'b0}][j];
+      load_row_odd_o.rs[j]  = stage_rs[{copy_pair_q, 1'b1}][j];
+    end
+  end
+
+  assign load_tse_copy_done_o = copy_done_q;
+  assign load_tse_copy_ctx_o  = copy_done_ctx_q;
+
+endmodule

@@ -1,0 +1,230 @@
+module spt_tse_pd
+  import spt_pkg::*;
+  import spt_tse_pkg::*;
+(
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  logic                           issue_valid_i,
+    input  spt_tse_op_t                    issue_op_i,
+    input  logic signed    [SymValueW-1:0] issue_sym_re_i[RowSlots],
+    input  logic signed    [SymValueW-1:0] issue_sym_im_i[RowSlots],
+    input  spt_tse_row_t                   row_even_i,
+    input  spt_tse_row_t                   row_odd_i,
+    input  logic           [  MetricW-1:0] pd_i,
+    output logic                           out_valid_o,
+    output spt_tse_op_t                    out_op_o,
+    output spt_tse_child_t                 out_child_o,
+    output logic           [  MetricW-1:0] out_metric_o
+);
+
+  localparam int unsigned HalfSlots = 4;
+
+  // stage 1: products of Rs and the fixed symbols, two partial sums
+  logic                                        valid_s1;
+  spt_tse_op_t                                 op_s1;
+  logic signed      [           SymValueW-1:0] sym_re_s1        [RowSlots];
+  logic signed      [           SymValueW-1:0] sym_im_s1        [RowSlots];
+  spt_tse_row_t                                row_s1;
+  logic signed      [            ProductW-1:0] term_s1          [RowSlots];
+  logic signed      [       InterferenceW-1:0] low_sum_s1;
+  logic signed      [       InterferenceW-1:0] high_sum_s1;
+  logic signed      [                VecW-1:0] target_s1;
+  logic             [             MetricW-1:0] pd_s1;
+
+  // stage 2: residual
+  logic                                        valid_s2;
+  spt_tse_op_t                                 op_s2;
+  logic signed      [       InterferenceW-1:0] low_sum_s2;
+  logic signed      [       InterferenceW-1:0] high_sum_s2;
+  logic signed      [                VecW-1:0] target_s2;
+  spt_layer_const_t                            lc_s2;
+  logic             [             MetricW-1:0] pd_s2;
+  logic signed      [       InterferenceW+1:0] residual_full_s2;
+  logic signed      [           ResidualW-1:0] residual_s2;
+
+  // stage 3: center, square and cross term
+  logic                                        valid_s3;
+  spt_tse_op_t                                 op_s3;
+  logic signed      [           ResidualW-1:0] residual_s3;
+  spt_layer_const_t                            lc_s3;
+  logic             [             MetricW-1:0] pd_s3;
+  logic signed      [ResidualW+CenterScaleW:0] center_full_s3;
+  logic signed      [             CenterW-1:0] center_s3;
+  logic signed      [             SquareW-1:0] square_s3;
+  logic signed      [              CrossW-1:0] cross_s3;
+
+  // stage 4: child choice and the terms of its increment
+  logic                                        valid_s4;
+  spt_tse_op_t                                 op_s4;
+  logic signed      [             CenterW-1:0] center_s4;
+  logic signed      [             SquareW-1:0] square_s4;
+  logic signed      [              CrossW-1:0] cross_s4;
+  logic             [             MetricW-1:0] energy_s4;
+  logic             [             MetricW-1:0] bias_s4;
+  logic             [             MetricW-1:0] pd_s4;
+  spt_tse_child_t                              child_s4;
+  logic signed      [           SymValueW-1:0] symbol_s4;
+  logic             [                     7:0] symbol_square_s4;
+  logic signed      [             LinearW-1:0] linear_s4;
+  logic             [         EnergyTermW-1:0] energy_term_s4;
+
+  // stage 5: increment and partial distance
+  logic                                        valid_s5;
+  spt_tse_op_t                                 op_s5;
+  spt_tse_child_t                              child_s5;
+  logic signed      [             LinearW-1:0] linear_s5;
+  logic             [         EnergyTermW-1:0] energy_term_s5;
+  logic             [             MetricW-1:0] pd_s5;
+  logic signed      [             LinearW-1:0] increment_raw_s5;
+  logic             [             MetricW-1:0] increment_s5;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s1 <= 1'b0;
+      valid_s2 <= 1'b0;
+      valid_s3 <= 1'b0;
+      valid_s4 <= 1'b0;
+      valid_s5 <= 1'b0;
+    end else begin
+      valid_s1 <= issue_valid_i;
+      valid_s2 <= valid_s1;
+      valid_s3 <= valid_s2;
+      valid_s4 <= valid_s3;
+      valid_s5 <= valid_s4;
+    end
+  end
+
+  // stage 1
+  always_ff @(posedge clk) begin
+    if (issue_valid_i) begin
+      op_s1     <= issue_op_i;
+      sym_re_s1 <= issue_sym_re_i;
+      sym_im_s1 <= issue_sym_im_i;
+    end
+  end
+
+  assign row_s1 = op_s1.layer[0] ? row_odd_i : row_even_i;
+  assign pd_s1 = op_s1.depth == '0 ? '0 : pd_i;
+  assign target_s1 = op_s1.part ? row_s1.ybar[2*VecW-1:VecW] : row_s1.ybar[VecW-1:0];
+
+  always_comb begin
+    for (int j = 0; j < RowSlots; j++) begin
+      logic signed [RW-1:0] rs_re;
+      logic signed [RW-1:0] rs_im;
+      rs_re = row_s1.rs[j][RW-1:0];
+      rs_im = row_s1.rs[j][2*RW-1:RW];
+      if (op_s1.part) begin
+        term_s1[j] = ProductW'(rs_im * sym_re_s1[j]) + ProductW'(rs_re * sym_im_s1[j]);
+      end else begin
+        term_s1[j] = ProductW'(rs_re * sym_re_s1[j]) - ProductW'(rs_im * sym_im_s1[j]);
+      end
+    end
+    low_sum_s1  = '0;
+    high_sum_s1 = '0;
+    for (int j = 0; j < HalfSlots; j++) begin
+      low_sum_s1 = low_sum_s1 + InterferenceW'(term_s1[j]);
+    end
+    for (int j = HalfSlots; j < RowSlots; j++) begin
+      high_sum_s1 = high_sum_s1 + InterferenceW'(term_s1[j]);
+    end
+  end
+
+  // stage 2
+  always_ff @(posedge clk) begin
+    if (valid_s1) begin
+      op_s2       <= op_s1;
+      low_sum_s2  <= low_sum_s1;
+      high_sum_s2 <= high_sum_s1;
+      target_s2   <= target_s1;
+      lc_s2       <= row_s1.lc;
+      pd_s2       <= pd_s1;
+    end
+  end
+
+  assign residual_full_s2 = (InterferenceW + 2)'(target_s2) - (InterferenceW + 2)'(low_sum_s2) -
+      (InterferenceW + 2)'(high_sum_s2);
+
+  always_comb begin
+    if (residual_full_s2 > (InterferenceW + 2)'(2 ** (ResidualW - 1) - 1)) begin
+      residual_s2 = {1'b0, {(ResidualW - 1) {1'b1}}};
+    end else if (residual_full_s2 < -(InterferenceW + 2)'(2 ** (ResidualW - 1))) begin
+      residual_s2 = {1'b1, {(ResidualW - 1) {1'b0}}};
+    end else begin
+      residual_s2 = ResidualW'(residual_full_s2);
+    end
+  end
+
+  // stage 3
+  always_ff @(posedge clk) begin
+    if (valid_s2) begin
+      op_s3       <= op_s2;
+      residual_s3 <= residual_s2;
+      lc_s3       <= lc_s2;
+      pd_s3       <= pd_s2;
+    end
+  end
+
+  assign center_full_s3 = residual_s3 * $signed({1'b0, lc_s3.cs});
+  assign center_s3 = CenterW'(center_full_s3 >>> 24);
+  assign square_s3 = SquareW'(residual_s3 * residual_s3);
+  assign cross_s3 = CrossW'(residual_s3 * $signed({1'b0, lc_s3.rd})) <<< 1;
+
+  // stage 4
+  always_ff @(posedge clk) begin
+    if (valid_s3) begin
+      op_s4     <= op_s3;
+      center_s4 <= center_s3;
+      square_s4 <= square_s3;
+      cross_s4  <= cross_s3;
+      energy_s4 <= lc_s3.e;
+      bias_s4   <= lc_s3.g;
+      pd_s4     <= pd_s3;
+    end
+  end
+
+  spt_tse_order u_order (
+      .fresh_i    (op_s4.fresh),
+      .center_i   (center_s4),
+      .qam_i      (op_s4.qam),
+      .allowed_i  (op_s4.allowed),
+      .remaining_i(op_s4.remaining),
+      .first_i    (op_s4.first),
+      .up_i       (op_s4.up),
+      .child_o    (child_s4)
+  );
+
+  assign symbol_s4 = sym_value(op_s4.qam, child_s4.index);
+  assign symbol_square_s4 = 8'(symbol_s4 * symbol_s4);
+  assign linear_s4 = LinearW'(square_s4) - LinearW'(cross_s4) * LinearW'(symbol_s4) + LinearW'(32);
+  assign energy_term_s4 = EnergyTermW'(energy_s4) * EnergyTermW'(symbol_square_s4) +
+      EnergyTermW'(bias_s4);
+
+  // stage 5
+  always_ff @(posedge clk) begin
+    if (valid_s4) begin
+      op_s5          <= op_s4;
+      child_s5       <= child_s4;
+      linear_s5      <= linear_s4;
+      energy_term_s5 <= energy_term_s4;
+      pd_s5          <= pd_s4;
+    end
+  end
+
+  assign increment_raw_s5 = (linear_s5 >>> 6) + LinearW'($signed({1'b0, energy_term_s5}));
+
+  always_comb begin
+    if (increment_raw_s5 < 0) begin
+      increment_s5 = '0;
+    end else if (increment_raw_s5 > LinearW'(MetricMax)) begin
+      increment_s5 = MetricMax;
+    end else begin
+      increment_s5 = MetricW'(increment_raw_s5);
+    end
+  end
+
+  assign out_valid_o  = valid_s5;
+  assign out_op_o     = op_s5;
+  assign out_child_o  = child_s5;
+  assign out_metric_o = usat_metric({1'b0, pd_s5} + {1'b0, increment_s5});
+
+endmodule
