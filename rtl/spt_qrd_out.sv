@@ -1,0 +1,224 @@
+module spt_qrd_out
+  import spt_pkg::*;
+  import spt_qrd_pkg::*;
+(
+    input  logic                                           clk,
+    input  logic                                           rst_n,
+    input  logic                                           start_i,
+    input  logic             [LayerCountW-1:0]             start_layers_i,
+    input  logic                                           lvl_valid_i,
+    // the spare user bit only pads the entry tag to the level-constant port width
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  spt_qrd_user_t                                  lvl_user_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  spt_cplx24_t                                    lvl_rs_i,
+    input  spt_layer_const_t                               lvl_const_i,
+    input  logic             [  MaxLayers-1:0][LayerW-1:0] perm_i,
+    input  logic                                           perm_valid_i,
+    input  spt_slot_hdr_t                                  hdr_i,
+    output logic                                           wr_en_o,
+    output logic             [            3:0]             wr_beat_o,
+    output logic             [  LoadDataW-1:0]             wr_data_o,
+    output logic                                           done_o
+);
+
+  localparam int unsigned ConstBeats = MaxLayers / 2;
+  localparam int unsigned RsPerBeat = 5;
+  localparam int unsigned RsBeatW = 3;
+  localparam int unsigned RsCountW = 5;
+  localparam int unsigned ConstW = $bits(spt_layer_const_t);
+  localparam int unsigned HalfW = LoadDataW / 2;
+
+  function automatic logic [RsCountW-1:0] rs_entries(logic [LayerCountW-1:0] layers);
+    rs_entries = RsCountW'((32'(layers) * (32'(layers) - 1)) >> 1);
+  endfunction
+
+  function automatic logic [RsBeatW-1:0] rs_beats(logic [LayerCountW-1:0] layers);
+    unique case (layers)
+      4'd2, 4'd3: rs_beats = 3'd1;
+      4'd4, 4'd5: rs_beats = 3'd2;
+      4'd6:       rs_beats = 3'd3;
+      4'd7:       rs_beats = 3'd5;
+      4'd8:       rs_beats = 3'd6;
+      default:    rs_beats = 3'd0;
+    endcase
+  endfunction
+
+  logic                               active_q;
+  logic             [LayerCountW-1:0] layers_q;
+  logic             [LayerCountW-1:0] const_beats_q;
+  spt_layer_const_t                   const_q       [MaxLayers];
+  logic             [  MaxLayers-1:0] const_valid_q;
+  logic             [ ConstBeats-1:0] const_done_q;
+  spt_cplx24_t                        rs_q          [MaxLayers] [MaxLayers];
+  logic             [   RsCountW-1:0] rs_count_q;
+  logic                               hdr_done_q;
+  logic             [    RsBeatW-1:0] rs_beat_q;
+  logic             [     LayerW-1:0] walk_row_q;
+  logic             [     LayerW-1:0] walk_col_q;
+
+  // constant beats ready to go
+  logic             [ ConstBeats-1:0] const_ready;
+  logic             [ ConstBeats-1:0] const_needed;
+
+  always_comb begin
+    for (int beat = 0; beat < ConstBeats; beat++) begin
+      const_needed[beat] = LayerCountW'(2 * beat) < layers_q;
+      const_ready[beat] = const_needed[beat] && !const_done_q[beat] && const_valid_q[2*beat] &&
+          (LayerCountW'(2 * beat + 1) >= layers_q || const_valid_q[2*beat+1]);
+    end
+  end
+
+  logic       const_pick_valid;
+  logic [1:0] const_pick;
+
+  always_comb begin
+    const_pick_valid = 1'b0;
+    const_pick       = '0;
+    for (int beat = ConstBeats - 1; beat >= 0; beat--) begin
+      if (const_ready[beat]) begin
+        const_pick_valid = 1'b1;
+        const_pick       = 2'(beat);
+      end
+    end
+  end
+
+  // five rs entries of the beat at the walker, upper triangle row by row
+  logic [RsPerBeat-1:0][2*RW-1:0] rs_entry;
+
+  always_comb begin
+    logic [LayerW:0] row;
+    logic [LayerW:0] col;
+    row = {1'b0, walk_row_q};
+    col = {1'b0, walk_col_q};
+    for (int entry = 0; entry < RsPerBeat; entry++) begin
+      if (LayerCountW'(row) + LayerCountW'(1) < layers_q) begin
+        rs_entry[entry] = rs_q[row[LayerW-1:0]][perm_i[col[LayerW-1:0]]];
+      end else begin
+        rs_entry[entry] = '0;
+      end
+      if (LayerCountW'(col) + LayerCountW'(1) < layers_q) begin
+        col = col + (LayerW + 1)'(1);
+      end else begin
+        row = row + (LayerW + 1)'(1);
+        col = row + (LayerW + 1)'(1);
+      end
+    end
+  end
+
+  logic [LayerW:0] walk_row_next;
+  logic [LayerW:0] walk_col_next;
+
+  always_comb begin
+    walk_row_next = {1'b0, walk_row_q};
+    walk_col_next = {1'b0, walk_col_q};
+    for (int entry = 0; entry < RsPerBeat; entry++) begin
+      if (LayerCountW'(walk_col_next) + LayerCountW'(1) < layers_q) begin
+        walk_col_next = walk_col_next + (LayerW + 1)'(1);
+      end else begin
+        walk_row_next = walk_row_next + (LayerW + 1)'(1);
+        walk_col_next = walk_row_next + (LayerW + 1)'(1);
+      end
+    end
+  end
+
+  // one beat a cycle: constants first, then the header and the rs beats
+  logic rs_ready;
+  logic hdr_ready;
+  logic rs_write;
+  logic hdr_write;
+  logic all_done;
+
+  assign hdr_ready = active_q && perm_valid_i && !hdr_done_q;
+  assign rs_ready = active_q && perm_valid_i && rs_count_q == rs_entries(
+      layers_q
+  ) && rs_beat_q < rs_beats(
+      layers_q
+  );
+  assign hdr_write = !const_pick_valid && hdr_ready;
+  assign rs_write = !const_pick_valid && !hdr_ready && rs_ready;
+  assign all_done = active_q && (const_done_q == const_needed) && hdr_done_q &&
+      rs_beat_q == rs_beats(
+      layers_q
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q      <= 1'b0;
+      const_valid_q <= '0;
+      const_done_q  <= '0;
+      rs_count_q    <= '0;
+      hdr_done_q    <= 1'b0;
+      rs_beat_q     <= '0;
+      wr_en_o       <= 1'b0;
+      done_o        <= 1'b0;
+    end else begin
+      wr_en_o <= active_q && (const_pick_valid || hdr_ready || rs_ready);
+      done_o  <= 1'b0;
+      if (start_i) begin
+        active_q      <= 1'b1;
+        const_valid_q <= '0;
+        const_done_q  <= '0;
+        rs_count_q    <= '0;
+        hdr_done_q    <= 1'b0;
+        rs_beat_q     <= '0;
+      end else if (active_q) begin
+        if (lvl_valid_i) begin
+          if (lvl_user_i.diag) begin
+            const_valid_q[lvl_user_i.row] <= 1'b1;
+          end else begin
+            rs_count_q <= rs_count_q + RsCountW'(1);
+          end
+        end
+        if (const_pick_valid) begin
+          const_done_q[const_pick] <= 1'b1;
+        end
+        if (hdr_write) begin
+          hdr_done_q <= 1'b1;
+        end
+        if (rs_write) begin
+          rs_beat_q <= rs_beat_q + RsBeatW'(1);
+        end
+        if (all_done && !wr_en_o) begin
+          active_q <= 1'b0;
+          done_o   <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start_i) begin
+      layers_q      <= start_layers_i;
+      const_beats_q <= (start_layers_i + LayerCountW'(1)) >> 1;
+      walk_row_q    <= '0;
+      walk_col_q    <= LayerW'(1);
+    end else if (rs_write) begin
+      walk_row_q <= walk_row_next[LayerW-1:0];
+      walk_col_q <= walk_col_next[LayerW-1:0];
+    end
+    if (lvl_valid_i) begin
+      if (lvl_user_i.diag) begin
+        const_q[lvl_user_i.row] <= lvl_const_i;
+      end else begin
+        rs_q[lvl_user_i.row][lvl_user_i.col] <= lvl_rs_i;
+      end
+    end
+    if (const_pick_valid) begin
+      wr_beat_o <= 4'(const_pick) + 4'd1;
+      wr_data_o <= '0;
+      wr_data_o[ConstW-1:0] <= const_q[2*const_pick];
+      if (LayerCountW'({const_pick, 1'b1}) < layers_q) begin
+        wr_data_o[HalfW+ConstW-1:HalfW] <= const_q[2*const_pick+1];
+      end
+    end else if (hdr_ready) begin
+      wr_beat_o <= '0;
+      wr_data_o <= LoadDataW'(hdr_i);
+    end else begin
+      wr_beat_o <= 4'd1 + const_beats_q + 4'(rs_beat_q);
+      wr_data_o <= LoadDataW'(rs_entry);
+    end
+  end
+
+
+endmodule

@@ -1,0 +1,201 @@
+module spt_qrd_pivot
+  import spt_pkg::*;
+  import spt_qrd_pkg::*;
+(
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  logic                           piv_valid_i,
+    input  logic                           piv_norm_i,
+    input  logic            [  ChunkW-1:0] piv_chunk_i,
+    input  logic                           piv_last_i,
+    input  spt_qrd_chunk_t                 piv_data_i,
+    input  logic                           qpass_valid_i,
+    input  logic            [  ChunkW-1:0] qpass_chunk_i,
+    input  logic            [    InvW-1:0] qpass_inv_i,
+    input  logic            [  ShiftW-1:0] qpass_shift_i,
+    input  logic            [  ChunkW-1:0] q_rd_chunk_i,
+    output spt_qrd_qchunk_t                q_rd_data_o,
+    output logic                           norm_valid_o,
+    output logic            [   NormW-1:0] norm_o,
+    output logic                           qcol_valid_o,
+    output spt_cplx16_t     [NumPorts-1:0] qcol_data_o
+);
+
+  localparam int unsigned OperandW = QrdEntryW + 1;
+  localparam int unsigned ProdW = 2 * OperandW;
+  localparam int unsigned Terms = 2 * Lanes;
+  localparam int unsigned Groups = 4;
+  localparam int unsigned TermsPerGroup = Terms / Groups;
+  localparam int unsigned GroupW = ProdW - 2 + 3;
+  localparam int unsigned QRows = Chunks * Lanes;
+
+  typedef logic signed [OperandW-1:0] operand_t;
+  typedef logic signed [ProdW-1:0] prod_t;
+
+  // pivot column, written by the pivot update or copy
+  spt_qrd_chunk_t piv_q[Chunks];
+
+  always_ff @(posedge clk) begin
+    if (piv_valid_i) begin
+      piv_q[piv_chunk_i] <= piv_data_i;
+    end
+  end
+
+  // p2 products: squares for the norm, a * inv for q
+  operand_t              x_in     [Terms];
+  operand_t              y_in     [Terms];
+  logic                  norm_s2;
+  logic                  qpass_s2;
+  logic                  last_s2;
+  logic     [ChunkW-1:0] chunk_s2;
+  logic     [ShiftW-1:0] shift_s2;
+  prod_t                 prod_s2  [Terms];
+
+  always_comb begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      if (qpass_valid_i) begin
+        x_in[2*lane]   = OperandW'(piv_q[qpass_chunk_i][lane].re);
+        x_in[2*lane+1] = OperandW'(piv_q[qpass_chunk_i][lane].im);
+        y_in[2*lane]   = OperandW'(signed'({1'b0, qpass_inv_i}));
+        y_in[2*lane+1] = OperandW'(signed'({1'b0, qpass_inv_i}));
+      end else begin
+        x_in[2*lane]   = OperandW'(piv_data_i[lane].re);
+        x_in[2*lane+1] = OperandW'(piv_data_i[lane].im);
+        y_in[2*lane]   = OperandW'(piv_data_i[lane].re);
+        y_in[2*lane+1] = OperandW'(piv_data_i[lane].im);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      norm_s2  <= 1'b0;
+      qpass_s2 <= 1'b0;
+    end else begin
+      norm_s2  <= piv_valid_i && piv_norm_i;
+      qpass_s2 <= qpass_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if ((piv_valid_i && piv_norm_i) || qpass_valid_i) begin
+      last_s2  <= piv_last_i;
+      chunk_s2 <= qpass_chunk_i;
+      shift_s2 <= qpass_shift_i;
+      for (int term = 0; term < Terms; term++) begin
+        prod_s2[term] <= x_in[term] * y_in[term];
+      end
+    end
+  end
+
+  // p3 q rounding or norm group sums
+  logic signed [QW-1:0] q_value[Terms];
+  logic [GroupW-1:0]    group_sum[Groups];
+
+  always_comb begin
+    for (int term = 0; term < Terms; term++) begin
+      prod_t rounded;
+      prod_t shifted;
+      rounded = prod_s2[term] + (prod_t'(1) << (shift_s2 - ShiftW'(1)));
+      shifted = rounded >>> shift_s2;
+      if (shifted > prod_t'(2 ** (QW - 1) - 1)) begin
+        q_value[term] = {1'b0, {(QW - 1) {1'b1}}};
+      end else if (shifted < -prod_t'(2 ** (QW - 1))) begin
+        q_value[term] = {1'b1, {(QW - 1) {1'b0}}};
+      end else begin
+        q_value[term] = shifted[QW-1:0];
+      end
+    end
+    for (int group = 0; group < Groups; group++) begin
+      group_sum[group] = '0;
+      for (int member = 0; member < TermsPerGroup; member++) begin
+        group_sum[group] += GroupW'(prod_s2[group*TermsPerGroup+member][ProdW-3:0]);
+      end
+    end
+  end
+
+  // q register, rows 72 to 79 stay zero because their pivot rows are zero
+  spt_cplx16_t q_q             [QRows];
+  logic        qcol_pending_s3;
+
+  always_ff @(posedge clk) begin
+    if (qpass_s2) begin
+      for (int lane = 0; lane < Lanes; lane++) begin
+        q_q[32'(chunk_s2)*Lanes+lane].re <= q_value[2*lane];
+        q_q[32'(chunk_s2)*Lanes+lane].im <= q_value[2*lane+1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      qcol_pending_s3 <= 1'b0;
+    end else begin
+      qcol_pending_s3 <= qpass_s2 && chunk_s2 == ChunkW'(Chunks - 1);
+    end
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      q_rd_data_o[lane] = q_q[32'(q_rd_chunk_i)*Lanes+lane];
+    end
+    for (int row = 0; row < NumPorts; row++) begin
+      qcol_data_o[row] = q_q[row];
+    end
+  end
+
+  assign qcol_valid_o = qcol_pending_s3;
+
+  // p3 and p4 norm accumulation
+  logic              norm_s3;
+  logic              last_s3;
+  logic [GroupW-1:0] group_s3     [Groups];
+  logic [ NormW-1:0] chunk_norm;
+  logic [ NormW-1:0] norm_acc_q;
+  logic              first_q;
+  logic              norm_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      norm_s3 <= 1'b0;
+    end else begin
+      norm_s3 <= norm_s2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (norm_s2) begin
+      last_s3  <= last_s2;
+      group_s3 <= group_sum;
+    end
+  end
+
+  always_comb begin
+    chunk_norm = '0;
+    for (int group = 0; group < Groups; group++) begin
+      chunk_norm += NormW'(group_s3[group]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_q      <= 1'b1;
+      norm_valid_q <= 1'b0;
+    end else begin
+      norm_valid_q <= norm_s3 && last_s3;
+      if (norm_s3) begin
+        first_q <= last_s3;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (norm_s3) begin
+      norm_acc_q <= first_q ? chunk_norm : norm_acc_q + chunk_norm;
+    end
+  end
+
+  assign norm_valid_o = norm_valid_q;
+  assign norm_o       = norm_acc_q;
+
+endmodule

@@ -1,0 +1,177 @@
+module spt_qrd_sqrt
+  import spt_qrd_pkg::*;
+(
+    input  logic              clk,
+    input  logic              rst_n,
+    input  logic              start_i,
+    input  logic [ NormW-1:0] norm_i,
+    output logic              root_valid_o,
+    output logic [ RootW-1:0] root_o,
+    output logic              done_o,
+    output logic [  InvW-1:0] inv_o,
+    output logic [ShiftW-1:0] shift_o
+);
+
+  // radix-8 square root, six radicand bits an iteration
+  localparam int unsigned SqrtIters = NormW / 6;
+  localparam int unsigned SqrtRemW = RootW + 2;
+  localparam int unsigned SqrtXW = SqrtRemW + 6;
+  // radix-16 division of 2^45 by the root normalized to [2^27, 2^28)
+  localparam int unsigned DivIters = 5;
+  localparam int unsigned DivW = RootNormW + 4;
+  localparam int unsigned DivRemW = RootNormW;
+  localparam int unsigned QuotW = 4 * DivIters;
+  localparam int unsigned IterW = 4;
+
+  typedef enum logic [2:0] {
+    StIdle,
+    StSqrt,
+    StNormalize,
+    StMultiples,
+    StDivide
+  } state_e;
+
+  state_e                 state_q;
+  logic   [    IterW-1:0] iter_q;
+  logic   [    NormW-1:0] radicand_q;
+  logic   [ SqrtRemW-1:0] sqrt_rem_q;
+  logic   [    RootW-1:0] root_q;
+  logic   [   ShiftW-1:0] bitlen_q;
+  logic   [RootNormW-1:0] divisor_q;
+  logic   [     DivW-1:0] multiple_q    [16];
+  logic   [  DivRemW-1:0] div_rem_q;
+  logic   [     InvW-1:0] quot_q;
+  logic                   root_valid_q;
+  logic                   done_q;
+
+  // square-root digit selection
+  logic   [   SqrtXW-1:0] sqrt_x;
+  logic   [   SqrtXW-1:0] sqrt_cand     [ 8];
+  logic   [          2:0] sqrt_digit;
+
+  // the first iteration runs in the start cycle on the incoming norm
+  logic                   sqrt_first;
+  logic   [    NormW-1:0] sqrt_radicand;
+  logic   [ SqrtRemW-1:0] sqrt_rem;
+  logic   [    RootW-1:0] sqrt_root;
+
+  assign sqrt_first    = state_q == StIdle && start_i;
+  assign sqrt_radicand = sqrt_first ? norm_i : radicand_q;
+  assign sqrt_rem      = sqrt_first ? '0 : sqrt_rem_q;
+  assign sqrt_root     = sqrt_first ? '0 : root_q;
+
+  always_comb begin
+    sqrt_x = {sqrt_rem, sqrt_radicand[NormW-1-:6]};
+    sqrt_digit = '0;
+    sqrt_cand[0] = '0;
+    for (int digit = 1; digit < 8; digit++) begin
+      sqrt_cand[digit] = (SqrtXW'(digit) * SqrtXW'(sqrt_root) << 4) + SqrtXW'(digit * digit);
+      if (sqrt_x >= sqrt_cand[digit]) begin
+        sqrt_digit = 3'(digit);
+      end
+    end
+  end
+
+  // bit length of the root and its normalized form
+  logic [ShiftW-1:0] root_bitlen;
+
+  always_comb begin
+    root_bitlen = '0;
+    for (int bit_index = 0; bit_index < RootW; bit_index++) begin
+      if (root_q[bit_index]) begin
+        root_bitlen = ShiftW'(bit_index + 1);
+      end
+    end
+  end
+
+  // division digit selection
+  logic [DivW-1:0] div_x;
+  logic [     3:0] div_digit;
+
+  always_comb begin
+    div_x     = {div_rem_q, 4'b0000};
+    div_digit = '0;
+    for (int digit = 1; digit < 16; digit++) begin
+      if (div_x >= multiple_q[digit]) begin
+        div_digit = 4'(digit);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q      <= StIdle;
+      iter_q       <= '0;
+      root_valid_q <= 1'b0;
+      done_q       <= 1'b0;
+    end else begin
+      root_valid_q <= 1'b0;
+      done_q       <= 1'b0;
+      unique case (state_q)
+        StIdle: begin
+          if (start_i) begin
+            state_q <= StSqrt;
+            iter_q  <= IterW'(1);
+          end
+        end
+        StSqrt: begin
+          iter_q <= iter_q + IterW'(1);
+          if (iter_q == IterW'(SqrtIters - 1)) begin
+            state_q      <= StNormalize;
+            root_valid_q <= 1'b1;
+          end
+        end
+        StNormalize: begin
+          state_q <= StMultiples;
+        end
+        StMultiples: begin
+          state_q <= StDivide;
+          iter_q  <= '0;
+        end
+        StDivide: begin
+          iter_q <= iter_q + IterW'(1);
+          if (iter_q == IterW'(DivIters - 1)) begin
+            state_q <= StIdle;
+            done_q  <= 1'b1;
+          end
+        end
+        default: state_q <= StIdle;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    unique case (state_q)
+      StIdle, StSqrt: begin
+        if (state_q == StSqrt || start_i) begin
+          radicand_q <= {sqrt_radicand[NormW-7:0], 6'b000000};
+          sqrt_rem_q <= SqrtRemW'(sqrt_x - sqrt_cand[sqrt_digit]);
+          root_q     <= {sqrt_root[RootW-4:0], sqrt_digit};
+        end
+      end
+      StNormalize: begin
+        bitlen_q  <= root_bitlen;
+        divisor_q <= RootNormW'({1'b0, root_q} << (ShiftW'(RootNormW) - root_bitlen));
+      end
+      StMultiples: begin
+        for (int digit = 0; digit < 16; digit++) begin
+          multiple_q[digit] <= DivW'(digit) * DivW'(divisor_q);
+        end
+        div_rem_q <= DivRemW'(1) << (2 * RootNormW - 11 - QuotW);
+        quot_q    <= '0;
+      end
+      StDivide: begin
+        div_rem_q <= DivRemW'(div_x - multiple_q[div_digit]);
+        quot_q    <= {quot_q[InvW-5:0], div_digit};
+      end
+      default: ;
+    endcase
+  end
+
+  assign root_valid_o = root_valid_q;
+  assign root_o       = root_q;
+  assign done_o       = done_q;
+  assign inv_o        = quot_q;
+  assign shift_o      = bitlen_q + ShiftW'(2);
+
+endmodule
