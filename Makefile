@@ -6,7 +6,7 @@ DESIGN ?= spt_top_array
 UNIT ?=
 SEED ?= 1
 
-LINT_TOPS ?=
+LINT_TOPS ?= spt_top_array spt_top_reduced
 LINT_UNITS ?= spt_rst_sync spt_ram_sp spt_ram_1r1w
 LINT_PARAMS_spt_ram_sp := -GDepth=512 -GWidth=40
 LINT_PARAMS_spt_ram_1r1w := -GDepth=512 -GWidth=40
@@ -36,7 +36,7 @@ LATCH_CELLS := t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$sr
 elab_script = read_slang --top $(1) $(call check_sources,$(1)); hierarchy -check -top $(1); proc; flatten; \
   select -assert-none $(LATCH_CELLS); check -assert
 
-.PHONY: lint elab test unit harness model synth pnr flow-home
+.PHONY: lint elab test unit harness model accuracy synth pnr flow-home
 .PHONY: $(addprefix lint-,$(CHECK_TARGETS)) $(addprefix elab-,$(CHECK_TARGETS))
 
 lint: $(addprefix lint-,$(CHECK_TARGETS))
@@ -73,6 +73,27 @@ model:
 	g++ -std=c++17 -O2 -o build/model/test_model dv/model/test_model.cpp dv/model/spt_model.cpp \
 	  dv/model/spt_job_model.cpp dv/model/spt_model_dpi.cpp
 	build/model/test_model
+
+# accuracy of the bit-exact model against exhaustive max-log, outside CI
+ACC := build/accuracy
+ACC_RUNS := 4:16:10:64 4:16:15:64 4:16:20:64 4:16:0:127 2:256:10:64 2:256:15:64 2:256:20:64 2:256:5:127
+accuracy:
+	@mkdir -p $(ACC)
+	g++ -std=c++17 -O2 -o $(ACC)/spt_model_cli dv/model/spt_model_cli.cpp dv/model/spt_model.cpp
+	set -e; for run in $(ACC_RUNS); do \
+	  IFS=: read layers qam snr clip <<< "$$run"; name=$(ACC)/n$${layers}_q$${qam}_$${snr}db_c$${clip}; \
+	  python3 dv/float/accuracy.py gen --layers $$layers --qam $$qam --snr-db $$snr --clip $$clip \
+	    --count 20000 --seed 20000 --group 64 --out $$name.cases; \
+	  $(ACC)/spt_model_cli --cases $$name.cases --out $$name.res --list 16 --sparse 16 --budget 1048575; \
+	  python3 dv/float/accuracy.py compare --cases $$name.cases --results $$name.res \
+	    --llr-bound 0.99 --max-flagged 0 | tee $$name.txt; \
+	done
+	python3 dv/float/accuracy.py gen --layers 4 --qam 16 --snr-db 15 --count 20000 --seed 15 \
+	  --group 64 --out $(ACC)/default_budget.cases
+	$(ACC)/spt_model_cli --cases $(ACC)/default_budget.cases --out $(ACC)/default_budget.res \
+	  --list 8 --sparse 15 --budget 128
+	python3 dv/float/accuracy.py compare --cases $(ACC)/default_budget.cases \
+	  --results $(ACC)/default_budget.res --ml-bound 0.995 | tee $(ACC)/default_budget.txt
 
 # array harness in obj_dir, reduced harness in obj_dir_reduced
 harness:

@@ -46,9 +46,9 @@ Ports
      - in/out
      - 16 address, 32 data
      - both
-     - AXI4-Lite control (AWADDR, AWVALID, AWREADY, WDATA, WSTRB, WVALID, WREADY, BRESP, BVALID,
-       BREADY, ARADDR, ARVALID, ARREADY, RDATA, RRESP, RVALID, RREADY; AWPROT and ARPROT are
-       accepted and ignored)
+     - AXI4-Lite control (AWADDR, AWVALID, AWREADY, WDATA, WVALID, WREADY, BRESP, BVALID, BREADY,
+       ARADDR, ARVALID, ARREADY, RDATA, RRESP, RVALID, RREADY; there are no AWPROT, ARPROT and WSTRB
+       pins, because the block ignores protection and every write writes a whole register)
    * - ``s_axis_ant_tdata``, ``_tuser``, ``_tlast``, ``_tvalid``, ``_tready``
      - in
      - 512, 10
@@ -168,8 +168,7 @@ the block picks round-robin among tenants whose next element is complete and who
 Register map
 ------------
 
-All registers are 32 bits wide. Unused bits read as zero and ignore writes. WSTRB is ignored (every
-write writes the whole register). An access to an address not listed is answered with SLVERR, as is
+All registers are 32 bits wide. Unused bits read as zero and ignore writes. An access to an address not listed is answered with SLVERR, as is
 a refused submit. AW and W may arrive in either order, and the block takes one access at a time; a
 read and a write that are both pending are served write first.
 

@@ -1,6 +1,5 @@
 module spt_ingress_rec
   import spt_pkg::*;
-  import spt_ingress_pkg::*;
 (
     input  logic                                                       clk,
     input  logic                                                       rst_n,
