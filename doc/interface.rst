@@ -168,7 +168,9 @@ the block picks round-robin among tenants whose next element is complete and who
 Register map
 ------------
 
-All registers are 32 bits wide. Unused bits read as zero and ignore writes. An access to an address not listed is answered with SLVERR, as is
+All registers are 32 bits wide. Unused bits read as zero and ignore writes. Address bits 1:0 are
+ignored. A write to a read-only register is answered OKAY and changes nothing. CTX_QUOTA values
+above 128 are stored as written and act as 128. An access to an address not listed is answered with SLVERR, as is
 a refused submit. AW and W may arrive in either order, and the block takes one access at a time; a
 read and a write that are both pending are served write first.
 
@@ -379,7 +381,7 @@ The global page is at 0x0000. Tenant t's page is at 0x1000 * (t+1).
      - 0
      - submits refused
 
-``irq[t]`` is the OR of IRQ_STATUS and IRQ_ENABLE of tenant t, bit by bit, and is a flop. The counters
+``irq[t]`` is a flop holding the OR over the bits of IRQ_STATUS AND IRQ_ENABLE of tenant t. The counters
 are 32 bits and wrap. Writing a counter clears it. An increment in the same cycle as a clearing write
 is applied after the clear, so the counter then holds that increment. Writing 1 to an IRQ_STATUS bit
 in the same cycle as the event that sets it leaves the bit set. The staging registers keep their
@@ -458,6 +460,13 @@ A job closes on a stream when one of these happens, and each fault is the job's 
 - the first beat of a unit arrives while the tenant-ready bit is low: code 10 (overrun). The beat is
   dropped and counted, and any partial unit is dropped.
 
+A TLAST that completes a unit keeps that unit. When both streams fault one job, the fault seen first
+is the job's code, and the antenna stream's wins a tie in one cycle. A beat of the next job that is
+itself an overrun or carries an early TLAST closes both jobs in that cycle. In the reduced build a
+format fault wins over a TLAST on the same beat, and a TLAST on the last R row of a record closes the
+job with code 8 without committing the record. Beats of a job after its close, the overrun beat
+included, are dropped and counted.
+
 The accepted elements of a job are those whose four antenna beats were received and whose group's
 channel matrix was received completely (array build), or whose vector beat was received after its
 group record (reduced build). A job's ingest is complete when it has closed on both of its streams.
@@ -468,7 +477,8 @@ the output, after every older job of the tenant has completed. Completion update
 LAST_DONE and sets IRQ_STATUS[0]. A job fault updates LAST_FAULT, FAULTS and the fault log and sets
 IRQ_STATUS[1] when the job closes with a fault (at submit for a malformed job). The fault log is a
 16-entry FIFO shared by all tenants. A fault that finds it full is not logged there, and
-FAULT_LOG_STATUS[8] is set.
+FAULT_LOG_STATUS[8] is set. A fault that arrives in the same cycle as a read that pops a full log is
+logged.
 
 Numeric conventions
 -------------------
@@ -672,7 +682,9 @@ index on a tie.
 
 The front end divides its time the same way, in its own cycles: the QR takes groups and the rotation
 takes elements by weighted deficit among tenants whose work is ready and whose next downstream
-resource is free.
+resource is free. The QR charges a group its compute cycles and refills by WEIGHT x QUANTUM. The
+rotation charges an element max(4, n) cycles and a release entry one, and refills by 32 x WEIGHT
+cycles. Both cap saved credit at one refill.
 
 Tenant reset
 ------------
@@ -684,7 +696,9 @@ dropped, every unit drops the tenant's queued work and data, engine contexts of 
 finished, and no further element of the tenant is sent. Completions of its jobs are not reported.
 The reset ends when every unit holds nothing of the tenant, at most 2,048 cycles after it starts plus
 the cycles in which the output stream is stalled by TREADY while an element of the tenant is on it.
-TENANT_RST[t] then reads 0. The tenant's staging registers, queue, IRQ_STATUS, IRQ_ENABLE, counters,
+TENANT_RST[t] then reads 0. The end of the reset wins over a register write of the tenant in the same cycle. The tenant's
+counters keep counting during the reset and are cleared when it ends. The tenant's staging registers,
+queue, IRQ_STATUS, IRQ_ENABLE, counters,
 LAST_DONE, LAST_FAULT, WEIGHT, CTX_QUOTA, BUDGET_CAP, CLIP and RTS_THR return to their reset values,
 its TENANT_EN bit is cleared, and NEXT_TAG keeps its value, so beats of old jobs cannot match a new
 job. A write of 1 to TENANT_RST[t] while the reset is in progress has no further effect. The first
