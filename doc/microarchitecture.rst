@@ -325,15 +325,15 @@ beats of an issued element onto the load bus.
      - Dir
      - Type
      - Meaning
-   * - slot write port and commit
+   * - ``fe_sto_slot_wr_*``, ``fe_sto_slot_commit*``
      - in
      -
-     - from the qrd (array) or the ingress (reduced)
+     - slot write port and commit, from the qrd (array) or the ingress (reduced, ``ing_sto_*``)
    * - ``sto_slot_avail_o``, ``sto_slot_next_o``
      - out
      - 4, 4 x 3
      - free slot and its index
-   * - vector write port, ``sto_vec_pop_o``
+   * - ``fe_sto_vec_*``, ``sto_vec_pop_o``
      - in/out
      -
      - from the rot (array) or the ingress (reduced)
@@ -426,6 +426,10 @@ control) and ``spt_llr`` (one LLR a cycle). Parameter ``EngineIndex`` selects th
      - out/in
      - 1, spt_result_beat_t, 1
      - result beats; ready is the arbiter's grant
+   * - ``eng_csr_flush_done_o``
+     - out
+     - 4
+     - the engine holds nothing of the tenant
 
 A context of a tenant in reset is killed at once: its expansions in flight are squashed, no result
 beat of it is offered after the cycle in which flush is seen, and it is reported free.
@@ -463,6 +467,24 @@ beats, in a RAM), in-order retirement, and the output stream.
      - out
      - 4, 4
      - counter events
+
+Timing contracts
+----------------
+
+- The rotation reads the first antenna beat of an element in its decision cycle and beats 1 to 3 in
+  the next three cycles, and pops the element with the beat-3 read. The ingress shows its next element
+  in the following cycle and holds the head until it is popped.
+- ``sto_slot_avail`` and ``sto_slot_next`` change in the cycle after a commit, so a writer does not
+  sample them in its own commit cycle. The QR waits three cycles after a pop or a commit before it
+  arbitrates the same tenant again.
+- ``sto_sch_issue_ready`` does not depend on the request, and the scheduler issues only for a tenant
+  whose ``sto_sch_head_valid`` is high in that cycle. The header beat leaves three cycles after the
+  issue. A slot is freed when the last beat of its last-use element is on the bus, and a release
+  entry is taken only when no load of its tenant is in flight.
+- ``rot_qrd_qbuf_free`` is sent only after the last column read of that buffer.
+- The level-constant unit has a fixed latency of 19 cycles.
+- An engine takes only load beats with its own index, in order from the header to the beat marked
+  last, and no other element for the same engine interleaves with them.
 
 Memories
 --------
