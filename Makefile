@@ -6,6 +6,9 @@ DESIGN ?= spt_top_array
 UNIT ?=
 SEED ?= 1
 
+# units whose mutants run, each added once its own tests pass
+MUTANT_UNITS ?= csr tse rts llr engine
+
 LINT_TOPS ?= spt_top_array spt_top_reduced
 LINT_UNITS ?= spt_rst_sync spt_ram_sp spt_ram_1r1w
 LINT_PARAMS_spt_ram_sp := -GDepth=512 -GWidth=40
@@ -33,7 +36,11 @@ check_sources = -f rtl/spt_common.f $(filter-out $(COMMON_SOURCES),rtl/$(1).sv) 
 endif
 
 LATCH_CELLS := t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$sr
-elab_script = read_slang --top $(1) $(call check_sources,$(1)); hierarchy -check -top $(1); proc; flatten; \
+# the engines are identical, so two of them show every loop or driver fault between engines and
+# keep the flattened check within the time budget
+ELAB_PARAMS := -G EngineCount=2
+elab_script = read_slang --top $(1) $(if $(LINT_TOPS),$(ELAB_PARAMS)) $(call check_sources,$(1)); \
+  hierarchy -check -top $(1); proc; flatten; \
   select -assert-none $(LATCH_CELLS); check -assert
 
 .PHONY: lint elab test unit harness model accuracy synth pnr flow-home
@@ -66,6 +73,11 @@ unit:
 	  | tee build/unit/$(UNIT)/run.log; test $${PIPESTATUS[0]} -eq 0
 	@grep -q '^PASS' build/unit/$(UNIT)/run.log && ! grep -q '^FAIL' build/unit/$(UNIT)/run.log \
 	  || { echo "unit $(UNIT): no PASS line"; exit 1; }
+
+# one-line faults of the enabled units, each built and tested on its own copy of rtl/
+.PHONY: mutants
+mutants:
+	python3 dv/mutants/run.py --units "$(MUTANT_UNITS)"
 
 # bit-exact model self-tests
 model:

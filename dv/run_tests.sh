@@ -22,8 +22,48 @@ is_known() {
   [[ -f $known_list ]] && awk -v name="$1" '$1 == name { found = 1 } END { exit !found }' "$known_list"
 }
 
+jobs_max=${SPT_TEST_JOBS:-$(nproc)}
+names=()
+
+run_one() {
+  timeout --kill-after=10 "$limit" bash -c "$2" > "$log_dir/$1.log" 2>&1 < /dev/null
+  local status=$?
+  if [[ $status -eq 124 ]]; then
+    echo "timed out after $limit s" >> "$log_dir/$1.log"
+  fi
+  echo "$status" > "$log_dir/$1.status"
+}
+
+# report the finished phase in list order
+report() {
+  local name status
+  wait
+  for name in "${names[@]}"; do
+    status=$(cat "$log_dir/$name.status" 2> /dev/null || echo 1)
+    if [[ $status -eq 0 ]] && is_known "$name"; then
+      echo "FIXED $name"
+      failed=$((failed + 1))
+    elif [[ $status -eq 0 ]]; then
+      echo "PASS $name"
+      passed=$((passed + 1))
+    elif is_known "$name"; then
+      echo "KNOWN $name"
+      known=$((known + 1))
+    else
+      echo "FAIL $name"
+      failed=$((failed + 1))
+    fi
+  done
+  names=()
+}
+
+# tests between two barrier lines run side by side
 while IFS= read -r line || [[ -n $line ]]; do
   [[ $line =~ ^[[:space:]]*(#|$) ]] && continue
+  if [[ $line == barrier ]]; then
+    report
+    continue
+  fi
   tests=$((tests + 1))
   name=${line%%$'\t'*}
   command=${line#*$'\t'}
@@ -35,26 +75,14 @@ while IFS= read -r line || [[ -n $line ]]; do
     continue
   fi
 
-  timeout --kill-after=10 "$limit" bash -c "$command" > "$log_dir/$name.log" 2>&1 < /dev/null
-  status=$?
-  if [[ $status -eq 124 ]]; then
-    echo "timed out after $limit s" >> "$log_dir/$name.log"
-  fi
-
-  if [[ $status -eq 0 ]] && is_known "$name"; then
-    echo "FIXED $name"
-    failed=$((failed + 1))
-  elif [[ $status -eq 0 ]]; then
-    echo "PASS $name"
-    passed=$((passed + 1))
-  elif is_known "$name"; then
-    echo "KNOWN $name"
-    known=$((known + 1))
-  else
-    echo "FAIL $name"
-    failed=$((failed + 1))
-  fi
+  rm -f "$log_dir/$name.status"
+  while [[ $(jobs -rp | wc -l) -ge $jobs_max ]]; do
+    wait -n
+  done
+  names+=("$name")
+  run_one "$name" "$command" &
 done < "$list"
+report
 
 if [[ $tests -eq 0 ]]; then
   echo "FAIL $list: no tests"
