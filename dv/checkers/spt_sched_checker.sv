@@ -1,0 +1,145 @@
+module spt_sched_checker
+  import spt_pkg::*;
+#(
+    parameter int unsigned EngineCount = NumEngines
+) (
+    input logic                                           clk,
+    input logic                                           rst_n,
+    // verilator lint_off UNUSEDSIGNAL
+    // the rules read only the enables, flushes, quotas and lending limit
+    input spt_cfg_t                                       cfg,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic           [NumTenants-1:0]                head_valid,
+    input spt_slot_meta_t [NumTenants-1:0]                head_meta,
+    input logic                                           issue_valid,
+    input spt_tenant_t                                    issue_tenant,
+    input logic           [   EngineW-1:0]                issue_engine,
+    input logic           [      RobW-1:0]                issue_rob,
+    input logic                                           issue_ready,
+    input logic           [NumEngines-1:0]                node_valid,
+    input logic           [NumTenants-1:0]                rob_free,
+    input logic           [NumTenants-1:0][       RobW:0] rob_used,
+    input logic           [NumTenants-1:0][     RobW-1:0] rob_alloc,
+    input logic           [NumTenants-1:0][CtxQuotaW-1:0] held,
+    input logic           [NumTenants-1:0][          4:0] nodes,
+    input logic           [NumTenants-1:0]                flush_done
+);
+
+  localparam int unsigned QuotaSumW = CtxQuotaW + TenantW + 1;
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // independent context rule, from the state one cycle before the issue
+  logic [NumTenants-1:0] context_rule;
+  logic [NumTenants-1:0] context_rule_q;
+
+  always_ff @(posedge clk) begin
+    context_rule_q <= context_rule;
+  end
+
+  always_comb begin
+    logic [QuotaSumW-1:0] quota_sum;
+    logic [QuotaSumW-1:0] pool_used;
+    logic [QuotaSumW-1:0] pool_size;
+    quota_sum = '0;
+    pool_used = '0;
+    for (int unsigned t = 0; t < NumTenants; t++) begin
+      if (cfg.tenant_en[t]) begin
+        quota_sum += QuotaSumW'(cfg.ctx_quota[t]);
+      end
+      if (held[t] > cfg.ctx_quota[t]) begin
+        pool_used += QuotaSumW'(held[t] - cfg.ctx_quota[t]);
+      end
+    end
+    pool_size = quota_sum < QuotaSumW'(TotalContexts) ? QuotaSumW'(TotalContexts) - quota_sum : '0;
+    for (int unsigned t = 0; t < NumTenants; t++) begin
+      context_rule[t] = held[t] < cfg.ctx_quota[t] ||
+          (head_meta[t].budget <= cfg.lend_limit && pool_used < pool_size);
+    end
+  end
+
+  // issue handshake with the store
+  a_issue_ready :
+  assert property (issue_valid |-> issue_ready);
+  a_issue_head :
+  assert property (issue_valid |-> head_valid[issue_tenant] && cfg.tenant_en[issue_tenant] &&
+                   !cfg.tenant_flush[issue_tenant]);
+  a_issue_engine :
+  assert property (issue_valid |-> 32'(issue_engine) < EngineCount);
+  a_issue_spacing :
+  assert property (issue_valid |=> !issue_valid);
+  a_issue_rob :
+  assert property (issue_valid |-> issue_rob == rob_alloc[issue_tenant]);
+  a_issue_context_rule :
+  assert property (issue_valid && $stable(
+      cfg.ctx_quota
+  ) && $stable(
+      cfg.tenant_en
+  ) && $stable(
+      cfg.lend_limit
+  ) |-> context_rule_q[issue_tenant]);
+
+  // node counts
+  logic [7:0] node_total;
+  always_comb begin
+    node_total = '0;
+    for (int unsigned t = 0; t < NumTenants; t++) begin
+      node_total += 8'(nodes[t]);
+    end
+  end
+
+  a_nodes_total :
+  assert property (node_total <= 8'($past($countones(node_valid))));
+
+  for (genvar t = 0; t < NumTenants; t++) begin : g_tenant
+    a_rob_range :
+    assert property (rob_used[t] <= (RobW + 1)'(RobDepth));
+    a_rob_room :
+    assert property (issue_valid && issue_tenant == spt_tenant_t'(t) |->
+                     rob_used[t] < (RobW + 1)'(RobDepth));
+    a_rob_free_held :
+    assert property (rob_free[t] && !cfg.tenant_flush[t] |-> rob_used[t] != '0);
+    a_held_range :
+    assert property (held[t] <= CtxQuotaW'(TotalContexts));
+    a_nodes_range :
+    assert property (nodes[t] <= 5'(EngineCount));
+    a_nodes_flush :
+    assert property (cfg.tenant_flush[t] |=> nodes[t] == '0);
+    a_flush_done :
+    assert property (flush_done[t] |-> $past(cfg.tenant_flush[t]) && held[t] == '0);
+    a_flush_reset :
+    assert property (cfg.tenant_flush[t] |=> rob_used[t] == '0 && rob_alloc[t] == '0);
+  end
+
+  c_issue :
+  cover property (issue_valid);
+  c_rob_full :
+  cover property (rob_used[0] == (RobW + 1)'(RobDepth));
+  c_lent :
+  cover property (issue_valid && held[issue_tenant] >= cfg.ctx_quota[issue_tenant]);
+
+endmodule
+
+bind spt_sched spt_sched_checker #(
+    .EngineCount(EngineCount)
+) u_spt_sched_checker (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .cfg         (cfg_i),
+    .head_valid  (sto_sch_head_valid_i),
+    .head_meta   (sto_sch_head_meta_i),
+    .issue_valid (sch_sto_issue_valid_o),
+    .issue_tenant(sch_sto_issue_tenant_o),
+    .issue_engine(sch_sto_issue_engine_o),
+    .issue_rob   (sch_sto_issue_rob_o),
+    .issue_ready (sto_sch_issue_ready_i),
+    .node_valid  (eng_sch_node_valid_i),
+    .rob_free    (egr_sch_rob_free_i),
+    .rob_used    (rob_used_q),
+    .rob_alloc   (rob_alloc_q),
+    .held        (held),
+    .nodes       (sch_csr_nodes_o),
+    .flush_done  (sch_csr_flush_done_o)
+);

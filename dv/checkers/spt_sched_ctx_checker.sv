@@ -1,0 +1,84 @@
+module spt_sched_ctx_checker
+  import spt_pkg::*;
+#(
+    parameter int unsigned EngineCount = NumEngines
+) (
+    input logic                                   clk,
+    input logic                                   rst_n,
+    input logic [NumEngines-1:0]                  free_valid_q,
+    input logic [NumEngines-1:0][   ContextW-1:0] free_ctx_q,
+    input logic [NumEngines-1:0][NumContexts-1:0] free_map_q,
+    input logic                                   alloc,
+    input logic [   EngineW-1:0]                  best_engine,
+    input logic [  ContextW-1:0]                  best_ctx,
+    input logic                                   any_free,
+    input logic [NumTenants-1:0][  CtxQuotaW-1:0] held
+);
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // every context is either free or held by exactly one tenant
+  logic [15:0] free_total;
+  logic [15:0] held_total;
+  logic [NumContexts:0] best_count;
+  logic [NumContexts:0] max_count;
+
+  always_comb begin
+    free_total = '0;
+    held_total = '0;
+    max_count  = '0;
+    for (int unsigned e = 0; e < NumEngines; e++) begin
+      free_total += 16'($countones(free_map_q[e]));
+      if ((NumContexts + 1)'($countones(free_map_q[e])) > max_count) begin
+        max_count = (NumContexts + 1)'($countones(free_map_q[e]));
+      end
+    end
+    for (int unsigned t = 0; t < NumTenants; t++) begin
+      held_total += 16'(held[t]);
+    end
+    best_count = (NumContexts + 1)'($countones(free_map_q[best_engine]));
+  end
+
+  a_conservation :
+  assert property (free_total + held_total == 16'(EngineCount * NumContexts));
+
+  // allocation takes a free context of the engine with the most free contexts
+  a_alloc_free :
+  assert property (alloc |-> free_map_q[best_engine][best_ctx] && any_free);
+  a_alloc_engine :
+  assert property (alloc |-> 32'(best_engine) < EngineCount);
+  a_alloc_lowest :
+  assert property (alloc |-> (free_map_q[best_engine] & ((NumContexts)'(1) << best_ctx) - 1'b1) == '0);
+  a_alloc_most :
+  assert property (alloc |-> best_count == max_count);
+
+  for (genvar e = 0; e < NumEngines; e++) begin : g_engine
+    a_free_busy :
+    assert property (free_valid_q[e] |-> !free_map_q[e][free_ctx_q[e]]);
+    if (e >= EngineCount) begin : g_absent
+      a_absent :
+      assert property (free_map_q[e] == '0 && !free_valid_q[e]);
+    end
+  end
+
+  c_engine_full :
+  cover property (free_map_q[0] == '0);
+
+endmodule
+
+bind spt_sched_ctx spt_sched_ctx_checker #(
+    .EngineCount(EngineCount)
+) u_spt_sched_ctx_checker (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .free_valid_q(free_valid_q),
+    .free_ctx_q  (free_ctx_q),
+    .free_map_q  (free_map_q),
+    .alloc       (alloc_i),
+    .best_engine (best_engine_o),
+    .best_ctx    (best_ctx_o),
+    .any_free    (any_free_o),
+    .held        (held_q)
+);
