@@ -43,7 +43,7 @@ elab_script = read_slang --top $(1) $(if $(LINT_TOPS),$(ELAB_PARAMS)) $(call che
   hierarchy -check -top $(1); proc; flatten; \
   select -assert-none $(LATCH_CELLS); check -assert
 
-.PHONY: lint elab test unit harness model accuracy synth pnr flow-home
+.PHONY: lint elab test unit harness model accuracy formal synth pnr flow-home
 .PHONY: $(addprefix lint-,$(CHECK_TARGETS)) $(addprefix elab-,$(CHECK_TARGETS))
 
 lint: $(addprefix lint-,$(CHECK_TARGETS))
@@ -106,6 +106,12 @@ accuracy:
 	  --list 8 --sparse 15 --budget 128
 	python3 dv/float/accuracy.py compare --cases $(ACC)/default_budget.cases \
 	  --results $(ACC)/default_budget.res --ml-bound 0.995 | tee $(ACC)/default_budget.txt
+
+# DRR share invariants unbounded, reorder buffer order and completeness bounded at depth 16
+formal:
+	@mkdir -p build/formal
+	cd formal && sby -f --prefix ../build/formal/spt_sched_drr spt_sched_drr.sby
+	cd formal && sby -f --prefix ../build/formal/spt_egress spt_egress.sby
 
 # array harness in obj_dir, reduced harness in obj_dir_reduced
 harness:

@@ -37,17 +37,24 @@ module spt_tse_list
   logic [ListIndexW-1:0] insert_index;
   logic [ListCountW-1:0] insert_size;
 
-  // worst search, two stages
+  // worst search, three stages
+  logic valid_r0;
+  logic [ContextW-1:0] ctx_r0;
+  logic [MetricW-1:0] live_metric[MaxList];
   logic valid_r1;
   logic [ContextW-1:0] ctx_r1;
-  logic [MetricW-1:0] quarter_metric_r1[Quarters];
-  logic [ListIndexW-1:0] quarter_index_r1[Quarters];
+  logic [MetricW-1:0] live_metric_r1[MaxList];
+  logic [MetricW-1:0] best_r1;
+  logic [MetricW-1:0] clip_r1;
+  logic full_r1;
   logic [MetricW-1:0] quarter_metric[Quarters];
   logic [ListIndexW-1:0] quarter_index[Quarters];
-  logic [ContextW-1:0] ctx_r0;
-  logic valid_r0;
-  logic [MetricW:0] reach_r1;
-  logic full_r1;
+  logic valid_r2;
+  logic [ContextW-1:0] ctx_r2;
+  logic [MetricW-1:0] quarter_metric_r2[Quarters];
+  logic [ListIndexW-1:0] quarter_index_r2[Quarters];
+  logic [MetricW:0] reach_r2;
+  logic full_r2;
   logic [MetricW-1:0] worst_metric;
   logic [ListIndexW-1:0] worst_index;
   logic [MetricW-1:0] reach_sat;
@@ -82,8 +89,8 @@ module spt_tse_list
           ml_q[insert_ctx_i]   <= insert_index;
         end
       end
-      if (valid_r1) begin
-        worst_index_q[ctx_r1] <= worst_index;
+      if (valid_r2) begin
+        worst_index_q[ctx_r2] <= worst_index;
       end
     end
   end
@@ -103,14 +110,15 @@ module spt_tse_list
     end
   end
 
-  // largest metric per quarter, lowest index on a tie
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_r0 <= 1'b0;
       valid_r1 <= 1'b0;
+      valid_r2 <= 1'b0;
     end else begin
       valid_r0 <= insert_valid_i;
       valid_r1 <= valid_r0;
+      valid_r2 <= valid_r1;
     end
   end
 
@@ -120,48 +128,89 @@ module spt_tse_list
     end
   end
 
+  // context select, empty entries read as zero
   always_comb begin
-    for (int q = 0; q < Quarters; q++) begin
-      quarter_metric[q] = '0;
-      quarter_index[q]  = ListIndexW'(4 * q);
-      for (int i = 4 * q; i < 4 * q + 4; i++) begin
-        if (ListCountW'(i) < count_q[ctx_r0] && metrics[ctx_r0][i] > quarter_metric[q]) begin
-          quarter_metric[q] = metrics[ctx_r0][i];
-          quarter_index[q]  = ListIndexW'(i);
-        end
-      end
+    for (int i = 0; i < MaxList; i++) begin
+      live_metric[i] = ListCountW'(i) < count_q[ctx_r0] ? metrics[ctx_r0][i] : '0;
     end
   end
 
   always_ff @(posedge clk) begin
     if (valid_r0) begin
-      ctx_r1            <= ctx_r0;
-      quarter_metric_r1 <= quarter_metric;
-      quarter_index_r1  <= quarter_index;
-      reach_r1          <= {1'b0, best_q[ctx_r0]} + {1'b0, clip_radius_i[ctx_r0]};
-      full_r1           <= count_q[ctx_r0] >= list_size_i[ctx_r0];
+      ctx_r1         <= ctx_r0;
+      live_metric_r1 <= live_metric;
+      best_r1        <= best_q[ctx_r0];
+      clip_r1        <= clip_radius_i[ctx_r0];
+      full_r1        <= count_q[ctx_r0] >= list_size_i[ctx_r0];
     end
   end
 
+  // largest metric per quarter in a pair tree, lowest index on a tie
   always_comb begin
-    worst_metric = quarter_metric_r1[0];
-    worst_index  = quarter_index_r1[0];
-    for (int q = 1; q < Quarters; q++) begin
-      if (quarter_metric_r1[q] > worst_metric) begin
-        worst_metric = quarter_metric_r1[q];
-        worst_index  = quarter_index_r1[q];
+    for (int q = 0; q < Quarters; q++) begin
+      logic [MetricW-1:0] pair_metric[2];
+      logic [ListIndexW-1:0] pair_index[2];
+      for (int p = 0; p < 2; p++) begin
+        int low;
+        low = 4 * q + 2 * p;
+        if (live_metric_r1[low+1] > live_metric_r1[low]) begin
+          pair_metric[p] = live_metric_r1[low+1];
+          pair_index[p]  = ListIndexW'(low + 1);
+        end else begin
+          pair_metric[p] = live_metric_r1[low];
+          pair_index[p]  = ListIndexW'(low);
+        end
+      end
+      if (pair_metric[1] > pair_metric[0]) begin
+        quarter_metric[q] = pair_metric[1];
+        quarter_index[q]  = pair_index[1];
+      end else begin
+        quarter_metric[q] = pair_metric[0];
+        quarter_index[q]  = pair_index[0];
       end
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (valid_r1) begin
+      ctx_r2            <= ctx_r1;
+      quarter_metric_r2 <= quarter_metric;
+      quarter_index_r2  <= quarter_index;
+      reach_r2          <= {1'b0, best_r1} + {1'b0, clip_r1};
+      full_r2           <= full_r1;
+    end
+  end
+
+  // largest of the quarters, same tie rule
+  always_comb begin
+    logic [MetricW-1:0] half_metric[2];
+    logic [ListIndexW-1:0] half_index[2];
+    for (int h = 0; h < 2; h++) begin
+      if (quarter_metric_r2[2*h+1] > quarter_metric_r2[2*h]) begin
+        half_metric[h] = quarter_metric_r2[2*h+1];
+        half_index[h]  = quarter_index_r2[2*h+1];
+      end else begin
+        half_metric[h] = quarter_metric_r2[2*h];
+        half_index[h]  = quarter_index_r2[2*h];
+      end
+    end
+    if (half_metric[1] > half_metric[0]) begin
+      worst_metric = half_metric[1];
+      worst_index  = half_index[1];
+    end else begin
+      worst_metric = half_metric[0];
+      worst_index  = half_index[0];
+    end
+  end
+
   // radius after the insertion
-  assign reach_sat = usat_metric(reach_r1);
+  assign reach_sat = usat_metric(reach_r2);
 
   always_comb begin
-    radius_valid_o = valid_r1;
-    radius_ctx_o   = ctx_r1;
+    radius_valid_o = valid_r2;
+    radius_ctx_o   = ctx_r2;
     radius_o       = {1'b0, reach_sat};
-    if (full_r1 && worst_metric < reach_sat) begin
+    if (full_r2 && worst_metric < reach_sat) begin
       radius_o = {1'b0, worst_metric};
     end
   end

@@ -18,6 +18,28 @@ module spt_tse_pd
 );
 
   localparam int unsigned HalfSlots = 4;
+  localparam int unsigned Magnitudes = PamPoints / 2;
+
+  // square of the odd magnitude 2 m + 1
+  function automatic logic [7:0] odd_square(int m);
+    odd_square = 8'((2 * m + 1) * (2 * m + 1));
+  endfunction
+
+  // x times the odd magnitude 2 m + 1, in signed-digit shifts so that the sum stays one adder tree
+  function automatic logic signed [LinearW-1:0] odd_multiple(logic signed [CrossW-1:0] x, int m);
+    logic signed [LinearW-1:0] wide;
+    wide = LinearW'(x);
+    unique case (m)
+      0:       odd_multiple = wide;
+      1:       odd_multiple = (wide <<< 2) - wide;
+      2:       odd_multiple = (wide <<< 2) + wide;
+      3:       odd_multiple = (wide <<< 3) - wide;
+      4:       odd_multiple = (wide <<< 3) + wide;
+      5:       odd_multiple = (wide <<< 3) + (wide <<< 2) - wide;
+      6:       odd_multiple = (wide <<< 3) + (wide <<< 2) + wide;
+      default: odd_multiple = (wide <<< 4) - wide;
+    endcase
+  endfunction
 
   // stage 1: products of Rs and the fixed symbols, two partial sums
   logic                                        valid_s1;
@@ -52,30 +74,26 @@ module spt_tse_pd
   logic signed      [             CenterW-1:0] center_s3;
   logic signed      [             SquareW-1:0] square_s3;
   logic signed      [              CrossW-1:0] cross_s3;
+  logic             [         EnergyTermW-1:0] energy_term_s3   [Magnitudes];
 
-  // stage 4: child choice and the terms of its increment
+  // stage 4: increments of every symbol value, then the child choice
   logic                                        valid_s4;
   spt_tse_op_t                                 op_s4;
   logic signed      [             CenterW-1:0] center_s4;
   logic signed      [             SquareW-1:0] square_s4;
   logic signed      [              CrossW-1:0] cross_s4;
-  logic             [             MetricW-1:0] energy_s4;
-  logic             [             MetricW-1:0] bias_s4;
+  logic             [         EnergyTermW-1:0] energy_term_s4   [Magnitudes];
   logic             [             MetricW-1:0] pd_s4;
+  logic signed      [             LinearW-1:0] scaled_s4        [PamPoints];
+  logic             [             MetricW-1:0] candidate_s4     [PamPoints];
   spt_tse_child_t                              child_s4;
-  logic signed      [           SymValueW-1:0] symbol_s4;
-  logic             [                     7:0] symbol_square_s4;
-  logic signed      [             LinearW-1:0] linear_s4;
-  logic             [         EnergyTermW-1:0] energy_term_s4;
+  logic             [           SymIndexW-1:0] value_index_s4;
 
-  // stage 5: increment and partial distance
+  // stage 5: partial distance
   logic                                        valid_s5;
   spt_tse_op_t                                 op_s5;
   spt_tse_child_t                              child_s5;
-  logic signed      [             LinearW-1:0] linear_s5;
-  logic             [         EnergyTermW-1:0] energy_term_s5;
   logic             [             MetricW-1:0] pd_s5;
-  logic signed      [             LinearW-1:0] increment_raw_s5;
   logic             [             MetricW-1:0] increment_s5;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -169,6 +187,20 @@ module spt_tse_pd
   assign square_s3 = SquareW'(residual_s3 * residual_s3);
   assign cross_s3 = CrossW'(residual_s3 * $signed({1'b0, lc_s3.rd})) <<< 1;
 
+  // e * s * s + g for each odd magnitude s, as constant shifts of e
+  always_comb begin
+    for (int m = 0; m < Magnitudes; m++) begin
+      logic [7:0] square;
+      square = odd_square(m);
+      energy_term_s3[m] = EnergyTermW'(lc_s3.g);
+      for (int b = 0; b < 8; b++) begin
+        if (square[b]) begin
+          energy_term_s3[m] = energy_term_s3[m] + (EnergyTermW'(lc_s3.e) << b);
+        end
+      end
+    end
+  end
+
   // stage 4
   always_ff @(posedge clk) begin
     if (valid_s3) begin
@@ -176,9 +208,32 @@ module spt_tse_pd
       center_s4 <= center_s3;
       square_s4 <= square_s3;
       cross_s4  <= cross_s3;
-      energy_s4 <= lc_s3.e;
-      bias_s4   <= lc_s3.g;
       pd_s4     <= pd_s3;
+      energy_term_s4 <= energy_term_s3;
+    end
+  end
+
+  // Each of the 16 symbol values gets its increment while the child is being chosen, and the
+  // choice only selects one. The energy term is added above the rounding shift, which leaves the
+  // floor unchanged and keeps each increment a single adder tree.
+  always_comb begin
+    for (int j = 0; j < PamPoints; j++) begin
+      int magnitude;
+      magnitude = j < Magnitudes ? Magnitudes - 1 - j : j - Magnitudes;
+      scaled_s4[j] = LinearW'(square_s4) + LinearW'(32) +
+          (LinearW'($signed({1'b0, energy_term_s4[magnitude]})) <<< 6);
+      if (j < Magnitudes) begin
+        scaled_s4[j] = scaled_s4[j] + odd_multiple(cross_s4, magnitude);
+      end else begin
+        scaled_s4[j] = scaled_s4[j] - odd_multiple(cross_s4, magnitude);
+      end
+      if (scaled_s4[j] < 0) begin
+        candidate_s4[j] = '0;
+      end else if ((scaled_s4[j] >>> 6) > LinearW'(MetricMax)) begin
+        candidate_s4[j] = MetricMax;
+      end else begin
+        candidate_s4[j] = MetricW'(scaled_s4[j] >>> 6);
+      end
     end
   end
 
@@ -193,32 +248,16 @@ module spt_tse_pd
       .child_o    (child_s4)
   );
 
-  assign symbol_s4 = sym_value(op_s4.qam, child_s4.index);
-  assign symbol_square_s4 = 8'(symbol_s4 * symbol_s4);
-  assign linear_s4 = LinearW'(square_s4) - LinearW'(cross_s4) * LinearW'(symbol_s4) + LinearW'(32);
-  assign energy_term_s4 = EnergyTermW'(energy_s4) * EnergyTermW'(symbol_square_s4) +
-      EnergyTermW'(bias_s4);
+  // candidate j holds symbol value 2 j - 15
+  assign value_index_s4 = child_s4.index + SymIndexW'((4'd15 - qam_amax(op_s4.qam)) >> 1);
 
   // stage 5
   always_ff @(posedge clk) begin
     if (valid_s4) begin
       op_s5          <= op_s4;
       child_s5       <= child_s4;
-      linear_s5      <= linear_s4;
-      energy_term_s5 <= energy_term_s4;
+      increment_s5   <= candidate_s4[value_index_s4];
       pd_s5          <= pd_s4;
-    end
-  end
-
-  assign increment_raw_s5 = (linear_s5 >>> 6) + LinearW'($signed({1'b0, energy_term_s5}));
-
-  always_comb begin
-    if (increment_raw_s5 < 0) begin
-      increment_s5 = '0;
-    end else if (increment_raw_s5 > LinearW'(MetricMax)) begin
-      increment_s5 = MetricMax;
-    end else begin
-      increment_s5 = MetricW'(increment_raw_s5);
     end
   end
 

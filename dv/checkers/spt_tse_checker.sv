@@ -20,6 +20,9 @@ module spt_tse_checker
     input logic           [   ContextW-1:0] copy_ctx,
     input logic                             issue_valid,
     input logic           [   ContextW-1:0] issue_ctx,
+    input logic                             wb_valid,
+    input spt_tse_op_t                      wb_op,
+    input spt_tse_child_t                   wb_child,
     input logic                             wb_live,
     input logic           [   ContextW-1:0] wb_ctx,
     input logic           [    MetricW-1:0] wb_metric,
@@ -84,6 +87,11 @@ module spt_tse_checker
       wb_leaf_taken |-> {1'b0, wb_metric} < radius_q[wb_ctx]);
 
   assert property (@(posedge clk) disable iff (!rst_n) list_insert |-> wb_live && !wb_prune);
+
+  // the partial-distance pipeline holds increments for constellation points only
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wb_valid |-> pam_mask(wb_op.qam)[wb_child.index])
+  else $error("child %0d outside the constellation of context %0d", wb_child.index, wb_ctx);
 
   // answers of the repeated-tree search and the llr reach the phase that asked
   assert property (@(posedge clk) disable iff (!rst_n)

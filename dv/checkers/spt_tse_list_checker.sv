@@ -12,11 +12,22 @@ module spt_tse_list_checker
     input logic                               insert_valid_i,
     input logic [  ContextW-1:0]              insert_ctx_i,
     input logic                               clear_valid_i,
-    input logic [  ContextW-1:0]              clear_ctx_i
+    input logic [  ContextW-1:0]              clear_ctx_i,
+    input logic                               valid_r0,
+    input logic [  ContextW-1:0]              ctx_r0,
+    input logic                               valid_r1,
+    input logic [  ContextW-1:0]              ctx_r1,
+    input logic                               valid_r2,
+    input logic [  ContextW-1:0]              ctx_r2
 );
 
   assert property (@(posedge clk) disable iff (!rst_n) !(insert_valid_i && clear_valid_i &&
                                                          insert_ctx_i == clear_ctx_i));
+
+  // the replace-worst index of a context is settled before its next insertion
+  assert property (@(posedge clk) disable iff (!rst_n) insert_valid_i |->
+      !(valid_r0 && ctx_r0 == insert_ctx_i) && !(valid_r1 && ctx_r1 == insert_ctx_i) &&
+      !(valid_r2 && ctx_r2 == insert_ctx_i));
 
   for (genvar c = 0; c < NumContexts; c++) begin : gen_context
     // the list never outgrows its size, and the ml entry holds the best metric
