@@ -23,12 +23,12 @@ module spt_ingress_checker
 );
 
   // nothing is accepted in reset
-  always_comb begin
-    if (!rst_n) begin
-      assert (!s_axis_ant_tready_o && !s_axis_chan_tready_o && !s_axis_fe_tready_o &&
-              ant_tenant_ready_o == '0 && chan_tenant_ready_o == '0 && fe_tenant_ready_o == '0);
-    end
-  end
+  // simulation may start with rst_n already low and no edge on it, so the flops are only known to be
+  // reset from the second clock edge in reset
+  assert property (@(posedge clk) !rst_n && $past(
+      !rst_n
+  ) |-> !s_axis_ant_tready_o && !s_axis_chan_tready_o && !s_axis_fe_tready_o &&
+      ant_tenant_ready_o == '0 && chan_tenant_ready_o == '0 && fe_tenant_ready_o == '0);
 
   // a job read is held until granted
   assert property (@(posedge clk) disable iff (!rst_n)

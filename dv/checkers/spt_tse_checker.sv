@@ -89,8 +89,11 @@ module spt_tse_checker
   assert property (@(posedge clk) disable iff (!rst_n) list_insert |-> wb_live && !wb_prune);
 
   // the partial-distance pipeline holds increments for constellation points only
-  assert property (@(posedge clk) disable iff (!rst_n)
-      wb_valid |-> pam_mask(wb_op.qam)[wb_child.index])
+  logic [PamPoints-1:0] wb_points;
+
+  assign wb_points = pam_mask(wb_op.qam);
+
+  assert property (@(posedge clk) disable iff (!rst_n) wb_valid |-> wb_points[wb_child.index])
   else $error("child %0d outside the constellation of context %0d", wb_child.index, wb_ctx);
 
   // answers of the repeated-tree search and the llr reach the phase that asked
