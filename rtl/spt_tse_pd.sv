@@ -25,29 +25,31 @@ module spt_tse_pd
     odd_square = 8'((2 * m + 1) * (2 * m + 1));
   endfunction
 
-  // x times the odd magnitude 2 m + 1, in signed-digit shifts so that the sum stays one adder tree
-  function automatic logic signed [LinearW-1:0] odd_multiple(logic signed [CrossW-1:0] x, int m);
-    logic signed [LinearW-1:0] wide;
-    wide = LinearW'(x);
+  // signed digits of the odd magnitude 2 m + 1, weight 2^b at bit b
+  function automatic logic [4:0] odd_plus(int m);
     unique case (m)
-      0:       odd_multiple = wide;
-      1:       odd_multiple = (wide <<< 2) - wide;
-      2:       odd_multiple = (wide <<< 2) + wide;
-      3:       odd_multiple = (wide <<< 3) - wide;
-      4:       odd_multiple = (wide <<< 3) + wide;
-      5:       odd_multiple = (wide <<< 3) + (wide <<< 2) - wide;
-      6:       odd_multiple = (wide <<< 3) + (wide <<< 2) + wide;
-      default: odd_multiple = (wide <<< 4) - wide;
+      0: odd_plus = 5'b00001;
+      1: odd_plus = 5'b00100;
+      2: odd_plus = 5'b00101;
+      3: odd_plus = 5'b01000;
+      4: odd_plus = 5'b01001;
+      5: odd_plus = 5'b01100;
+      6: odd_plus = 5'b01101;
+      default: odd_plus = 5'b10000;
     endcase
+  endfunction
+
+  function automatic logic [4:0] odd_minus(int m);
+    odd_minus = (m & 1) != 0 ? 5'b00001 : 5'b00000;
   endfunction
 
   // stage 1: products of Rs and the fixed symbols, two partial sums
   logic                                        valid_s1;
   spt_tse_op_t                                 op_s1;
-  logic signed      [           SymValueW-1:0] sym_re_s1        [RowSlots];
-  logic signed      [           SymValueW-1:0] sym_im_s1        [RowSlots];
+  logic signed      [           SymValueW-1:0] sym_re_s1        [  RowSlots];
+  logic signed      [           SymValueW-1:0] sym_im_s1        [  RowSlots];
   spt_tse_row_t                                row_s1;
-  logic signed      [            ProductW-1:0] term_s1          [RowSlots];
+  logic signed      [            ProductW-1:0] term_s1          [  RowSlots];
   logic signed      [       InterferenceW-1:0] low_sum_s1;
   logic signed      [       InterferenceW-1:0] high_sum_s1;
   logic signed      [                VecW-1:0] target_s1;
@@ -84,8 +86,8 @@ module spt_tse_pd
   logic signed      [              CrossW-1:0] cross_s4;
   logic             [         EnergyTermW-1:0] energy_term_s4   [Magnitudes];
   logic             [             MetricW-1:0] pd_s4;
-  logic signed      [             LinearW-1:0] scaled_s4        [PamPoints];
-  logic             [             MetricW-1:0] candidate_s4     [PamPoints];
+  logic signed      [             LinearW-1:0] scaled_s4        [ PamPoints];
+  logic             [             MetricW-1:0] candidate_s4     [ PamPoints];
   spt_tse_child_t                              child_s4;
   logic             [           SymIndexW-1:0] value_index_s4;
 
@@ -187,52 +189,75 @@ module spt_tse_pd
   assign square_s3 = SquareW'(residual_s3 * residual_s3);
   assign cross_s3 = CrossW'(residual_s3 * $signed({1'b0, lc_s3.rd})) <<< 1;
 
-  // e * s * s + g for each odd magnitude s, as constant shifts of e
+  // e * s * s + g for each odd magnitude s, shifted copies of e in carry-save form
   always_comb begin
     for (int m = 0; m < Magnitudes; m++) begin
       logic [7:0] square;
+      logic [EnergyTermW-1:0] sum;
+      logic [EnergyTermW-1:0] carry;
+      logic [EnergyTermW-1:0] addend;
       square = odd_square(m);
-      energy_term_s3[m] = EnergyTermW'(lc_s3.g);
+      sum = EnergyTermW'(lc_s3.g);
+      carry = '0;
       for (int b = 0; b < 8; b++) begin
         if (square[b]) begin
-          energy_term_s3[m] = energy_term_s3[m] + (EnergyTermW'(lc_s3.e) << b);
+          addend = EnergyTermW'(lc_s3.e) << b;
+          {sum, carry} = {
+            sum ^ carry ^ addend, ((sum & carry) | (sum & addend) | (carry & addend)) << 1
+          };
         end
       end
+      energy_term_s3[m] = sum + carry;
     end
   end
 
   // stage 4
   always_ff @(posedge clk) begin
     if (valid_s3) begin
-      op_s4     <= op_s3;
-      center_s4 <= center_s3;
-      square_s4 <= square_s3;
-      cross_s4  <= cross_s3;
-      pd_s4     <= pd_s3;
+      op_s4          <= op_s3;
+      center_s4      <= center_s3;
+      square_s4      <= square_s3;
+      cross_s4       <= cross_s3;
+      pd_s4          <= pd_s3;
       energy_term_s4 <= energy_term_s3;
     end
   end
 
-  // Each of the 16 symbol values gets its increment while the child is being chosen, and the
-  // choice only selects one. The energy term is added above the rounding shift, which leaves the
-  // floor unchanged and keeps each increment a single adder tree.
+  // Every symbol value gets its increment while the child is chosen, so the choice only selects.
+  // The sum is kept in carry-save form by hand because synthesis otherwise splits it into a chain
+  // of adders. The energy term enters above the rounding shift, which leaves the floor unchanged,
+  // and the six free bits below it carry the rounding constant and the +1 of each negation.
   always_comb begin
     for (int j = 0; j < PamPoints; j++) begin
       int magnitude;
+      logic [4:0] add_digits;
+      logic [4:0] subtract_digits;
+      logic [5:0] low_constant;
+      logic [LinearW-1:0] sum;
+      logic [LinearW-1:0] carry;
+      logic [LinearW-1:0] addend;
       magnitude = j < Magnitudes ? Magnitudes - 1 - j : j - Magnitudes;
-      scaled_s4[j] = LinearW'(square_s4) + LinearW'(32) +
-          (LinearW'($signed({1'b0, energy_term_s4[magnitude]})) <<< 6);
-      if (j < Magnitudes) begin
-        scaled_s4[j] = scaled_s4[j] + odd_multiple(cross_s4, magnitude);
-      end else begin
-        scaled_s4[j] = scaled_s4[j] - odd_multiple(cross_s4, magnitude);
+      add_digits = j < Magnitudes ? odd_plus(magnitude) : odd_minus(magnitude);
+      subtract_digits = j < Magnitudes ? odd_minus(magnitude) : odd_plus(magnitude);
+      low_constant = 6'd32 + 6'($countones(subtract_digits));
+      sum = LinearW'(square_s4);
+      carry = {(LinearW - 6)'(energy_term_s4[magnitude]), low_constant};
+      for (int b = 0; b < 5; b++) begin
+        if (add_digits[b] || subtract_digits[b]) begin
+          addend = LinearW'(cross_s4) << b;
+          if (subtract_digits[b]) addend = ~addend;
+          {sum, carry} = {
+            sum ^ carry ^ addend, ((sum & carry) | (sum & addend) | (carry & addend)) << 1
+          };
+        end
       end
-      if (scaled_s4[j] < 0) begin
+      scaled_s4[j] = sum + carry;
+      if (scaled_s4[j][LinearW-1]) begin
         candidate_s4[j] = '0;
-      end else if ((scaled_s4[j] >>> 6) > LinearW'(MetricMax)) begin
+      end else if (|scaled_s4[j][LinearW-2:MetricW+6]) begin
         candidate_s4[j] = MetricMax;
       end else begin
-        candidate_s4[j] = MetricW'(scaled_s4[j] >>> 6);
+        candidate_s4[j] = scaled_s4[j][MetricW+5:6];
       end
     end
   end
@@ -254,10 +279,10 @@ module spt_tse_pd
   // stage 5
   always_ff @(posedge clk) begin
     if (valid_s4) begin
-      op_s5          <= op_s4;
-      child_s5       <= child_s4;
-      increment_s5   <= candidate_s4[value_index_s4];
-      pd_s5          <= pd_s4;
+      op_s5        <= op_s4;
+      child_s5     <= child_s4;
+      increment_s5 <= candidate_s4[value_index_s4];
+      pd_s5        <= pd_s4;
     end
   end
 
