@@ -119,7 +119,8 @@ harness:
 	verilator --cc --exe --build -j 0 --assert -Wno-fatal --x-assign unique --x-initial unique \
 	  -CFLAGS -O2 -CFLAGS -I$(CURDIR)/dv/model -CFLAGS -I$(CURDIR)/dv/harness \
 	  -CFLAGS -DSPT_VARIANT_$(VARIANT) --top-module spt_top_$(VARIANT) \
-	  -f $(call build_list,spt_top_$(VARIANT)) $(wildcard dv/checkers/*.sv) $(HARNESS_SOURCES) \
+	  dv/harness/spt_harness.vlt -f $(call build_list,spt_top_$(VARIANT)) $(wildcard dv/checkers/*.sv) \
+	  $(HARNESS_SOURCES) \
 	  --Mdir $(HARNESS_DIR_$(VARIANT)) -o spt_harness
 
 ORFS := $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \

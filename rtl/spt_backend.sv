@@ -123,16 +123,26 @@ module spt_backend
   );
 
   // engine pool
+  // the engine field is decoded here, so all sixteen engines are one module with index 0
   for (genvar engine = 0; engine < NumEngines; engine++) begin : g_engine
     if (engine < EngineCount) begin : g_present
+      logic           engine_load_valid;
+      spt_load_beat_t engine_load;
+
+      always_comb begin
+        engine_load        = sto_eng_load;
+        engine_load.engine = '0;
+      end
+      assign engine_load_valid = sto_eng_load_valid && sto_eng_load.engine == EngineW'(engine);
+
       spt_engine #(
-          .EngineIndex(engine)
+          .EngineIndex(0)
       ) u_engine (
           .clk                     (clk),
           .rst_n                   (rst_n),
           .cfg_i                   (cfg_i),
-          .sto_eng_load_valid_i    (sto_eng_load_valid),
-          .sto_eng_load_i          (sto_eng_load),
+          .sto_eng_load_valid_i    (engine_load_valid),
+          .sto_eng_load_i          (engine_load),
           .eng_sch_node_valid_o    (eng_sch_node_valid[engine]),
           .eng_sch_node_tenant_o   (eng_sch_node_tenant[engine]),
           .eng_sch_ctx_free_valid_o(eng_sch_ctx_free_valid[engine]),
