@@ -677,8 +677,9 @@ plus its coded bits (for example 6 + 24 = 30 at 4 layers of 64-QAM). In every cy
 falls by the node expansions its elements performed in that cycle. In a cycle in which at least one
 tenant is contending and no contending tenant has D > 0, every enabled tenant gets
 ``D = min(D + w * QUANTUM, w * QUANTUM)``, so saved credit never exceeds one quantum. A tenant reset
-sets D to 0. The engine for an issued element is the one with the most free contexts, the lowest
-index on a tie.
+sets D to 0. The engine for an issued element is the one with the most free contexts in the cycle
+before the issue, the lowest index on a tie, so a context freed in that cycle is not yet counted. The
+scheduler makes no decision in the cycle after an issue.
 
 The front end divides its time the same way, in its own cycles: the QR takes groups and the rotation
 takes elements by weighted deficit among tenants whose work is ready and whose next downstream

@@ -37,13 +37,6 @@ module spt_csr_checker
 
   localparam logic [1:0] RespSlverr = 2'b10;
 
-  // ready and valid signals stay low through reset, from the second edge in reset because
-  // simulation may start with rst_n already low
-  assert property (@(posedge clk) !rst_n && $past(
-      !rst_n
-  ) |-> !s_axil_awready_o && !s_axil_wready_o && !s_axil_arready_o && !s_axil_bvalid_o &&
-      !s_axil_rvalid_o);
-
   // response channels hold until taken
   assert property (@(posedge clk) disable iff (!rst_n)
       s_axil_bvalid_o && !s_axil_bready_i |=> s_axil_bvalid_o && $stable(

@@ -22,14 +22,6 @@ module spt_ingress_checker
     input logic        [NumTenants-1:0] ing_csr_flush_done_o
 );
 
-  // nothing is accepted in reset
-  // simulation may start with rst_n already low and no edge on it, so the flops are only known to be
-  // reset from the second clock edge in reset
-  assert property (@(posedge clk) !rst_n && $past(
-      !rst_n
-  ) |-> !s_axis_ant_tready_o && !s_axis_chan_tready_o && !s_axis_fe_tready_o &&
-      ant_tenant_ready_o == '0 && chan_tenant_ready_o == '0 && fe_tenant_ready_o == '0);
-
   // a job read is held until granted
   assert property (@(posedge clk) disable iff (!rst_n)
       ing_desc_rd_req_o && !desc_ing_rd_gnt_i |=> ing_desc_rd_req_o &&

@@ -25,20 +25,27 @@ module spt_sched_ctx_checker
   logic [NumContexts:0] best_count;
   logic [NumContexts:0] max_count;
 
+  // the engine choice is made on the free map of the cycle before
+  logic [NumEngines-1:0][NumContexts-1:0] free_map_prev_q;
+
+  always_ff @(posedge clk) begin
+    free_map_prev_q <= free_map_q;
+  end
+
   always_comb begin
     free_total = '0;
     held_total = '0;
     max_count  = '0;
     for (int unsigned e = 0; e < NumEngines; e++) begin
       free_total += 16'($countones(free_map_q[e]));
-      if ((NumContexts + 1)'($countones(free_map_q[e])) > max_count) begin
-        max_count = (NumContexts + 1)'($countones(free_map_q[e]));
+      if ((NumContexts + 1)'($countones(free_map_prev_q[e])) > max_count) begin
+        max_count = (NumContexts + 1)'($countones(free_map_prev_q[e]));
       end
     end
     for (int unsigned t = 0; t < NumTenants; t++) begin
       held_total += 16'(held[t]);
     end
-    best_count = (NumContexts + 1)'($countones(free_map_q[best_engine]));
+    best_count = (NumContexts + 1)'($countones(free_map_prev_q[best_engine]));
   end
 
   a_conservation :
@@ -50,7 +57,7 @@ module spt_sched_ctx_checker
   a_alloc_engine :
   assert property (alloc |-> 32'(best_engine) < EngineCount);
   a_alloc_lowest :
-  assert property (alloc |-> (free_map_q[best_engine] & ((NumContexts)'(1) << best_ctx) - 1'b1) == '0);
+  assert property (alloc |-> (free_map_prev_q[best_engine] & ((NumContexts)'(1) << best_ctx) - 1'b1) == '0);
   a_alloc_most :
   assert property (alloc |-> best_count == max_count);
 
