@@ -1,0 +1,212 @@
+#!/usr/bin/env python3
+import argparse
+import os
+import shutil
+import signal
+import subprocess
+import sys
+import time
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+WORK = ROOT / "build" / "mutants"
+HEADER = ["id", "unit", "file", "line", "old", "new", "operator", "class", "test", "result"]
+LISTS = ["dv/tests/array.list", "dv/tests/reduced.list"]
+
+
+def normalized(text):
+    return " ".join(text.split())
+
+
+def read_table(path):
+    lines = path.read_text().splitlines()
+    rows = [dict(zip(HEADER, line.split("\t"))) for line in lines
+            if line and not line.startswith("#") and not line.startswith("id\t")]
+    return lines, rows
+
+
+def write_table(path, lines, rows):
+    by_id = {row["id"]: row for row in rows}
+    out = []
+    for line in lines:
+        key = line.split("\t")[0]
+        if key in by_id and not line.startswith("#"):
+            line = "\t".join(by_id[key][field] for field in HEADER)
+        out.append(line)
+    path.write_text("\n".join(out) + "\n")
+
+
+def test_command(name):
+    for listing in LISTS:
+        for line in (ROOT / listing).read_text().splitlines():
+            if line.startswith(name + "\t"):
+                return line.split("\t", 1)[1]
+    if name.startswith("unit_"):
+        return f"make unit UNIT={name[len('unit_'):]}"
+    return None
+
+
+def environment():
+    env = dict(os.environ, TMPDIR="/tmp")
+    if shutil.which("ccache"):
+        # relative paths under the work folder let every mutant copy share one cache
+        env.update(
+            OBJCACHE="ccache",
+            CCACHE_DIR=str(WORK / "ccache"),
+            CCACHE_BASEDIR=str(WORK),
+            CCACHE_NOHASHDIR="1",
+            CCACHE_SLOPPINESS="pch_defines,time_macros,include_file_mtime,include_file_ctime",
+        )
+    return env
+
+
+def prepare(folder):
+    """copy of rtl/ with the shared testbench and Makefile linked in"""
+    shutil.rmtree(folder, ignore_errors=True)
+    folder.mkdir(parents=True)
+    shutil.copytree(ROOT / "rtl", folder / "rtl")
+    for name in ("dv", "Makefile"):
+        (folder / name).symlink_to(ROOT / name)
+
+
+def tidy(folder):
+    """keep the mutated sources and the log, drop the objects"""
+    for name in ("build", "obj_dir", "obj_dir_reduced"):
+        shutil.rmtree(folder / name, ignore_errors=True)
+
+
+def apply(folder, row):
+    """mutate the recorded line, or the nearest line with the same text if it moved"""
+    path = folder / row["file"]
+    if not path.exists():
+        return False
+    lines = path.read_text().splitlines(keepends=True)
+    old = normalized(row["old"])
+    matches = [i for i, line in enumerate(lines) if normalized(line) == old]
+    if not matches:
+        return False
+    index = min(matches, key=lambda i: abs(i + 1 - int(row["line"])))
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    path.write_text("".join(lines))
+    row["line"] = str(index + 1)
+    return True
+
+
+def run_test(folder, test, timeout, log):
+    """returns pass, fail, nobuild, timeout or notest"""
+    command = test_command(test)
+    env = environment()
+    started = time.time()
+
+    def shell(text, limit):
+        log.write(f"$ {text}\n")
+        log.flush()
+        process = subprocess.Popen(["bash", "-c", text], cwd=folder, env=env, stdout=log,
+                                   stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
+                                   start_new_session=True)
+        try:
+            return process.wait(timeout=limit)
+        except subprocess.TimeoutExpired:
+            # the build and the simulator run under the shell, so stop its whole group
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return None
+
+    if command is None:
+        log.write(f"no command for test {test}\n")
+        return "notest"
+
+    # the unit target builds and runs in one step, so its binary tells the two apart
+    if command.startswith("make unit"):
+        unit = command.split("UNIT=")[1].split()[0]
+        status = shell(command, timeout)
+        built = (folder / "build" / "unit" / unit / f"tb_{unit}").exists()
+        if not built:
+            return "nobuild"
+    else:
+        variant = "reduced" if "obj_dir_reduced/" in command else "array"
+        if shell(f"make -s harness VARIANT={variant}", timeout) != 0:
+            return "nobuild"
+        status = shell(command, max(1, timeout - (time.time() - started)))
+
+    if status is None:
+        log.write(f"timed out after {timeout} s\n")
+        return "timeout"
+    return "pass" if status == 0 else "fail"
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--units", default="")
+    parser.add_argument("--table", default=str(ROOT / "dv/mutants/mutants.tsv"))
+    parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    parser.add_argument("--timeout", type=int, default=1200)
+    parser.add_argument("ids", nargs="*")
+    args = parser.parse_args()
+
+    table = Path(args.table)
+    lines, rows = read_table(table)
+    units = args.units.split()
+    chosen = [row for row in rows if row["unit"] in units and (not args.ids or row["id"] in args.ids)]
+    if not chosen:
+        print(f"FAIL no mutants for units '{args.units}'")
+        print("0 passed, 1 failed")
+        return 1
+    if not shutil.which("ccache"):
+        print("note: ccache is missing, every mutant rebuilds in full")
+
+    # each test must pass on the unmutated copy before its mutants mean anything
+    def baseline(test):
+        folder = WORK / f"base_{test}"
+        prepare(folder)
+        with open(folder / "mutant.log", "w") as log:
+            outcome = run_test(folder, test, args.timeout, log)
+        tidy(folder)
+        return test, outcome
+
+    def mutant(row):
+        folder = WORK / row["id"]
+        prepare(folder)
+        with open(folder / "mutant.log", "w") as log:
+            if not apply(folder, row):
+                return row, "gone"
+            log.write(f"{row['file']}:{row['line']}\n- {row['old']}\n+ {row['new']}\n")
+            outcome = run_test(folder, row["test"], args.timeout, log)
+        tidy(folder)
+        return row, outcome
+
+    tests = sorted({row["test"] for row in chosen})
+    with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        baselines = dict(pool.map(baseline, tests))
+    for test, outcome in baselines.items():
+        if outcome != "pass":
+            print(f"FAIL baseline {test}: {outcome}, see build/mutants/base_{test}/mutant.log")
+
+    runnable = [row for row in chosen if baselines[row["test"]] == "pass"]
+    with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        results = dict((row["id"], result) for row, result in pool.map(mutant, runnable))
+
+    # a wall-clock time-out is no kill
+    names = {"pass": "SURVIVED", "timeout": "SURVIVED", "fail": "KILLED", "nobuild": "NOBUILD"}
+    passed = failed = 0
+    for row in chosen:
+        outcome = results.get(row["id"], "untested")
+        result = names.get(outcome, outcome.upper())
+        row["result"] = result
+        note = " (time-out)" if outcome == "timeout" else ""
+        print(f"{result:<9} {row['id']} {row['unit']:<8} {row['file']}:{row['line']} "
+              f"{row['operator']} {row['test']}{note}")
+        if result == "KILLED":
+            passed += 1
+        else:
+            failed += 1
+    write_table(table, lines, rows)
+    failed += sum(outcome != "pass" for outcome in baselines.values())
+    print(f"{passed} passed, {failed} failed")
+    return 0 if failed == 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
