@@ -21,13 +21,14 @@ last column names the test or run that covers it, or says that none exists yet.
      - high
      - Every level adds -sc2 s^2 + g, the center uses rd/e, and the per-level constants are fixed
        in the specification (Level constants).
-     - no test yet (accuracy run against the exhaustive float model)
+     - ``make accuracy`` (model against exhaustive max-log, including unclipped runs at 0 and 5 dB with
+       clip 127); the top-level tests hold the RTL to the model bit for bit
    * - 2
      - One ingest pointer for two independent streams drops a channel matrix sent a job ahead of
        the antenna stream.
      - high
      - An ingest pointer and beat count per stream and tenant, each advanced by its own TLAST.
-     - no test yet (channel stream a job ahead)
+     - ``top_chan_ahead``
    * - 3
      - 128 reorder entries cap a lone tenant at about 45.5 M elements/s with budget-exhausting
        elements.
@@ -46,56 +47,60 @@ last column names the test or run that covers it, or says that none exists yet.
      - high
      - A fault closes the job at an element boundary. The rotation frees stale Q buffers and writes
        release entries for their R slots; completion counts accepted elements.
-     - no test yet (early and late TLAST on each stream, overrun, then a good job)
+     - ``top_early_last``, ``top_early_last_boundary``, ``top_late_last``, ``top_cut``,
+       ``top_overrun``
    * - 6
      - After a tenant reset, tags restart and stale beats of an old job are taken as the new job's
        data.
      - high
      - Tags continue across a tenant reset; beats of other tags are dropped and counted.
-     - no test yet (tenant reset mid-element with old beats still arriving)
+     - ``top_tenant_reset`` (stale beats of an old job after the reset, then new jobs)
    * - 7
      - The clip level is sampled at submit by the search and live by the LLR unit.
      - high
      - Clip, threshold and budget cap are snapshotted at submit; a reset tenant stays disabled.
-     - no test yet (clip change with jobs in flight)
+     - ``top_clip_change``
    * - 8
      - The mean node count at the throughput condition ranges from 38 to 122 depending on the
        repeated-tree-search bit order, so utilization or rate can miss.
      - high
      - The bit order is fixed (class 1 then class 2, tree order); L and K of the throughput run are
        fixed from the model's mean node count.
-     - no run yet (model table in the specification)
+     - model table in the specification (Measurement conditions); ``top_throughput`` reports the
+       mean
    * - 9
      - Budget 1 at 8 layers reaches no leaf, and a tiny budget escapes the engine-cycle accounting.
      - high
      - An effective budget below 2n is malformed; the deficit is charged an overhead per element.
-     - no test yet (validation at 2n-1 and 2n)
+     - ``top_malformed``, ``top_malformed_8`` (budget 2n-1 and 2n, and through the budget cap)
    * - 10
      - A hog with the largest budget pins borrowed contexts for millions of cycles.
      - high
      - Contexts of an enabled tenant are never lent; only elements within the lending limit use the
        pool of disabled tenants' contexts.
-     - no test yet (isolation run)
+     - ``top_isolation`` (the hog uses the largest budget)
    * - 11
      - The six-stage search pipeline may not fit 2.6 ns.
      - medium
      - Stage plan with a carry-save interference sum and a precomputed compare; early synthesis of
        the engine.
-     - no run yet (make synth DESIGN=spt_tse)
+     - ``make synth DESIGN=spt_tse`` with OpenSTA at the slow corner: WNS -187 ps after two
+       attempts, listed in the README
    * - 12
      - Two malformed jobs in a row get no beats, so no TLAST moves the ingest pointers and the next
        valid job's beats are dropped as unknown tags. The tenant hangs.
      - high
      - A malformed job is closed on every stream at submit; the ingest pointers and the next-job test
        skip it.
-     - no test yet (two malformed jobs then a valid one)
+     - ``top_malformed`` (pairs of malformed jobs, some with beats, then a valid job)
    * - 13
      - Charging the whole budget at issue starves a tenant with a large budget and later lets it
        outbid the others after the refund.
      - high
      - The deficit is charged a fixed overhead at issue and node expansions as they happen; saved
        credit is capped at one quantum.
-     - no test yet (share run with one tenant at budget 65,536)
+     - ``make formal`` (deficit accounting and the one-quantum cap, unbounded at two tenants); no
+       share run at budget 65,536 yet
    * - 14
      - Lending the contexts of enabled but idle tenants triples another tenant's job latency when it
        becomes active.

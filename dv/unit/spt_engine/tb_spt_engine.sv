@@ -96,6 +96,8 @@ module tb_spt_engine;
   int unsigned rob_counter = 0;
   int unsigned outstanding = 0;
   int unsigned ready_percent = 100;
+  int unsigned stall_period = 0;
+  int unsigned stall_length = 0;
   int unsigned gap_percent = 0;
   int unsigned all_busy_cycles = 0;
   int unsigned all_busy_issues = 0;
@@ -297,8 +299,10 @@ module tb_spt_engine;
              cycle - start);
   endtask
 
+  // ready held low for the first stall_length cycles of every stall_period
   always @(posedge clk) begin
-    res_ready <= $urandom_range(99) < ready_percent;
+    res_ready <= $urandom_range(99) < ready_percent &&
+        !(stall_period != 0 && cycle % stall_period < stall_length);
   end
 
   function automatic int random_qam_field(int layers, int fixed_qam);
@@ -551,6 +555,18 @@ module tb_spt_engine;
     run_pending("deep_backpressure");
     ready_percent = 100;
     gap_percent = 0;
+
+    // three-beat results held back long enough to fill the assembly buffer behind a waiting beat
+    stall_period = 160;
+    stall_length = 60;
+    for (int i = 0; i < 32; i++) begin
+      int layers;
+      layers = 6 + $urandom_range(2);
+      pending.push_back(make(layers, random_qam_field(layers, 2 + $urandom_range(1)), KindRayleigh,
+                             25.0, 4, 4, 4 * layers));
+    end
+    run_pending("result_stalls");
+    stall_period = 0;
 
     // throughput: four layers of 64-qam, 20 db, budget 128, contexts kept full
     all_busy_cycles = 0;

@@ -117,7 +117,9 @@ extern "C" int spt_regs_offset(int which) {
     case 6: return (int)SPT_SUBMIT;
     case 7: return (int)SPT_IRQ_STATUS;
     case 8: return (int)SPT_DONE_COUNT;
-    default: return (int)SPT_BUILD;
+    case 9: return (int)SPT_BUILD;
+    case 10: return (int)SPT_TENANT_RST;
+    default: return (int)SPT_TENANT_EN;
   }
 }
 

@@ -43,6 +43,8 @@ module tb_spt_regs;
   localparam int OffsetIrqStatus = 7;
   localparam int OffsetDoneCount = 8;
   localparam int OffsetBuild = 9;
+  localparam int OffsetTenantRst = 10;
+  localparam int OffsetTenantEn = 11;
 
   // fields decoded by the header
   localparam int FieldLogValid = 0;
@@ -106,6 +108,7 @@ module tb_spt_regs;
   logic        [NumTenants-1:0]                  exhausted = '0;
   logic        [NumTenants-1:0]                  irq;
   logic                                          answer_ok = 1'b0;
+  logic        [NumTenants-1:0]                  flush_done = '1;
 
   int                                            errors = 0;
   int                                            checks = 0;
@@ -153,7 +156,7 @@ module tb_spt_regs;
       .sch_csr_nodes_i         (nodes),
       .egr_csr_elem_out_i      (elem_out),
       .egr_csr_exhausted_i     (exhausted),
-      .flush_done_i            ({NumTenants{1'b1}}),
+      .flush_done_i            (flush_done),
       .irq_o                   (irq)
   );
 
@@ -351,6 +354,7 @@ module tb_spt_regs;
     check("log code", spt_regs_field(FieldLogCode, data), int'(FaultLateLast));
     check("log tenant", spt_regs_field(FieldLogTenant, data), 2);
     check("log tag", spt_regs_field(FieldLogTag, data), 'h5A);
+    check("log word", data, int'({1'b1, 3'd0, 4'(FaultLateLast), 6'd0, 2'd2, 8'd0, 8'h5A}));
     axil_read(spt_regs_tenant_address(2, spt_regs_offset(OffsetLastFault)), data, resp);
     check("last fault valid", spt_regs_field(FieldFaultValid, data), 1);
     check("last fault code", spt_regs_field(FieldFaultCode, data), int'(FaultLateLast));
@@ -402,6 +406,70 @@ module tb_spt_regs;
                  RespOkay);
   endtask
 
+  task automatic pulse_events(int tenant, bit done, bit fault);
+    @(posedge clk);
+    done_valid   <= done;
+    done_tenant  <= spt_tenant_t'(tenant);
+    done_tag     <= '0;
+    done_fault   <= FaultNone;
+    fault_valid  <= fault;
+    fault_tenant <= spt_tenant_t'(tenant);
+    fault_tag    <= '0;
+    fault_code   <= FaultCut;
+    @(posedge clk);
+    done_valid  <= 1'b0;
+    fault_valid <= 1'b0;
+  endtask
+
+  // write 1 clears only that bit, write 0 leaves it
+  task automatic check_irq_clear();
+    int address;
+    address = spt_regs_tenant_address(0, spt_regs_offset(OffsetIrqStatus));
+    write_expect("irq start clear", address, 3, RespOkay);
+    read_expect("irq cleared", address, 0);
+    pulse_events(0, 1'b1, 1'b1);
+    read_expect("irq both set", address, 3);
+    write_expect("irq write zero", address, 0, RespOkay);
+    read_expect("irq kept by zero", address, 3);
+    write_expect("irq clear done", address, 1, RespOkay);
+    read_expect("irq fault left", address, 2);
+    pulse_events(0, 1'b1, 1'b0);
+    write_expect("irq clear fault", address, 2, RespOkay);
+    read_expect("irq done left", address, 1);
+    write_expect("irq clear rest", address, 1, RespOkay);
+    read_expect("irq empty", address, 0);
+  endtask
+
+  // reset in progress until every unit reports the tenant flushed
+  task automatic check_tenant_reset();
+    int status;
+    int enable;
+    status = spt_regs_tenant_address(1, spt_regs_offset(OffsetIrqStatus));
+    enable = spt_regs_offset(OffsetTenantEn);
+    write_expect("enable tenants", enable, 'hF, RespOkay);
+    pulse_events(1, 1'b1, 1'b1);
+    read_expect("irq before reset", status, 3);
+    read_expect("no reset", spt_regs_offset(OffsetTenantRst), 0);
+
+    flush_done[1] <= 1'b0;
+    write_expect("start reset", spt_regs_offset(OffsetTenantRst), 'h2, RespOkay);
+    repeat (3) begin
+      read_expect("reset in progress", spt_regs_offset(OffsetTenantRst), 'h2);
+      repeat (10) @(posedge clk);
+    end
+    flush_done[1] <= 1'b1;
+    repeat (4) @(posedge clk);
+    read_expect("reset ended", spt_regs_offset(OffsetTenantRst), 0);
+    read_expect("irq after reset", status, 0);
+    read_expect("enable after reset", enable, 'hD);
+
+    write_expect("second reset", spt_regs_offset(OffsetTenantRst), 'h8, RespOkay);
+    repeat (4) @(posedge clk);
+    read_expect("second reset ended", spt_regs_offset(OffsetTenantRst), 0);
+    read_expect("enable after second reset", enable, 'h5);
+    write_expect("restore enable", enable, 0, RespOkay);
+  endtask
+
   // fault codes of the header against the package
   task automatic check_fault_codes();
     spt_fault_e code;
@@ -444,6 +512,8 @@ module tb_spt_regs;
     check_table();
     check_counters();
     check_fields();
+    check_irq_clear();
+    check_tenant_reset();
     check_fault_codes();
     check_unmapped();
 
