@@ -43,7 +43,7 @@ elab_script = read_slang --top $(1) $(if $(LINT_TOPS),$(ELAB_PARAMS)) $(call che
   hierarchy -check -top $(1); proc; flatten; \
   select -assert-none $(LATCH_CELLS); check -assert
 
-.PHONY: lint elab test unit harness model accuracy formal synth pnr flow-home
+.PHONY: lint elab test unit harness model accuracy formal synth sta pnr flow-home
 .PHONY: $(addprefix lint-,$(CHECK_TARGETS)) $(addprefix elab-,$(CHECK_TARGETS))
 
 lint: $(addprefix lint-,$(CHECK_TARGETS))
@@ -126,7 +126,7 @@ harness:
 ORFS := $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
   SPT_ROOT=$(CURDIR) SPT_DESIGN=$(DESIGN) WORK_HOME=$(SYN_WORK)
 
-synth pnr: flow-home
+synth sta pnr: flow-home
 
 flow-home:
 	@test -f "$(FLOW_HOME)/Makefile" || { echo "set FLOW_HOME to the OpenROAD flow folder"; exit 1; }
@@ -136,3 +136,8 @@ synth:
 
 pnr:
 	$(ORFS) finish
+
+# slow-corner setup timing of the synthesized netlist, with no wires
+sta:
+	SPT_RESULTS=$(SYN_WORK)/results/asap7/$(DESIGN)/base SPT_DESIGN=$(DESIGN) \
+	  sta -exit syn/sta_synth.tcl | grep -v '^Warning'
