@@ -16,6 +16,11 @@ LINT_PARAMS_spt_ram_1r1w := -GDepth=512 -GWidth=40
 
 SYN_WORK ?= $(CURDIR)/build/syn
 
+# harness compile jobs (0 is one a core) and the compiler cache that mutant builds lean on
+HARNESS_JOBS ?= 0
+export OBJCACHE ?= $(if $(shell command -v ccache),ccache)
+export CCACHE_DIR ?= $(CURDIR)/build/ccache
+
 HARNESS_DIR_array := obj_dir
 HARNESS_DIR_reduced := obj_dir_reduced
 HARNESS_SOURCES = $(wildcard dv/harness/*.cpp) $(shell grep -L 'int main' dv/model/*.cpp 2> /dev/null)
@@ -116,7 +121,7 @@ formal:
 # array harness in obj_dir, reduced harness in obj_dir_reduced
 harness:
 	@test -n "$(HARNESS_DIR_$(VARIANT))" || { echo "harness: VARIANT must be array or reduced"; exit 1; }
-	verilator --cc --exe --build -j 0 --assert -Wno-fatal --x-assign unique --x-initial unique \
+	verilator --cc --exe --build -j $(HARNESS_JOBS) --assert -Wno-fatal --x-assign unique --x-initial unique \
 	  -CFLAGS -O2 -CFLAGS -I$(CURDIR)/dv/model -CFLAGS -I$(CURDIR)/dv/harness \
 	  -CFLAGS -DSPT_VARIANT_$(VARIANT) --top-module spt_top_$(VARIANT) \
 	  dv/harness/spt_harness.vlt -f $(call build_list,spt_top_$(VARIANT)) $(wildcard dv/checkers/*.sv) \
