@@ -359,7 +359,7 @@ constant beats (sorted layer 2i in bits [119:0] and 2i+1 in bits [247:128], each
 ``spt_layer_const_t``), ceil(n(n-1)/10) beats of Rs (five ``spt_cplx24_t`` a beat at [48m+47:48m],
 upper triangle row by row, k ascending and m > k ascending), and ceil(n/5) vector beats (five
 entries a beat, the same packing). ``load_beats(n)`` in the package gives the total. The header's
-qam field carries all eight entries of the descriptor, its perm entries from n upward are zero, and
+qam field carries all eight entries of the descriptor, its perm entries from n upward are unused, and
 its budget field is the element's effective budget. An R slot record
 holds the header's job part in beat 0, then the constant and Rs beats in the same layout.
 
