@@ -34,13 +34,19 @@ last column names the test or run that covers it, or says that none exists yet.
        elements.
      - medium
      - 256 entries per tenant.
-     - no test yet (single-tenant throughput run)
+     - ``top_lone_tenant``, in which a lone tenant reaches 48.0 M elements/s at 99.9 % engine utilization with
+       budget-exhausting elements (budget 128 at 0 dB), and 59.7 M elements/s at the throughput
+       condition
    * - 4
      - Round-robin by unit of work in the front end gives a 4-layer tenant 76 % of its share against
        an 8-layer tenant.
      - high
      - QR and rotation arbitrate by weighted deficit in their own cycles.
-     - no test yet (share run with mixed layer counts)
+     - ``top_mixed_layers`` runs the failing case (8 layers at G = 96 beside 4 layers at G = 64 at
+       the throughput condition) and gives each tenant 1.00 of its engine-cycle share.
+       ``top_frontend_share`` (4 layers at G = 32 beside 8 layers at G = 96, L = 1, K = 0) fails
+       with 0.83 of half the front-end cycles, because the load bus and not the front end limits
+       the rate there (known issue)
    * - 5
      - An early TLAST leaves Q buffers and R slots of groups that get no elements, and the job never
        completes.
@@ -99,11 +105,14 @@ last column names the test or run that covers it, or says that none exists yet.
      - high
      - The deficit is charged a fixed overhead at issue and node expansions as they happen; saved
        credit is capped at one quantum.
-     - ``make formal`` (deficit accounting and the one-quantum cap, unbounded at two tenants); no
-       share run at budget 65,536 yet
+     - ``make formal`` (deficit accounting and the one-quantum cap, unbounded at two tenants);
+       ``top_charge_spent`` (tenant 1 at budget 65,536 and then 128), in which every tenant gets at
+       least 0.999 of its weighted share in every 100,000-cycle window
    * - 14
      - Lending the contexts of enabled but idle tenants triples another tenant's job latency when it
        becomes active.
      - high
      - Contexts of an enabled tenant are never lent.
-     - no test yet (latency run with a lending tenant)
+     - ``top_no_lending``, in which the job latency of a newly active tenant rises 2.1 % beside a
+       tenant running budget-512 elements. The contexts a tenant holds are not visible at the
+       registers, so they are not read back

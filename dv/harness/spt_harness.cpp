@@ -714,6 +714,12 @@ int test_isolation(Bench& bench) {
 }
 }  // namespace
 
+int test_charge_spent(Bench& bench);
+int test_no_lending(Bench& bench);
+int test_lone_tenant(Bench& bench);
+int test_frontend_share(Bench& bench);
+int test_mixed_layers(Bench& bench);
+
 }  // namespace tb
 
 int main(int argc, char** argv) {
@@ -745,6 +751,11 @@ int main(int argc, char** argv) {
       {"corner", test_corner},
       {"refusals", test_refusals},
       {"isolation", test_isolation},
+      {"charge_spent", test_charge_spent},
+      {"no_lending", test_no_lending},
+      {"lone_tenant", test_lone_tenant},
+      {"frontend_share", test_frontend_share},
+      {"mixed_layers", test_mixed_layers},
   };
   for (const char* kind : {"early_last", "early_last_boundary", "late_last", "cut", "wrong_tag", "overrun"}) {
     std::string name = kind;

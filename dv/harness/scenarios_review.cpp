@@ -1,0 +1,535 @@
+#include <algorithm>
+#include <cstdio>
+#include <string>
+#include <vector>
+
+#include "bench.h"
+#include "options.h"
+
+namespace tb {
+
+namespace {
+
+constexpr uint32_t kLargeBudget = 65536;
+constexpr uint32_t kLendLimitReset = 512;
+constexpr int kLenderElements = 128;
+constexpr int kProbeElements = 64;
+constexpr double kLowSnrDb = 0.0;
+constexpr uint64_t kSettleCycles = 10000;
+
+uint32_t qam_of(const Options& opt, int layers) {
+  uint32_t field = 0;
+  for (int layer = 0; layer < layers; ++layer) {
+    int order = opt.qam.empty() ? 64 : opt.qam[size_t(std::min<int>(layer, int(opt.qam.size()) - 1))];
+    field |= uint32_t(qam_code(order)) << (2 * layer);
+  }
+  return field;
+}
+
+JobSpec condition_spec(const Options& opt) {
+  JobSpec spec;
+  spec.desc.elems = uint32_t(opt.elems);
+  spec.desc.group = uint32_t(opt.group);
+  spec.desc.layers = uint32_t(opt.layers);
+  spec.desc.qam = qam_of(opt, opt.layers);
+  spec.desc.nvar = noise_code(opt.snr_db);
+  spec.desc.list = uint32_t(opt.list);
+  spec.desc.sparse = uint32_t(opt.sparse);
+  spec.desc.budget = opt.budget;
+  spec.channel.snr_db = opt.snr_db;
+  return spec;
+}
+
+JobSpec low_snr(JobSpec spec) {
+  spec.desc.nvar = noise_code(kLowSnrDb);
+  spec.channel.snr_db = kLowSnrDb;
+  return spec;
+}
+
+int weight_at(const Options& opt, int tenant) {
+  return tenant < int(opt.weights.size()) ? opt.weights[size_t(tenant)] : 1;
+}
+
+void enable_tenants(Bench& bench, uint32_t mask) {
+  const Options& opt = bench.options();
+  if (opt.quantum >= 0) bench.write(reg::quantum, uint32_t(opt.quantum));
+  for (int tenant = 0; tenant < kTenants; ++tenant) {
+    if ((mask >> tenant) & 1u) bench.configure(tenant, weight_at(opt, tenant), 32, opt.clip, opt.threshold, 0xFFFFF);
+  }
+  bench.set_enables(mask);
+  bench.axil_settle();
+}
+
+void close_run(Bench& bench, const std::string& title) {
+  bench.drain(bench.options().max_cycles);
+  bench.final_checks();
+  bench.report(title);
+}
+
+int load_beats(int layers) {
+  return 1 + (layers + 1) / 2 + (layers * (layers - 1) + 9) / 10 + (layers + 4) / 5;
+}
+
+uint64_t element_overhead(const Descriptor& desc) {
+  return uint64_t(load_beats(int(desc.layers)) + coded_bits(desc));
+}
+
+bool in_mask(uint32_t mask, int tenant) { return (mask >> tenant) & 1u; }
+
+// counter windows
+
+struct Span {
+  uint64_t start = 0;
+  uint64_t stop = 0;
+};
+
+// from the last tenant's first output, after the pipelines fill, to the first tenant whose input ends
+Span busy_span(Bench& bench, uint32_t mask) {
+  Span span{0, ~uint64_t(0)};
+  for (int tenant = 0; tenant < kTenants; ++tenant) {
+    if (!in_mask(mask, tenant)) continue;
+    span.start = std::max(span.start, bench.stats(tenant).first_out + kSettleCycles);
+    span.stop = std::min(span.stop, bench.sources_done_cycle(tenant));
+  }
+  return span;
+}
+
+struct Totals {
+  uint64_t cycles = 0;
+  std::array<uint64_t, kTenants> elements{};
+  std::array<uint64_t, kTenants> nodes{};
+};
+
+Totals difference(const CounterSample& first, const CounterSample& last) {
+  Totals totals;
+  totals.cycles = last.cycle - first.cycle;
+  for (size_t tenant = 0; tenant < size_t(kTenants); ++tenant) {
+    totals.elements[tenant] = last.elements[tenant] - first.elements[tenant];
+    totals.nodes[tenant] = uint32_t(last.nodes[tenant] - first.nodes[tenant]);
+  }
+  return totals;
+}
+
+Totals whole_span(Bench& bench, const Span& span) {
+  const CounterSample* first = nullptr;
+  const CounterSample* last = nullptr;
+  for (const auto& sample : bench.samples()) {
+    if (sample.cycle < span.start || sample.cycle > span.stop) continue;
+    if (!first) first = &sample;
+    last = &sample;
+  }
+  if (!first || first == last) return Totals();
+  return difference(*first, *last);
+}
+
+// every window of the given length that starts on a sample inside the span
+template <typename Visit>
+size_t each_window(Bench& bench, const Span& span, uint64_t length, Visit visit) {
+  const auto& samples = bench.samples();
+  size_t windows = 0;
+  for (size_t first = 0; first < samples.size(); ++first) {
+    if (samples[first].cycle < span.start) continue;
+    size_t last = first;
+    while (last < samples.size() && samples[last].cycle < samples[first].cycle + length) ++last;
+    if (last >= samples.size() || samples[last].cycle > span.stop) break;
+    ++windows;
+    visit(samples[first].cycle, difference(samples[first], samples[last]));
+  }
+  return windows;
+}
+
+// engine cycles as the scheduler charges them, nodes plus the overhead of every element
+struct ShareRecord {
+  std::array<uint64_t, kTenants> overhead{};
+  size_t windows = 0;
+  double worst = 1e9;
+  int worst_tenant = -1;
+  uint64_t worst_cycle = 0;
+
+  uint64_t charged(const Totals& totals, int tenant) const {
+    return totals.nodes[size_t(tenant)] + totals.elements[size_t(tenant)] * overhead[size_t(tenant)];
+  }
+
+  void add(const Options& opt, uint32_t mask, uint64_t cycle, const Totals& totals) {
+    double weights = 0;
+    uint64_t all = 0;
+    for (int tenant = 0; tenant < kTenants; ++tenant) {
+      if (!in_mask(mask, tenant)) continue;
+      weights += weight_at(opt, tenant);
+      all += charged(totals, tenant);
+    }
+    ++windows;
+    for (int tenant = 0; tenant < kTenants; ++tenant) {
+      if (!in_mask(mask, tenant)) continue;
+      double share = all ? double(charged(totals, tenant)) / double(all) : 0.0;
+      double ratio = share / (weight_at(opt, tenant) / weights);
+      if (ratio < worst) {
+        worst = ratio;
+        worst_tenant = tenant;
+        worst_cycle = cycle;
+      }
+    }
+  }
+};
+
+void print_share(const char* label, const ShareRecord& record, uint64_t length) {
+  if (!record.windows) {
+    std::printf("%s: no complete %llu-cycle window\n", label, (unsigned long long)length);
+    return;
+  }
+  std::printf("%s: %zu windows of %llu cycles, worst engine-cycle share %.3f of the weighted share "
+              "(tenant %d, window from cycle %llu)\n",
+              label, record.windows, (unsigned long long)length, record.worst, record.worst_tenant,
+              (unsigned long long)record.worst_cycle);
+}
+
+double mean_of(const std::vector<double>& values) {
+  double sum = 0;
+  for (double value : values) sum += value;
+  return values.empty() ? 0.0 : sum / double(values.size());
+}
+
+}  // namespace
+
+// four tenants at the throughput condition, tenant 1 first at a large budget and then at the condition's
+int test_charge_spent(Bench& bench) {
+  const Options& opt = bench.options();
+  const uint32_t mask = 0xF;
+  const int large = 1;
+  enable_tenants(bench, mask);
+  bench.set_checking(true);
+
+  for (int job = 0; job < opt.jobs; ++job) {
+    for (int tenant = 0; tenant < kTenants; ++tenant) {
+      JobSpec spec = condition_spec(opt);
+      if (tenant == large) spec.desc.budget = kLargeBudget;
+      bench.add_job(tenant, spec);
+    }
+  }
+  for (int job = 0; job < opt.jobs; ++job) {
+    for (int tenant = 0; tenant < kTenants; ++tenant) bench.add_job(tenant, condition_spec(opt));
+  }
+  close_run(bench, "four tenants, tenant 1 at budget " + std::to_string(kLargeBudget) + " then " +
+                       std::to_string(opt.budget));
+
+  // the switch is the last output of tenant 1's last large-budget job
+  auto& jobs = bench.jobs(large);
+  uint64_t switch_cycle = jobs[size_t(opt.jobs - 1)]->last_out_cycle;
+  Span span = busy_span(bench, mask);
+  ShareRecord before, across, after;
+  uint64_t overhead = element_overhead(condition_spec(opt).desc);
+  for (ShareRecord* record : {&before, &across, &after}) record->overhead.fill(overhead);
+  each_window(bench, span, opt.window, [&](uint64_t start, const Totals& totals) {
+    if (start + opt.window <= switch_cycle) {
+      before.add(opt, mask, start, totals);
+    } else if (start >= switch_cycle) {
+      after.add(opt, mask, start, totals);
+    } else {
+      across.add(opt, mask, start, totals);
+    }
+  });
+  Totals overall = whole_span(bench, span);
+  std::printf("budget switch of tenant %d at cycle %llu, measured span %llu to %llu\n", large,
+              (unsigned long long)switch_cycle, (unsigned long long)span.start, (unsigned long long)span.stop);
+  for (int tenant = 0; tenant < kTenants; ++tenant) {
+    uint64_t elements = overall.elements[size_t(tenant)];
+    std::printf("tenant %d: %llu elements, mean nodes %.1f over the span\n", tenant, (unsigned long long)elements,
+                elements ? double(overall.nodes[size_t(tenant)]) / double(elements) : 0.0);
+  }
+  print_share("large budget", before, opt.window);
+  print_share("across the switch", across, opt.window);
+  print_share("after the switch", after, opt.window);
+
+  if (!before.windows || !after.windows) {
+    bench.fail("a complete window on each side of the budget switch is needed to measure the shares");
+  }
+  for (const ShareRecord* record : {&before, &across, &after}) {
+    if (record->windows && record->worst < opt.require_share) {
+      bench.fail("tenant " + std::to_string(record->worst_tenant) + " got " + std::to_string(record->worst) +
+                 " of its weighted engine share in the window from cycle " + std::to_string(record->worst_cycle));
+    }
+  }
+  return bench.errors();
+}
+
+// tenants 1 to 3 enabled and idle while tenant 0 runs elements within the lending limit
+int test_no_lending(Bench& bench) {
+  const Options& opt = bench.options();
+  const uint32_t mask = 0xF;
+  const int lender = 0;
+  const int probe = 1;
+  JobSpec probe_spec = condition_spec(opt);
+  probe_spec.desc.elems = kProbeElements;
+  probe_spec.desc.group = uint32_t(std::min(opt.group, kProbeElements));
+
+  // the probe job with tenant 0 idle
+  enable_tenants(bench, mask);
+  bench.gen().rng().seed(opt.seed + 1);
+  bench.add_job(probe, probe_spec);
+  bench.run_until([&] { return bench.tenant_idle(probe); }, opt.max_cycles, "the probe job with tenant 0 idle");
+  double idle = mean_of(bench.stats(probe).latencies);
+  bench.report("probe job, tenant 0 idle");
+
+  // the same job while tenant 0 spends its budget on every element
+  bench.hold_reset(4);
+  bench.run_until([&] { return !bench.in_reset(); }, 100, "reset release");
+  bench.clear_stats();
+  enable_tenants(bench, mask);
+  bench.set_checking(true);
+  JobSpec lender_spec = low_snr(condition_spec(opt));
+  lender_spec.desc.elems = kLenderElements;
+  lender_spec.desc.budget = kLendLimitReset;
+  Job& lender_job = bench.add_job(lender, lender_spec);
+  Job* lent = &lender_job;
+  bench.run_until(
+      [lent] { return lent->closed[size_t(Stream::antenna)] && lent->closed[size_t(Stream::channel)]; },
+      opt.max_cycles, "tenant 0's input");
+  uint64_t probe_start = bench.now();
+  if (bench.stats(lender).elements >= uint64_t(kLenderElements)) {
+    bench.fail("tenant 0's elements were all out before the probe job started");
+  }
+  bench.gen().rng().seed(opt.seed + 1);
+  bench.add_job(probe, probe_spec);
+  bench.run_until([&] { return bench.tenant_idle(probe); }, opt.max_cycles, "the probe job beside tenant 0");
+  double busy = mean_of(bench.stats(probe).latencies);
+  uint64_t lender_left = uint64_t(kLenderElements) - bench.stats(lender).elements;
+  close_run(bench, "probe job beside tenant 0");
+
+  // peak node rate of tenant 0 while the others were enabled
+  uint32_t peak = 0;
+  const auto& samples = bench.samples();
+  for (size_t index = 1; index < samples.size(); ++index) {
+    uint64_t cycles = samples[index].cycle - samples[index - 1].cycle;
+    uint32_t nodes = samples[index].nodes[size_t(lender)] - samples[index - 1].nodes[size_t(lender)];
+    if (cycles) peak = std::max(peak, uint32_t(uint64_t(nodes) * 1000 / cycles));
+  }
+  std::printf("tenant 0: %llu elements at budget %u, %llu exhausted, %llu not yet sent when the probe job ended\n",
+              (unsigned long long)bench.stats(lender).elements, kLendLimitReset,
+              (unsigned long long)bench.stats(lender).exhausted, (unsigned long long)lender_left);
+  std::printf("tenant 0 context count: no register or counter shows the contexts a tenant holds, so it is not "
+              "read back; peak node rate %u per 1000 cycles\n",
+              peak);
+  double ratio = idle > 0 ? busy / idle : 0.0;
+  std::printf("probe job latency %.0f cycles with tenant 0 idle, %.0f beside tenant 0 (from cycle %llu), "
+              "ratio %.3f\n",
+              idle, busy, (unsigned long long)probe_start, ratio);
+
+  if (!bench.stats(lender).exhausted) bench.fail("no element of tenant 0 spent its budget");
+  if (lender_left == 0) bench.fail("tenant 0 had finished before the probe job did, so nothing overlapped");
+  if (idle <= 0 || busy <= 0) bench.fail("a probe job latency was not measured");
+  if (opt.require_latency > 0 && ratio > opt.require_latency) {
+    bench.fail("probe job latency ratio " + std::to_string(ratio) + " above " + std::to_string(opt.require_latency));
+  }
+  return bench.errors();
+}
+
+// tenant 0 alone, first with elements that spend their budget, then at the condition itself
+int test_lone_tenant(Bench& bench) {
+  const Options& opt = bench.options();
+  const uint32_t mask = 1;
+  enable_tenants(bench, mask);
+  bench.set_checking(true);
+
+  struct Phase {
+    const char* name;
+    bool exhausting;
+    double rate = 0;
+  };
+  Phase phases[] = {{"budget-exhausting elements", true}, {"throughput condition", false}};
+  for (auto& phase : phases) {
+    bench.clear_stats();
+    for (int job = 0; job < opt.jobs; ++job) {
+      JobSpec spec = condition_spec(opt);
+      bench.add_job(0, phase.exhausting ? low_snr(spec) : spec);
+    }
+    bench.run_until([&] { return bench.tenant_idle(0); }, opt.max_cycles, phase.name);
+    bench.report(std::string("tenant 0 alone, ") + phase.name);
+    Span span = busy_span(bench, mask);
+    Totals totals = whole_span(bench, span);
+    if (totals.cycles < 10 * opt.sample_period) {
+      bench.fail(std::string(phase.name) + ": measured span of " + std::to_string(totals.cycles) +
+                 " cycles is too short");
+      continue;
+    }
+    const auto& stats = bench.stats(0);
+    phase.rate = double(totals.elements[0]) / double(totals.cycles) * kClockHz;
+    double utilization = double(totals.nodes[0]) / (double(kEngines) * double(totals.cycles));
+    std::printf("%s: %.4g elements/s over %llu cycles, engine utilization %.1f%%, mean nodes %.1f, "
+                "%llu of %llu exhausted\n",
+                phase.name, phase.rate, (unsigned long long)totals.cycles, 100.0 * utilization,
+                totals.elements[0] ? double(totals.nodes[0]) / double(totals.elements[0]) : 0.0,
+                (unsigned long long)stats.exhausted, (unsigned long long)stats.elements);
+    if (phase.exhausting && stats.exhausted * 2 < stats.elements) {
+      bench.fail("fewer than half of the low-SNR elements spent their budget");
+    }
+  }
+  close_run(bench, "tenant 0 alone");
+  if (opt.require_rate > 0 && phases[1].rate < opt.require_rate) {
+    bench.fail("lone tenant rate " + std::to_string(phases[1].rate) + " below " + std::to_string(opt.require_rate));
+  }
+  return bench.errors();
+}
+
+// a 4-layer and an 8-layer tenant of equal weight with the front end as the busy unit
+int test_frontend_share(Bench& bench) {
+  const Options& opt = bench.options();
+  const uint32_t mask = 3;
+  struct Shape {
+    int layers;
+    int group;
+    int qr_cycles;
+    int jobs;
+  };
+  // the qr charge per group is the requirements' bound for a 64 x n matrix
+  const Shape shapes[] = {{4, 32, 200, opt.jobs}, {8, 96, 640, (opt.jobs + 1) / 2}};
+  enable_tenants(bench, mask);
+  bench.set_checking(true);
+
+  JobSpec specs[2];
+  for (int tenant = 0; tenant < 2; ++tenant) {
+    const Shape& shape = shapes[tenant];
+    JobSpec& spec = specs[tenant];
+    spec = condition_spec(opt);
+    spec.desc.layers = uint32_t(shape.layers);
+    spec.desc.group = uint32_t(shape.group);
+    spec.desc.qam = qam_of(opt, shape.layers);
+    spec.desc.elems = uint32_t((opt.elems + shape.group - 1) / shape.group * shape.group);
+  }
+  for (int job = 0; job < opt.jobs; ++job) {
+    for (int tenant = 0; tenant < 2; ++tenant) {
+      if (job < shapes[tenant].jobs) bench.add_job(tenant, specs[tenant]);
+    }
+  }
+  close_run(bench, "4-layer and 8-layer tenants");
+
+  double cost[2];
+  for (int tenant = 0; tenant < 2; ++tenant) {
+    const Shape& shape = shapes[tenant];
+    cost[tenant] = double(shape.qr_cycles) / shape.group + std::max(4, shape.layers);
+    std::printf("tenant %d front-end cycles per element: %d qr cycles / G %d + max(4, n) = %d rotation cycles "
+                "= %.3f; load beats %d\n",
+                tenant, shape.qr_cycles, shape.group, std::max(4, shape.layers), cost[tenant],
+                load_beats(shape.layers));
+  }
+  std::printf("each tenant's front-end cycles in a window are its output elements times that figure\n");
+
+  Span span = busy_span(bench, mask);
+  double worst = 1e9;
+  int worst_tenant = -1;
+  uint64_t worst_cycle = 0;
+  size_t windows = each_window(bench, span, opt.window, [&](uint64_t start, const Totals& totals) {
+    double cycles[2];
+    for (int tenant = 0; tenant < 2; ++tenant) cycles[tenant] = double(totals.elements[size_t(tenant)]) * cost[tenant];
+    double half = (cycles[0] + cycles[1]) / 2;
+    for (int tenant = 0; tenant < 2; ++tenant) {
+      double ratio = half > 0 ? cycles[tenant] / half : 0.0;
+      if (ratio < worst) {
+        worst = ratio;
+        worst_tenant = tenant;
+        worst_cycle = start;
+      }
+    }
+  });
+
+  Totals overall = whole_span(bench, span);
+  if (overall.cycles) {
+    double qr = 0, rotation = 0, load = 0, fe[2];
+    for (int tenant = 0; tenant < 2; ++tenant) {
+      const Shape& shape = shapes[tenant];
+      double elements = double(overall.elements[size_t(tenant)]);
+      qr += elements * shape.qr_cycles / shape.group;
+      rotation += elements * std::max(4, shape.layers);
+      load += elements * load_beats(shape.layers);
+      fe[tenant] = elements * cost[tenant];
+    }
+    ShareRecord engine;
+    for (int tenant = 0; tenant < 2; ++tenant) engine.overhead[size_t(tenant)] = element_overhead(specs[tenant].desc);
+    uint64_t charged = std::max<uint64_t>(1, engine.charged(overall, 0) + engine.charged(overall, 1));
+    for (int tenant = 0; tenant < 2; ++tenant) {
+      std::printf("tenant %d over the span: %.4g elements/s, %.1f%% of the engine cycles, %.1f%% of the front-end "
+                  "cycles\n",
+                  tenant, double(overall.elements[size_t(tenant)]) / double(overall.cycles) * kClockHz,
+                  100.0 * double(engine.charged(overall, tenant)) / double(charged),
+                  100.0 * fe[tenant] / (fe[0] + fe[1]));
+    }
+    std::printf("span %llu cycles: qr busy %.1f%%, rotation busy %.1f%%, load bus busy %.1f%% (estimated)\n",
+                (unsigned long long)overall.cycles, 100.0 * qr / double(overall.cycles),
+                100.0 * rotation / double(overall.cycles), 100.0 * load / double(overall.cycles));
+  }
+  if (!windows) {
+    bench.fail("no complete " + std::to_string(opt.window) + "-cycle window while both tenants were backlogged");
+    return bench.errors();
+  }
+  std::printf("front-end share windows of %llu cycles: %zu, worst %.3f of half the total (tenant %d, window "
+              "from cycle %llu)\n",
+              (unsigned long long)opt.window, windows, worst, worst_tenant, (unsigned long long)worst_cycle);
+  if (opt.require_share > 0 && worst < opt.require_share) {
+    bench.fail("tenant " + std::to_string(worst_tenant) + " got " + std::to_string(worst) +
+               " of half the front-end cycles in the window from cycle " + std::to_string(worst_cycle));
+  }
+  return bench.errors();
+}
+
+// the reviewed case of mixed layer counts at the throughput condition, judged by engine share
+int test_mixed_layers(Bench& bench) {
+  const Options& opt = bench.options();
+  const uint32_t mask = 3;
+  const int layers[] = {8, opt.layers};
+  const int groups[] = {96, opt.group};
+  const int jobs[] = {(2 * opt.jobs + 2) / 3, opt.jobs};
+  enable_tenants(bench, mask);
+  bench.set_checking(true);
+
+  JobSpec specs[2];
+  for (int tenant = 0; tenant < 2; ++tenant) {
+    JobSpec& spec = specs[tenant];
+    spec = condition_spec(opt);
+    spec.desc.layers = uint32_t(layers[tenant]);
+    spec.desc.group = uint32_t(groups[tenant]);
+    spec.desc.qam = qam_of(opt, layers[tenant]);
+    spec.desc.elems = uint32_t((opt.elems + groups[tenant] - 1) / groups[tenant] * groups[tenant]);
+  }
+  for (int job = 0; job < opt.jobs; ++job) {
+    for (int tenant = 0; tenant < 2; ++tenant) {
+      if (job < jobs[tenant]) bench.add_job(tenant, specs[tenant]);
+    }
+  }
+  close_run(bench, "8-layer and 4-layer tenants");
+
+  Span span = busy_span(bench, mask);
+  ShareRecord record;
+  for (int tenant = 0; tenant < 2; ++tenant) record.overhead[size_t(tenant)] = element_overhead(specs[tenant].desc);
+  each_window(bench, span, opt.window,
+              [&](uint64_t start, const Totals& totals) { record.add(opt, mask, start, totals); });
+  Totals overall = whole_span(bench, span);
+  uint64_t load = 0;
+  uint64_t nodes = std::max<uint64_t>(1, overall.nodes[0] + overall.nodes[1]);
+  uint64_t cycles = std::max<uint64_t>(1, record.charged(overall, 0) + record.charged(overall, 1));
+  for (int tenant = 0; tenant < 2; ++tenant) {
+    uint64_t elements = overall.elements[size_t(tenant)];
+    load += elements * uint64_t(load_beats(layers[tenant]));
+    std::printf("tenant %d (%d layers, G = %d): %.4g elements/s, mean nodes %.1f, overhead %llu, %.1f%% of the "
+                "nodes and %.1f%% of the engine cycles over the span\n",
+                tenant, layers[tenant], groups[tenant],
+                overall.cycles ? double(elements) / double(overall.cycles) * kClockHz : 0.0,
+                elements ? double(overall.nodes[size_t(tenant)]) / double(elements) : 0.0,
+                (unsigned long long)record.overhead[size_t(tenant)],
+                100.0 * double(overall.nodes[size_t(tenant)]) / double(nodes),
+                100.0 * double(record.charged(overall, tenant)) / double(cycles));
+  }
+  if (overall.cycles) {
+    std::printf("engine utilization %.1f%%, load bus busy %.1f%% (estimated)\n",
+                100.0 * double(overall.nodes[0] + overall.nodes[1]) / (double(kEngines) * double(overall.cycles)),
+                100.0 * double(load) / double(overall.cycles));
+  }
+  print_share("mixed layer counts", record, opt.window);
+  if (!record.windows) {
+    bench.fail("no complete " + std::to_string(opt.window) + "-cycle window while both tenants were backlogged");
+  } else if (opt.require_share > 0 && record.worst < opt.require_share) {
+    bench.fail("tenant " + std::to_string(record.worst_tenant) + " got " + std::to_string(record.worst) +
+               " of its weighted engine share in the window from cycle " + std::to_string(record.worst_cycle));
+  }
+  return bench.errors();
+}
+
+}  // namespace tb
