@@ -195,6 +195,10 @@ module tb_spt_rot;
   longint measure_min;
   longint measure_max;
   bit share_on;
+  bit run_on;
+  int run_tenant;
+  int run_length;
+  int run_max;
   longint share_cycles[NumTenants];
 
   function automatic int max_cycles(int n);
@@ -430,6 +434,10 @@ module tb_spt_rot;
     end
     vectors[t]++;
     if (share_on) share_cycles[t] += longint'(max_cycles(x.n));
+    if (run_on) begin
+      run_length = t == run_tenant ? run_length + 1 : 0;
+      if (run_length > run_max) run_max = run_length;
+    end
     if (measure_on && t == measure_tenant) begin
       measure_count++;
       if (measure_count == measure_skip + 1) measure_first = cycle;
@@ -851,6 +859,7 @@ module tb_spt_rot;
     tag_wrapped = 1'b0;
     measure_on = 1'b0;
     share_on = 1'b0;
+    run_on = 1'b0;
     pop_percent = 50;
     elem_gap_max = 0;
     q_gap_percent = 0;
@@ -913,6 +922,29 @@ module tb_spt_rot;
     share_run(2, 1, 8, 3, 3, 2);
     share_run(1, 3, 8, 2, 1, 1);
 
+    // saved credit: tenant 1 idles while tenant 0 runs alone, then it may burst one refill only
+    add_job(0, 4, 900, 32, 900, 1 << 20, QModel, YModerate);
+    repeat (1500) @(posedge clk);
+    #1;
+    run_on = 1'b1;
+    run_tenant = 1;
+    run_length = 0;
+    run_max = 0;
+    add_job(1, 4, 200, 32, 200, 1 << 20, QModel, YModerate);
+    begin
+      longint start;
+      start = cycle;
+      while (ing_q[1].size() > 0 && cycle - start < 20000) @(posedge clk);
+    end
+    run_on = 1'b0;
+    $display("longest run of tenant 1 after an idle spell: %0d elements, one refill allows %0d",
+             run_max, 32 / max_cycles(4) + 1);
+    if (run_max > 32 / max_cycles(4) + 1) begin
+      $display("ERROR tenant 1 saved more than one refill of credit while idle");
+      errors++;
+    end
+    wait_idle(40000, "saved credit");
+
     // directed stale buffers: empty tail groups, a partial group, a hole inside a job
     add_job(0, 4, 100, 32, 40, 4, QModel, YMixed);
     add_job(0, 4, 64, 32, 64, 2, QModel, YMixed);
@@ -920,6 +952,7 @@ module tb_spt_rot;
     add_job(1, 2, 64, 16, 0, 2, QModel, YMixed);
     add_job(1, 2, 16, 16, 16, 1, QModel, YMixed);
     add_job(2, 8, 200, 96, 200, 3, QModel, YMixed, 0, 10);
+    next_tag[3] = 255;
     add_job(3, 3, 60, 24, 23, 3, QModel, YMixed);
     add_job(3, 3, 60, 24, 60, 3, QModel, YMixed);
     wait_idle(40000, "stale");
