@@ -181,6 +181,7 @@ module tb_spt_rot;
   int model_disagree;
   int first_cycle_writes;
   bit reset_first_cycle;
+  longint decision_cycle[NumTenants];
   bit stall_bursts;
   bit tag_wrapped;
 
@@ -518,6 +519,7 @@ module tb_spt_rot;
           errors++;
         end else begin
           ant_rd_data <= ant_beat(ing_q[t][0], int'(ant_rd_beat));
+          if (ant_rd_beat == 2'd0) decision_cycle[t] = cycle;
         end
       end
       for (int t = 0; t < NumTenants; t++) begin
@@ -742,7 +744,7 @@ module tb_spt_rot;
     measure_on = 1'b0;
     rate_min[slot][n] = measure_min;
     rate_max[slot][n] = measure_max;
-    intervals = longint'(measure_count - measure_skip - 1);
+    intervals = longint'(measure_count) - longint'(measure_skip) - 64'sd1;
     rate_mean_x100[slot][n] = (measure_last - measure_first) * 100 / intervals;
     if (measure_last - measure_first > longint'(max_cycles(n)) * intervals) begin
       $display(
@@ -878,6 +880,7 @@ module tb_spt_rot;
       pop_mode[t] = PopAlways;
       vectors[t] = 0;
       share_cycles[t] = 0;
+      decision_cycle[t] = -1;
     end
     next_tag[3] = 250;
     cfg = '0;
@@ -1049,6 +1052,28 @@ module tb_spt_rot;
     end
     pop_mode[0] = PopAlways;
     wait_idle(100000, "credit flush");
+
+    // flushes that catch an element in the rotation pipeline, ended as soon as done allows
+    for (int t = 0; t < NumTenants; t++) add_job(t, 8, 400, 96, 400, 1 << 20, QModel, YMixed);
+    for (int delay = 0; delay < 8; delay++) begin
+      int t;
+      longint start;
+      t = delay % NumTenants;
+      start = cycle;
+      repeat (50) @(posedge clk);
+      #1;
+      while (decision_cycle[t] != cycle && cycle - start < 5000) begin
+        @(posedge clk);
+        #1;
+      end
+      if (decision_cycle[t] != cycle) begin
+        $display("ERROR no element of tenant %0d started before its flush", t);
+        errors++;
+      end
+      repeat (delay) @(posedge clk);
+      flush_tenant(t, 0, 1'b1, $urandom_range(8, 1), 400);
+    end
+    wait_idle(100000, "flush in flight");
 
     // flush of an idle tenant
     flush_tenant(1, 5, 1'b0, 1, 0);
