@@ -229,8 +229,11 @@ module tb_spt_rot;
     return {VecW'(im), VecW'(re)};
   endfunction
 
-  // independent rotation of one lane from the interface formula
+  // independent rotation of one lane from the interface formula. The loop-heavy functions are kept
+  // out of line because Verilator otherwise copies them into every call site of the stimulus tasks
+  // and the build takes several times longer.
   function automatic logic [2*VecW-1:0] reference_lane(Group g, Element e, int k);
+    // verilator no_inline_task
     longint sum_re = 0;
     longint sum_im = 0;
     longint part[2];
@@ -322,6 +325,7 @@ module tb_spt_rot;
   endfunction
 
   function automatic void fill_y(Element e, int n, int mix);
+    // verilator no_inline_task
     int kind;
     kind = 0;
     if (mix == YMixed) kind = $urandom_range(9, 0) < 7 ? 0 : $urandom_range(3, 1);
