@@ -1023,8 +1023,9 @@ module tb_spt_rot;
     q_gap_percent = 0;
     q_wait_max = 0;
     pop_mode[0] = PopStall;
+    for (int t = 0; t < NumTenants; t++) cfg.weight[t] = 4'd1;
     add_job(0, 2, 200, 16, 200, 1 << 20, QModel, YMixed);
-    for (int t = 1; t < NumTenants; t++) add_job(t, 4, 96, 32, 96, 1 << 20, QModel, YMixed);
+    for (int t = 1; t < NumTenants; t++) add_job(t, 4, 480, 32, 480, 1 << 20, QModel, YMixed);
     begin
       longint start;
       int others;
