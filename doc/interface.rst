@@ -539,7 +539,8 @@ level constants below with a regularization variance equal to v. A zero norm can
 sigma is at least 16.
 
 Rotation (array build). For every element, with y the 64 received codes (F0),
-``ybar[k] = sat24(rnd(sum over 64 rows of conj(q_k[i]) * y[i], 11))``, F4.
+``ybar[k] = sat24(rnd(sum over 64 rows of conj(q_k[i]) * y[i], 11))``, F4. Entries k >= n are
+written as zero, and the search reads none of them.
 
 Reduced build. R[k][j] F4 is the stream's code times 16, ybar[k] F4 is the vector code times 16, the
 regularization variance is the record's, and the order is the record's.
