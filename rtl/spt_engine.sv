@@ -9,6 +9,7 @@ module spt_engine
     input  spt_cfg_t                          cfg_i,
     input  logic                              sto_eng_load_valid_i,
     input  spt_load_beat_t                    sto_eng_load_i,
+    input  logic             [NumTenants-1:0] sch_eng_credit_i,
     output logic                              eng_sch_node_valid_o,
     output spt_tenant_t                       eng_sch_node_tenant_o,
     output logic                              eng_sch_ctx_free_valid_o,
@@ -52,7 +53,7 @@ module spt_engine
   logic            [    ContextW-1:0]      row_ctx;
   logic                                    row_gnt;
   logic                                    row_valid;
-  spt_lambda_row_t                         row;
+  spt_lambda_row_t                         lambda_row;
   logic            [BitPositions-1:0]      ml_labels      [NumContexts];
 
   logic                                    llr_done;
@@ -66,6 +67,7 @@ module spt_engine
       .cfg_i                   (cfg_i),
       .sto_eng_load_valid_i    (sto_eng_load_valid_i),
       .sto_eng_load_i          (sto_eng_load_i),
+      .sch_eng_credit_i        (sch_eng_credit_i),
       .eng_sch_node_valid_o    (eng_sch_node_valid_o),
       .eng_sch_node_tenant_o   (eng_sch_node_tenant_o),
       .eng_sch_ctx_free_valid_o(eng_sch_ctx_free_valid_o),
@@ -132,7 +134,7 @@ module spt_engine
       .llr_rts_row_ctx_i       (row_ctx),
       .rts_llr_row_gnt_o       (row_gnt),
       .rts_llr_row_valid_o     (row_valid),
-      .rts_llr_row_o           (row),
+      .rts_llr_row_o           (lambda_row),
       .rts_llr_ml_labels_o     (ml_labels)
   );
 
@@ -149,7 +151,7 @@ module spt_engine
       .llr_rts_row_ctx_o  (row_ctx),
       .rts_llr_row_gnt_i  (row_gnt),
       .rts_llr_row_valid_i(row_valid),
-      .rts_llr_row_i      (row),
+      .rts_llr_row_i      (lambda_row),
       .eng_egr_res_valid_o(eng_egr_res_valid_o),
       .eng_egr_res_o      (eng_egr_res_o),
       .egr_eng_res_ready_i(egr_eng_res_ready_i),
