@@ -681,6 +681,13 @@ sets D to 0. The engine for an issued element is the one with the most free cont
 before the issue, the lowest index on a tie, so a context freed in that cycle is not yet counted. The
 scheduler makes no decision in the cycle after an issue.
 
+Inside an engine one context starts a node expansion in each cycle. A context can start one when it
+is searching and its previous expansion has returned. Contexts whose tenant had D > 0 two cycles
+earlier go first. The engine takes the first of them after the context that started the last
+expansion, in cyclic order of context index, and only when none of them can start does it take the
+first of the other contexts in the same order. An engine never idles while a context can expand, and
+a tenant that has spent its credit expands only in cycles that no tenant with credit can use.
+
 The front end divides its time the same way, in its own cycles: the QR takes groups and the rotation
 takes elements by weighted deficit among tenants whose work is ready and whose next downstream
 resource is free. The QR charges a group its compute cycles and refills by WEIGHT x QUANTUM. The

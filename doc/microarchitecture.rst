@@ -395,12 +395,16 @@ issue is the lowest free one of the chosen engine.
      - out
      - 4 x 5
      - node expansions of the tenant this cycle
+   * - ``sch_eng_credit_o``
+     - out
+     - 4
+     - flop, the tenant's deficit was above zero in the previous cycle and the tenant is not in reset
 
 spt_engine
 ----------
 
 One tree-search engine: ``spt_tse`` (context store, six-stage partial-distance pipeline, eight
-contexts round-robin, list), ``spt_rts`` (counter-hypotheses, bit selection and constrained-search
+contexts, credited tenants first, list), ``spt_rts`` (counter-hypotheses, bit selection and constrained-search
 control) and ``spt_llr`` (one LLR a cycle). Parameter ``EngineIndex`` selects the load beats it takes.
 
 .. list-table::
@@ -414,6 +418,10 @@ control) and ``spt_llr`` (one LLR a cycle). Parameter ``EngineIndex`` selects th
      - in
      - 1, spt_load_beat_t
      - load bus (beats for this engine only)
+   * - ``sch_eng_credit_i``
+     - in
+     - 4
+     - tenants with credit, whose contexts expand first
    * - ``eng_sch_node_valid_o``, ``eng_sch_node_tenant_o``
      - out
      - 1, 2
@@ -431,8 +439,12 @@ control) and ``spt_llr`` (one LLR a cycle). Parameter ``EngineIndex`` selects th
      - 4
      - the engine holds nothing of the tenant
 
-A context of a tenant in reset is killed at once: its expansions in flight are squashed, no result
-beat of it is offered after the cycle in which flush is seen, and it is reported free.
+The engine registers the flush bits and each context's credit bit, so both act one cycle after they
+arrive and stay off the issue path. A context of a tenant in reset is killed in the second cycle of
+the flush. Its expansions in flight are squashed and it is reported free. A context that is still
+loading is freed at once, because the store cuts the remaining beats of a tenant in reset from the
+first flush cycle. A result beat of a killed context can still be offered in the first two cycles of
+the flush, and the egress drops it.
 
 spt_egress
 ----------

@@ -51,6 +51,7 @@ module spt_backend
   logic                                              sto_eng_load_valid;
   spt_load_beat_t                                    sto_eng_load;
 
+  logic             [NumTenants-1:0]                 sch_eng_credit;
   logic             [NumEngines-1:0]                 eng_sch_node_valid;
   spt_tenant_t      [NumEngines-1:0]                 eng_sch_node_tenant;
   logic             [NumEngines-1:0]                 eng_sch_ctx_free_valid;
@@ -118,6 +119,7 @@ module spt_backend
       .eng_sch_ctx_free_valid_i(eng_sch_ctx_free_valid),
       .eng_sch_ctx_free_ctx_i  (eng_sch_ctx_free_ctx),
       .egr_sch_rob_free_i      (egr_sch_rob_free),
+      .sch_eng_credit_o        (sch_eng_credit),
       .sch_csr_nodes_o         (sch_csr_nodes_o),
       .sch_csr_flush_done_o    (sch_csr_flush_done)
   );
@@ -143,6 +145,7 @@ module spt_backend
           .cfg_i                   (cfg_i),
           .sto_eng_load_valid_i    (engine_load_valid),
           .sto_eng_load_i          (engine_load),
+          .sch_eng_credit_i        (sch_eng_credit),
           .eng_sch_node_valid_o    (eng_sch_node_valid[engine]),
           .eng_sch_node_tenant_o   (eng_sch_node_tenant[engine]),
           .eng_sch_ctx_free_valid_o(eng_sch_ctx_free_valid[engine]),

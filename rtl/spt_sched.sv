@@ -26,6 +26,7 @@ module spt_sched
 
     input logic [NumTenants-1:0] egr_sch_rob_free_i,
 
+    output logic [NumTenants-1:0]      sch_eng_credit_o,
     output logic [NumTenants-1:0][4:0] sch_csr_nodes_o,
     output logic [NumTenants-1:0]      sch_csr_flush_done_o
 );
@@ -59,6 +60,8 @@ module spt_sched
   spt_tenant_t                                 issue_tenant;
   logic                                        issue_q;
   logic        [NumTenants-1:0]                flush_done_q;
+  logic        [NumTenants-1:0]                deficit_positive;
+  logic        [NumTenants-1:0]                credit_q;
 
   // store heads
   always_ff @(posedge clk or negedge rst_n) begin
@@ -130,20 +133,30 @@ module spt_sched
       .ChargeW(ChargeW),
       .NodeW  (NodeW)
   ) u_drr (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .tenant_en_i   (cfg_i.tenant_en),
-      .tenant_flush_i(cfg_i.tenant_flush),
-      .weight_i      (cfg_i.weight),
-      .quantum_i     (cfg_i.quantum),
-      .contending_i  (contending),
-      .charge_i      (charge_q),
-      .nodes_i       (nodes_q),
-      .slot_i        (!issue_q),
-      .ready_i       (sto_sch_issue_ready_i),
-      .issue_o       (issue),
-      .issue_tenant_o(issue_tenant)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .tenant_en_i       (cfg_i.tenant_en),
+      .tenant_flush_i    (cfg_i.tenant_flush),
+      .weight_i          (cfg_i.weight),
+      .quantum_i         (cfg_i.quantum),
+      .contending_i      (contending),
+      .charge_i          (charge_q),
+      .nodes_i           (nodes_q),
+      .slot_i            (!issue_q),
+      .ready_i           (sto_sch_issue_ready_i),
+      .issue_o           (issue),
+      .issue_tenant_o    (issue_tenant),
+      .deficit_positive_o(deficit_positive)
   );
+
+  // credit flags to the engines, registered because they fan out to all of them
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      credit_q <= '0;
+    end else begin
+      credit_q <= deficit_positive & ~cfg_i.tenant_flush;
+    end
+  end
 
   // the registered engine choice and context flags trail an issue by one cycle, so the cycle
   // after an issue makes no decision
@@ -193,6 +206,7 @@ module spt_sched
   assign sch_sto_issue_engine_o = best_engine;
   assign sch_sto_issue_ctx_o    = best_ctx;
   assign sch_sto_issue_rob_o    = rob_alloc_q[issue_tenant];
+  assign sch_eng_credit_o       = credit_q;
   assign sch_csr_nodes_o        = nodes_q;
   assign sch_csr_flush_done_o   = flush_done_q;
 

@@ -12,6 +12,7 @@ module spt_tse
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                                 sto_eng_load_valid_i,
     input  spt_load_beat_t                       sto_eng_load_i,
+    input  logic           [NumTenants-1:0]      sch_eng_credit_i,
     output logic                                 eng_sch_node_valid_o,
     output spt_tenant_t                          eng_sch_node_tenant_o,
     output logic                                 eng_sch_ctx_free_valid_o,
@@ -68,6 +69,9 @@ module spt_tse
   logic           [NumContexts-1:0]      free_pending_q;
 
   logic           [NumContexts-1:0]      kill_now;
+  logic           [ NumTenants-1:0]      flush_q;
+  logic           [NumContexts-1:0]      flush_hit_q;
+  logic           [NumContexts-1:0]      credit_hit_q;
 
   // loader
   logic                                  hdr_valid;
@@ -86,6 +90,9 @@ module spt_tse
 
   // issue
   logic           [NumContexts-1:0]      ready;
+  logic           [NumContexts-1:0]      ready_credit;
+  logic           [   ContextW-1:0]      credit_ctx;
+  logic           [   ContextW-1:0]      any_ctx;
   logic           [   ContextW-1:0]      last_issue_q;
   logic                                  issue_valid;
   logic           [   ContextW-1:0]      issue_ctx;
@@ -198,28 +205,49 @@ module spt_tse
       .rdata_o(pd_rdata)
   );
 
-  // kill on tenant flush
-  always_comb begin
-    for (int c = 0; c < NumContexts; c++) begin
-      kill_now[c] = phase_q[c] != CtxFree && cfg_i.tenant_flush[hdr_q[c].tenant];
+  // flush and credit of each context's tenant, a cycle ahead
+  // The flush is registered here to keep the wire from the csr off the issue path. Load beats of a
+  // tenant in reset are cut by the store from the first flush cycle, so the later kill loses nothing.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_q      <= '0;
+      flush_hit_q  <= '0;
+      credit_hit_q <= '0;
+    end else begin
+      flush_q <= cfg_i.tenant_flush;
+      for (int c = 0; c < NumContexts; c++) begin
+        spt_tenant_t tenant;
+        tenant = hdr_valid && hdr_ctx == ContextW'(c) ? hdr_beat.tenant : hdr_q[c].tenant;
+        flush_hit_q[c]  <= cfg_i.tenant_flush[tenant];
+        credit_hit_q[c] <= sch_eng_credit_i[tenant];
+      end
     end
   end
 
-  // round-robin issue over contexts whose last expansion has come back
+  // kill on tenant flush
   always_comb begin
     for (int c = 0; c < NumContexts; c++) begin
-      ready[c] = phase_q[c] == CtxSearch && !busy_q[c] && !kill_now[c];
+      kill_now[c] = phase_q[c] != CtxFree && flush_hit_q[c];
     end
-    issue_valid = 1'b0;
-    issue_ctx   = '0;
+  end
+
+  // round-robin issue over contexts whose last expansion has come back, those whose tenant has
+  // credit first
+  always_comb begin
+    for (int c = 0; c < NumContexts; c++) begin
+      ready[c]        = phase_q[c] == CtxSearch && !busy_q[c] && !flush_hit_q[c];
+      ready_credit[c] = ready[c] && credit_hit_q[c];
+    end
+    credit_ctx = '0;
+    any_ctx    = '0;
     for (int offset = NumContexts; offset >= 1; offset--) begin
       logic [ContextW-1:0] candidate;
       candidate = last_issue_q + ContextW'(offset);
-      if (ready[candidate]) begin
-        issue_valid = 1'b1;
-        issue_ctx   = candidate;
-      end
+      if (ready_credit[candidate]) credit_ctx = candidate;
+      if (ready[candidate]) any_ctx = candidate;
     end
+    issue_valid = |ready;
+    issue_ctx   = |ready_credit ? credit_ctx : any_ctx;
   end
 
   always_comb begin
@@ -485,8 +513,10 @@ module spt_tse
         end
 
         // tenant flush wins over every other event
+        // A context still loading is freed at once because the store has cut its remaining beats. One
+        // whose beats have all arrived waits for its row copy to finish.
         if (kill_now[c]) begin
-          if (phase_q[c] == CtxLoad || phase_q[c] == CtxCopy) begin
+          if (phase_q[c] == CtxCopy) begin
             killed_q[c] <= 1'b1;
           end else begin
             phase_q[c] <= CtxFree;
@@ -506,7 +536,7 @@ module spt_tse
       if (llr_tse_done_i && llr_tse_done_ctx_i == ContextW'(c) && phase_q[c] == CtxOut) begin
         free_set[c] = 1'b1;
       end
-      if (kill_now[c] && phase_q[c] != CtxLoad && phase_q[c] != CtxCopy) free_set[c] = 1'b1;
+      if (kill_now[c] && phase_q[c] != CtxCopy) free_set[c] = 1'b1;
     end
     free_pick = '0;
     for (int c = NumContexts - 1; c >= 0; c--) begin
@@ -536,7 +566,7 @@ module spt_tse
             held = 1'b1;
           end
         end
-        flush_done_q[t] <= cfg_i.tenant_flush[t] && !held;
+        flush_done_q[t] <= flush_q[t] && !held;
       end
     end
   end

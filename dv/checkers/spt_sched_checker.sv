@@ -22,6 +22,8 @@ module spt_sched_checker
     input logic           [NumTenants-1:0][     RobW-1:0] rob_alloc,
     input logic           [NumTenants-1:0][CtxQuotaW-1:0] held,
     input logic           [NumTenants-1:0][          4:0] nodes,
+    input logic           [NumTenants-1:0][ DeficitW-1:0] deficit,
+    input logic           [NumTenants-1:0]                credit,
     input logic           [NumTenants-1:0]                flush_done
 );
 
@@ -111,12 +113,18 @@ module spt_sched_checker
     assert property (flush_done[t] |-> $past(cfg.tenant_flush[t]) && held[t] == '0);
     a_flush_reset :
     assert property (cfg.tenant_flush[t] |=> rob_used[t] == '0 && rob_alloc[t] == '0);
+    a_credit :
+    assert property (credit[t] == $past($signed(deficit[t]) > 0 && !cfg.tenant_flush[t]));
+    a_credit_flush :
+    assert property (cfg.tenant_flush[t] |=> !credit[t]);
   end
 
   c_issue :
   cover property (issue_valid);
   c_rob_full :
   cover property (rob_used[0] == (RobW + 1)'(RobDepth));
+  c_credit_split :
+  cover property (credit != '0 && credit != '1);
   c_lent :
   cover property (issue_valid && held[issue_tenant] >= cfg.ctx_quota[issue_tenant]);
 
@@ -141,5 +149,7 @@ bind spt_sched spt_sched_checker #(
     .rob_alloc   (rob_alloc_q),
     .held        (held),
     .nodes       (sch_csr_nodes_o),
-    .flush_done  (sch_csr_flush_done_o)
+    .flush_done  (sch_csr_flush_done_o),
+    .deficit     (u_drr.deficit_q),
+    .credit      (sch_eng_credit_o)
 );

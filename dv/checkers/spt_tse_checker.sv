@@ -4,6 +4,14 @@ module spt_tse_checker
 (
     input logic                             clk,
     input logic                             rst_n,
+    // verilator lint_off UNUSEDSIGNAL
+    // only the flush bits are checked
+    input spt_cfg_t                         cfg_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic           [ NumTenants-1:0] sch_eng_credit_i,
+    input logic           [NumContexts-1:0] flush_hit_q,
+    input logic           [NumContexts-1:0] credit_hit_q,
+    input logic           [   ContextW-1:0] last_issue_q,
     input spt_ctx_phase_e                   phase_q                 [NumContexts],
     input logic                             busy_q                  [NumContexts],
     input spt_load_hdr_t                    hdr_q                   [NumContexts],
@@ -43,6 +51,13 @@ module spt_tse_checker
     input logic           [   ContextW-1:0] llr_tse_done_ctx_i
 );
 
+  logic [NumTenants-1:0] flush_prev_q;
+  logic [NumTenants-1:0] credit_prev_q;
+  logic [NumContexts-1:0] expand_ok;
+  logic [NumContexts-1:0] expand_credit;
+  logic [NumContexts-1:0] group;
+  logic skipped;
+
   // load beats reach a context in the right phase
   assert property (@(posedge clk) disable iff (!rst_n) hdr_valid |-> phase_q[hdr_ctx] == CtxFree)
   else $error("header beat for context %0d in phase %0d", hdr_ctx, phase_q[hdr_ctx]);
@@ -75,8 +90,55 @@ module spt_tse_checker
         phase_q[c] == CtxSearch && !busy_q[c] |-> nodes_q[c] < hdr_q[c].job.budget)
     else $error("context %0d waits to expand with the budget spent", c);
 
-    assert property (@(posedge clk) disable iff (!rst_n) kill_now[c] |=> phase_q[c] inside {CtxFree, CtxLoad, CtxCopy});
+    assert property (@(posedge clk) disable iff (!rst_n) kill_now[c] |=> phase_q[c] inside {CtxFree, CtxCopy});
+
+    // flush and credit of the context's own tenant, one cycle old
+    assert property (@(posedge clk) disable iff (!rst_n)
+        phase_q[c] != CtxFree |-> flush_hit_q[c] == flush_prev_q[hdr_q[c].tenant])
+    else $error("context %0d flush flag of the wrong tenant or cycle", c);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        phase_q[c] != CtxFree |-> credit_hit_q[c] == credit_prev_q[hdr_q[c].tenant])
+    else $error("context %0d credit flag of the wrong tenant or cycle", c);
   end
+
+  // issue order: credited contexts first, then the rest, each round-robin after the last issue
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_prev_q  <= '0;
+      credit_prev_q <= '0;
+    end else begin
+      flush_prev_q  <= cfg_i.tenant_flush;
+      credit_prev_q <= sch_eng_credit_i;
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NumContexts; c++) begin
+      expand_ok[c]     = phase_q[c] == CtxSearch && !busy_q[c] && !kill_now[c];
+      expand_credit[c] = expand_ok[c] && credit_hit_q[c];
+    end
+    group   = expand_credit != '0 ? expand_credit : expand_ok;
+    skipped = 1'b0;
+    for (int offset = 1; offset < NumContexts; offset++) begin
+      logic [ContextW-1:0] between;
+      between = last_issue_q + ContextW'(offset);
+      if (between == issue_ctx) break;
+      if (group[between]) skipped = 1'b1;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) expand_ok != '0 |-> issue_valid)
+  else $error("a context was ready to expand and none issued");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue_valid |-> !kill_now[issue_ctx] && group[issue_ctx] && !skipped)
+  else $error("context %0d issued out of the credit and round-robin order", issue_ctx);
+
+  cover property (@(posedge clk) disable iff (!rst_n)
+      issue_valid && credit_hit_q[issue_ctx] && (expand_ok & ~credit_hit_q) != '0);
+
+  cover property (@(posedge clk) disable iff (!rst_n) issue_valid && !credit_hit_q[issue_ctx]);
 
   // the radius only shrinks in the list phase, and a taken leaf is inside it
   assert property (@(posedge clk) disable iff (!rst_n)

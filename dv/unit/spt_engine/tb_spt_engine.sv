@@ -49,6 +49,7 @@ module tb_spt_engine;
   spt_cfg_t cfg;
   logic load_valid;
   spt_load_beat_t load_beat;
+  logic [NumTenants-1:0] credit;
   logic node_valid;
   spt_tenant_t node_tenant;
   logic free_valid;
@@ -68,6 +69,7 @@ module tb_spt_engine;
       .cfg_i                   (cfg),
       .sto_eng_load_valid_i    (load_valid),
       .sto_eng_load_i          (load_beat),
+      .sch_eng_credit_i        (credit),
       .eng_sch_node_valid_o    (node_valid),
       .eng_sch_node_tenant_o   (node_tenant),
       .eng_sch_ctx_free_valid_o(free_valid),
@@ -264,6 +266,12 @@ module tb_spt_engine;
     outstanding++;
     for (int b = 0; b < beats; b++) begin
       if (b != 0) tb_beat(handle, b, data);
+      // the store cuts the beats of a tenant in reset
+      if (cfg.tenant_flush[ctx_tenant[ctx]]) begin
+        load_valid <= 1'b0;
+        @(posedge clk);
+        continue;
+      end
       load_valid       <= 1'b1;
       load_beat.engine <= EngineW'(EngineIndex);
       load_beat.ctx    <= ContextW'(ctx);
@@ -298,6 +306,15 @@ module tb_spt_engine;
     $display("scenario %-16s elements %4d cycles %8d", name, checked_elements - start_elements,
              cycle - start);
   endtask
+
+  // credit flags of the scheduler, redrawn every few dozen cycles
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      credit <= '0;
+    end else if (cycle % 37 == 0) begin
+      credit <= NumTenants'($urandom());
+    end
+  end
 
   // ready held low for the first stall_length cycles of every stall_period
   always @(posedge clk) begin
@@ -644,7 +661,9 @@ module tb_spt_engine;
     end
     repeat (200) drive_idle();
     cfg.tenant_flush[flushed_tenant] <= 1'b1;
-    @(posedge clk);
+    // the engine sees the flush a cycle late, so a result beat can still be taken in the first two
+    // cycles of the flush
+    repeat (2) @(posedge clk);
     for (int r = 0; r < 256; r++) begin
       if (rob_live[r] && ctx_tenant[rob_ctx[r]] == flushed_tenant) begin
         rob_flushed[r] = 1'b1;
