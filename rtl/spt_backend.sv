@@ -52,6 +52,7 @@ module spt_backend
   spt_load_beat_t                                    sto_eng_load;
 
   logic             [NumTenants-1:0]                 sch_eng_credit;
+  logic                                              sto_sch_load_start_valid;
   logic             [NumEngines-1:0]                 eng_sch_node_valid;
   spt_tenant_t      [NumEngines-1:0]                 eng_sch_node_tenant;
   logic             [NumEngines-1:0]                 eng_sch_ctx_free_valid;
@@ -99,29 +100,34 @@ module spt_backend
       .sto_csr_flush_done_o       (sto_csr_flush_done)
   );
 
-  // scheduler
+  // scheduler, which also watches the header beats on the load bus
+  assign sto_sch_load_start_valid = sto_eng_load_valid && sto_eng_load.beat == '0;
+
   spt_sched #(
       .EngineCount(EngineCount)
   ) u_sched (
-      .clk                     (clk),
-      .rst_n                   (rst_n),
-      .cfg_i                   (cfg_i),
-      .sto_sch_head_valid_i    (sto_sch_head_valid),
-      .sto_sch_head_meta_i     (sto_sch_head_meta),
-      .sch_sto_issue_valid_o   (sch_sto_issue_valid),
-      .sch_sto_issue_tenant_o  (sch_sto_issue_tenant),
-      .sch_sto_issue_engine_o  (sch_sto_issue_engine),
-      .sch_sto_issue_ctx_o     (sch_sto_issue_ctx),
-      .sch_sto_issue_rob_o     (sch_sto_issue_rob),
-      .sto_sch_issue_ready_i   (sto_sch_issue_ready),
-      .eng_sch_node_valid_i    (eng_sch_node_valid),
-      .eng_sch_node_tenant_i   (eng_sch_node_tenant),
-      .eng_sch_ctx_free_valid_i(eng_sch_ctx_free_valid),
-      .eng_sch_ctx_free_ctx_i  (eng_sch_ctx_free_ctx),
-      .egr_sch_rob_free_i      (egr_sch_rob_free),
-      .sch_eng_credit_o        (sch_eng_credit),
-      .sch_csr_nodes_o         (sch_csr_nodes_o),
-      .sch_csr_flush_done_o    (sch_csr_flush_done)
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .cfg_i                      (cfg_i),
+      .sto_sch_head_valid_i       (sto_sch_head_valid),
+      .sto_sch_head_meta_i        (sto_sch_head_meta),
+      .sch_sto_issue_valid_o      (sch_sto_issue_valid),
+      .sch_sto_issue_tenant_o     (sch_sto_issue_tenant),
+      .sch_sto_issue_engine_o     (sch_sto_issue_engine),
+      .sch_sto_issue_ctx_o        (sch_sto_issue_ctx),
+      .sch_sto_issue_rob_o        (sch_sto_issue_rob),
+      .sto_sch_issue_ready_i      (sto_sch_issue_ready),
+      .eng_sch_node_valid_i       (eng_sch_node_valid),
+      .eng_sch_node_tenant_i      (eng_sch_node_tenant),
+      .eng_sch_ctx_free_valid_i   (eng_sch_ctx_free_valid),
+      .eng_sch_ctx_free_ctx_i     (eng_sch_ctx_free_ctx),
+      .egr_sch_rob_free_i         (egr_sch_rob_free),
+      .sto_sch_load_start_valid_i (sto_sch_load_start_valid),
+      .sto_sch_load_start_engine_i(sto_eng_load.engine),
+      .sto_sch_load_start_ctx_i   (sto_eng_load.ctx),
+      .sch_eng_credit_o           (sch_eng_credit),
+      .sch_csr_nodes_o            (sch_csr_nodes_o),
+      .sch_csr_flush_done_o       (sch_csr_flush_done)
   );
 
   // engine pool

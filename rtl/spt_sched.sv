@@ -26,6 +26,10 @@ module spt_sched
 
     input logic [NumTenants-1:0] egr_sch_rob_free_i,
 
+    input logic                sto_sch_load_start_valid_i,
+    input logic [ EngineW-1:0] sto_sch_load_start_engine_i,
+    input logic [ContextW-1:0] sto_sch_load_start_ctx_i,
+
     output logic [NumTenants-1:0]      sch_eng_credit_o,
     output logic [NumTenants-1:0][4:0] sch_csr_nodes_o,
     output logic [NumTenants-1:0]      sch_csr_flush_done_o
@@ -107,10 +111,14 @@ module spt_sched
       .rst_n         (rst_n),
       .tenant_en_i   (cfg_i.tenant_en),
       .ctx_quota_i   (cfg_i.ctx_quota),
+      .tenant_flush_i(cfg_i.tenant_flush),
       .free_valid_i  (eng_sch_ctx_free_valid_i),
       .free_ctx_i    (eng_sch_ctx_free_ctx_i),
       .alloc_i       (issue),
       .alloc_tenant_i(issue_tenant),
+      .start_valid_i (sto_sch_load_start_valid_i),
+      .start_engine_i(sto_sch_load_start_engine_i),
+      .start_ctx_i   (sto_sch_load_start_ctx_i),
       .best_engine_o (best_engine),
       .best_ctx_o    (best_ctx),
       .any_free_o    (any_free),

@@ -7,12 +7,17 @@ module spt_sched_ctx
     input logic                                 rst_n,
     input logic [NumTenants-1:0]                tenant_en_i,
     input logic [NumTenants-1:0][CtxQuotaW-1:0] ctx_quota_i,
+    input logic [NumTenants-1:0]                tenant_flush_i,
 
     input logic [NumEngines-1:0]               free_valid_i,
     input logic [NumEngines-1:0][ContextW-1:0] free_ctx_i,
 
     input logic        alloc_i,
     input spt_tenant_t alloc_tenant_i,
+
+    input logic                start_valid_i,
+    input logic [ EngineW-1:0] start_engine_i,
+    input logic [ContextW-1:0] start_ctx_i,
 
     output logic [   EngineW-1:0]                best_engine_o,
     output logic [  ContextW-1:0]                best_ctx_o,
@@ -42,6 +47,10 @@ module spt_sched_ctx
   logic         [NumTenants-1:0][   ReleaseW-1:0] release_count;
   logic         [NumEngines-1:0][NumContexts-1:0] release_map;
   logic         [NumEngines-1:0][NumContexts-1:0] alloc_map;
+  logic         [NumEngines-1:0][NumContexts-1:0] started_q;
+  logic         [NumEngines-1:0][NumContexts-1:0] cancel_map;
+  logic                                           cancel;
+  spt_tenant_t                                    cancel_tenant;
   engine_pick_t [      Levels:0][ NumEngines-1:0] pick_tree;
   engine_pick_t                                   best_q;
   logic         [NumTenants-1:0]                  quota_ok_q;
@@ -85,6 +94,39 @@ module spt_sched_ctx
     end
   end
 
+  // contexts whose header has reached the engine
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      started_q <= '0;
+    end else begin
+      if (start_valid_i) begin
+        started_q[start_engine_i][start_ctx_i] <= 1'b1;
+      end
+      if (alloc_i) begin
+        started_q[best_q.engine][best_q.ctx] <= 1'b0;
+      end
+    end
+  end
+
+  // The store drops the load of a tenant entering reset before its header leaves, and the engine
+  // never hears of that context. Such contexts are taken back here, one a cycle, lowest first.
+  always_comb begin
+    cancel_map    = '0;
+    cancel        = 1'b0;
+    cancel_tenant = '0;
+    for (int e = NumEngines - 1; e >= 0; e--) begin
+      for (int c = NumContexts - 1; c >= 0; c--) begin
+        if (!free_map_q[e][c] && !started_q[e][c] && tenant_flush_i[owner_q[e][c]] &&
+            e < int'(EngineCount)) begin
+          cancel_map       = '0;
+          cancel_map[e][c] = 1'b1;
+          cancel           = 1'b1;
+          cancel_tenant    = owner_q[e][c];
+        end
+      end
+    end
+  end
+
   // context bitmap, owners and held counts
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -94,13 +136,13 @@ module spt_sched_ctx
       owner_q <= '0;
       held_q  <= '0;
     end else begin
-      free_map_q <= (free_map_q | release_map) & ~alloc_map;
+      free_map_q <= (free_map_q | release_map | cancel_map) & ~alloc_map;
       if (alloc_i) begin
         owner_q[best_q.engine][best_q.ctx] <= alloc_tenant_i;
       end
       for (int unsigned t = 0; t < NumTenants; t++) begin
         held_q[t] <= held_q[t] + CtxQuotaW'(alloc_i && alloc_tenant_i == spt_tenant_t'(t)) -
-            CtxQuotaW'(release_count[t]);
+            CtxQuotaW'(release_count[t]) - CtxQuotaW'(cancel && cancel_tenant == spt_tenant_t'(t));
       end
     end
   end

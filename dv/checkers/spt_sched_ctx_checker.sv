@@ -3,16 +3,24 @@ module spt_sched_ctx_checker
 #(
     parameter int unsigned EngineCount = NumEngines
 ) (
-    input logic                                   clk,
-    input logic                                   rst_n,
-    input logic [NumEngines-1:0]                  free_valid_q,
-    input logic [NumEngines-1:0][   ContextW-1:0] free_ctx_q,
-    input logic [NumEngines-1:0][NumContexts-1:0] free_map_q,
-    input logic                                   alloc,
-    input logic [   EngineW-1:0]                  best_engine,
-    input logic [  ContextW-1:0]                  best_ctx,
-    input logic                                   any_free,
-    input logic [NumTenants-1:0][  CtxQuotaW-1:0] held
+    input logic                                          clk,
+    input logic                                          rst_n,
+    input logic        [NumEngines-1:0]                  free_valid_q,
+    input logic        [NumEngines-1:0][   ContextW-1:0] free_ctx_q,
+    input logic        [NumEngines-1:0][NumContexts-1:0] free_map_q,
+    input logic                                          alloc,
+    input logic        [   EngineW-1:0]                  best_engine,
+    input logic        [  ContextW-1:0]                  best_ctx,
+    input logic                                          any_free,
+    input logic        [NumTenants-1:0][  CtxQuotaW-1:0] held,
+    input logic        [NumTenants-1:0]                  tenant_flush,
+    input logic                                          start_valid,
+    input logic        [   EngineW-1:0]                  start_engine,
+    input logic        [  ContextW-1:0]                  start_ctx,
+    input logic        [NumEngines-1:0][NumContexts-1:0] started_q,
+    input spt_tenant_t [NumEngines-1:0][NumContexts-1:0] owner_q,
+    input logic        [NumEngines-1:0][NumContexts-1:0] cancel_map,
+    input logic                                          cancel
 );
 
   default clocking @(posedge clk);
@@ -70,6 +78,26 @@ module spt_sched_ctx_checker
     end
   end
 
+  // a header reaches an allocated context once, and only a context no header reached is taken back
+  a_start_allocated :
+  assert property (start_valid |-> !free_map_q[start_engine][start_ctx] &&
+                   !started_q[start_engine][start_ctx]);
+  a_cancel_one :
+  assert property (cancel == (cancel_map != '0) && $onehot0(cancel_map));
+  a_cancel_rule :
+  assert property ((cancel_map & (free_map_q | started_q)) == '0);
+  for (genvar e = 0; e < EngineCount; e++) begin : g_cancel
+    for (genvar c = 0; c < NumContexts; c++) begin : g_context
+      a_cancel_flushed :
+      assert property (cancel_map[e][c] |-> tenant_flush[owner_q[e][c]]);
+      a_cancel_progress :
+      assert property (!free_map_q[e][c] && !started_q[e][c] && tenant_flush[owner_q[e][c]] |->
+                       cancel);
+    end
+  end
+
+  c_cancel :
+  cover property (cancel);
   c_engine_full :
   cover property (free_map_q[0] == '0);
 
@@ -87,5 +115,13 @@ bind spt_sched_ctx spt_sched_ctx_checker #(
     .best_engine (best_engine_o),
     .best_ctx    (best_ctx_o),
     .any_free    (any_free_o),
-    .held        (held_q)
+    .held        (held_q),
+    .tenant_flush(tenant_flush_i),
+    .start_valid (start_valid_i),
+    .start_engine(start_engine_i),
+    .start_ctx   (start_ctx_i),
+    .started_q   (started_q),
+    .owner_q     (owner_q),
+    .cancel_map  (cancel_map),
+    .cancel      (cancel)
 );
