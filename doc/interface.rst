@@ -681,12 +681,20 @@ sets D to 0. The engine for an issued element is the one with the most free cont
 before the issue, the lowest index on a tie, so a context freed in that cycle is not yet counted. The
 scheduler makes no decision in the cycle after an issue.
 
+Node expansions inside the engines are ordered by a second counter per tenant, the node credit C
+(signed, 24 bits, saturating). In every cycle, C of each tenant falls by the node expansions its
+elements performed in that cycle, and nothing else is charged to it. In a cycle in which at least one
+tenant holds a context and no tenant that holds a context has C > 0, every enabled tenant gets
+``C = min(C + w * QUANTUM, w * QUANTUM)``. A tenant reset sets C to 0. A tenant holds a context from
+the issue of an element until the context is reported free.
+
 Inside an engine one context starts a node expansion in each cycle. A context can start one when it
-is searching and its previous expansion has returned. Contexts whose tenant had D > 0 two cycles
-earlier go first. The engine takes the first of them after the context that started the last
-expansion, in cyclic order of context index, and only when none of them can start does it take the
-first of the other contexts in the same order. An engine never idles while a context can expand, and
-a tenant that has spent its credit expands only in cycles that no tenant with credit can use.
+is searching and its previous expansion has returned. Contexts whose tenant had C > 0 and was not in
+reset two cycles earlier go first. The engine takes the first of them after the context that started
+the last expansion, in cyclic order of context index, and only when none of them can start does it
+take the first of the other contexts in the same order. An engine never idles while a context can
+expand, and a tenant that has used more than its weighted share of node expansions expands only in
+cycles that the other tenants cannot use.
 
 The front end divides its time the same way, in its own cycles: the QR takes groups and the rotation
 takes elements by weighted deficit among tenants whose work is ready and whose next downstream

@@ -364,9 +364,14 @@ holds the header's job part in beat 0, then the constant and Rs beats in the sam
 spt_sched
 ---------
 
-One issue decision a cycle. It keeps each tenant's deficit, context count and reorder allocation
-pointer, each engine's free contexts (a bitmap), and the owner of every context. The context for an
-issue is the lowest free one of the chosen engine.
+One issue decision a cycle. It keeps each tenant's deficit, node credit, context count and reorder
+allocation pointer, each engine's free contexts (a bitmap), and the owner of every context. The
+context for an issue is the lowest free one of the chosen engine.
+
+The scheduler also watches the header beats on the load bus. While a tenant is in reset, a context
+of the tenant that no header has reached is taken back, one a cycle, lowest engine and context first,
+because the store drops the loads of a tenant in reset and that engine will never report the context
+free.
 
 .. list-table::
    :header-rows: 1
@@ -391,6 +396,10 @@ issue is the lowest free one of the chosen engine.
      - in
      - 4
      - pulse, one reorder entry of the tenant retired
+   * - ``sto_sch_load_start_valid_i``, ``_engine_i``, ``_ctx_i``
+     - in
+     - 1, 4, 3
+     - a header beat is on the load bus for that context
    * - ``sch_csr_nodes_o``
      - out
      - 4 x 5
@@ -398,14 +407,15 @@ issue is the lowest free one of the chosen engine.
    * - ``sch_eng_credit_o``
      - out
      - 4
-     - flop, the tenant's deficit was above zero in the previous cycle and the tenant is not in reset
+     - flop, the tenant's node credit was above zero in the previous cycle and it was not in reset
 
 spt_engine
 ----------
 
 One tree-search engine: ``spt_tse`` (context store, six-stage partial-distance pipeline, eight
-contexts, credited tenants first, list), ``spt_rts`` (counter-hypotheses, bit selection and constrained-search
-control) and ``spt_llr`` (one LLR a cycle). Parameter ``EngineIndex`` selects the load beats it takes.
+contexts with credited tenants first, list), ``spt_rts`` (counter-hypotheses, bit selection and
+constrained-search control) and ``spt_llr`` (one LLR a cycle). Parameter ``EngineIndex`` selects the
+load beats it takes.
 
 .. list-table::
    :header-rows: 1

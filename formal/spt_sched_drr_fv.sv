@@ -67,20 +67,19 @@ module spt_sched_drr_fv
       .ChargeW(ChargeW),
       .NodeW  (NodeW)
   ) dut (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .tenant_en_i       (4'b0011),
-      .tenant_flush_i    (4'b0000),
-      .weight_i          (weight),
-      .quantum_i         (QuantumW'(Quantum)),
-      .contending_i      (contending_in),
-      .charge_i          (charge_in),
-      .nodes_i           (nodes_in),
-      .slot_i            (slot),
-      .ready_i           (ready),
-      .issue_o           (issue),
-      .issue_tenant_o    (issue_tenant),
-      .deficit_positive_o()
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .tenant_en_i   (4'b0011),
+      .tenant_flush_i(4'b0000),
+      .weight_i      (weight),
+      .quantum_i     (QuantumW'(Quantum)),
+      .contending_i  (contending_in),
+      .charge_i      (charge_in),
+      .nodes_i       (nodes_in),
+      .slot_i        (slot),
+      .ready_i       (ready),
+      .issue_o       (issue),
+      .issue_tenant_o(issue_tenant)
   );
 
   // engines spend at most ElementNodes per issued element, with InFlight elements of work pending

@@ -38,6 +38,9 @@ module spt_sched
   localparam int unsigned ChargeW = 8;
   localparam int unsigned NodeW = 5;
   localparam int unsigned RobCountW = RobW + 1;
+  localparam logic signed [DeficitW:0] NodeCreditMin = -((DeficitW + 1)'(1) <<< (DeficitW - 1));
+
+  typedef logic signed [DeficitW-1:0] credit_t;
 
   // registered store heads
   logic        [NumTenants-1:0]                head_valid_q;
@@ -64,7 +67,11 @@ module spt_sched
   spt_tenant_t                                 issue_tenant;
   logic                                        issue_q;
   logic        [NumTenants-1:0]                flush_done_q;
-  logic        [NumTenants-1:0]                deficit_positive;
+  // node credit
+  credit_t     [NumTenants-1:0]                node_credit_q;
+  logic        [NumTenants-1:0]                node_active;
+  logic        [NumTenants-1:0]                node_positive;
+  logic                                        node_round_end;
   logic        [NumTenants-1:0]                credit_q;
 
   // store heads
@@ -141,28 +148,61 @@ module spt_sched
       .ChargeW(ChargeW),
       .NodeW  (NodeW)
   ) u_drr (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .tenant_en_i       (cfg_i.tenant_en),
-      .tenant_flush_i    (cfg_i.tenant_flush),
-      .weight_i          (cfg_i.weight),
-      .quantum_i         (cfg_i.quantum),
-      .contending_i      (contending),
-      .charge_i          (charge_q),
-      .nodes_i           (nodes_q),
-      .slot_i            (!issue_q),
-      .ready_i           (sto_sch_issue_ready_i),
-      .issue_o           (issue),
-      .issue_tenant_o    (issue_tenant),
-      .deficit_positive_o(deficit_positive)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .tenant_en_i   (cfg_i.tenant_en),
+      .tenant_flush_i(cfg_i.tenant_flush),
+      .weight_i      (cfg_i.weight),
+      .quantum_i     (cfg_i.quantum),
+      .contending_i  (contending),
+      .charge_i      (charge_q),
+      .nodes_i       (nodes_q),
+      .slot_i        (!issue_q),
+      .ready_i       (sto_sch_issue_ready_i),
+      .issue_o       (issue),
+      .issue_tenant_o(issue_tenant)
   );
+
+  // node credit for the engines' expansion order
+  // It is charged node expansions only, because the issue deficit also pays for load beats and
+  // llr cycles, which would let a tenant with few long elements take more than its share of nodes.
+  always_comb begin
+    for (int unsigned t = 0; t < NumTenants; t++) begin
+      node_active[t]   = held[t] != '0;
+      node_positive[t] = node_credit_q[t] > 0;
+    end
+    node_round_end = node_active != '0 && (node_active & node_positive) == '0;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      node_credit_q <= '0;
+    end else begin
+      for (int unsigned t = 0; t < NumTenants; t++) begin
+        logic signed [DeficitW:0] spent;
+        logic signed [DeficitW:0] topped;
+        logic signed [DeficitW:0] quantum;
+        quantum = (DeficitW + 1)'(cfg_i.weight[t]) * (DeficitW + 1)'(cfg_i.quantum);
+        spent   = (DeficitW + 1)'(node_credit_q[t]) - (DeficitW + 1)'($signed({1'b0, nodes_q[t]}));
+        topped  = spent + quantum;
+        if (cfg_i.tenant_flush[t]) begin
+          node_credit_q[t] <= '0;
+        end else if (node_round_end && cfg_i.tenant_en[t]) begin
+          node_credit_q[t] <= spent >= 0 ? DeficitW'(quantum) :
+              (topped < NodeCreditMin ? DeficitW'(NodeCreditMin) : DeficitW'(topped));
+        end else begin
+          node_credit_q[t] <= spent < NodeCreditMin ? DeficitW'(NodeCreditMin) : DeficitW'(spent);
+        end
+      end
+    end
+  end
 
   // credit flags to the engines, registered because they fan out to all of them
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       credit_q <= '0;
     end else begin
-      credit_q <= deficit_positive & ~cfg_i.tenant_flush;
+      credit_q <= node_positive & ~cfg_i.tenant_flush;
     end
   end
 

@@ -18,9 +18,8 @@ module spt_sched_drr
     input logic                               slot_i,
     input logic                               ready_i,
 
-    output logic                         issue_o,
-    output spt_tenant_t                  issue_tenant_o,
-    output logic        [NumTenants-1:0] deficit_positive_o
+    output logic        issue_o,
+    output spt_tenant_t issue_tenant_o
 );
 
   localparam int unsigned SumW = DeficitW + 1;
@@ -100,11 +99,5 @@ module spt_sched_drr
 
   assign issue_o        = issue;
   assign issue_tenant_o = pick;
-
-  always_comb begin
-    for (int unsigned t = 0; t < NumTenants; t++) begin
-      deficit_positive_o[t] = deficit_q[t] > 0;
-    end
-  end
 
 endmodule

@@ -22,7 +22,7 @@ module spt_sched_checker
     input logic           [NumTenants-1:0][     RobW-1:0] rob_alloc,
     input logic           [NumTenants-1:0][CtxQuotaW-1:0] held,
     input logic           [NumTenants-1:0][          4:0] nodes,
-    input logic           [NumTenants-1:0][ DeficitW-1:0] deficit,
+    input logic           [NumTenants-1:0][ DeficitW-1:0] node_credit,
     input logic           [NumTenants-1:0]                credit,
     input logic           [NumTenants-1:0]                flush_done
 );
@@ -59,6 +59,48 @@ module spt_sched_checker
     for (int unsigned t = 0; t < NumTenants; t++) begin
       context_rule[t] = held[t] < cfg.ctx_quota[t] ||
           (head_meta[t].budget <= cfg.lend_limit && pool_used < pool_size);
+    end
+  end
+
+  // node credit: every expansion is paid for, and a round ends once no tenant holding a context
+  // has credit left
+  localparam longint NodeCreditLow = -(64'sd1 <<< (DeficitW - 1));
+
+  logic   [NumTenants-1:0] node_holding;
+  logic                    node_round;
+  longint                  node_next    [NumTenants];
+  longint                  node_next_q  [NumTenants];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned t = 0; t < NumTenants; t++) node_next_q[t] <= 0;
+    end else begin
+      node_next_q <= node_next;
+    end
+  end
+
+  always_comb begin
+    node_round = 1'b0;
+    for (int unsigned t = 0; t < NumTenants; t++) begin
+      node_holding[t] = held[t] != '0;
+      if (node_holding[t]) node_round = 1'b1;
+    end
+    for (int unsigned t = 0; t < NumTenants; t++) begin
+      if (node_holding[t] && $signed(node_credit[t]) > 0) node_round = 1'b0;
+    end
+    for (int unsigned t = 0; t < NumTenants; t++) begin
+      longint left;
+      longint quantum;
+      left = longint'($signed(node_credit[t])) - longint'(nodes[t]);
+      quantum = longint'(cfg.weight[t]) * longint'(cfg.quantum);
+      if (cfg.tenant_flush[t]) begin
+        node_next[t] = 0;
+      end else if (node_round && cfg.tenant_en[t]) begin
+        node_next[t] = left >= 0 ? quantum : left + quantum;
+      end else begin
+        node_next[t] = left;
+      end
+      if (node_next[t] < NodeCreditLow) node_next[t] = NodeCreditLow;
     end
   end
 
@@ -114,9 +156,11 @@ module spt_sched_checker
     a_flush_reset :
     assert property (cfg.tenant_flush[t] |=> rob_used[t] == '0 && rob_alloc[t] == '0);
     a_credit :
-    assert property (credit[t] == $past($signed(deficit[t]) > 0 && !cfg.tenant_flush[t]));
+    assert property (credit[t] == $past($signed(node_credit[t]) > 0 && !cfg.tenant_flush[t]));
     a_credit_flush :
     assert property (cfg.tenant_flush[t] |=> !credit[t]);
+    a_node_credit_step :
+    assert property (longint'($signed(node_credit[t])) == node_next_q[t]);
   end
 
   c_issue :
@@ -150,6 +194,6 @@ bind spt_sched spt_sched_checker #(
     .held        (held),
     .nodes       (sch_csr_nodes_o),
     .flush_done  (sch_csr_flush_done_o),
-    .deficit     (u_drr.deficit_q),
+    .node_credit (node_credit_q),
     .credit      (sch_eng_credit_o)
 );

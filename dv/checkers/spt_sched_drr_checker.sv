@@ -19,8 +19,7 @@ module spt_sched_drr_checker
     input logic                                       replenish,
     input logic        [NumTenants-1:0]               eligible,
     input logic        [NumTenants-1:0][DeficitW-1:0] deficit,
-    input logic        [NumTenants-1:0][ CreditW-1:0] credit,
-    input logic        [NumTenants-1:0]               deficit_positive
+    input logic        [NumTenants-1:0][ CreditW-1:0] credit
 );
 
   localparam int unsigned WideW = 64;
@@ -69,8 +68,6 @@ module spt_sched_drr_checker
     ) <= wide_t'(credit[t]));
     a_flush_zero :
     assert property (tenant_flush[t] |=> deficit[t] == '0);
-    a_deficit_positive :
-    assert property (deficit_positive[t] == (deficit_of(t) > 0));
 
     // a contending tenant pays every unit of service from its deficit and gets every full credit
     wide_t spent;
@@ -182,20 +179,19 @@ bind spt_sched_drr spt_sched_drr_checker #(
     .NodeW  (NodeW),
     .CreditW(CreditW)
 ) u_spt_sched_drr_checker (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .tenant_en       (tenant_en_i),
-    .tenant_flush    (tenant_flush_i),
-    .weight          (weight_i),
-    .quantum         (quantum_i),
-    .contending      (contending_i),
-    .charge          (charge_i),
-    .nodes           (nodes_i),
-    .issue           (issue_o),
-    .issue_tenant    (issue_tenant_o),
-    .replenish       (replenish),
-    .eligible        (eligible),
-    .deficit         (deficit_q),
-    .credit          (credit_q),
-    .deficit_positive(deficit_positive_o)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .tenant_en   (tenant_en_i),
+    .tenant_flush(tenant_flush_i),
+    .weight      (weight_i),
+    .quantum     (quantum_i),
+    .contending  (contending_i),
+    .charge      (charge_i),
+    .nodes       (nodes_i),
+    .issue       (issue_o),
+    .issue_tenant(issue_tenant_o),
+    .replenish   (replenish),
+    .eligible    (eligible),
+    .deficit     (deficit_q),
+    .credit      (credit_q)
 );
