@@ -366,9 +366,14 @@ holds the header's job part in beat 0, then the constant and Rs beats in the sam
 spt_sched
 ---------
 
-One issue decision a cycle. It keeps each tenant's deficit, context count and reorder allocation
-pointer, each engine's free contexts (a bitmap), and the owner of every context. The context for an
-issue is the lowest free one of the chosen engine.
+One issue decision a cycle. It keeps each tenant's deficit, node credit, context count and reorder
+allocation pointer, each engine's free contexts (a bitmap), and the owner of every context. The
+context for an issue is the lowest free one of the chosen engine.
+
+The scheduler also watches the header beats on the load bus. While a tenant is in reset, a context
+of the tenant that no header has reached is taken back, one a cycle, lowest engine and context first,
+because the store drops the loads of a tenant in reset and that engine will never report the context
+free.
 
 .. list-table::
    :header-rows: 1
@@ -393,17 +398,26 @@ issue is the lowest free one of the chosen engine.
      - in
      - 4
      - pulse, one reorder entry of the tenant retired
+   * - ``sto_sch_load_start_valid_i``, ``_engine_i``, ``_ctx_i``
+     - in
+     - 1, 4, 3
+     - a header beat is on the load bus for that context
    * - ``sch_csr_nodes_o``
      - out
      - 4 x 5
      - node expansions of the tenant this cycle
+   * - ``sch_eng_credit_o``
+     - out
+     - 4
+     - flop, the tenant's node credit was above zero in the previous cycle and it was not in reset
 
 spt_engine
 ----------
 
 One tree-search engine: ``spt_tse`` (context store, six-stage partial-distance pipeline, eight
-contexts round-robin, list), ``spt_rts`` (counter-hypotheses, bit selection and constrained-search
-control) and ``spt_llr`` (one LLR a cycle). Parameter ``EngineIndex`` selects the load beats it takes.
+contexts with credited tenants first, list), ``spt_rts`` (counter-hypotheses, bit selection and
+constrained-search control) and ``spt_llr`` (one LLR a cycle). Parameter ``EngineIndex`` selects the
+load beats it takes.
 
 .. list-table::
    :header-rows: 1
@@ -416,6 +430,10 @@ control) and ``spt_llr`` (one LLR a cycle). Parameter ``EngineIndex`` selects th
      - in
      - 1, spt_load_beat_t
      - load bus (beats for this engine only)
+   * - ``sch_eng_credit_i``
+     - in
+     - 4
+     - tenants with credit, whose contexts expand first
    * - ``eng_sch_node_valid_o``, ``eng_sch_node_tenant_o``
      - out
      - 1, 2
@@ -433,8 +451,12 @@ control) and ``spt_llr`` (one LLR a cycle). Parameter ``EngineIndex`` selects th
      - 4
      - the engine holds nothing of the tenant
 
-A context of a tenant in reset is killed at once: its expansions in flight are squashed, no result
-beat of it is offered after the cycle in which flush is seen, and it is reported free.
+The engine registers the flush bits and each context's credit bit, so both act one cycle after they
+arrive and stay off the issue path. A context of a tenant in reset is killed in the second cycle of
+the flush. Its expansions in flight are squashed and it is reported free. A context that is still
+loading is freed at once, because the store cuts the remaining beats of a tenant in reset from the
+first flush cycle. A result beat of a killed context can still be offered in the first two cycles of
+the flush, and the egress drops it.
 
 spt_egress
 ----------

@@ -26,6 +26,11 @@ module spt_sched
 
     input logic [NumTenants-1:0] egr_sch_rob_free_i,
 
+    input logic                sto_sch_load_start_valid_i,
+    input logic [ EngineW-1:0] sto_sch_load_start_engine_i,
+    input logic [ContextW-1:0] sto_sch_load_start_ctx_i,
+
+    output logic [NumTenants-1:0]      sch_eng_credit_o,
     output logic [NumTenants-1:0][4:0] sch_csr_nodes_o,
     output logic [NumTenants-1:0]      sch_csr_flush_done_o
 );
@@ -33,6 +38,9 @@ module spt_sched
   localparam int unsigned ChargeW = 8;
   localparam int unsigned NodeW = 5;
   localparam int unsigned RobCountW = RobW + 1;
+  localparam logic signed [DeficitW:0] NodeCreditMin = -((DeficitW + 1)'(1) <<< (DeficitW - 1));
+
+  typedef logic signed [DeficitW-1:0] credit_t;
 
   // registered store heads
   logic        [NumTenants-1:0]                head_valid_q;
@@ -59,6 +67,12 @@ module spt_sched
   spt_tenant_t                                 issue_tenant;
   logic                                        issue_q;
   logic        [NumTenants-1:0]                flush_done_q;
+  // node credit
+  credit_t     [NumTenants-1:0]                node_credit_q;
+  logic        [NumTenants-1:0]                node_active;
+  logic        [NumTenants-1:0]                node_positive;
+  logic                                        node_round_end;
+  logic        [NumTenants-1:0]                credit_q;
 
   // store heads
   always_ff @(posedge clk or negedge rst_n) begin
@@ -104,10 +118,14 @@ module spt_sched
       .rst_n         (rst_n),
       .tenant_en_i   (cfg_i.tenant_en),
       .ctx_quota_i   (cfg_i.ctx_quota),
+      .tenant_flush_i(cfg_i.tenant_flush),
       .free_valid_i  (eng_sch_ctx_free_valid_i),
       .free_ctx_i    (eng_sch_ctx_free_ctx_i),
       .alloc_i       (issue),
       .alloc_tenant_i(issue_tenant),
+      .start_valid_i (sto_sch_load_start_valid_i),
+      .start_engine_i(sto_sch_load_start_engine_i),
+      .start_ctx_i   (sto_sch_load_start_ctx_i),
       .best_engine_o (best_engine),
       .best_ctx_o    (best_ctx),
       .any_free_o    (any_free),
@@ -144,6 +162,49 @@ module spt_sched
       .issue_o       (issue),
       .issue_tenant_o(issue_tenant)
   );
+
+  // node credit for the engines' expansion order
+  // It is charged node expansions only, because the issue deficit also pays for load beats and
+  // llr cycles, which would let a tenant with few long elements take more than its share of nodes.
+  always_comb begin
+    for (int unsigned t = 0; t < NumTenants; t++) begin
+      node_active[t]   = held[t] != '0;
+      node_positive[t] = node_credit_q[t] > 0;
+    end
+    node_round_end = node_active != '0 && (node_active & node_positive) == '0;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      node_credit_q <= '0;
+    end else begin
+      for (int unsigned t = 0; t < NumTenants; t++) begin
+        logic signed [DeficitW:0] spent;
+        logic signed [DeficitW:0] topped;
+        logic signed [DeficitW:0] quantum;
+        quantum = (DeficitW + 1)'(cfg_i.weight[t]) * (DeficitW + 1)'(cfg_i.quantum);
+        spent   = (DeficitW + 1)'(node_credit_q[t]) - (DeficitW + 1)'($signed({1'b0, nodes_q[t]}));
+        topped  = spent + quantum;
+        if (cfg_i.tenant_flush[t]) begin
+          node_credit_q[t] <= '0;
+        end else if (node_round_end && cfg_i.tenant_en[t]) begin
+          node_credit_q[t] <= spent >= 0 ? DeficitW'(quantum) :
+              (topped < NodeCreditMin ? DeficitW'(NodeCreditMin) : DeficitW'(topped));
+        end else begin
+          node_credit_q[t] <= spent < NodeCreditMin ? DeficitW'(NodeCreditMin) : DeficitW'(spent);
+        end
+      end
+    end
+  end
+
+  // credit flags to the engines, registered because they fan out to all of them
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      credit_q <= '0;
+    end else begin
+      credit_q <= node_positive & ~cfg_i.tenant_flush;
+    end
+  end
 
   // the registered engine choice and context flags trail an issue by one cycle, so the cycle
   // after an issue makes no decision
@@ -193,6 +254,7 @@ module spt_sched
   assign sch_sto_issue_engine_o = best_engine;
   assign sch_sto_issue_ctx_o    = best_ctx;
   assign sch_sto_issue_rob_o    = rob_alloc_q[issue_tenant];
+  assign sch_eng_credit_o       = credit_q;
   assign sch_csr_nodes_o        = nodes_q;
   assign sch_csr_flush_done_o   = flush_done_q;
 
