@@ -90,8 +90,8 @@ last column names the test or run that covers it, or says that none exists yet.
      - medium
      - Stage plan with a carry-save interference sum and a precomputed compare; early synthesis of
        the engine.
-     - ``make synth DESIGN=spt_tse`` with OpenSTA at the slow corner: WNS -187 ps after two
-       attempts, listed in the README
+     - ``make synth DESIGN=spt_tse`` and ``make sta DESIGN=spt_tse`` at the slow corner before
+       placement: setup met, worst slack +173 ps (no wire load; the layout has not been run)
    * - 12
      - Two malformed jobs in a row get no beats, so no TLAST moves the ingest pointers and the next
        valid job's beats are dropped as unknown tags. The tenant hangs.

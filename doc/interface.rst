@@ -709,7 +709,7 @@ Tenant reset
 Writing 1 to TENANT_RST[t] starts a reset of tenant t while the others run. From the next cycle
 until the reset ends, the tenant's ready bits are low, its submits are refused, its input beats are
 dropped, every unit drops the tenant's queued work and data, engine contexts of the tenant are killed
-(expansions in flight are squashed), an element of the tenant already started on the output is
+from the second cycle (expansions in flight are squashed), an element of the tenant already started on the output is
 finished, and no further element of the tenant is sent. Completions of its jobs are not reported.
 The reset ends when every unit holds nothing of the tenant, at most 2,048 cycles after it starts plus
 the cycles in which the output stream is stalled by TREADY while an element of the tenant is on it.
