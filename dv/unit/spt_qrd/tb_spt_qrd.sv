@@ -332,6 +332,34 @@ module tb_spt_qrd;
     end
   end
 
+  // front-end share: compute cycles from a matrix pop to its commit, per tenant
+  localparam int unsigned ShareSmall = 0;
+  localparam int unsigned ShareLarge = 1;
+  localparam longint ShareWarmup = 8000;
+  localparam longint ShareWindow = 100000;
+
+  int share_work_tenant;
+  bit share_on;
+  longint share_cycles[NumTenants];
+  longint share_groups[NumTenants];
+  longint share_window_cycles;
+  longint share_starved_cycles;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (share_on) begin
+        share_window_cycles++;
+        if (share_work_tenant >= 0) share_cycles[share_work_tenant]++;
+        if (!matrix_valid[ShareSmall] || !matrix_valid[ShareLarge]) share_starved_cycles++;
+      end
+      if (q_commit) begin
+        if (share_on) share_groups[q_commit_tenant]++;
+        share_work_tenant = -1;
+      end
+      for (int t = 0; t < NumTenants; t++) if (matrix_pop[t]) share_work_tenant = t;
+    end
+  end
+
   // latency figures per layer count
   longint lat_start_max[9];
   longint lat_grant_max[9];
@@ -365,7 +393,7 @@ module tb_spt_qrd;
     buffer = qbuf_wptr[t];
     slot   = slot_wptr[t];
     if (int'(q_commit_meta.tag) != g.tag || int'(q_commit_meta.group) != g.index ||
-        int'(q_commit_meta.layers) != g.n || int'(q_commit_meta.slot) != slot) begin
+          int'(q_commit_meta.layers) != g.n || int'(q_commit_meta.slot) != slot) begin
       $display(
           "ERROR cycle %0d: tenant %0d Q meta tag %0d group %0d layers %0d slot %0d, expected %0d %0d %0d %0d",
           cycle, t, q_commit_meta.tag, q_commit_meta.group, q_commit_meta.layers,
@@ -373,8 +401,8 @@ module tb_spt_qrd;
       errors++;
     end
     if (int'(slot_commit_meta.tag) != g.tag || int'(slot_commit_meta.layers) != g.n ||
-        slot_commit_meta.budget != g.job.budget_eff ||
-        int'(slot_commit_meta.bits) != coded_bits(
+          slot_commit_meta.budget != g.job.budget_eff ||
+          int'(slot_commit_meta.bits) != coded_bits(
             g.n, g.qam
         )) begin
       $display("ERROR cycle %0d: tenant %0d slot meta mismatch", cycle, t);
@@ -444,7 +472,7 @@ module tb_spt_qrd;
         if (job_map.exists(key)) begin
           foreach (exp_q[desc_tenant][i]) begin
             if (exp_q[desc_tenant][i].start_cycle == 0 &&
-                exp_q[desc_tenant][i].req_cycle == 0) begin
+                  exp_q[desc_tenant][i].req_cycle == 0) begin
               exp_q[desc_tenant][i].req_cycle = cycle;
               break;
             end
@@ -649,6 +677,79 @@ module tb_spt_qrd;
     return int'(v);
   endfunction
 
+  // two tenants backlogged at 4 and 8 layers with free downstream, each held to its weighted
+  // share of the compute cycles
+  task automatic share_phase(int weight_small, int weight_large);
+    longint start;
+    real share_expected[2];
+    real share_seen[2];
+    int tenants[2];
+    tenants = '{ShareSmall, ShareLarge};
+    free_delay_max = 1;
+    slot_delay_max = 1;
+    desc_delay_max = 0;
+    cfg.weight[ShareSmall] = 4'(weight_small);
+    cfg.weight[ShareLarge] = 4'(weight_large);
+    share_expected[0] = real'(weight_small) / real'(weight_small + weight_large);
+    share_expected[1] = real'(weight_large) / real'(weight_small + weight_large);
+
+    start = cycle;
+    while (cycle - start < ShareWarmup + ShareWindow) begin
+      if (cycle - start == ShareWarmup) begin
+        for (int t = 0; t < NumTenants; t++) begin
+          share_cycles[t] = 0;
+          share_groups[t] = 0;
+        end
+        share_window_cycles = 0;
+        share_starved_cycles = 0;
+        share_on = 1'b1;
+      end
+      if (ing_q[ShareSmall].size() < 3) begin
+        add_job(ShareSmall, 4, 4, random_qam(4), nvar_for_snr(20), 0, 1.0);
+      end
+      if (ing_q[ShareLarge].size() < 3) begin
+        add_job(ShareLarge, 2, 8, random_qam(8), nvar_for_snr(20), 0, 1.0);
+      end
+      @(posedge clk);
+    end
+    share_on = 1'b0;
+    wait_idle(20000);
+    report_pending("share");
+
+    for (int i = 0; i < 2; i++) begin
+      share_seen[i] = real'(share_cycles[tenants[i]]) /
+            real'(share_cycles[ShareSmall] + share_cycles[ShareLarge]);
+    end
+    $display(
+        "share at weights %0d:%0d over %0d cycles: n=4 %0d groups %0d cycles %.4f (expected %.4f), n=8 %0d groups %0d cycles %.4f (expected %.4f), unit busy %.4f",
+        weight_small, weight_large, share_window_cycles, share_groups[ShareSmall],
+        share_cycles[ShareSmall], share_seen[0], share_expected[0], share_groups[ShareLarge],
+        share_cycles[ShareLarge], share_seen[1], share_expected[1],
+        real'(share_cycles[ShareSmall] + share_cycles[ShareLarge]) / real'(share_window_cycles));
+    if (share_starved_cycles != 0) begin
+      $display("ERROR share: a tenant had no matrix pending in %0d cycles", share_starved_cycles);
+      errors++;
+    end
+    for (int i = 0; i < 2; i++) begin
+      if (share_seen[i] < 0.95 * share_expected[i] || share_seen[i] > 1.05 * share_expected[i]) begin
+        $display(
+            "ERROR share: tenant %0d gets %.4f of the compute cycles, expected %.4f within 5 %%",
+            tenants[i], share_seen[i], share_expected[i]);
+        errors++;
+      end
+    end
+    cfg.weight[ShareSmall] = 4'd1;
+    cfg.weight[ShareLarge] = 4'd1;
+  endtask
+
+  task automatic finish_run();
+    $display("model and local reference: %0d groups disagree", ref_disagree);
+    errors += ref_disagree;
+    if (errors == 0) $display("PASS");
+    else $display("FAIL %0d errors", errors);
+    $finish;
+  endtask
+
   initial begin
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 11;
@@ -662,6 +763,8 @@ module tb_spt_qrd;
     drops = 0;
     discards = 0;
     overlap_cycles = 0;
+    share_work_tenant = -1;
+    share_on = 1'b0;
     free_delay_max = 4;
     slot_delay_max = 8;
     desc_delay_max = 0;
@@ -685,6 +788,15 @@ module tb_spt_qrd;
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
     @(posedge clk);
+
+    // front-end share by compute cycles, run on its own
+    if ($test$plusargs("share")) begin
+      share_phase(1, 1);
+      share_phase(1, 3);
+      finish_run();
+      // the process runs on past $finish until it waits
+      @(posedge clk);
+    end
 
     // isolated groups, n = 1 to 8, every qam order
     for (int n = 1; n <= 8; n++) begin
@@ -800,7 +912,6 @@ module tb_spt_qrd;
         errors++;
       end
     end
-    $display("model and local reference: %0d groups disagree", ref_disagree);
     $display(
         "%0d loaded groups dropped for want of a slot, %0d groups discarded by a flush, %0d cycles of load under compute",
         drops, discards, overlap_cycles);
@@ -808,10 +919,7 @@ module tb_spt_qrd;
       $display("ERROR the traffic missed a drop, a flush discard or a load overlap");
       errors++;
     end
-    errors += ref_disagree;
-    if (errors == 0) $display("PASS");
-    else $display("FAIL %0d errors", errors);
-    $finish;
+    finish_run();
   end
 
   initial begin
