@@ -44,9 +44,14 @@ last column names the test or run that covers it, or says that none exists yet.
      - QR and rotation arbitrate by weighted deficit in their own cycles.
      - ``top_mixed_layers`` runs the failing case (8 layers at G = 96 beside 4 layers at G = 64 at
        the throughput condition) and gives each tenant 1.00 of its engine-cycle share.
-       ``top_frontend_share`` (4 layers at G = 32 beside 8 layers at G = 96, L = 1, K = 0) fails
-       with 0.83 of half the front-end cycles, because the load bus and not the front end limits
-       the rate there (known issue)
+       ``top_frontend_share`` (4 layers at G = 32 beside 8 layers at G = 96, L = 1, K = 0) cannot
+       show the front-end share, because the load bus and not the front end limits the rate there
+       (0.83 of half the front-end cycles, known issue). ``unit_spt_qrd_share`` shows it at the QR
+       alone, with a 4-layer and an 8-layer tenant backlogged and Q buffers and slots always free,
+       and needs each tenant's fraction of the compute cycles (matrix pop to commit) within 5 % of
+       its weighted share at weights 1:1 and 1:3. It fails (known issue), because the QR gives out
+       groups alternately and the 4-layer tenant gets 0.285 of the cycles at both weights. The
+       rotation's share has no check of its own
    * - 5
      - An early TLAST leaves Q buffers and R slots of groups that get no elements, and the job never
        completes.
