@@ -121,6 +121,7 @@ formal:
 # array harness in obj_dir, reduced harness in obj_dir_reduced
 harness:
 	@test -n "$(HARNESS_DIR_$(VARIANT))" || { echo "harness: VARIANT must be array or reduced"; exit 1; }
+	rm -f $(HARNESS_DIR_$(VARIANT))/spt_harness
 	verilator --cc --exe --build -j $(HARNESS_JOBS) --assert -Wno-fatal --x-assign unique --x-initial unique \
 	  -CFLAGS -O2 -CFLAGS -I$(CURDIR)/dv/model -CFLAGS -I$(CURDIR)/dv/harness \
 	  -CFLAGS -DSPT_VARIANT_$(VARIANT) --top-module spt_top_$(VARIANT) \

@@ -3,6 +3,8 @@ set -u
 
 list=${1:?usage: run_tests.sh <list>}
 limit=${SPT_TEST_TIMEOUT:-600}
+# builds of the harness and the unit testbenches take longer on a loaded machine
+build_limit=${SPT_BUILD_TIMEOUT:-2400}
 known_list=dv/tests/known_issues.list
 log_dir=build/tests
 
@@ -26,10 +28,12 @@ jobs_max=${SPT_TEST_JOBS:-$(nproc)}
 names=()
 
 run_one() {
-  timeout --kill-after=10 "$limit" bash -c "$2" > "$log_dir/$1.log" 2>&1 < /dev/null
+  local seconds=$limit
+  [[ $2 == make\ * ]] && seconds=$build_limit
+  timeout --kill-after=10 "$seconds" bash -c "$2" > "$log_dir/$1.log" 2>&1 < /dev/null
   local status=$?
   if [[ $status -eq 124 ]]; then
-    echo "timed out after $limit s" >> "$log_dir/$1.log"
+    echo "timed out after $seconds s" >> "$log_dir/$1.log"
   fi
   echo "$status" > "$log_dir/$1.status"
 }
