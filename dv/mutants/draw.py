@@ -357,6 +357,11 @@ def main():
     root = Path(args.root)
     table = root / args.table
     rows, dropped = read_table(table)
+
+    # a row whose line is gone or that does not build leaves the table for good
+    dropped += [row for row in rows if row["result"] in ("GONE", "NOBUILD")]
+    rows = [row for row in rows if row["result"] not in ("GONE", "NOBUILD")]
+
     used_lines = {(row["file"], row["line"]) for row in rows + dropped}
     used_text = {(row["file"], row["old"]) for row in rows + dropped}
     serial = max([int(row["id"][1:]) for row in rows + dropped] + [0])
