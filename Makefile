@@ -7,7 +7,7 @@ UNIT ?=
 SEED ?= 1
 
 # units whose mutants run, each added once its own tests pass
-MUTANT_UNITS ?= csr tse rts llr engine
+MUTANT_UNITS ?= csr desc ingress qrd rot rstore tse rts llr egress
 
 LINT_TOPS ?= spt_top_array spt_top_reduced
 LINT_UNITS ?= spt_rst_sync spt_ram_sp spt_ram_1r1w
@@ -82,7 +82,7 @@ unit:
 # one-line faults of the enabled units, each built and tested on its own copy of rtl/
 .PHONY: mutants
 mutants:
-	python3 dv/mutants/run.py --units "$(MUTANT_UNITS)"
+	python3 dv/mutants/run.py --units "$(MUTANT_UNITS)" --jobs 2
 
 # bit-exact model self-tests
 model:

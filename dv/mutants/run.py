@@ -5,7 +5,6 @@ import shutil
 import signal
 import subprocess
 import sys
-import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
@@ -13,6 +12,9 @@ ROOT = Path(__file__).resolve().parents[2]
 WORK = ROOT / "build" / "mutants"
 HEADER = ["id", "unit", "file", "line", "old", "new", "operator", "class", "test", "result"]
 LISTS = ["dv/tests/array.list", "dv/tests/reduced.list"]
+
+# a survivor may be waived with its reason in the result column ("WAIVED: reason")
+MAX_WAIVED = 2
 
 
 def normalized(text):
@@ -94,26 +96,27 @@ def apply(folder, row):
     return True
 
 
-def run_test(folder, test, timeout, log):
+def shell(folder, text, limit, log):
+    """exit status, or None when the wall-clock limit ran out"""
+    log.write(f"$ {text}\n")
+    log.flush()
+    process = subprocess.Popen(["bash", "-c", text], cwd=folder, env=environment(), stdout=log,
+                               stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
+                               start_new_session=True)
+    try:
+        return process.wait(timeout=limit)
+    except subprocess.TimeoutExpired:
+        # the build and the simulator run under the shell, so stop its whole group
+        os.killpg(process.pid, signal.SIGKILL)
+        process.wait()
+        log.write(f"timed out after {limit} s\n")
+        return None
+
+
+def run_test(folder, test, limits, log):
     """returns pass, fail, nobuild, timeout or notest"""
+    build_limit, test_limit = limits
     command = test_command(test)
-    env = environment()
-    started = time.time()
-
-    def shell(text, limit):
-        log.write(f"$ {text}\n")
-        log.flush()
-        process = subprocess.Popen(["bash", "-c", text], cwd=folder, env=env, stdout=log,
-                                   stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
-                                   start_new_session=True)
-        try:
-            return process.wait(timeout=limit)
-        except subprocess.TimeoutExpired:
-            # the build and the simulator run under the shell, so stop its whole group
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            return None
-
     if command is None:
         log.write(f"no command for test {test}\n")
         return "notest"
@@ -121,20 +124,32 @@ def run_test(folder, test, timeout, log):
     # the unit target builds and runs in one step, so its binary tells the two apart
     if command.startswith("make unit"):
         unit = command.split("UNIT=")[1].split()[0]
-        status = shell(command, timeout)
-        built = (folder / "build" / "unit" / unit / f"tb_{unit}").exists()
-        if not built:
+        status = shell(folder, command, build_limit + test_limit, log)
+        if status is None:
+            return "timeout"
+        if not (folder / "build" / "unit" / unit / f"tb_{unit}").exists():
             return "nobuild"
     else:
         variant = "reduced" if "obj_dir_reduced/" in command else "array"
-        if shell(f"make -s harness VARIANT={variant}", timeout) != 0:
+        status = shell(folder, f"make -s harness VARIANT={variant}", build_limit, log)
+        if status is None:
+            return "timeout"
+        if status != 0:
             return "nobuild"
-        status = shell(command, max(1, timeout - (time.time() - started)))
-
-    if status is None:
-        log.write(f"timed out after {timeout} s\n")
-        return "timeout"
+        status = shell(folder, command, test_limit, log)
+        if status is None:
+            return "timeout"
     return "pass" if status == 0 else "fail"
+
+
+def prove(folder, row, limit, log):
+    """equivalence of the mutated copy and the RTL by the row's eqy script"""
+    status = shell(ROOT, f"dv/mutants/eqy/run.sh {row['id']} {folder / 'eqy'}", limit, log)
+    if status is None:
+        return "timeout"
+    summary = folder / "eqy" / "work" / "logfile.txt"
+    proved = summary.exists() and "Successfully proved designs equivalent" in summary.read_text()
+    return "equivalent" if status == 0 and proved else "unproven"
 
 
 def main():
@@ -142,7 +157,8 @@ def main():
     parser.add_argument("--units", default="")
     parser.add_argument("--table", default=str(ROOT / "dv/mutants/mutants.tsv"))
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
-    parser.add_argument("--timeout", type=int, default=1200)
+    parser.add_argument("--timeout", type=int, default=1200, help="test or proof limit, seconds")
+    parser.add_argument("--build-timeout", type=int, default=3600, help="build limit, seconds")
     parser.add_argument("ids", nargs="*")
     args = parser.parse_args()
 
@@ -162,7 +178,7 @@ def main():
         folder = WORK / f"base_{test}"
         prepare(folder)
         with open(folder / "mutant.log", "w") as log:
-            outcome = run_test(folder, test, args.timeout, log)
+            outcome = run_test(folder, test, limits, log)
         tidy(folder)
         return test, outcome
 
@@ -173,37 +189,50 @@ def main():
             if not apply(folder, row):
                 return row, "gone"
             log.write(f"{row['file']}:{row['line']}\n- {row['old']}\n+ {row['new']}\n")
-            outcome = run_test(folder, row["test"], args.timeout, log)
+            if (ROOT / "dv/mutants/eqy" / f"{row['id']}.eqy").exists():
+                outcome = prove(folder, row, args.timeout, log)
+            else:
+                outcome = run_test(folder, row["test"], limits, log)
         tidy(folder)
         return row, outcome
 
-    tests = sorted({row["test"] for row in chosen})
+    limits = (args.build_timeout, args.timeout)
+    waived = [row for row in rows if row["result"].startswith("WAIVED")]
+    if len(waived) > MAX_WAIVED:
+        print(f"FAIL {len(waived)} waived rows, at most {MAX_WAIVED} are allowed")
+
+    proofs = [row for row in chosen if (ROOT / "dv/mutants/eqy" / f"{row['id']}.eqy").exists()]
+    tests = sorted({row["test"] for row in chosen if row not in proofs})
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         baselines = dict(pool.map(baseline, tests))
     for test, outcome in baselines.items():
         if outcome != "pass":
             print(f"FAIL baseline {test}: {outcome}, see build/mutants/base_{test}/mutant.log")
 
-    runnable = [row for row in chosen if baselines[row["test"]] == "pass"]
+    runnable = proofs + [row for row in chosen if baselines.get(row["test"]) == "pass"]
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         results = dict((row["id"], result) for row, result in pool.map(mutant, runnable))
 
-    # a wall-clock time-out is no kill
-    names = {"pass": "SURVIVED", "timeout": "SURVIVED", "fail": "KILLED", "nobuild": "NOBUILD"}
+    # a build error or a wall-clock time-out is no kill, while the harness watchdog fails the test
+    names = {"pass": "SURVIVED", "timeout": "SURVIVED", "fail": "KILLED", "nobuild": "NOBUILD",
+             "equivalent": "EQUIVALENT", "unproven": "UNPROVEN"}
     passed = failed = 0
     for row in chosen:
         outcome = results.get(row["id"], "untested")
         result = names.get(outcome, outcome.upper())
+        if result == "SURVIVED" and row["result"].startswith("WAIVED") and len(waived) <= MAX_WAIVED:
+            result = row["result"]
         row["result"] = result
         note = " (time-out)" if outcome == "timeout" else ""
-        print(f"{result:<9} {row['id']} {row['unit']:<8} {row['file']}:{row['line']} "
+        print(f"{result.split(':')[0]:<10} {row['id']} {row['unit']:<8} {row['file']}:{row['line']} "
               f"{row['operator']} {row['test']}{note}")
-        if result == "KILLED":
+        if result in ("KILLED", "EQUIVALENT") or result.startswith("WAIVED"):
             passed += 1
         else:
             failed += 1
     write_table(table, lines, rows)
     failed += sum(outcome != "pass" for outcome in baselines.values())
+    failed += len(waived) > MAX_WAIVED
     print(f"{passed} passed, {failed} failed")
     return 0 if failed == 0 else 1
 

@@ -1,10 +1,13 @@
-[options]
-splitnets on
-
+# the mutated comparison feeds only scan_row, so both sides keep just its input cone, cut at the
+# flops and at scan_differ, whose own lines are unchanged, and the cut points become free inputs
 [gold]
 read_slang --top spt_rts spt_pkg.sv spt_tse_pkg.sv spt_ram_1r1w.sv spt_rts.sv
 prep -top spt_rts
 memory_map
+opt_clean
+expose w:scan_row
+delete spt_rts/* w:scan_row %ci*:-$dff,$dffe,$adff,$adffe,$aldff,$aldffe,$sdff,$sdffe,$dffsr,$dffsre w:scan_differ %ci*:-$dff,$dffe,$adff,$adffe,$aldff,$aldffe,$sdff,$sdffe,$dffsr,$dffsre w:scan_differ %d %d %d
+setundef -undriven -expose
 opt_clean
 
 [gate]
@@ -12,7 +15,15 @@ read_slang --top spt_rts spt_pkg.sv spt_tse_pkg.sv spt_ram_1r1w.sv spt_rts_gate.
 prep -top spt_rts
 memory_map
 opt_clean
+expose w:scan_row
+delete spt_rts/* w:scan_row %ci*:-$dff,$dffe,$adff,$adffe,$aldff,$aldffe,$sdff,$sdffe,$dffsr,$dffsre w:scan_differ %ci*:-$dff,$dffe,$adff,$adffe,$aldff,$aldffe,$sdff,$sdffe,$dffsr,$dffsre w:scan_differ %d %d %d
+setundef -undriven -expose
+opt_clean
 
-[strategy sat]
-use sat
-depth 2
+[partition *]
+merge *
+
+[strategy sby]
+use sby
+depth 1
+engine smtbmc bitwuzla

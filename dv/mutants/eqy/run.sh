@@ -3,7 +3,7 @@
 set -euo pipefail
 root=$(cd "$(dirname "$0")/../../.." && pwd)
 id=${1:-m06}
-out=${2:-$root/build/mutfix/eqy/$id}
+out=${2:-$root/build/mutants/$id/eqy}
 
 rm -rf "$out"
 mkdir -p "$out"
