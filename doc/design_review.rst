@@ -49,9 +49,11 @@ last column names the test or run that covers it, or says that none exists yet.
        (0.83 of half the front-end cycles, known issue). ``unit_spt_qrd_share`` shows it at the QR
        alone, with a 4-layer and an 8-layer tenant backlogged and Q buffers and slots always free,
        and needs each tenant's fraction of the compute cycles (matrix pop to commit) within 5 % of
-       its weighted share at weights 1:1 and 1:3. It fails (known issue), because the QR gives out
-       groups alternately and the 4-layer tenant gets 0.285 of the cycles at both weights. The
-       rotation's share has no check of its own
+       its weighted share at weights 1:1 and 1:3. It found that a refill in the QR arbiter capped the
+       credit of a tenant waiting out its hold-off after a pop, so groups alternated whatever the
+       weights (0.285 of the cycles for the 4-layer tenant at both weights). With that fixed it
+       measures 0.503 and 0.251. ``unit_spt_rot`` checks the rotation's share at weights 1:3 within
+       5 %.
    * - 5
      - An early TLAST leaves Q buffers and R slots of groups that get no elements, and the job never
        completes.

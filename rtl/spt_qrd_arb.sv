@@ -38,13 +38,19 @@ module spt_qrd_arb
   // contention and credit
   logic        [NumTenants-1:0] contend;
   logic        [NumTenants-1:0] credit;
+  logic        [NumTenants-1:0] held_credit;
 
+  // A tenant in its hold-off after a pop still counts against a refill while it has a matrix and
+  // credit, because otherwise the refill caps its saved credit and hands the next group to a
+  // tenant without credit, so groups alternate whatever the weights.
   always_comb begin
     for (int tenant = 0; tenant < NumTenants; tenant++) begin
       contend[tenant] = matrix_valid_i[tenant] && slot_avail_i[tenant] &&
           qbuf_count_q[tenant] < 2'd2 && holdoff_q[tenant] == '0 && !busy_i[tenant] &&
           !tenant_flush_i[tenant];
       credit[tenant] = deficit_q[tenant] > 0;
+      held_credit[tenant] = holdoff_q[tenant] != '0 && matrix_valid_i[tenant] && credit[tenant] &&
+          !tenant_flush_i[tenant];
     end
   end
 
@@ -69,7 +75,7 @@ module spt_qrd_arb
   logic refill;
 
   assign decide = load_idle_i && !grant_q && pick_valid;
-  assign refill = load_idle_i && !grant_q && !pick_valid && contend != '0;
+  assign refill = load_idle_i && !grant_q && !pick_valid && contend != '0 && held_credit == '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
