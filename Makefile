@@ -18,6 +18,7 @@ SYN_WORK ?= $(CURDIR)/build/syn
 
 # harness compile jobs (0 is one a core) and the compiler cache that mutant builds lean on
 HARNESS_JOBS ?= 0
+HARNESS_FLAGS ?=
 export OBJCACHE ?= $(if $(shell command -v ccache),ccache)
 export CCACHE_DIR ?= $(CURDIR)/build/ccache
 
@@ -48,7 +49,7 @@ elab_script = read_slang --top $(1) $(if $(LINT_TOPS),$(ELAB_PARAMS)) $(call che
   hierarchy -check -top $(1); proc; flatten; \
   select -assert-none $(LATCH_CELLS); check -assert
 
-.PHONY: lint elab test unit harness model accuracy formal synth sta pnr flow-home
+.PHONY: lint elab test unit harness model accuracy formal synth sta pnr flow-home coverage
 .PHONY: $(addprefix lint-,$(CHECK_TARGETS)) $(addprefix elab-,$(CHECK_TARGETS))
 
 lint: $(addprefix lint-,$(CHECK_TARGETS))
@@ -122,11 +123,24 @@ formal:
 harness:
 	@test -n "$(HARNESS_DIR_$(VARIANT))" || { echo "harness: VARIANT must be array or reduced"; exit 1; }
 	verilator --cc --exe --build -j $(HARNESS_JOBS) --assert -Wno-fatal --x-assign unique --x-initial unique \
-	  -CFLAGS -O2 -CFLAGS -I$(CURDIR)/dv/model -CFLAGS -I$(CURDIR)/dv/harness \
+	  $(HARNESS_FLAGS) -CFLAGS -O2 -CFLAGS -I$(CURDIR)/dv/model -CFLAGS -I$(CURDIR)/dv/harness \
 	  -CFLAGS -DSPT_VARIANT_$(VARIANT) --top-module spt_top_$(VARIANT) \
 	  dv/harness/spt_harness.vlt -f $(call build_list,spt_top_$(VARIANT)) $(wildcard dv/checkers/*.sv) \
 	  $(HARNESS_SOURCES) \
 	  --Mdir $(HARNESS_DIR_$(VARIANT)) -o spt_harness
+
+# line, branch-arm and cover-point counts of every top-level test, on harnesses of their own
+COV := build/cov
+COVERAGE_VARIANTS := array reduced
+
+.PHONY: $(addprefix coverage-harness-,$(COVERAGE_VARIANTS))
+
+coverage: $(addprefix coverage-harness-,$(COVERAGE_VARIANTS))
+	dv/coverage/run.sh $(COV) $(COVERAGE_VARIANTS)
+
+$(addprefix coverage-harness-,$(COVERAGE_VARIANTS)): coverage-harness-%:
+	$(MAKE) harness VARIANT=$* HARNESS_DIR_$*=$(COV)/obj_$* CCACHE_DIR=$(CURDIR)/$(COV)/ccache \
+	  HARNESS_FLAGS="--coverage-line --coverage-user"
 
 ORFS := $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
   SPT_ROOT=$(CURDIR) SPT_DESIGN=$(DESIGN) WORK_HOME=$(SYN_WORK)

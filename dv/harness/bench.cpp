@@ -7,6 +7,12 @@
 
 #include "verilated.h"
 
+#if VM_COVERAGE
+#include <cstdlib>
+
+#include "verilated_cov.h"
+#endif
+
 #if defined(SPT_VARIANT_reduced)
 #include "Vspt_top_reduced.h"
 using Top = Vspt_top_reduced;
@@ -80,6 +86,10 @@ Bench::Bench(const Options& options)
 
 Bench::~Bench() {
   if (dut_ && dut_->top) dut_->top->final();
+#if VM_COVERAGE
+  const char* coverage_file = std::getenv("SPT_COVERAGE_FILE");
+  if (dut_ && dut_->context) dut_->context->coveragep()->write(coverage_file ? coverage_file : "coverage.dat");
+#endif
 }
 
 void Bench::fail(const std::string& message) {
