@@ -121,6 +121,9 @@ def main():
         arm_total[1] += arm_count
         print(f"{name:32} {line_hit:5}/{line_count:5} {percent(line_hit, line_count):5.1f}% "
               f"{arm_hit:5}/{arm_count:5} {percent(arm_hit, arm_count):5.1f}%")
+    silent = sorted(os.path.join(RTL, name) for name in os.listdir(RTL)
+                    if name.endswith(".sv") and os.path.join(RTL, name) not in lines)
+    print(f"no line or branch points: {' '.join(silent) or 'none'}")
     line_percent = percent(*line_total)
     arm_percent = percent(*arm_total)
     print(f"{'total':32} {line_total[0]:5}/{line_total[1]:5} {line_percent:5.1f}% "
