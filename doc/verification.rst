@@ -49,9 +49,16 @@ leaves exactly once, in order, and bit-exact.
    * - aggregate throughput and engine utilization
      - Measurement conditions
      - ``top_throughput``, ``top_requirements_run``
+   * - aggregate throughput of a lone tenant
+     - Measurement conditions
+     - ``top_lone_tenant``
    * - isolation from a hogging, stalled tenant
      - Measurement conditions
      - ``top_isolation``, ``top_requirements_hog``
+   * - shares after a tenant's large-budget elements, without lending, and with 4 and 8 layers
+       side by side in the engines and the front end
+     - Engine-cycle accounting and scheduling
+     - ``top_charge_spent``, ``top_no_lending``, ``top_mixed_layers``, ``top_frontend_share``
    * - output backpressure, global and per tenant
      - Output stream
      - ``top_backpressure``
