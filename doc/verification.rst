@@ -12,7 +12,8 @@ assertion failure fails the test that caused it.
 Tests are listed in ``dv/tests/array.list`` and ``dv/tests/reduced.list``, one per line, and use
 their own name as the seed. ``make test VARIANT=array`` and ``make test VARIANT=reduced`` run them.
 Every top-level test in the array list has a counterpart in the reduced list with the prefix
-``top_reduced_``, except ``top_chan_ahead``, which needs the channel stream.
+``top_reduced_``, except ``top_chan_ahead``, which needs the channel stream, and the share, lending
+and lone-tenant runs, which measure the array build only.
 
 Features
 --------
