@@ -152,6 +152,13 @@ def main():
         state = "hit" if label not in unhit else "UNHIT"
         print(f"cover {label:28} {state:5} {hits[label]}")
 
+    # cover points of the other checkers are shown, not judged
+    others = collections.Counter()
+    for (name, line, _, page, kind, _), count in points.items():
+        if page.startswith("v_user/") and os.path.normpath(name) != cover_file:
+            others[f"{os.path.basename(name)}:{line} {kind}"] += count
+    print(f"checker cover points never hit: {' '.join(key for key in sorted(others) if not others[key]) or 'none'}")
+
     if args.unhit:
         with open(args.unhit, "w", encoding="utf-8") as listing:
             for name in sorted(lines):
