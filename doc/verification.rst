@@ -188,6 +188,7 @@ together. A line is covered when a block that contains it ran. Branch arms are t
 arms and both arms of every conditional operator.
 
 The step fails when line or branch-arm coverage over ``rtl/`` is below 90 %, or when a cover point
-above was never hit. Exclusions are listed in ``dv/coverage/exclusions.tsv`` (file, line or range,
+above was never hit. The cover points of the other checkers are listed when never hit, but do not
+fail the step. Exclusions are listed in ``dv/coverage/exclusions.tsv`` (file, line or range,
 reason), and only code that no legal stimulus can reach is excluded. The step also fails when an
 excluded point was reached, or an exclusion matches no point.
