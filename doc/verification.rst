@@ -9,8 +9,9 @@ their own, and a floating-point model with exhaustive max-log search sets the ac
 Assertions sit in checker modules bound to the units and are on in every harness build, so an
 assertion failure fails the test that caused it.
 
-Tests are listed in ``dv/tests/array.list`` and ``dv/tests/reduced.list``, one per line, and use
-their own name as the seed. ``make test VARIANT=array`` and ``make test VARIANT=reduced`` run them.
+Tests are listed in ``dv/tests/array.list`` and ``dv/tests/reduced.list``, one per line. Each uses
+its own name as the seed, except the two runs of the command given in the requirements, which keep
+its seed of 11. ``make test VARIANT=array`` and ``make test VARIANT=reduced`` run them.
 Every top-level test in the array list has a counterpart in the reduced list with the prefix
 ``top_reduced_``, except ``top_chan_ahead``, which needs the channel stream, and the share, lending
 and lone-tenant runs, which measure the array build only.
@@ -185,7 +186,7 @@ Code coverage
 ``verilator_coverage`` and reports per file over ``rtl/``. A test's own result is not judged there,
 but a test that leaves no coverage data fails the step. Counts of instances of one module are added
 together. A line is covered when a block that contains it ran. Branch arms are the if, else and case
-arms and both arms of every conditional operator.
+arms and both arms of every conditional operator. Toggle and expression coverage are not collected.
 
 The step fails when line or branch-arm coverage over ``rtl/`` is below 90 %, or when a cover point
 above was never hit. The cover points of the other checkers are listed when never hit, but do not
