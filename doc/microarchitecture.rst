@@ -226,6 +226,19 @@ buffer or already taken by the QR). ``last_of_group`` is set on element G-1 of a
 N-1 of the job. Elements of a group whose matrix will never arrive are discarded when the channel
 stream closes.
 
+In the reduced build the ingress keeps the R rows of a group record in a row RAM per tenant and turns
+them into a store record through the level-constant unit, one R entry a cycle. The record takes the
+tenant's next free slot and is committed before the first vector of its group is offered. Each vector
+beat becomes one store entry, written in the cycle after the beat.
+
+The ingress holds 64 vector credits per tenant. The store pops an entry when the scheduler issues it,
+but reads the entry's vector only after the element ahead of it has left the load bus, which is up to
+13 cycles after the ``sto_vec_pop`` pulse (an 8-layer element has 13 load beats). The ingress
+therefore counts a returned credit 12 cycles after its pulse, so an entry is written again no earlier
+than 14 cycles after the pulse that freed it. A vector that is not the last of its group is offered
+only while two credits are free, so that a close in mid-group always has a credit for its release
+entry.
+
 spt_qrd (array build)
 ---------------------
 
