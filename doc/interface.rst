@@ -144,7 +144,9 @@ element of the group. A job is ceil(N/G) group records with N vectors in total.
      - rotated sample of sorted layer k, signed 16-bit I and Q codes; lanes k >= n are ignored
 
 A record header whose order is not a permutation, or a diagonal that is zero or negative, is a
-format fault of the job (code 12).
+format fault of the job (code 12). The fault is taken on the beat that carries it, the record header
+for a bad order and R row k for a bad R[k][k]. The job closes on that beat without committing the
+record, and the later beats of the job are dropped and counted.
 
 Output stream
 -------------
