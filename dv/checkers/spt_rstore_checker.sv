@@ -17,11 +17,15 @@ module spt_rstore_checker
     input logic        [NumTenants-1:0]             slot_free,
     input logic        [NumTenants-1:0]             slot_avail,
 
-    input logic                                     vec_valid,
-    input spt_tenant_t                              vec_tenant,
-    input logic        [NumTenants-1:0][VecFifoW:0] vq_count,
-    input logic        [NumTenants-1:0]             vq_pop,
-    input logic        [NumTenants-1:0][RSlotW+1:0] head_side,
+    input logic                                             vec_valid,
+    input spt_tenant_t                                      vec_tenant,
+    input logic        [      NumTenants-1:0][  VecFifoW:0] vq_count,
+    input logic        [      NumTenants-1:0]               vq_pop,
+    input logic        [      NumTenants-1:0][  RSlotW+1:0] head_side,
+    input logic        [      NumTenants-1:0][VecFifoW-1:0] vq_wptr,
+    input logic        [      NumTenants-1:0][VecFifoW-1:0] vq_rptr,
+    input logic                                             vec_ren,
+    input logic        [TenantW+VecFifoW-1:0]               vec_raddr,
 
     input logic        [NumTenants-1:0] head_valid,
     input logic        [NumTenants-1:0] release_take,
@@ -61,6 +65,31 @@ module spt_rstore_checker
   a_vec_room :
   assert property (vec_valid && !flush[vec_tenant] |->
                    vq_count[vec_tenant] < (VecFifoW + 1)'(VecFifoDepth));
+
+  // an issued entry is read before its place is written again
+  logic [NumTenants-1:0][VecFifoDepth-1:0] unread_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unread_q <= '0;
+    end else begin
+      for (int unsigned t = 0; t < NumTenants; t++) begin
+        for (int unsigned e = 0; e < VecFifoDepth; e++) begin
+          if (flush[t]) begin
+            unread_q[t][e] <= 1'b0;
+          end else if (issue_take && issue_tenant == spt_tenant_t'(t) &&
+                       vq_rptr[t] == VecFifoW'(e)) begin
+            unread_q[t][e] <= 1'b1;
+          end else if (vec_ren && vec_raddr == {spt_tenant_t'(t), VecFifoW'(e)}) begin
+            unread_q[t][e] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  a_vec_read_before_rewrite :
+  assert property (vec_valid && !flush[vec_tenant] |-> !unread_q[vec_tenant][vq_wptr[vec_tenant]]);
 
   // scheduler handshake
   a_issue_head :
@@ -128,6 +157,10 @@ bind spt_rstore spt_rstore_checker u_spt_rstore_checker (
     .vq_count          (vq_count_q),
     .vq_pop            (vq_pop),
     .head_side         (head_side),
+    .vq_wptr           (vq_wptr_q),
+    .vq_rptr           (vq_rptr_q),
+    .vec_ren           (vec_ren),
+    .vec_raddr         (vec_raddr),
     .head_valid        (sto_sch_head_valid_o),
     .release_take      (release_take),
     .issue_valid       (sch_sto_issue_valid_i),
