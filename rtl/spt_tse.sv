@@ -69,6 +69,8 @@ module spt_tse
   logic           [NumContexts-1:0]      free_pending_q;
 
   logic           [NumContexts-1:0]      kill_now;
+  logic           [NumContexts-1:0]      kill_wait;
+  logic           [NumContexts-1:0]      copy_end;
   logic           [ NumTenants-1:0]      flush_q;
   logic           [NumContexts-1:0]      flush_hit_q;
   logic           [NumContexts-1:0]      credit_hit_q;
@@ -225,9 +227,14 @@ module spt_tse
   end
 
   // kill on tenant flush
+  // A context whose last beat has arrived stays in its copy, marked killed, and is freed when the copy
+  // ends, because the loader writes its rows until then.
   always_comb begin
     for (int c = 0; c < NumContexts; c++) begin
+      copy_end[c] = copy_done && copy_ctx == ContextW'(c);
       kill_now[c] = phase_q[c] != CtxFree && flush_hit_q[c];
+      kill_wait[c] = kill_now[c] && (phase_q[c] == CtxCopy && !copy_end[c] ||
+          phase_q[c] == CtxLoad && last_valid && last_ctx == ContextW'(c));
     end
   end
 
@@ -433,8 +440,8 @@ module spt_tse
         end
 
         // list phase start
-        if (copy_done && copy_ctx == ContextW'(c)) begin
-          if (killed_q[c]) begin
+        if (copy_end[c]) begin
+          if (killed_q[c] || kill_now[c]) begin
             phase_q[c] <= CtxFree;
           end else begin
             phase_q[c]       <= hdr_q[c].job.budget == '0 ? CtxInit : CtxSearch;
@@ -513,10 +520,9 @@ module spt_tse
         end
 
         // tenant flush wins over every other event
-        // A context still loading is freed at once because the store has cut its remaining beats. One
-        // whose beats have all arrived waits for its row copy to finish.
+        // A context still loading is freed at once because the store has cut its remaining beats.
         if (kill_now[c]) begin
-          if (phase_q[c] == CtxCopy) begin
+          if (kill_wait[c]) begin
             killed_q[c] <= 1'b1;
           end else begin
             phase_q[c] <= CtxFree;
@@ -532,11 +538,11 @@ module spt_tse
   always_comb begin
     free_set = '0;
     for (int c = 0; c < NumContexts; c++) begin
-      if (copy_done && copy_ctx == ContextW'(c) && killed_q[c]) free_set[c] = 1'b1;
+      if (copy_end[c] && killed_q[c]) free_set[c] = 1'b1;
       if (llr_tse_done_i && llr_tse_done_ctx_i == ContextW'(c) && phase_q[c] == CtxOut) begin
         free_set[c] = 1'b1;
       end
-      if (kill_now[c] && phase_q[c] != CtxCopy) free_set[c] = 1'b1;
+      if (kill_now[c] && !kill_wait[c]) free_set[c] = 1'b1;
     end
     free_pick = '0;
     for (int c = NumContexts - 1; c >= 0; c--) begin

@@ -20,6 +20,9 @@ module spt_tse_checker
     input logic           [    RadiusW-1:0] radius_q                [NumContexts],
     input logic           [NumContexts-1:0] free_pending_q,
     input logic           [NumContexts-1:0] kill_now,
+    input logic                             killed_q                [NumContexts],
+    input logic           [NumContexts-1:0] free_set,
+    input logic           [ NumTenants-1:0] eng_csr_flush_done_o,
     input logic                             hdr_valid,
     input logic           [   ContextW-1:0] hdr_ctx,
     input logic                             last_valid,
@@ -91,6 +94,15 @@ module spt_tse_checker
     else $error("context %0d waits to expand with the budget spent", c);
 
     assert property (@(posedge clk) disable iff (!rst_n) kill_now[c] |=> phase_q[c] inside {CtxFree, CtxCopy});
+
+    // a killed context waits in its copy and never searches again
+    assert property (@(posedge clk) disable iff (!rst_n) killed_q[c] |-> phase_q[c] inside {CtxFree, CtxCopy})
+    else $error("killed context %0d in phase %0d", c, phase_q[c]);
+
+    assert property (@(posedge clk) disable iff (!rst_n) free_set[c] |-> !free_pending_q[c])
+    else $error("context %0d freed twice", c);
+
+    assert property (@(posedge clk) disable iff (!rst_n) free_set[c] |=> phase_q[c] == CtxFree);
 
     // flush and credit of the context's own tenant, one cycle old
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -167,6 +179,23 @@ module spt_tse_checker
 
   assert property (@(posedge clk) disable iff (!rst_n)
       llr_tse_done_i |-> phase_q[llr_tse_done_ctx_i] inside {CtxOut, CtxFree});
+
+  // flush done only once the tenant holds no context
+  for (genvar t = 0; t < NumTenants; t++) begin : gen_tenant
+    logic held;
+
+    always_comb begin
+      held = 1'b0;
+      for (int c = 0; c < NumContexts; c++) begin
+        if ((phase_q[c] != CtxFree || free_pending_q[c]) && hdr_q[c].tenant == TenantW'(t)) begin
+          held = 1'b1;
+        end
+      end
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n) eng_csr_flush_done_o[t] |-> !held)
+    else $error("flush done of tenant %0d while it holds a context", t);
+  end
 
   // a context is reported free once, while it is free
   assert property (@(posedge clk) disable iff (!rst_n)
