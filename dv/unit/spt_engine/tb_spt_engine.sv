@@ -130,6 +130,36 @@ module tb_spt_engine;
     end
   end
 
+  // a context whose tenant flush reached the engine by its copy-done cycle must come back free
+  bit [NumTenants-1:0] flush_seen_q;
+  bit [NumTenants-1:0] flush_seen_qq;
+  spt_ctx_phase_e phase_seen_q[NumContexts];
+  int unsigned copy_flush_offsets[int];
+  int unsigned copy_cycle[NumContexts];
+  int unsigned flush_start_cycle[NumTenants];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int t = 0; t < NumTenants; t++) begin
+        if (cfg.tenant_flush[t] && !flush_seen_q[t]) flush_start_cycle[t] = cycle;
+      end
+      for (int c = 0; c < NumContexts; c++) begin
+        spt_ctx_phase_e phase;
+        phase = u_dut.u_tse.phase_q[c];
+        if (phase_seen_q[c] == CtxCopy && phase != CtxCopy) begin
+          copy_cycle[c] = cycle;
+          if (phase != CtxFree && flush_seen_qq[ctx_tenant[c]]) begin
+            fail($sformatf(
+                 "context %0d left its copy for phase %0d with its tenant in flush", c, phase));
+          end
+        end
+        phase_seen_q[c] = phase;
+      end
+      flush_seen_qq = flush_seen_q;
+      flush_seen_q  = cfg.tenant_flush;
+    end
+  end
+
   // utilization while every context holds an element
   always @(posedge clk) begin
     if (rst_n) begin
@@ -571,16 +601,25 @@ module tb_spt_engine;
     end
     run_pending("deep_backpressure");
     ready_percent = 100;
-    gap_percent = 0;
+    gap_percent   = 0;
 
     // three-beat results held back long enough to fill the assembly buffer behind a waiting beat
-    stall_period = 160;
-    stall_length = 60;
+    stall_period  = 160;
+    stall_length  = 60;
     for (int i = 0; i < 32; i++) begin
       int layers;
       layers = 6 + $urandom_range(2);
-      pending.push_back(make(layers, random_qam_field(layers, 2 + $urandom_range(1)), KindRayleigh,
-                             25.0, 4, 4, 4 * layers));
+      pending.push_back(make(
+                        layers,
+                        random_qam_field(
+                            layers, 2 + $urandom_range(1)
+                        ),
+                        KindRayleigh,
+                        25.0,
+                        4,
+                        4,
+                        4 * layers
+                        ));
     end
     run_pending("result_stalls");
     stall_period = 0;
@@ -620,6 +659,7 @@ module tb_spt_engine;
     end
 
     flush_test();
+    copy_flush_test();
     repeat (20) @(posedge clk);
     $display("checked %0d elements, %0d bytes, %0d exhausted", checked_elements, checked_bytes,
              exhausted_seen);
@@ -728,6 +768,67 @@ module tb_spt_engine;
       repeat (10) @(posedge clk);
     end
     $display("scenario %-16s done", "flush");
+  endtask
+
+  // tenant flush reaching the engine around the cycle a context's row copy ends
+  task automatic copy_flush_test();
+    int flushed_tenant;
+    flushed_tenant = 3;
+    copy_flush_offsets.delete();
+    for (int delay = 0; delay < 8; delay++) begin
+      int handle;
+      int ctx;
+      int unsigned rob;
+      int unsigned start;
+      int offset;
+      handle = tb_make_element(
+          8,
+          random_qam_field(
+              8, 2
+          ),
+          KindRayleigh,
+          10.0,
+          16,
+          16,
+          3000,
+          64,
+          64,
+          flushed_tenant,
+          0,
+          3,
+          delay
+      );
+      ctx = 0;
+      for (int c = NumContexts - 1; c >= 0; c--) if (ctx_free[c]) ctx = c;
+      rob = rob_counter % 256;
+      copy_cycle[ctx] = 0;
+      issue_element(handle, ctx);
+      load_valid <= 1'b0;
+      repeat (delay) @(posedge clk);
+      cfg.tenant_flush[flushed_tenant] <= 1'b1;
+      rob_flushed[rob] = 1'b1;
+      rob_live[rob] = 1'b0;
+      outstanding--;
+      start = cycle;
+      while (!flush_done[flushed_tenant] && cycle - start < 2048) @(posedge clk);
+      if (!flush_done[flushed_tenant])
+        fail($sformatf("copy flush %0d: flush done not reached", delay));
+      if (!ctx_free[ctx] || u_dut.u_tse.phase_q[ctx] != CtxFree) begin
+        fail($sformatf("copy flush %0d: context %0d not free at flush done", delay, ctx));
+      end
+
+      // kill cycle minus copy-done cycle, the kill being the second flush cycle
+      offset = int'(flush_start_cycle[flushed_tenant] + 1) - int'(copy_cycle[ctx] - 1);
+      copy_flush_offsets[offset] = 1;
+      cfg.tenant_flush[flushed_tenant] <= 1'b0;
+      repeat (10) @(posedge clk);
+    end
+    for (int offset = -1; offset <= 1; offset++) begin
+      if (!copy_flush_offsets.exists(offset)) begin
+        fail($sformatf("copy flush: no kill %0d cycles from a copy done", offset));
+      end
+    end
+    $display("scenario %-16s done", "copy_flush");
   endtask
 
 endmodule
