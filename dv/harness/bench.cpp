@@ -448,8 +448,11 @@ void Bench::reset_tenant(int tenant, bool probe_after) {
       auto& source = stream[t];
       source.queue.clear();
       source.job = nullptr;
+      source.beat = 0;
       source.unit_left = 0;
+      source.unit_index = 0;
       source.extra_pending = false;
+      source.wrong_sent = false;
       source.raw.clear();
     }
     reset_poll(tenant, probe_after);

@@ -162,17 +162,30 @@ bool JobModel::take(int tenant, Job& job, Stream stream, bool last, const uint32
   } else {
     const int position = job.fe_position;
     if (position <= n) {
+      // a bad order or diagonal closes the job on its own beat, ahead of any TLAST
+      bool format_ok = true;
+      if (position == 0) {
+        std::array<bool, kMaxLayers> seen{};
+        for (int k = 0; k < n; ++k) {
+          const uint32_t layer = field(data, 3 * k, 3);
+          if (layer >= static_cast<uint32_t>(n) || seen[layer]) format_ok = false;
+          if (layer < static_cast<uint32_t>(n)) seen[layer] = true;
+        }
+      } else {
+        const int row = position - 1;
+        if (code_pair(data[row]).re <= 0) format_ok = false;
+      }
+      if (!format_ok) {
+        ++input.beats;
+        close(tenant, job, stream, kFaultFormat);
+        return true;
+      }
+
       if (position == 0) job.record.assign(1 + n, Beat{});
       std::copy(data, data + kBeatWords, job.record[position].begin());
       if (position == n) {
         std::array<int, kMaxLayers> perm{};
-        std::array<bool, kMaxLayers> seen{};
-        bool format_ok = true;
-        for (int k = 0; k < n; ++k) {
-          perm[k] = static_cast<int>(field(job.record[0].data(), 3 * k, 3));
-          if (perm[k] >= n || seen[perm[k]]) format_ok = false;
-          if (perm[k] < n) seen[perm[k]] = true;
-        }
+        for (int k = 0; k < n; ++k) perm[k] = static_cast<int>(field(job.record[0].data(), 3 * k, 3));
         const uint64_t w = field(job.record[0].data(), 32, 28);
         std::array<std::array<Cplx, kMaxLayers>, kMaxLayers> r{};
         for (int k = 0; k < n; ++k) {
@@ -180,12 +193,6 @@ bool JobModel::take(int tenant, Job& job, Stream stream, bool last, const uint32
             const Cplx code = code_pair(job.record[1 + k][m]);
             r[k][m] = Cplx{code.re * 16, m == k ? 0 : code.im * 16};
           }
-          if (r[k][k].re <= 0) format_ok = false;
-        }
-        if (!format_ok) {
-          ++input.beats;
-          close(tenant, job, stream, kFaultFormat);
-          return true;
         }
         Group group;
         group.slot = slot_record(job.job, job.tag, perm, r, w);

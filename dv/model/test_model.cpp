@@ -1247,6 +1247,112 @@ void test_job_model() {
     while (!model.expected(t).empty()) model.pop_expected(t);
     g.expect(model.completions(t).size() == 2 && model.completions(t).front().accepted == 16, "reduced completions");
   }
+  {
+    Group g("job model: a format fault closes the job on its own beat");
+    JobModel model(true);
+    const int t = 1;
+    model.set_enabled(t, true);
+    Descriptor desc;
+    desc.elems = 20;
+    desc.group = 16;
+    desc.layers = 2;
+    desc.qam[0] = kQam16;
+    desc.qam[1] = kQam16;
+    desc.nvar = 30000;
+    desc.list = 4;
+    desc.sparse = 8;
+    desc.budget = 400;
+    std::vector<int> tags;
+    for (int job = 0; job < 6; ++job) tags.push_back(model.submit(t, desc, 64, 8, 0xfffff).tag);
+
+    auto header = [](uint32_t order) {
+      std::vector<uint32_t> beat(8);
+      beat[0] = order;
+      beat[1] = 25000;
+      return beat;
+    };
+    auto row = [](int k, int diag) {
+      std::vector<uint32_t> beat(8);
+      beat[k] = word(Cplx{diag, -400});
+      if (k == 0) beat[1] = word(Cplx{-3000, 1500});
+      return beat;
+    };
+    auto vector = [&]() {
+      std::vector<uint32_t> beat(8);
+      for (int k = 0; k < 2; ++k) beat[k] = word(Cplx{int64_t(rng() % 20000) - 10000, int64_t(rng() % 20000) - 10000});
+      return beat;
+    };
+    const uint32_t order_good = 1u | 0u << 3;
+    auto fault_is = [&](size_t count, int tag) {
+      return model.faults(t).size() == count && model.faults(t).back().tag == tag &&
+             model.faults(t).back().code == kFaultFormat;
+    };
+
+    // repeated order entry on the header of the first group
+    model.fe_beat(t, tags[0], false, header(0u | 0u << 3).data());
+    g.expect(fault_is(1, tags[0]), "repeated order faults on the header");
+    g.expect(model.counters(t).dropped == 0, "the faulting header is not counted");
+    model.fe_beat(t, tags[0], false, row(0, 12000).data());
+    model.fe_beat(t, tags[0], false, row(1, 9000).data());
+    g.expect(model.counters(t).dropped == 2, "rows after the bad header dropped");
+    g.expect(model.completions(t).size() == 1 && model.completions(t).back().tag == tags[0] &&
+                 model.completions(t).back().fault == kFaultFormat && model.completions(t).back().accepted == 0,
+             "first job completes faulted and empty");
+
+    // negative diagonal on row 1 of the second group, with TLAST on the same beat
+    model.fe_beat(t, tags[1], false, header(order_good).data());
+    model.fe_beat(t, tags[1], false, row(0, 12000).data());
+    model.fe_beat(t, tags[1], false, row(1, 9000).data());
+    for (int e = 0; e < 16; ++e) model.fe_beat(t, tags[1], false, vector().data());
+    model.fe_beat(t, tags[1], false, header(order_good).data());
+    model.fe_beat(t, tags[1], false, row(0, 12000).data());
+    g.expect(model.faults(t).size() == 1, "no fault before the bad row");
+    model.fe_beat(t, tags[1], true, row(1, -5).data());
+    g.expect(fault_is(2, tags[1]), "negative diagonal beats TLAST on its row");
+    g.expect(model.expected(t).size() == 16, "elements of the first group kept");
+    for (int e = 0; e < 4; ++e) model.fe_beat(t, tags[1], false, vector().data());
+    g.expect(model.counters(t).dropped == 6, "vectors after the bad row dropped");
+    g.expect(model.completions(t).size() == 1, "second job waits for its elements");
+    while (!model.expected(t).empty()) model.pop_expected(t);
+    g.expect(model.completions(t).size() == 2 && model.completions(t).back().tag == tags[1] &&
+                 model.completions(t).back().fault == kFaultFormat && model.completions(t).back().accepted == 16,
+             "second job completes with 16 elements");
+
+    // out-of-range order entry with TLAST on the header
+    model.fe_beat(t, tags[2], true, header(0u | 2u << 3).data());
+    g.expect(fault_is(3, tags[2]), "out-of-range order faults with code 12, not 8");
+
+    // zero diagonal on row 0, the rest of the record dropped
+    model.fe_beat(t, tags[3], false, header(order_good).data());
+    model.fe_beat(t, tags[3], false, row(0, 0).data());
+    g.expect(fault_is(4, tags[3]), "zero diagonal faults on row 0");
+    model.fe_beat(t, tags[3], false, row(1, 9000).data());
+    g.expect(model.counters(t).dropped == 7, "row after the zero diagonal dropped");
+
+    // TLAST on the last row of a valid record commits nothing
+    model.fe_beat(t, tags[4], false, header(order_good).data());
+    model.fe_beat(t, tags[4], false, row(0, 12000).data());
+    model.fe_beat(t, tags[4], true, row(1, 9000).data());
+    g.expect(model.faults(t).size() == 5 && model.faults(t).back().code == kFaultEarlyLast,
+             "TLAST on the last row is code 8");
+    model.fe_beat(t, tags[4], false, vector().data());
+    g.expect(model.counters(t).dropped == 8 && model.expected(t).empty(), "no vector taken after the early close");
+
+    // the next job runs clean
+    for (int group = 0; group < 2; ++group) {
+      model.fe_beat(t, tags[5], false, header(order_good).data());
+      model.fe_beat(t, tags[5], false, row(0, 12000).data());
+      model.fe_beat(t, tags[5], false, row(1, 9000).data());
+      const int size = group == 0 ? 16 : 4;
+      for (int e = 0; e < size; ++e) model.fe_beat(t, tags[5], group == 1 && e + 1 == size, vector().data());
+    }
+    g.expect(model.expected(t).size() == 20, "clean job accepts every element");
+    while (!model.expected(t).empty()) model.pop_expected(t);
+    g.expect(model.completions(t).size() == 6 && model.completions(t).back().tag == tags[5] &&
+                 model.completions(t).back().fault == kFaultNone && model.completions(t).back().accepted == 20,
+             "clean job completes after the faulted ones");
+    g.expect(model.counters(t).faults == 5 && model.counters(t).dropped == 8, "FAULTS and DROPPED");
+  }
 }
 
 }  // namespace
