@@ -719,6 +719,7 @@ int test_no_lending(Bench& bench);
 int test_lone_tenant(Bench& bench);
 int test_frontend_share(Bench& bench);
 int test_mixed_layers(Bench& bench);
+int test_format(Bench& bench);
 
 }  // namespace tb
 
@@ -756,6 +757,7 @@ int main(int argc, char** argv) {
       {"lone_tenant", test_lone_tenant},
       {"frontend_share", test_frontend_share},
       {"mixed_layers", test_mixed_layers},
+      {"format", test_format},
   };
   for (const char* kind : {"early_last", "early_last_boundary", "late_last", "cut", "wrong_tag", "overrun"}) {
     std::string name = kind;
