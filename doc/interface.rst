@@ -742,7 +742,7 @@ Errors
    * - unit started while the tenant-ready bit is low
      - beat dropped and counted, job faulted (10) and closed
    * - front-end record with a bad order or diagonal
-     - job faulted (12) and closed at the group boundary
+     - job faulted (12) and closed on the beat that carries the fault
    * - budget exhausted
      - search stops, TUSER exhausted set, EXHAUSTED counted
    * - unmapped AXI4-Lite address
