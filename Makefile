@@ -123,6 +123,7 @@ formal:
 harness:
 	@test -n "$(HARNESS_DIR_$(VARIANT))" || { echo "harness: VARIANT must be array or reduced"; exit 1; }
 	rm -f $(HARNESS_DIR_$(VARIANT))/spt_harness
+	mkdir -p $(HARNESS_DIR_$(VARIANT))
 	verilator --cc --exe --build -j $(HARNESS_JOBS) --assert -Wno-fatal --x-assign unique --x-initial unique \
 	  $(HARNESS_FLAGS) -CFLAGS -O2 -CFLAGS -I$(CURDIR)/dv/model -CFLAGS -I$(CURDIR)/dv/harness \
 	  -CFLAGS -DSPT_VARIANT_$(VARIANT) --top-module spt_top_$(VARIANT) \
