@@ -120,6 +120,6 @@ last column names the test or run that covers it, or says that none exists yet.
        becomes active.
      - high
      - Contexts of an enabled tenant are never lent.
-     - ``top_no_lending``, in which the job latency of a newly active tenant rises 2.1 % beside a
+     - ``top_no_lending``, in which the job latency of a newly active tenant rises 1.4 % beside a
        tenant running budget-512 elements. The contexts a tenant holds are not visible at the
        registers, so they are not read back
