@@ -25,6 +25,29 @@ constexpr bool kReducedBuild = false;
 
 namespace tb {
 
+uint32_t qam_field(const std::vector<int>& orders, int layers, int empty_order) {
+  uint32_t field = 0;
+  for (int layer = 0; layer < layers; ++layer) {
+    int order = orders.empty() ? empty_order : orders[size_t(std::min<int>(layer, int(orders.size()) - 1))];
+    field |= uint32_t(qam_code(order)) << (2 * layer);
+  }
+  return field;
+}
+
+JobSpec base_spec(const Options& opt, int empty_order) {
+  JobSpec spec;
+  spec.desc.elems = uint32_t(opt.elems);
+  spec.desc.group = uint32_t(opt.group);
+  spec.desc.layers = uint32_t(opt.layers);
+  spec.desc.qam = qam_field(opt.qam, opt.layers, empty_order);
+  spec.desc.nvar = noise_code(opt.snr_db);
+  spec.desc.list = uint32_t(opt.list);
+  spec.desc.sparse = uint32_t(opt.sparse);
+  spec.desc.budget = opt.budget;
+  spec.channel.snr_db = opt.snr_db;
+  return spec;
+}
+
 struct Dut {
   std::unique_ptr<VerilatedContext> context;
   std::unique_ptr<Top> top;

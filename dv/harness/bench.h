@@ -84,6 +84,10 @@ struct JobSpec {
   bool send_when_malformed = false;
 };
 
+// descriptor fields from the command line; layers take empty_order when no QAM order is given
+uint32_t qam_field(const std::vector<int>& orders, int layers, int empty_order = 4);
+JobSpec base_spec(const Options& opt, int empty_order = 4);
+
 struct Job {
   int tenant = 0;
   int index = 0;

@@ -29,29 +29,6 @@ std::string flaw_name(Flaw flaw) {
   }
 }
 
-uint32_t qam_of(const Options& opt, int layers) {
-  uint32_t field = 0;
-  for (int layer = 0; layer < layers; ++layer) {
-    int order = opt.qam.empty() ? 16 : opt.qam[size_t(std::min<int>(layer, int(opt.qam.size()) - 1))];
-    field |= uint32_t(qam_code(order)) << (2 * layer);
-  }
-  return field;
-}
-
-JobSpec format_spec(const Options& opt) {
-  JobSpec spec;
-  spec.desc.elems = uint32_t(opt.elems);
-  spec.desc.group = uint32_t(opt.group);
-  spec.desc.layers = uint32_t(opt.layers);
-  spec.desc.qam = qam_of(opt, opt.layers);
-  spec.desc.nvar = noise_code(opt.snr_db);
-  spec.desc.list = uint32_t(opt.list);
-  spec.desc.sparse = uint32_t(opt.sparse);
-  spec.desc.budget = opt.budget;
-  spec.channel.snr_db = opt.snr_db;
-  return spec;
-}
-
 // index of the front-end beat that carries the flaw
 size_t spoil_record(Job& job, const FormatCase& item) {
   const Descriptor& desc = job.spec.desc;
@@ -92,7 +69,7 @@ int test_format(Bench& bench) {
   const Options& opt = bench.options();
   const int tenant = 0;
   const uint32_t page = reg::page(tenant);
-  JobSpec spec = format_spec(opt);
+  JobSpec spec = base_spec(opt, 16);
   const uint32_t n = spec.desc.layers;
   const uint32_t groups = spec.desc.group ? (spec.desc.elems + spec.desc.group - 1) / spec.desc.group : 0;
   if (!bench.reduced()) bench.fail("the format test needs the reduced build");

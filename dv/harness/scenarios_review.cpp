@@ -17,29 +17,6 @@ constexpr int kProbeElements = 64;
 constexpr double kLowSnrDb = 0.0;
 constexpr uint64_t kSettleCycles = 10000;
 
-uint32_t qam_of(const Options& opt, int layers) {
-  uint32_t field = 0;
-  for (int layer = 0; layer < layers; ++layer) {
-    int order = opt.qam.empty() ? 64 : opt.qam[size_t(std::min<int>(layer, int(opt.qam.size()) - 1))];
-    field |= uint32_t(qam_code(order)) << (2 * layer);
-  }
-  return field;
-}
-
-JobSpec condition_spec(const Options& opt) {
-  JobSpec spec;
-  spec.desc.elems = uint32_t(opt.elems);
-  spec.desc.group = uint32_t(opt.group);
-  spec.desc.layers = uint32_t(opt.layers);
-  spec.desc.qam = qam_of(opt, opt.layers);
-  spec.desc.nvar = noise_code(opt.snr_db);
-  spec.desc.list = uint32_t(opt.list);
-  spec.desc.sparse = uint32_t(opt.sparse);
-  spec.desc.budget = opt.budget;
-  spec.channel.snr_db = opt.snr_db;
-  return spec;
-}
-
 JobSpec low_snr(JobSpec spec) {
   spec.desc.nvar = noise_code(kLowSnrDb);
   spec.channel.snr_db = kLowSnrDb;
@@ -201,13 +178,13 @@ int test_charge_spent(Bench& bench) {
 
   for (int job = 0; job < opt.jobs; ++job) {
     for (int tenant = 0; tenant < kTenants; ++tenant) {
-      JobSpec spec = condition_spec(opt);
+      JobSpec spec = base_spec(opt, 64);
       if (tenant == large) spec.desc.budget = kLargeBudget;
       bench.add_job(tenant, spec);
     }
   }
   for (int job = 0; job < opt.jobs; ++job) {
-    for (int tenant = 0; tenant < kTenants; ++tenant) bench.add_job(tenant, condition_spec(opt));
+    for (int tenant = 0; tenant < kTenants; ++tenant) bench.add_job(tenant, base_spec(opt, 64));
   }
   close_run(bench, "four tenants, tenant 1 at budget " + std::to_string(kLargeBudget) + " then " +
                        std::to_string(opt.budget));
@@ -217,7 +194,7 @@ int test_charge_spent(Bench& bench) {
   uint64_t switch_cycle = jobs[size_t(opt.jobs - 1)]->last_out_cycle;
   Span span = busy_span(bench, mask);
   ShareRecord before, across, after;
-  uint64_t overhead = element_overhead(condition_spec(opt).desc);
+  uint64_t overhead = element_overhead(base_spec(opt, 64).desc);
   for (ShareRecord* record : {&before, &across, &after}) record->overhead.fill(overhead);
   each_window(bench, span, opt.window, [&](uint64_t start, const Totals& totals) {
     if (start + opt.window <= switch_cycle) {
@@ -258,7 +235,7 @@ int test_no_lending(Bench& bench) {
   const uint32_t mask = 0xF;
   const int lender = 0;
   const int probe = 1;
-  JobSpec probe_spec = condition_spec(opt);
+  JobSpec probe_spec = base_spec(opt, 64);
   probe_spec.desc.elems = kProbeElements;
   probe_spec.desc.group = uint32_t(std::min(opt.group, kProbeElements));
 
@@ -276,7 +253,7 @@ int test_no_lending(Bench& bench) {
   bench.clear_stats();
   enable_tenants(bench, mask);
   bench.set_checking(true);
-  JobSpec lender_spec = low_snr(condition_spec(opt));
+  JobSpec lender_spec = low_snr(base_spec(opt, 64));
   lender_spec.desc.elems = kLenderElements;
   lender_spec.desc.budget = kLendLimitReset;
   Job& lender_job = bench.add_job(lender, lender_spec);
@@ -339,7 +316,7 @@ int test_lone_tenant(Bench& bench) {
   for (auto& phase : phases) {
     bench.clear_stats();
     for (int job = 0; job < opt.jobs; ++job) {
-      JobSpec spec = condition_spec(opt);
+      JobSpec spec = base_spec(opt, 64);
       bench.add_job(0, phase.exhausting ? low_snr(spec) : spec);
     }
     bench.run_until([&] { return bench.tenant_idle(0); }, opt.max_cycles, phase.name);
@@ -389,10 +366,10 @@ int test_frontend_share(Bench& bench) {
   for (int tenant = 0; tenant < 2; ++tenant) {
     const Shape& shape = shapes[tenant];
     JobSpec& spec = specs[tenant];
-    spec = condition_spec(opt);
+    spec = base_spec(opt, 64);
     spec.desc.layers = uint32_t(shape.layers);
     spec.desc.group = uint32_t(shape.group);
-    spec.desc.qam = qam_of(opt, shape.layers);
+    spec.desc.qam = qam_field(opt.qam, shape.layers, 64);
     spec.desc.elems = uint32_t((opt.elems + shape.group - 1) / shape.group * shape.group);
   }
   for (int job = 0; job < opt.jobs; ++job) {
@@ -483,10 +460,10 @@ int test_mixed_layers(Bench& bench) {
   JobSpec specs[2];
   for (int tenant = 0; tenant < 2; ++tenant) {
     JobSpec& spec = specs[tenant];
-    spec = condition_spec(opt);
+    spec = base_spec(opt, 64);
     spec.desc.layers = uint32_t(layers[tenant]);
     spec.desc.group = uint32_t(groups[tenant]);
-    spec.desc.qam = qam_of(opt, layers[tenant]);
+    spec.desc.qam = qam_field(opt.qam, layers[tenant], 64);
     spec.desc.elems = uint32_t((opt.elems + groups[tenant] - 1) / groups[tenant] * groups[tenant]);
   }
   for (int job = 0; job < opt.jobs; ++job) {
