@@ -152,13 +152,83 @@ synth sta pnr: flow-home
 flow-home:
 	@test -f "$(FLOW_HOME)/Makefile" || { echo "set FLOW_HOME to the OpenROAD flow folder"; exit 1; }
 
-synth:
-	$(ORFS) synth
-
 pnr:
 	$(ORFS) finish
 
-# slow-corner setup timing of the synthesized netlist, with no wires
+# a full-size top is synthesized around spt_engine as a black box, and the engine once on its own
+SYN_TOPS := spt_top_array spt_top_reduced
+ENGINE_WORK ?= $(SYN_WORK)
+SYN_VARIANT ?= base
+SYN_TOP_PARAMS ?=
+syn_netlist = $(1)/results/asap7/$(2)/$(3)/1_2_yosys.v
+IS_TOP := $(filter $(DESIGN),$(SYN_TOPS))
+STA_NETLISTS = $(call syn_netlist,$(SYN_WORK),$(DESIGN),$(SYN_VARIANT)) \
+  $(if $(IS_TOP),$(call syn_netlist,$(ENGINE_WORK),spt_engine,base))
+ORFS_TOP = $(ORFS) FLOW_VARIANT=$(SYN_VARIANT) $(if $(IS_TOP),SYNTH_BLACKBOXES=spt_engine) \
+  $(if $(SYN_TOP_PARAMS),VERILOG_TOP_PARAMS="$(SYN_TOP_PARAMS)")
+
+synth:
+	$(if $(IS_TOP),$(MAKE) synth DESIGN=spt_engine SYN_WORK=$(ENGINE_WORK) SYN_VARIANT=base SYN_TOP_PARAMS=)
+	$(ORFS_TOP) synth
+
+# endpoint patterns of each unit, for the per-unit slack of the stitched netlist
+STA_UNITS_spt_top_reduced := csr u_core.u_csr.* desc u_core.u_desc.* ingress u_core.u_ingress.* \
+  rstore u_core.u_backend.u_rstore.* sched u_core.u_backend.u_sched.* \
+  egress u_core.u_backend.u_egress.* tse u_tse.* rts u_rts.* llr u_llr.*
+STA_UNITS_spt_top_array := $(STA_UNITS_spt_top_reduced) qrd u_core.g_array.u_qrd.* \
+  rot u_core.g_array.u_rot.*
+
+# setup at the slow corner and hold at the fast corner of the stitched netlists, with no wires
 sta:
-	SPT_RESULTS=$(SYN_WORK)/results/asap7/$(DESIGN)/base SPT_DESIGN=$(DESIGN) \
-	  sta -exit syn/sta_synth.tcl | grep -v '^Warning'
+	@mkdir -p build/sta
+	SPT_DESIGN=$(DESIGN) SPT_NETLISTS="$(STA_NETLISTS)" SPT_SDC=$(CURDIR)/syn/constraint.sdc \
+	  SPT_UNITS="$(STA_UNITS_$(DESIGN))" sta -exit syn/sta_stitched.tcl 2>&1 | grep -v '^Warning' \
+	  | tee build/sta/$(DESIGN).txt; test $${PIPESTATUS[0]} -eq 0
+	@grep -q '^hold BC worst slack' build/sta/$(DESIGN).txt || { echo "sta: no timing result"; exit 1; }
+
+# netlist simulation of the reduced build at NETSIM_ENGINES engines, on the platform's cell models
+NETSIM_ENGINES ?= 1
+NETSIM_VARIANT := engines$(NETSIM_ENGINES)
+NETSIM := build/netsim
+NETSIM_TEST ?= --test=random --tenants=1 --layers=4 --qam=16 --elems=64 --group=32 --jobs=2 \
+  --snr-db=12 --seed=netsim
+CELL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+CELL_MODELS = $(wildcard $(CELL_DIR)/*RVT*.v) $(CELL_DIR)/empty.v
+MACRO_MODELS := $(wildcard dv/netlist/fakeregfile_*.v)
+NETSIM_NETLISTS = $(call syn_netlist,$(SYN_WORK),spt_top_reduced,$(NETSIM_VARIANT)) \
+  $(call syn_netlist,$(ENGINE_WORK),spt_engine,base)
+
+.PHONY: netsim netsim-synth netsim-macros netsim-harness netsim-reset
+
+netsim: netsim-harness netsim-reset
+
+netsim-synth:
+	$(MAKE) synth DESIGN=spt_top_reduced SYN_VARIANT=$(NETSIM_VARIANT) SYN_TOP_PARAMS="EngineCount $(NETSIM_ENGINES)"
+
+netsim-macros:
+	python3 dv/netlist/check_macros.py --platform $(FLOW_HOME)/platforms/asap7 $(MACRO_MODELS)
+
+# one top-level test of the harness against the model
+netsim-harness: netsim-macros
+	@mkdir -p $(NETSIM)
+	rm -f $(NETSIM)/obj/spt_harness $(NETSIM)/harness.log
+	verilator --cc --exe --build -j $(HARNESS_JOBS) -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN \
+	  --x-assign unique --x-initial unique -CFLAGS -O1 -CFLAGS -I$(CURDIR)/dv/model \
+	  -CFLAGS -I$(CURDIR)/dv/harness -CFLAGS -DSPT_VARIANT_reduced --top-module spt_top_reduced \
+	  $(NETSIM_NETLISTS) $(CELL_MODELS) $(MACRO_MODELS) $(HARNESS_SOURCES) \
+	  --Mdir $(NETSIM)/obj -o spt_harness > $(NETSIM)/harness_build.log 2>&1 \
+	  || { tail -20 $(NETSIM)/harness_build.log; exit 1; }
+	$(NETSIM)/obj/spt_harness --variant=reduced $(NETSIM_TEST) | tee $(NETSIM)/harness.log; \
+	  test $${PIPESTATUS[0]} -eq 0
+	@grep -q '^PASS' $(NETSIM)/harness.log || { echo "netsim: no PASS line"; exit 1; }
+
+# from X in Icarus, every control output known once reset is released
+netsim-reset: netsim-macros
+	@mkdir -p $(NETSIM)
+	rm -f $(NETSIM)/reset.vvp $(NETSIM)/reset.log
+	iverilog -g2012 -o $(NETSIM)/reset.vvp -s tb_netlist_reset rtl/spt_pkg.sv dv/netlist/tb_netlist_reset.sv \
+	  $(NETSIM_NETLISTS) $(CELL_MODELS) $(MACRO_MODELS) 2>&1 | grep -v 'sorry: ifnone' || true
+	@test -f $(NETSIM)/reset.vvp || { echo "netsim: Icarus build failed"; exit 1; }
+	vvp -n $(NETSIM)/reset.vvp | tee $(NETSIM)/reset.log
+	@grep -q '^PASS' $(NETSIM)/reset.log && ! grep -q '^FAIL' $(NETSIM)/reset.log \
+	  || { echo "netsim: reset check failed"; exit 1; }
