@@ -172,6 +172,7 @@ synth:
 	$(ORFS_TOP) synth
 
 # endpoint patterns of each unit, for the per-unit slack of the stitched netlist
+STA_UNITS_spt_engine := tse u_tse.* rts u_rts.* llr u_llr.*
 STA_UNITS_spt_top_reduced := csr u_core.u_csr.* desc u_core.u_desc.* ingress u_core.u_ingress.* \
   rstore u_core.u_backend.u_rstore.* sched u_core.u_backend.u_sched.* \
   egress u_core.u_backend.u_egress.* tse u_tse.* rts u_rts.* llr u_llr.*
