@@ -55,8 +55,12 @@ make formal                # SymbiYosys proofs of the deficit accounting and the
 make mutants               # one-line RTL faults from dv/mutants/mutants.tsv, each on a copy
 make coverage              # line and branch coverage of rtl/ and the test plan's cover points
 make accuracy              # bit-exact model against exhaustive max-log, outside CI
-make synth DESIGN=spt_tse  # OpenROAD flow synthesis on ASAP7, outside CI
-make sta DESIGN=spt_tse    # slow-corner timing of that netlist, outside CI
+make synth DESIGN=spt_tse  # OpenROAD flow synthesis of one unit on ASAP7, outside CI
+make sta DESIGN=spt_tse    # setup at the slow corner and hold at the fast corner, outside CI
+make synth DESIGN=spt_top_array  # spt_engine once, then the top around it as a black box
+make sta DESIGN=spt_top_array    # timing of the top netlist stitched with the engine netlist
+make netsim-synth          # the reduced build at NETSIM_ENGINES engines (default 1)
+make netsim                # one harness test and a reset from X on that netlist, outside CI
 make pnr DESIGN=spt_desc   # OpenROAD flow through routing, outside CI
 .ci/run                    # what CI runs
 ```
@@ -101,6 +105,42 @@ passed 36.
 | Line and branch-arm coverage of `rtl/` over both builds' top-level tests | at least 90 %, every test-plan cover point hit | lines 99.2 %, branch arms 97.5 %, 38 of 38 cover points | `make coverage` |
 | Mutants (30 one-line faults) | every one killed, proved equivalent or waived (at most two) | 29 killed, 1 proved equivalent by eqy, none waived | `make mutants` |
 
+### Synthesis
+
+The full-size design is synthesized hierarchically. `spt_engine` is synthesized once as its own
+netlist, each top is synthesized around it as a black box (`SYNTH_BLACKBOXES=spt_engine`), and
+`make sta` links the engine netlist under the sixteen engine instances of the top netlist. The
+script `syn/sta_stitched.tcl` checks setup with the RVT SS libraries and hold with the RVT FF
+libraries, with the separate minimum and maximum port delays of `syn/constraint.sdc`, and reports
+the worst slack of the endpoints in each unit. Recovery and removal checks are off because the
+reset tree is not buffered before placement. `ENGINE_WORK` names the folder of the engine netlist
+when it differs from `SYN_WORK`.
+
+Cells and area are from the synthesis statistics of each run and include the register-file macros
+at their liberty area. Run times were taken on a shared 8-core machine under a load average near 35,
+so they are far above those of an idle machine.
+
+| Run | Cells | Area (um^2) | Macros | Run time | Peak memory | Command |
+| --- | --- | --- | --- | --- | --- | --- |
+| `spt_engine` (one of 16) | 233,611 | 36,326 | 79 | 47 min | 1.1 GB | `make synth DESIGN=spt_engine` |
+| `spt_egress` | 27,589 | 23,373 | 96 | 28 min | 0.21 GB | `make synth DESIGN=spt_egress` |
+| `spt_desc` | 14,583 | 6,298 | 56 | 2.3 min | 0.19 GB | `make synth DESIGN=spt_desc` |
+| `spt_csr` | 13,797 | 1,913 | 0 | 3.5 min | 0.19 GB | `make synth DESIGN=spt_csr` |
+| `spt_sched` | 13,455 | 1,665 | 0 | 2.8 min | 0.24 GB | `make synth DESIGN=spt_sched` |
+
+Sixteen engines come to about 3.74 million cells and 581,000 um^2 before the rest of the top.
+
+### Netlist simulation
+
+`make netsim-synth` synthesizes `spt_top_reduced` at `NETSIM_ENGINES` engines around the engine
+netlist. `make netsim` first checks that the behavioural models of the `fakeregfile` macros in
+`dv/netlist` have the ports of the platform's LEF and liberty views. It then builds the harness on
+the stitched netlist and the platform's RVT cell models (`*RVT*.v` and `empty.v`) and runs one
+top-level test against the model (`NETSIM_TEST`), and runs `dv/netlist/tb_netlist_reset.sv` in
+Icarus. That bench starts every flop at X, holds `rst_n` low for 16 cycles, and fails on any X or Z
+on a ready, valid, `irq` or tenant-ready output, or on one that is not low in reset. After 256
+checked cycles it reads the ID register and compares it with the specification's value.
+
 `make formal` proves the deficit accounting and the one-quantum cap of the scheduler without a
 bound at two tenants, and the reorder buffers' order and completeness to a depth of 16 cycles.
 The bit-exact model itself passes its self-tests (`make model`), and the floating-point model's
@@ -115,9 +155,9 @@ runner reads. Targets missed and checks not run are listed here.
 | --- | --- |
 | `top_frontend_share` | Fails (0.83 of half the front-end cycles for the 8-layer tenant, needs 0.95). At its load the load bus, not the front end, limits the rate, so the run cannot show the front-end share. `unit_spt_qrd_share` and `unit_spt_rot` show it at each unit. |
 | Layout | `make pnr DESIGN=spt_desc` (14,583 cells after synthesis and 56 `fakeregfile_32x46` macros) routes every net with no router DRC violation and meets setup at the slow corner (worst slack +553 ps), but two hold endpoints fail at the fast corner, worst -0.98 ps, at the write port of a `fakeregfile_32x46` macro. The other units and the full design have not been taken through the layout flow. |
-| Full-size synthesis | `make synth` of `spt_top_array` and `spt_top_reduced` has not been run. One `spt_tse` alone is 154,718 cells, so the full design is several million cells. |
-| Engine timing | The `spt_tse` figure is from the synthesized netlist without wires or clock tree, at the slow corner only. Hold and the fast corner have not been checked. |
-| Netlist simulation | The synthesized netlist has not been run through a top-level test, and no run from X in Icarus has checked that control outputs leave reset known. |
+| Full-size synthesis | The engine netlist is complete, but neither top has finished synthesis around it. On the shared machine the first `spt_top_array` run was killed by the out-of-memory killer at 4.9 GB after 12 minutes, in the coarse optimization passes. The rerun and the `spt_top_reduced` run (in ABC mapping) had not finished after more than 80 minutes. Per-unit runs of `spt_rstore`, `spt_ingress`, `spt_qrd`, `spt_rot`, `spt_rts` and `spt_llr` have not been made. |
+| Full-size timing | `make sta` of the stitched netlists has not been run for either build, so the per-unit worst slack at 384 MHz, hold at the fast corner and any failing path are unknown. The `spt_tse` figure is from its own netlist without wires or clock tree, at the slow corner only. |
+| Netlist simulation | `make netsim-synth` and `make netsim` are written, but the netlist has not been run through the harness test or the reset from X in Icarus. The harness runs the netlist in Verilator because Verilator 5.052 accepts the platform's UDP cell models. |
 | CI time | The last `.ci/run` took 42 minutes on an 8-core machine, in a fresh clone whose compiler cache held part of an interrupted earlier run, so a cold run takes longer. The aim is half an hour. Most of it is Verilator builds: the two harnesses, the two coverage harnesses and a harness rebuild for each top-level mutant. |
 | Coverage | Only line and branch-arm coverage is collected, not toggle or expression coverage. Four cover points of the unit checkers, outside the test plan's list, are never hit: a four-beat output element (`c_long`, 8 layers of 256-QAM), a full output FIFO, all eight R slots of tenant 0 in use, and all 256 reorder entries of tenant 0 in use. `doc/verification.rst` lists the uncovered branches and the stimulus each needs. |
 | Vector credits | The store signals a vector entry's pop at issue but reads the entry up to 13 cycles later, so the reduced build's intake holds each returned credit for 12 cycles. The rotation relies on its own write latency for the same rule. The store's checker asserts that an issued entry is read before it is rewritten, and no test has fired it, but returning the credit at the read would remove the hazard for both writers. |
