@@ -189,6 +189,7 @@ sta:
 
 # netlist simulation of the reduced build at NETSIM_ENGINES engines, on the platform's cell models
 NETSIM_ENGINES ?= 1
+NETSIM_JOBS ?= 2
 NETSIM_VARIANT := engines$(NETSIM_ENGINES)
 NETSIM := build/netsim
 NETSIM_TEST ?= --test=random --tenants=1 --layers=4 --qam=16 --elems=64 --group=32 --jobs=2 \
@@ -213,7 +214,7 @@ netsim-macros:
 netsim-harness: netsim-macros
 	@mkdir -p $(NETSIM)
 	rm -f $(NETSIM)/obj/spt_harness $(NETSIM)/harness.log
-	verilator --cc --exe --build -j $(HARNESS_JOBS) -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN \
+	verilator --cc --exe --build -j $(NETSIM_JOBS) -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN \
 	  --x-assign unique --x-initial unique -CFLAGS -O1 -CFLAGS -I$(CURDIR)/dv/model \
 	  -CFLAGS -I$(CURDIR)/dv/harness -CFLAGS -DSPT_VARIANT_reduced --top-module spt_top_reduced \
 	  $(NETSIM_NETLISTS) $(CELL_MODELS) $(MACRO_MODELS) $(HARNESS_SOURCES) \
