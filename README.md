@@ -130,6 +130,16 @@ so they are far above those of an idle machine.
 
 Sixteen engines come to about 3.74 million cells and 581,000 um^2 before the rest of the top.
 
+The engine netlist alone, timed with the SDC's port delays on the engine ports, took 40 minutes and
+1.1 GB in OpenSTA. Its results at 384 MHz are below.
+
+| Unit in `spt_engine` | Setup worst slack, slow corner | Hold worst slack, fast corner | Command |
+| --- | --- | --- | --- |
+| `spt_tse` | +240.4 ps | -1.9 ps | `make sta DESIGN=spt_engine` |
+| `spt_rts` | -1170.5 ps | +18.8 ps | the same |
+| `spt_llr` | +438.4 ps | +46.1 ps | the same |
+| whole engine | -1170.5 ps (total -365,512 ps) | -1.9 ps | the same |
+
 ### Netlist simulation
 
 `make netsim-synth` synthesizes `spt_top_reduced` at `NETSIM_ENGINES` engines around the engine
@@ -155,8 +165,10 @@ runner reads. Targets missed and checks not run are listed here.
 | --- | --- |
 | `top_frontend_share` | Fails (0.83 of half the front-end cycles for the 8-layer tenant, needs 0.95). At its load the load bus, not the front end, limits the rate, so the run cannot show the front-end share. `unit_spt_qrd_share` and `unit_spt_rot` show it at each unit. |
 | Layout | `make pnr DESIGN=spt_desc` (14,583 cells after synthesis and 56 `fakeregfile_32x46` macros) routes every net with no router DRC violation and meets setup at the slow corner (worst slack +553 ps), but two hold endpoints fail at the fast corner, worst -0.98 ps, at the write port of a `fakeregfile_32x46` macro. The other units and the full design have not been taken through the layout flow. |
-| Full-size synthesis | The engine netlist is complete, but neither top has finished synthesis around it. On the shared machine the first `spt_top_array` run was killed by the out-of-memory killer at 4.9 GB after 12 minutes, in the coarse optimization passes. The rerun and the `spt_top_reduced` run (in ABC mapping) had not finished after more than 80 minutes. Per-unit runs of `spt_rstore`, `spt_ingress`, `spt_qrd`, `spt_rot`, `spt_rts` and `spt_llr` have not been made. |
-| Full-size timing | `make sta` of the stitched netlists has not been run for either build, so the per-unit worst slack at 384 MHz, hold at the fast corner and any failing path are unknown. The `spt_tse` figure is from its own netlist without wires or clock tree, at the slow corner only. |
+| Full-size synthesis | The engine netlist is complete, but neither top has finished synthesis around it. On the shared machine the first `spt_top_array` run was killed by the out-of-memory killer at 4.9 GB after 12 minutes, in the coarse optimization passes. The rerun was stopped by a termination signal in the technology-mapping passes after about 100 minutes, and the `spt_top_reduced` run was still in ABC mapping after 110 minutes. Per-unit runs of `spt_rstore`, `spt_ingress`, `spt_qrd`, `spt_rot`, `spt_rts` and `spt_llr` have not been made. |
+| Full-size timing | `make sta` of the stitched netlists has not been run for either build, because neither top netlist exists. The engine alone needs 1.1 GB in OpenSTA, so a stitched top needs roughly 16 GB. |
+| `spt_rts` setup | Fails at the slow corner by 1170.5 ps in `make sta DESIGN=spt_engine`. The read address of the lambda RAM (`u_lambda_ram`, 78 `fakeregfile_32x46` macros) starts at `rts_tse_list_rd_ctx_o`, crosses a chain of 32 buffers that ABC built for its fanout (1.65 ns), and ends in one AO221 gate that drives 52 macro address pins (1.71 ns). The fix is to register the RAM read address a cycle earlier, replicated per group of macro columns. It has not been made, so the path has had no attempt. |
+| `spt_tse` hold | Fails at the fast corner by 1.9 ps at the write port of a `fakeregfile_128x64` macro of the leaf list (`u_path_ram`), whose hold time is 50 ps. Hold buffering in the layout flow is expected to fix it. |
 | Netlist simulation | `make netsim-synth` and `make netsim` are written, but the netlist has not been run through the harness test or the reset from X in Icarus. The harness runs the netlist in Verilator because Verilator 5.052 accepts the platform's UDP cell models. |
 | CI time | The last `.ci/run` took 42 minutes on an 8-core machine, in a fresh clone whose compiler cache held part of an interrupted earlier run, so a cold run takes longer. The aim is half an hour. Most of it is Verilator builds: the two harnesses, the two coverage harnesses and a harness rebuild for each top-level mutant. |
 | Coverage | Only line and branch-arm coverage is collected, not toggle or expression coverage. Four cover points of the unit checkers, outside the test plan's list, are never hit: a four-beat output element (`c_long`, 8 layers of 256-QAM), a full output FIFO, all eight R slots of tenant 0 in use, and all 256 reorder entries of tenant 0 in use. `doc/verification.rst` lists the uncovered branches and the stimulus each needs. |
