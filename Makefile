@@ -162,8 +162,11 @@ SYN_VARIANT ?= base
 SYN_TOP_PARAMS ?=
 syn_netlist = $(1)/results/asap7/$(2)/$(3)/1_2_yosys.v
 IS_TOP := $(filter $(DESIGN),$(SYN_TOPS))
-STA_NETLISTS = $(call syn_netlist,$(SYN_WORK),$(DESIGN),$(SYN_VARIANT)) \
-  $(if $(IS_TOP),$(call syn_netlist,$(ENGINE_WORK),spt_engine,base))
+STA_NETLISTS = build/sta/$(DESIGN).v $(if $(IS_TOP),$(call syn_netlist,$(ENGINE_WORK),spt_engine,base))
+
+# yosys writes the black box with its EngineIndex override, which the engine netlist has no port for
+# and OpenSTA cannot parse, so the override is dropped from the top netlist
+strip_engine_params = perl -0pe 's/\bspt_engine\s*\#\(\s*\.EngineIndex\([^()]*\)\s*\)/spt_engine/g' $(1) > $(2)
 ORFS_TOP = $(ORFS) FLOW_VARIANT=$(SYN_VARIANT) $(if $(IS_TOP),SYNTH_BLACKBOXES=spt_engine) \
   $(if $(SYN_TOP_PARAMS),VERILOG_TOP_PARAMS="$(SYN_TOP_PARAMS)")
 
@@ -182,6 +185,7 @@ STA_UNITS_spt_top_array := $(STA_UNITS_spt_top_reduced) qrd u_core.g_array.u_qrd
 # setup at the slow corner and hold at the fast corner of the stitched netlists, with no wires
 sta:
 	@mkdir -p build/sta
+	$(call strip_engine_params,$(call syn_netlist,$(SYN_WORK),$(DESIGN),$(SYN_VARIANT)),build/sta/$(DESIGN).v)
 	SPT_DESIGN=$(DESIGN) SPT_NETLISTS="$(STA_NETLISTS)" SPT_SDC=$(CURDIR)/syn/constraint.sdc \
 	  SPT_UNITS="$(STA_UNITS_$(DESIGN))" sta -exit syn/sta_stitched.tcl 2>&1 | grep -v '^Warning' \
 	  | tee build/sta/$(DESIGN).txt; test $${PIPESTATUS[0]} -eq 0
@@ -197,8 +201,7 @@ NETSIM_TEST ?= --test=random --tenants=1 --layers=4 --qam=16 --elems=64 --group=
 CELL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 CELL_MODELS = $(wildcard $(CELL_DIR)/*RVT*.v) $(CELL_DIR)/empty.v
 MACRO_MODELS := $(wildcard dv/netlist/fakeregfile_*.v)
-NETSIM_NETLISTS = $(call syn_netlist,$(SYN_WORK),spt_top_reduced,$(NETSIM_VARIANT)) \
-  $(call syn_netlist,$(ENGINE_WORK),spt_engine,base)
+NETSIM_NETLISTS = $(NETSIM)/spt_top_reduced.v $(call syn_netlist,$(ENGINE_WORK),spt_engine,base)
 
 .PHONY: netsim netsim-synth netsim-macros netsim-harness netsim-reset
 
@@ -208,6 +211,8 @@ netsim-synth:
 	$(MAKE) synth DESIGN=spt_top_reduced SYN_VARIANT=$(NETSIM_VARIANT) SYN_TOP_PARAMS="EngineCount $(NETSIM_ENGINES)"
 
 netsim-macros:
+	@mkdir -p $(NETSIM)
+	$(call strip_engine_params,$(call syn_netlist,$(SYN_WORK),spt_top_reduced,$(NETSIM_VARIANT)),$(NETSIM)/spt_top_reduced.v)
 	python3 dv/netlist/check_macros.py --platform $(FLOW_HOME)/platforms/asap7 $(MACRO_MODELS)
 
 # one top-level test of the harness against the model
