@@ -122,13 +122,15 @@ so they are far above those of an idle machine.
 
 | Run | Cells | Area (um^2) | Macros | Run time | Peak memory | Command |
 | --- | --- | --- | --- | --- | --- | --- |
+| `spt_top_reduced` without its engines | 155,574 | 56,866 | 304 | 110 min | 0.99 GB | `make synth DESIGN=spt_top_reduced` |
 | `spt_engine` (one of 16) | 233,611 | 36,326 | 79 | 47 min | 1.1 GB | `make synth DESIGN=spt_engine` |
 | `spt_egress` | 27,589 | 23,373 | 96 | 28 min | 0.21 GB | `make synth DESIGN=spt_egress` |
 | `spt_desc` | 14,583 | 6,298 | 56 | 2.3 min | 0.19 GB | `make synth DESIGN=spt_desc` |
 | `spt_csr` | 13,797 | 1,913 | 0 | 3.5 min | 0.19 GB | `make synth DESIGN=spt_csr` |
 | `spt_sched` | 13,455 | 1,665 | 0 | 2.8 min | 0.24 GB | `make synth DESIGN=spt_sched` |
 
-Sixteen engines come to about 3.74 million cells and 581,000 um^2 before the rest of the top.
+Sixteen engines come to about 3.74 million cells and 581,000 um^2, so the reduced build is about
+3.89 million cells and 638,000 um^2 in all.
 
 The engine netlist alone, timed with the SDC's port delays on the engine ports, took 40 minutes and
 1.1 GB in OpenSTA. Its results at 384 MHz are below.
@@ -165,8 +167,8 @@ runner reads. Targets missed and checks not run are listed here.
 | --- | --- |
 | `top_frontend_share` | Fails (0.83 of half the front-end cycles for the 8-layer tenant, needs 0.95). At its load the load bus, not the front end, limits the rate, so the run cannot show the front-end share. `unit_spt_qrd_share` and `unit_spt_rot` show it at each unit. |
 | Layout | `make pnr DESIGN=spt_desc` (14,583 cells after synthesis and 56 `fakeregfile_32x46` macros) routes every net with no router DRC violation and meets setup at the slow corner (worst slack +553 ps), but two hold endpoints fail at the fast corner, worst -0.98 ps, at the write port of a `fakeregfile_32x46` macro. The other units and the full design have not been taken through the layout flow. |
-| Full-size synthesis | The engine netlist is complete, but neither top has finished synthesis around it. On the shared machine the first `spt_top_array` run was killed by the out-of-memory killer at 4.9 GB after 12 minutes, in the coarse optimization passes. The rerun was stopped by a termination signal in the technology-mapping passes after about 100 minutes, and the `spt_top_reduced` run was still in ABC mapping after 110 minutes. Per-unit runs of `spt_rstore`, `spt_ingress`, `spt_qrd`, `spt_rot`, `spt_rts` and `spt_llr` have not been made. |
-| Full-size timing | `make sta` of the stitched netlists has not been run for either build, because neither top netlist exists. The engine alone needs 1.1 GB in OpenSTA, so a stitched top needs roughly 16 GB. |
+| Full-size synthesis | `spt_top_array` has no netlist. On the shared machine its first run was killed by the out-of-memory killer at 4.9 GB after 12 minutes, in the coarse optimization passes, and the rerun was stopped by a termination signal in the technology-mapping passes after about 100 minutes. The `spt_top_reduced` netlist is written, but the flow's last synthesis step fails because OpenSTA cannot parse the parameter that yosys writes on the engine black box. `make sta` and `make netsim` remove that parameter first. Per-unit runs of `spt_rstore`, `spt_ingress`, `spt_qrd`, `spt_rot`, `spt_rts` and `spt_llr` have not been made. |
+| Full-size timing | `make sta` of the stitched netlists has not been run for either build. The engine alone needs 1.1 GB in OpenSTA, so a stitched top needs roughly 16 GB, which the shared machine did not have free. |
 | `spt_rts` setup | Fails at the slow corner by 1170.5 ps in `make sta DESIGN=spt_engine`. The read address of the lambda RAM (`u_lambda_ram`, 78 `fakeregfile_32x46` macros) starts at `rts_tse_list_rd_ctx_o`, crosses a chain of 32 buffers that ABC built for its fanout (1.65 ns), and ends in one AO221 gate that drives 52 macro address pins (1.71 ns). The fix is to register the RAM read address a cycle earlier, replicated per group of macro columns. It has not been made, so the path has had no attempt. |
 | `spt_tse` hold | Fails at the fast corner by 1.9 ps at the write port of a `fakeregfile_128x64` macro of the leaf list (`u_path_ram`), whose hold time is 50 ps. Hold buffering in the layout flow is expected to fix it. |
 | Netlist simulation | `make netsim-synth` and `make netsim` are written, but the netlist has not been run through the harness test or the reset from X in Icarus. The harness runs the netlist in Verilator because Verilator 5.052 accepts the platform's UDP cell models. |
