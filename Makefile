@@ -170,9 +170,10 @@ strip_engine_params = perl -0pe 's/\bspt_engine\s*\#\(\s*\.EngineIndex\([^()]*\)
 ORFS_TOP = $(ORFS) FLOW_VARIANT=$(SYN_VARIANT) $(if $(IS_TOP),SYNTH_BLACKBOXES=spt_engine) \
   $(if $(SYN_TOP_PARAMS),VERILOG_TOP_PARAMS="$(SYN_TOP_PARAMS)")
 
+# a top stops at its netlist, because the flow's database step cannot read the black-box parameter
 synth:
 	$(if $(IS_TOP),$(MAKE) synth DESIGN=spt_engine SYN_WORK=$(ENGINE_WORK) SYN_VARIANT=base SYN_TOP_PARAMS=)
-	$(ORFS_TOP) synth
+	$(ORFS_TOP) $(if $(IS_TOP),$(call syn_netlist,$(SYN_WORK),$(DESIGN),$(SYN_VARIANT)),synth)
 
 # endpoint patterns of each unit, for the per-unit slack of the stitched netlist
 STA_UNITS_spt_engine := tse u_tse.* rts u_rts.* llr u_llr.*

@@ -167,7 +167,7 @@ runner reads. Targets missed and checks not run are listed here.
 | --- | --- |
 | `top_frontend_share` | Fails (0.83 of half the front-end cycles for the 8-layer tenant, needs 0.95). At its load the load bus, not the front end, limits the rate, so the run cannot show the front-end share. `unit_spt_qrd_share` and `unit_spt_rot` show it at each unit. |
 | Layout | `make pnr DESIGN=spt_desc` (14,583 cells after synthesis and 56 `fakeregfile_32x46` macros) routes every net with no router DRC violation and meets setup at the slow corner (worst slack +553 ps), but two hold endpoints fail at the fast corner, worst -0.98 ps, at the write port of a `fakeregfile_32x46` macro. The other units and the full design have not been taken through the layout flow. |
-| Full-size synthesis | `spt_top_array` has no netlist. On the shared machine its first run was killed by the out-of-memory killer at 4.9 GB after 12 minutes, in the coarse optimization passes, and the rerun was stopped by a termination signal in the technology-mapping passes after about 100 minutes. The `spt_top_reduced` netlist is written, but the flow's last synthesis step fails because OpenSTA cannot parse the parameter that yosys writes on the engine black box. `make sta` and `make netsim` remove that parameter first. Per-unit runs of `spt_rstore`, `spt_ingress`, `spt_qrd`, `spt_rot`, `spt_rts` and `spt_llr` have not been made. |
+| Full-size synthesis | `spt_top_array` has no netlist. On the shared machine its first run was killed by the out-of-memory killer at 4.9 GB after 12 minutes, in the coarse optimization passes, and the rerun was stopped by a termination signal in the technology-mapping passes after about 100 minutes. The `spt_top_reduced` netlist is written. The flow's database step after it fails because OpenSTA cannot parse the parameter that yosys writes on the engine black box, so `make synth` of a top now stops at the netlist, and `make sta` and `make netsim` remove that parameter first. Per-unit runs of `spt_rstore`, `spt_ingress`, `spt_qrd`, `spt_rot`, `spt_rts` and `spt_llr` have not been made. |
 | Full-size timing | `make sta` of the stitched netlists has not been run for either build. The engine alone needs 1.1 GB in OpenSTA, so a stitched top needs roughly 16 GB, which the shared machine did not have free. |
 | `spt_rts` setup | Fails at the slow corner by 1170.5 ps in `make sta DESIGN=spt_engine`. The read address of the lambda RAM (`u_lambda_ram`, 78 `fakeregfile_32x46` macros) starts at `rts_tse_list_rd_ctx_o`, crosses a chain of 32 buffers that ABC built for its fanout (1.65 ns), and ends in one AO221 gate that drives 52 macro address pins (1.71 ns). The fix is to register the RAM read address a cycle earlier, replicated per group of macro columns. It has not been made, so the path has had no attempt. |
 | `spt_tse` hold | Fails at the fast corner by 1.9 ps at the write port of a `fakeregfile_128x64` macro of the leaf list (`u_path_ram`), whose hold time is 50 ps. Hold buffering in the layout flow is expected to fix it. |
