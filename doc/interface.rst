@@ -337,6 +337,11 @@ The global page is at 0x0000. Tenant t's page is at 0x1000 * (t+1).
      - RO
      - 0
      - [31] valid, [11:8] fault code, [7:0] tag of the last faulted job
+   * - 0x038
+     - CTX_HELD
+     - RO
+     - 0
+     - [7:0] engine contexts the tenant holds (0 to 128)
    * - 0x040
      - IRQ_STATUS
      - RW1C
@@ -388,6 +393,14 @@ are 32 bits and wrap. Writing a counter clears it. An increment in the same cycl
 is applied after the clear, so the counter then holds that increment. Writing 1 to an IRQ_STATUS bit
 in the same cycle as the event that sets it leaves the bit set. The staging registers keep their
 values after a submit, so a driver rewrites only the fields that change.
+
+CTX_HELD counts the contexts that the tenant holds as defined under Engine-cycle accounting and
+scheduling, from the issue of an element until its context is reported free. An issue adds one to
+the count from the next cycle, and each context reported free subtracts one. A read returns the count
+of the cycle after its AR handshake, so it includes every issue up to and including the handshake
+cycle.
+The count exceeds CTX_QUOTA only by contexts taken from the lendable pool, or after CTX_QUOTA has
+been written below it. It is 0 when a tenant reset ends.
 
 Jobs
 ----

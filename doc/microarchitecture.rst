@@ -85,6 +85,10 @@ AXI4-Lite slave, the registers of the interface specification, counters, fault l
      - in
      - 4 x 5
      - node expansions this cycle
+   * - ``sch_csr_ctx_held_i``
+     - in
+     - 4 x 8
+     - contexts each tenant holds (CTX_HELD)
    * - ``egr_csr_elem_out_i``, ``egr_csr_exhausted_i``
      - in
      - 4, 4
@@ -419,6 +423,10 @@ free.
      - out
      - 4 x 5
      - node expansions of the tenant this cycle
+   * - ``sch_csr_ctx_held_o``
+     - out
+     - 4 x 8
+     - flop, the contexts the tenant holds
    * - ``sch_eng_credit_o``
      - out
      - 4

@@ -31,13 +31,14 @@ module spt_backend
     input  logic                  m_axis_llr_tready_i,
     input  logic [NumTenants-1:0] llr_tenant_ready_i,
 
-    output logic                              egr_desc_sent_valid_o,
-    output spt_tenant_t                       egr_desc_sent_tenant_o,
-    output spt_tag_t                          egr_desc_sent_tag_o,
-    output logic        [NumTenants-1:0][4:0] sch_csr_nodes_o,
-    output logic        [NumTenants-1:0]      egr_csr_elem_out_o,
-    output logic        [NumTenants-1:0]      egr_csr_exhausted_o,
-    output logic        [NumTenants-1:0]      backend_csr_flush_done_o
+    output logic                                        egr_desc_sent_valid_o,
+    output spt_tenant_t                                 egr_desc_sent_tenant_o,
+    output spt_tag_t                                    egr_desc_sent_tag_o,
+    output logic        [NumTenants-1:0][          4:0] sch_csr_nodes_o,
+    output logic        [NumTenants-1:0][CtxQuotaW-1:0] sch_csr_ctx_held_o,
+    output logic        [NumTenants-1:0]                egr_csr_elem_out_o,
+    output logic        [NumTenants-1:0]                egr_csr_exhausted_o,
+    output logic        [NumTenants-1:0]                backend_csr_flush_done_o
 );
 
   logic             [NumTenants-1:0]                 sto_sch_head_valid;
@@ -127,6 +128,7 @@ module spt_backend
       .sto_sch_load_start_ctx_i   (sto_eng_load.ctx),
       .sch_eng_credit_o           (sch_eng_credit),
       .sch_csr_nodes_o            (sch_csr_nodes_o),
+      .sch_csr_ctx_held_o         (sch_csr_ctx_held_o),
       .sch_csr_flush_done_o       (sch_csr_flush_done)
   );
 

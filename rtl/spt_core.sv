@@ -94,6 +94,7 @@ module spt_core
   logic           [NumTenants-1:0]                  ing_csr_elem_in;
   logic           [NumTenants-1:0][            1:0] ing_csr_drop;
   logic           [NumTenants-1:0][            4:0] sch_csr_nodes;
+  logic           [NumTenants-1:0][  CtxQuotaW-1:0] sch_csr_ctx_held;
   logic           [NumTenants-1:0]                  egr_csr_elem_out;
   logic           [NumTenants-1:0]                  egr_csr_exhausted;
   logic                                             egr_desc_sent_valid;
@@ -197,6 +198,7 @@ module spt_core
       .ing_csr_elem_in_i       (ing_csr_elem_in),
       .ing_csr_drop_i          (ing_csr_drop),
       .sch_csr_nodes_i         (sch_csr_nodes),
+      .sch_csr_ctx_held_i      (sch_csr_ctx_held),
       .egr_csr_elem_out_i      (egr_csr_elem_out),
       .egr_csr_exhausted_i     (egr_csr_exhausted),
       .flush_done_i            (flush_done),
@@ -473,6 +475,7 @@ module spt_core
       .egr_desc_sent_tenant_o     (egr_desc_sent_tenant),
       .egr_desc_sent_tag_o        (egr_desc_sent_tag),
       .sch_csr_nodes_o            (sch_csr_nodes),
+      .sch_csr_ctx_held_o         (sch_csr_ctx_held),
       .egr_csr_elem_out_o         (egr_csr_elem_out),
       .egr_csr_exhausted_o        (egr_csr_exhausted),
       .backend_csr_flush_done_o   (backend_csr_flush_done)

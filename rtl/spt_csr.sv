@@ -44,6 +44,7 @@ module spt_csr
     input  logic        [NumTenants-1:0]                  ing_csr_elem_in_i,
     input  logic        [NumTenants-1:0][            1:0] ing_csr_drop_i,
     input  logic        [NumTenants-1:0][            4:0] sch_csr_nodes_i,
+    input  logic        [NumTenants-1:0][  CtxQuotaW-1:0] sch_csr_ctx_held_i,
     input  logic        [NumTenants-1:0]                  egr_csr_elem_out_i,
     input  logic        [NumTenants-1:0]                  egr_csr_exhausted_i,
     input  logic        [NumTenants-1:0]                  flush_done_i,
@@ -479,6 +480,7 @@ module spt_csr
         .elem_in_i    (ing_csr_elem_in_i[t]),
         .drop_i       (ing_csr_drop_i[t]),
         .nodes_i      (sch_csr_nodes_i[t]),
+        .ctx_held_i   (sch_csr_ctx_held_i[t]),
         .elem_out_i   (egr_csr_elem_out_i[t]),
         .exhausted_i  (egr_csr_exhausted_i[t]),
         .irq_o        (irq_o[t])

@@ -26,6 +26,7 @@ module spt_csr_tenant
     input  logic                         elem_in_i,
     input  logic       [            1:0] drop_i,
     input  logic       [            4:0] nodes_i,
+    input  logic       [  CtxQuotaW-1:0] ctx_held_i,
     input  logic                         elem_out_i,
     input  logic                         exhausted_i,
     output logic                         irq_o
@@ -46,6 +47,7 @@ module spt_csr_tenant
   localparam logic [11:0] RegDoneCount = 12'h02C;
   localparam logic [11:0] RegLastDone = 12'h030;
   localparam logic [11:0] RegLastFault = 12'h034;
+  localparam logic [11:0] RegCtxHeld = 12'h038;
   localparam logic [11:0] RegIrqStatus = 12'h040;
   localparam logic [11:0] RegIrqEnable = 12'h044;
   localparam logic [11:0] RegCounterBase = 12'h050;
@@ -225,6 +227,7 @@ module spt_csr_tenant
       RegDoneCount:  rd_data_o = done_count_q;
       RegLastDone:   rd_data_o = {last_done_q.valid, 19'd0, last_done_q.fault, last_done_q.tag};
       RegLastFault:  rd_data_o = {last_fault_q.valid, 19'd0, last_fault_q.fault, last_fault_q.tag};
+      RegCtxHeld:    rd_data_o = AxilDataW'(ctx_held_i);
       RegIrqStatus:  rd_data_o = AxilDataW'(irq_status_q);
       RegIrqEnable:  rd_data_o = AxilDataW'(irq_enable_q);
       default: begin

@@ -30,9 +30,10 @@ module spt_sched
     input logic [ EngineW-1:0] sto_sch_load_start_engine_i,
     input logic [ContextW-1:0] sto_sch_load_start_ctx_i,
 
-    output logic [NumTenants-1:0]      sch_eng_credit_o,
-    output logic [NumTenants-1:0][4:0] sch_csr_nodes_o,
-    output logic [NumTenants-1:0]      sch_csr_flush_done_o
+    output logic [NumTenants-1:0]                sch_eng_credit_o,
+    output logic [NumTenants-1:0][          4:0] sch_csr_nodes_o,
+    output logic [NumTenants-1:0][CtxQuotaW-1:0] sch_csr_ctx_held_o,
+    output logic [NumTenants-1:0]                sch_csr_flush_done_o
 );
 
   localparam int unsigned ChargeW = 8;
@@ -256,6 +257,7 @@ module spt_sched
   assign sch_sto_issue_rob_o    = rob_alloc_q[issue_tenant];
   assign sch_eng_credit_o       = credit_q;
   assign sch_csr_nodes_o        = nodes_q;
+  assign sch_csr_ctx_held_o     = held;
   assign sch_csr_flush_done_o   = flush_done_q;
 
 endmodule

@@ -152,6 +152,10 @@
 #define SPT_LAST_FAULT_TAG_MASK      0x000000FFu
 #define SPT_LAST_FAULT_TAG_SHIFT     0u
 
+#define SPT_CTX_HELD                 0x038u
+#define SPT_CTX_HELD_MASK            0x000000FFu
+#define SPT_CTX_HELD_RESET           0u
+
 #define SPT_IRQ_STATUS               0x040u
 #define SPT_IRQ_STATUS_RESET         0u
 #define SPT_IRQ_ENABLE               0x044u

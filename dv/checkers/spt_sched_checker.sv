@@ -147,6 +147,14 @@ module spt_sched_checker
     assert property (rob_free[t] && !cfg.tenant_flush[t] |-> rob_used[t] != '0);
     a_held_range :
     assert property (held[t] <= CtxQuotaW'(TotalContexts));
+    a_held_rise :
+    assert property (held[t] > $past(
+        held[t]
+    ) |-> held[t] == $past(
+        held[t]
+    ) + 1'b1 && $past(
+        issue_valid && issue_tenant == spt_tenant_t'(t)
+    ));
     a_nodes_range :
     assert property (nodes[t] <= 5'(EngineCount));
     a_nodes_flush :

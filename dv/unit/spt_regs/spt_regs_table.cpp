@@ -64,6 +64,7 @@ void build_table() {
     add(t, SPT_DONE_COUNT, SPT_DONE_COUNT_RESET, KindReadOnly, 0);
     add(t, SPT_LAST_DONE, SPT_LAST_DONE_RESET, KindReadOnly, 0);
     add(t, SPT_LAST_FAULT, SPT_LAST_FAULT_RESET, KindReadOnly, 0);
+    add(t, SPT_CTX_HELD, SPT_CTX_HELD_RESET, KindReadOnly, 0);
     add(t, SPT_IRQ_STATUS, SPT_IRQ_STATUS_RESET, KindReadOnly, 0);
     add(t, SPT_IRQ_ENABLE, SPT_IRQ_ENABLE_RESET, KindReadWrite,
         SPT_IRQ_DONE_MASK | SPT_IRQ_FAULT_MASK);
@@ -119,6 +120,7 @@ extern "C" int spt_regs_offset(int which) {
     case 8: return (int)SPT_DONE_COUNT;
     case 9: return (int)SPT_BUILD;
     case 10: return (int)SPT_TENANT_RST;
+    case 12: return (int)SPT_CTX_HELD;
     default: return (int)SPT_TENANT_EN;
   }
 }
@@ -153,6 +155,7 @@ extern "C" int spt_regs_field(int which, int value) {
     case 15: return (int)field(word, SPT_BUILD_CONTEXTS_MASK, SPT_BUILD_CONTEXTS_SHIFT);
     case 16: return (int)field(word, SPT_BUILD_REDUCED_MASK, SPT_BUILD_REDUCED_SHIFT);
     case 17: return (int)(word & SPT_IRQ_DONE_MASK ? 1 : 0);
+    case 19: return (int)(word & SPT_CTX_HELD_MASK);
     default: return (int)(word & SPT_IRQ_FAULT_MASK ? 1 : 0);
   }
 }

@@ -45,6 +45,7 @@ module tb_spt_regs;
   localparam int OffsetBuild = 9;
   localparam int OffsetTenantRst = 10;
   localparam int OffsetTenantEn = 11;
+  localparam int OffsetCtxHeld = 12;
 
   // fields decoded by the header
   localparam int FieldLogValid = 0;
@@ -66,6 +67,7 @@ module tb_spt_regs;
   localparam int FieldReduced = 16;
   localparam int FieldIrqDone = 17;
   localparam int FieldIrqFault = 18;
+  localparam int FieldCtxHeld = 19;
 
   logic                                          clk = 1'b0;
   logic                                          rst_n = 1'b1;
@@ -104,6 +106,7 @@ module tb_spt_regs;
   logic        [NumTenants-1:0]                  elem_in = '0;
   logic        [NumTenants-1:0][            1:0] drop = '0;
   logic        [NumTenants-1:0][            4:0] nodes = '0;
+  logic        [NumTenants-1:0][  CtxQuotaW-1:0] ctx_held = '0;
   logic        [NumTenants-1:0]                  elem_out = '0;
   logic        [NumTenants-1:0]                  exhausted = '0;
   logic        [NumTenants-1:0]                  irq;
@@ -154,6 +157,7 @@ module tb_spt_regs;
       .ing_csr_elem_in_i       (elem_in),
       .ing_csr_drop_i          (drop),
       .sch_csr_nodes_i         (nodes),
+      .sch_csr_ctx_held_i      (ctx_held),
       .egr_csr_elem_out_i      (elem_out),
       .egr_csr_exhausted_i     (exhausted),
       .flush_done_i            (flush_done),
@@ -470,6 +474,58 @@ module tb_spt_regs;
     write_expect("restore enable", enable, 0, RespOkay);
   endtask
 
+  // context counts pass straight through and ignore writes
+  task automatic check_context_count();
+    int address;
+    int expected;
+    int data;
+    logic [1:0] resp;
+    for (int tenant = 0; tenant < NumTenants; tenant++) begin
+      ctx_held[tenant] <= CtxQuotaW'(TotalContexts - 37 * tenant);
+    end
+    for (int tenant = 0; tenant < NumTenants; tenant++) begin
+      address  = spt_regs_tenant_address(tenant, spt_regs_offset(OffsetCtxHeld));
+      expected = TotalContexts - 37 * tenant;
+      axil_read(address, data, resp);
+      check($sformatf("context count response of tenant %0d", tenant), int'(resp), int'(RespOkay));
+      check($sformatf("context count of tenant %0d", tenant), spt_regs_field(FieldCtxHeld, data),
+            expected);
+      check($sformatf("context count word of tenant %0d", tenant), data, expected);
+      write_expect($sformatf("context count write of tenant %0d", tenant), address, '1, RespOkay);
+      read_expect($sformatf("context count after a write of tenant %0d", tenant), address,
+                  expected);
+    end
+  endtask
+
+  // a read returns the count of the cycle after its address handshake
+  task automatic check_context_read_cycle();
+    int address;
+    address = spt_regs_tenant_address(2, spt_regs_offset(OffsetCtxHeld));
+    @(posedge clk);
+    #1;
+    araddr      = AxilAddrW'(address);
+    arvalid     = 1'b1;
+    ctx_held[2] = CtxQuotaW'(11);
+    check("ARREADY in the handshake cycle", int'(arready), 1);
+    @(posedge clk);
+    #1;
+    arvalid     = 1'b0;
+    ctx_held[2] = CtxQuotaW'(22);
+    @(posedge clk);
+    #1;
+    ctx_held[2] = CtxQuotaW'(33);
+    rready      = 1'b1;
+    while (!rvalid) begin
+      @(posedge clk);
+      #1;
+    end
+    check("count of the cycle after the handshake", int'(rdata), 22);
+    @(posedge clk);
+    #1;
+    rready   = 1'b0;
+    ctx_held = '0;
+  endtask
+
   // fault codes of the header against the package
   task automatic check_fault_codes();
     spt_fault_e code;
@@ -489,7 +545,7 @@ module tb_spt_regs;
         'h002C,
         'h0080,
         'h0FFC,
-        'h1038,
+        'h103C,
         'h104C,
         'h106C,
         'h4FFC,
@@ -514,6 +570,8 @@ module tb_spt_regs;
     check_fields();
     check_irq_clear();
     check_tenant_reset();
+    check_context_count();
+    check_context_read_cycle();
     check_fault_codes();
     check_unmapped();
 
