@@ -52,6 +52,7 @@ constexpr uint32_t queue = 0x028;
 constexpr uint32_t done_count = 0x02C;
 constexpr uint32_t last_done = 0x030;
 constexpr uint32_t last_fault = 0x034;
+constexpr uint32_t ctx_held = 0x038;
 constexpr uint32_t irq_status = 0x040;
 constexpr uint32_t irq_enable = 0x044;
 constexpr uint32_t elems_in = 0x050;

@@ -4,6 +4,7 @@
 #include <vector>
 
 #include "bench.h"
+#include "context_watch.h"
 #include "options.h"
 
 namespace tb {
@@ -16,6 +17,8 @@ constexpr int kLenderElements = 128;
 constexpr int kProbeElements = 64;
 constexpr double kLowSnrDb = 0.0;
 constexpr uint64_t kSettleCycles = 10000;
+constexpr uint32_t kQuota = 32;
+constexpr uint64_t kWatchPeriod = 256;
 
 JobSpec low_snr(JobSpec spec) {
   spec.desc.nvar = noise_code(kLowSnrDb);
@@ -253,13 +256,21 @@ int test_no_lending(Bench& bench) {
   bench.clear_stats();
   enable_tenants(bench, mask);
   bench.set_checking(true);
+  ContextWatch watch(bench, kWatchPeriod);
+  for (int tenant = 0; tenant < kTenants; ++tenant) {
+    watch.set_limit(tenant, tenant == lender || tenant == probe ? kQuota : 0);
+  }
   JobSpec lender_spec = low_snr(base_spec(opt, 64));
   lender_spec.desc.elems = kLenderElements;
   lender_spec.desc.budget = kLendLimitReset;
   Job& lender_job = bench.add_job(lender, lender_spec);
   Job* lent = &lender_job;
-  bench.run_until(
-      [lent] { return lent->closed[size_t(Stream::antenna)] && lent->closed[size_t(Stream::channel)]; },
+  bool reduced = bench.reduced();
+  watch.run_until(
+      [lent, reduced] {
+        if (reduced) return lent->closed[size_t(Stream::frontend)];
+        return lent->closed[size_t(Stream::antenna)] && lent->closed[size_t(Stream::channel)];
+      },
       opt.max_cycles, "tenant 0's input");
   uint64_t probe_start = bench.now();
   if (bench.stats(lender).elements >= uint64_t(kLenderElements)) {
@@ -267,7 +278,7 @@ int test_no_lending(Bench& bench) {
   }
   bench.gen().rng().seed(opt.seed + 1);
   bench.add_job(probe, probe_spec);
-  bench.run_until([&] { return bench.tenant_idle(probe); }, opt.max_cycles, "the probe job beside tenant 0");
+  watch.run_until([&] { return bench.tenant_idle(probe); }, opt.max_cycles, "the probe job beside tenant 0");
   double busy = mean_of(bench.stats(probe).latencies);
   uint64_t lender_left = uint64_t(kLenderElements) - bench.stats(lender).elements;
   close_run(bench, "probe job beside tenant 0");
@@ -283,15 +294,23 @@ int test_no_lending(Bench& bench) {
   std::printf("tenant 0: %llu elements at budget %u, %llu exhausted, %llu not yet sent when the probe job ended\n",
               (unsigned long long)bench.stats(lender).elements, kLendLimitReset,
               (unsigned long long)bench.stats(lender).exhausted, (unsigned long long)lender_left);
-  std::printf("tenant 0 context count: no register or counter shows the contexts a tenant holds, so it is not "
-              "read back; peak node rate %u per 1000 cycles\n",
-              peak);
+  watch.print("contexts held beside tenant 0");
+  std::printf("tenant 0 peak node rate %u per 1000 cycles, CTX_HELD at its quota of %u in %llu of %llu reads\n",
+              peak, kQuota, (unsigned long long)watch.reads_at(lender, kQuota),
+              (unsigned long long)watch.reads(lender));
   double ratio = idle > 0 ? busy / idle : 0.0;
   std::printf("probe job latency %.0f cycles with tenant 0 idle, %.0f beside tenant 0 (from cycle %llu), "
               "ratio %.3f\n",
               idle, busy, (unsigned long long)probe_start, ratio);
 
   if (!bench.stats(lender).exhausted) bench.fail("no element of tenant 0 spent its budget");
+  if (watch.peak(lender) != kQuota) {
+    bench.fail("tenant 0 held at most " + std::to_string(watch.peak(lender)) + " contexts, never its quota of " +
+               std::to_string(kQuota));
+  }
+  for (int tenant = 0; tenant < kTenants; ++tenant) {
+    if (!watch.reads(tenant)) bench.fail("CTX_HELD of tenant " + std::to_string(tenant) + " was never read");
+  }
   if (lender_left == 0) bench.fail("tenant 0 had finished before the probe job did, so nothing overlapped");
   if (idle <= 0 || busy <= 0) bench.fail("a probe job latency was not measured");
   if (opt.require_latency > 0 && ratio > opt.require_latency) {

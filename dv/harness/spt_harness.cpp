@@ -202,7 +202,7 @@ int test_csr(Bench& bench) {
     bench.expect_read(reg::clip(tenant), 64, "CLIP reset" + who);
     bench.expect_read(reg::rts_thr(tenant), 8, "RTS_THR reset" + who);
     uint32_t page = reg::page(tenant);
-    for (uint32_t offset = 0; offset <= reg::last_fault; offset += 4) {
+    for (uint32_t offset = 0; offset <= reg::ctx_held; offset += 4) {
       bench.expect_read(page + offset, 0, "tenant page reset" + who);
     }
     for (uint32_t offset = reg::irq_status; offset <= reg::refused; offset += 4) {
@@ -244,9 +244,11 @@ int test_csr(Bench& bench) {
   bench.expect_write(page + reg::elems_in, 0, kOkay, "counter clear");
   bench.expect_write(reg::id, 0, kOkay, "write to a read-only register");
   bench.expect_read(reg::id, 0x5350544D, "ID after a write");
+  bench.expect_write(page + reg::ctx_held, 0xFF, kOkay, "write to CTX_HELD");
+  bench.expect_read(page + reg::ctx_held, 0, "CTX_HELD after a write");
 
   // unmapped addresses
-  uint32_t holes[] = {0x0024, 0x002C, 0x0080, 0x0FFC, 0x1038, 0x106C, 0x1FFC, 0x5000, 0x8000, 0xFFFC};
+  uint32_t holes[] = {0x0024, 0x002C, 0x0080, 0x0FFC, 0x103C, 0x106C, 0x1FFC, 0x5000, 0x8000, 0xFFFC};
   for (uint32_t addr : holes) {
     bench.read(addr, [&bench, addr](uint32_t resp, uint32_t data) {
       if (resp != kSlverr) bench.fail("read of unmapped " + std::to_string(addr) + " not answered SLVERR");
@@ -697,6 +699,8 @@ int test_lone_tenant(Bench& bench);
 int test_frontend_share(Bench& bench);
 int test_mixed_layers(Bench& bench);
 int test_format(Bench& bench);
+int test_tenant_reconfig(Bench& bench);
+int test_lending(Bench& bench);
 
 }  // namespace tb
 
@@ -735,6 +739,8 @@ int main(int argc, char** argv) {
       {"frontend_share", test_frontend_share},
       {"mixed_layers", test_mixed_layers},
       {"format", test_format},
+      {"tenant_reconfig", test_tenant_reconfig},
+      {"lending", test_lending},
   };
   for (const char* kind : {"early_last", "early_last_boundary", "late_last", "cut", "wrong_tag", "overrun"}) {
     std::string name = kind;
