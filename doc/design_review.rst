@@ -91,7 +91,9 @@ last column names the test or run that covers it, or says that none exists yet.
      - high
      - Contexts of an enabled tenant are never lent; only elements within the lending limit use the
        pool of disabled tenants' contexts.
-     - ``top_isolation`` (the hog uses the largest budget)
+     - ``top_isolation`` (the hog uses the largest budget); ``top_lending`` (CTX_HELD of a tenant
+       within the lending limit must reach its quota plus the disabled tenants' pool and never pass
+       it, and a tenant above the limit must never pass its quota)
    * - 11
      - The six-stage search pipeline may not fit 2.6 ns.
      - medium
@@ -121,5 +123,6 @@ last column names the test or run that covers it, or says that none exists yet.
      - high
      - Contexts of an enabled tenant are never lent.
      - ``top_no_lending``, in which the job latency of a newly active tenant rises 1.4 % beside a
-       tenant running budget-512 elements. The contexts a tenant holds are not visible at the
-       registers, so they are not read back
+       tenant running budget-512 elements; the test also reads CTX_HELD every 256 cycles and requires
+       that tenant to reach its quota of 32 and never pass it while the enabled idle tenants hold
+       none

@@ -13,8 +13,8 @@ Tests are listed in ``dv/tests/array.list`` and ``dv/tests/reduced.list``, one p
 its own name as the seed, except the two runs of the command given in the requirements, which keep
 its seed of 11. ``make test VARIANT=array`` and ``make test VARIANT=reduced`` run them.
 Every top-level test in the array list has a counterpart in the reduced list with the prefix
-``top_reduced_``, except ``top_chan_ahead``, which needs the channel stream, and the share, lending
-and lone-tenant runs, which measure the array build only.
+``top_reduced_``, except ``top_chan_ahead``, which needs the channel stream, and the share and
+lone-tenant runs, which measure the array build only.
 
 Features
 --------
@@ -76,6 +76,15 @@ leaves exactly once, in order, and bit-exact.
    * - tenant reset in mid-traffic while the others run, then reconfiguration
      - Tenant reset
      - ``top_tenant_reset``
+   * - tenant reset mid-job while three others run, then a new weight, quota, clip level, threshold
+       and budget cap, judged by the model, the engine share against the new weight and CTX_HELD
+       against the new quota
+     - Tenant reset, Engine-cycle accounting and scheduling
+     - ``top_tenant_reconfig``
+   * - contexts held against CTX_QUOTA, with idle enabled tenants and with a pool of disabled
+       tenants' contexts, read from CTX_HELD during the run
+     - Engine-cycle accounting and scheduling, Register map
+     - ``top_no_lending``, ``top_lending``
 
 Corner cases
 ------------
