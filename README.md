@@ -89,6 +89,7 @@ passed 36.
 | Reduced build at the throughput condition | at least 48 M elements/s, 85 % | 59.5 M elements/s, 88.2 % | `make test VARIANT=reduced` (`top_reduced_throughput`) |
 | Reduced build beside a stalled hog | share at least 0.95, latency at most 1.10 | share 1.000, latency 1.021 to 1.028 | the same (`top_reduced_isolation`) |
 | Job latency of a newly active tenant while another holds its full context quota with budget-512 elements | at most 1.10 | 1.014 | `make test VARIANT=array` (`top_no_lending`) |
+| Engine contexts held (CTX_HELD, read every 256 cycles) by a tenant of quota 16 within the lending limit beside a tenant of quota 48 above it, two tenants disabled | no more than quota plus the disabled tenants' 64 contexts, and no lending above the limit | peak 80 and 48 | the same (`top_lending`) |
 | Worst share with one tenant at budget 65,536, then 128 | at least 0.95 | 1.000 (202 windows) | the same (`top_charge_spent`) |
 | LLRs within 1 LSB of exhaustive max-log, unlimited budget, L = K = 16 (20,000 elements each of 4-layer 16-QAM and 2-layer 256-QAM, at 10, 15 and 20 dB, and 0 and 5 dB with clip 127) | at least 99 % of bits | 100 % of bits in every run | `make accuracy` (bit-exact model) |
 | Hard decision equal to exhaustive ML, 4-layer 16-QAM, 15 dB, budget 128 | at least 99.5 % | 100 % | `make accuracy` (bit-exact model) |
