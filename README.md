@@ -93,6 +93,7 @@ passed 36.
 | Reduced build at the throughput condition | at least 48 M elements/s, 85 % | 59.5 M elements/s, 88.2 % | `make test VARIANT=reduced` (`top_reduced_throughput`) |
 | Reduced build beside a stalled hog | share at least 0.95, latency at most 1.10 | share 1.000, latency 1.021 to 1.028 | the same (`top_reduced_isolation`) |
 | Job latency of a newly active tenant while another holds its full context quota with budget-512 elements | at most 1.10 | 1.014 | `make test VARIANT=array` (`top_no_lending`) |
+| Engine contexts held (CTX_HELD, read every 256 cycles) by a tenant of quota 16 within the lending limit beside a tenant of quota 48 above it, two tenants disabled | no more than quota plus the disabled tenants' 64 contexts, and no lending above the limit | peak 80 and 48 | the same (`top_lending`) |
 | Worst share with one tenant at budget 65,536, then 128 | at least 0.95 | 1.000 (202 windows) | the same (`top_charge_spent`) |
 | LLRs within 1 LSB of exhaustive max-log, unlimited budget, L = K = 16 (20,000 elements each of 4-layer 16-QAM and 2-layer 256-QAM, at 10, 15 and 20 dB, and 0 and 5 dB with clip 127) | at least 99 % of bits | 100 % of bits in every run | `make accuracy` (bit-exact model) |
 | Hard decision equal to exhaustive ML, 4-layer 16-QAM, 15 dB, budget 128 | at least 99.5 % | 100 % | `make accuracy` (bit-exact model) |
@@ -175,5 +176,4 @@ runner reads. Targets missed and checks not run are listed here.
 | CI time | The last `.ci/run` took 42 minutes on an 8-core machine, in a fresh clone whose compiler cache held part of an interrupted earlier run, so a cold run takes longer. The aim is half an hour. Most of it is Verilator builds: the two harnesses, the two coverage harnesses and a harness rebuild for each top-level mutant. |
 | Coverage | Only line and branch-arm coverage is collected, not toggle or expression coverage. Four cover points of the unit checkers, outside the test plan's list, are never hit: a four-beat output element (`c_long`, 8 layers of 256-QAM), a full output FIFO, all eight R slots of tenant 0 in use, and all 256 reorder entries of tenant 0 in use. `doc/verification.rst` lists the uncovered branches and the stimulus each needs. |
 | Vector credits | The store signals a vector entry's pop at issue but reads the entry up to 13 cycles later, so the reduced build's intake holds each returned credit for 12 cycles. The rotation relies on its own write latency for the same rule. The store's checker asserts that an issued entry is read before it is rewritten, and no test has fired it, but returning the credit at the read would remove the hazard for both writers. |
-| Context count | No register shows how many engine contexts a tenant holds, so `top_no_lending` checks the no-lending rule through job latency only. |
 | `spt_ram_sp` | The one-port RAM wrapper is linted but no unit of either build instantiates it. |
