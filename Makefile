@@ -19,8 +19,13 @@ SYN_WORK ?= $(CURDIR)/build/syn
 # harness compile jobs (0 is one a core) and the compiler cache that mutant builds lean on
 HARNESS_JOBS ?= 0
 HARNESS_FLAGS ?=
+UNIT_JOBS ?= 0
+COVERAGE_FLAGS := --coverage-line --coverage-user
 export OBJCACHE ?= $(if $(shell command -v ccache),ccache)
 export CCACHE_DIR ?= $(CURDIR)/build/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
+export CCACHE_NOHASHDIR := 1
+export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
 
 HARNESS_DIR_array := obj_dir
 HARNESS_DIR_reduced := obj_dir_reduced
@@ -71,7 +76,8 @@ test:
 unit:
 	@test -n "$(UNIT)" || { echo "unit: set UNIT=<name>"; exit 1; }
 	@mkdir -p build/unit/$(UNIT)
-	verilator --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique -j 0 \
+	verilator --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique \
+	  -j $(UNIT_JOBS) --output-groups 0 \
 	  --quiet -CFLAGS -I$(CURDIR)/dv/model --top-module tb_$(UNIT) \
 	  -f dv/unit/$(UNIT)/files.f dv/unit/$(UNIT)/tb_$(UNIT).sv \
 	  -Mdir build/unit/$(UNIT) -o tb_$(UNIT)
@@ -81,9 +87,10 @@ unit:
 	  || { echo "unit $(UNIT): no PASS line"; exit 1; }
 
 # one-line faults of the enabled units, each built and tested on its own copy of rtl/
+MUTANT_JOBS ?= 2
 .PHONY: mutants
 mutants:
-	python3 dv/mutants/run.py --units "$(MUTANT_UNITS)" --jobs 2
+	python3 dv/mutants/run.py --units "$(MUTANT_UNITS)" --jobs $(MUTANT_JOBS)
 
 # bit-exact model self-tests
 model:
@@ -120,12 +127,15 @@ formal:
 	cd formal && sby -f --prefix ../build/formal/spt_egress spt_egress.sby
 
 # array harness in obj_dir, reduced harness in obj_dir_reduced
+# every generated file compiles on its own, so a rebuild after a one-line change misses the
+# compiler cache only in the files that the change touched
 harness:
 	@test -n "$(HARNESS_DIR_$(VARIANT))" || { echo "harness: VARIANT must be array or reduced"; exit 1; }
 	rm -f $(HARNESS_DIR_$(VARIANT))/spt_harness
 	mkdir -p $(HARNESS_DIR_$(VARIANT))
-	verilator --cc --exe --build -j $(HARNESS_JOBS) --assert -Wno-fatal --x-assign unique --x-initial unique \
-	  $(HARNESS_FLAGS) -CFLAGS -O2 -CFLAGS -I$(CURDIR)/dv/model -CFLAGS -I$(CURDIR)/dv/harness \
+	verilator --cc --exe --build -j $(HARNESS_JOBS) --output-groups 0 --assert -Wno-fatal \
+	  --x-assign unique --x-initial unique $(HARNESS_FLAGS) -CFLAGS -O2 \
+	  -CFLAGS -I$(CURDIR)/dv/model -CFLAGS -I$(CURDIR)/dv/harness \
 	  -CFLAGS -DSPT_VARIANT_$(VARIANT) --top-module spt_top_$(VARIANT) \
 	  dv/harness/spt_harness.vlt -f $(call build_list,spt_top_$(VARIANT)) $(wildcard dv/checkers/*.sv) \
 	  $(HARNESS_SOURCES) \
@@ -135,14 +145,18 @@ harness:
 COV := build/cov
 COVERAGE_VARIANTS := array reduced
 
-.PHONY: $(addprefix coverage-harness-,$(COVERAGE_VARIANTS))
+.PHONY: $(addprefix coverage-harness-,$(COVERAGE_VARIANTS)) coverage-merge
 
 coverage: $(addprefix coverage-harness-,$(COVERAGE_VARIANTS))
 	dv/coverage/run.sh $(COV) $(COVERAGE_VARIANTS)
 
 $(addprefix coverage-harness-,$(COVERAGE_VARIANTS)): coverage-harness-%:
-	$(MAKE) harness VARIANT=$* HARNESS_DIR_$*=$(COV)/obj_$* CCACHE_DIR=$(CURDIR)/$(COV)/ccache \
-	  HARNESS_FLAGS="--coverage-line --coverage-user"
+	$(MAKE) harness VARIANT=$* HARNESS_DIR_$*=$(COV)/obj_$* HARNESS_FLAGS="$(COVERAGE_FLAGS)"
+
+# the same report from the counts that make test left in $(COV)/data, when its harnesses were
+# built with HARNESS_FLAGS="$(COVERAGE_FLAGS)" and SPT_COVERAGE_DIR=$(COV)/data was set
+coverage-merge:
+	dv/coverage/run.sh --collected $(COV) $(COVERAGE_VARIANTS)
 
 ORFS := $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
   SPT_ROOT=$(CURDIR) SPT_DESIGN=$(DESIGN) WORK_HOME=$(SYN_WORK)

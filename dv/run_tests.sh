@@ -12,7 +12,7 @@ passed=0
 failed=0
 known=0
 tests=0
-mkdir -p "$log_dir"
+mkdir -p "$log_dir" ${SPT_COVERAGE_DIR:+"$SPT_COVERAGE_DIR"}
 
 if [[ ! -f $list ]]; then
   echo "FAIL $list: no such list"
@@ -27,11 +27,18 @@ is_known() {
 jobs_max=${SPT_TEST_JOBS:-$(nproc)}
 names=()
 
+# a harness built with coverage writes its counts to SPT_COVERAGE_FILE, one file a test
 run_one() {
   local seconds=$limit
   [[ $2 == make\ * ]] && seconds=$build_limit
+  if [[ -n ${SPT_COVERAGE_DIR:-} ]]; then
+    export SPT_COVERAGE_FILE=$SPT_COVERAGE_DIR/$1.dat
+    rm -f "$SPT_COVERAGE_FILE"
+  fi
+  local start=$SECONDS
   timeout --kill-after=10 "$seconds" bash -c "$2" > "$log_dir/$1.log" 2>&1 < /dev/null
   local status=$?
+  echo "$((SECONDS - start))" > "$log_dir/$1.seconds"
   if [[ $status -eq 124 ]]; then
     echo "timed out after $seconds s" >> "$log_dir/$1.log"
   fi
@@ -61,10 +68,45 @@ report() {
   names=()
 }
 
+# builds first, the harness ahead of the unit benches, then tests by elements times jobs
+weight() {
+  local elements=64 jobs=1
+  case $1 in
+    make\ -s\ harness* | make\ harness*)
+      echo 3000000
+      return
+      ;;
+    make\ *)
+      echo 2000000
+      return
+      ;;
+  esac
+  [[ $1 =~ --elems=([0-9]+) ]] && elements=${BASH_REMATCH[1]}
+  [[ $1 =~ --jobs=([0-9]+) ]] && jobs=${BASH_REMATCH[1]}
+  echo $((elements * jobs))
+}
+
+# start the phase longest first, so that its last test does not start late
+launch() {
+  local index order=()
+  for index in "${!names[@]}"; do
+    order+=("$(weight "${commands[$index]}") $index")
+  done
+  for index in $(printf '%s\n' "${order[@]}" | sort -s -k1,1nr | cut -d' ' -f2); do
+    while [[ $(jobs -rp | wc -l) -ge $jobs_max ]]; do
+      wait -n
+    done
+    run_one "${names[$index]}" "${commands[$index]}" &
+  done
+  commands=()
+}
+
 # tests between two barrier lines run side by side
+commands=()
 while IFS= read -r line || [[ -n $line ]]; do
   [[ $line =~ ^[[:space:]]*(#|$) ]] && continue
   if [[ $line == barrier ]]; then
+    launch
     report
     continue
   fi
@@ -80,12 +122,10 @@ while IFS= read -r line || [[ -n $line ]]; do
   fi
 
   rm -f "$log_dir/$name.status"
-  while [[ $(jobs -rp | wc -l) -ge $jobs_max ]]; do
-    wait -n
-  done
   names+=("$name")
-  run_one "$name" "$command" &
+  commands+=("$command")
 done < "$list"
+launch
 report
 
 if [[ $tests -eq 0 ]]; then

@@ -1,7 +1,13 @@
 #!/usr/bin/env bash
 set -u
 
-out=${1:?usage: run.sh <folder> <variant>...}
+# with --collected the tests have already run and left their counts in <folder>/data
+collected=0
+if [[ ${1:-} == --collected ]]; then
+  collected=1
+  shift
+fi
+out=${1:?usage: run.sh [--collected] <folder> <variant>...}
 shift
 jobs_max=${COVERAGE_JOBS:-3}
 limit=${SPT_TEST_TIMEOUT:-1200}
@@ -10,7 +16,10 @@ logs=$out/logs
 missing=0
 tests=0
 
-rm -rf "$data" "$logs" "$out/merged.dat"
+rm -f "$out/merged.dat"
+if [[ $collected -eq 0 ]]; then
+  rm -rf "$data" "$logs"
+fi
 mkdir -p "$data" "$logs"
 
 run_one() {
@@ -31,10 +40,15 @@ for variant in "$@"; do
     [[ $command =~ ^\./obj_dir(_reduced)?/spt_harness[[:space:]] ]] || continue
     command="$out/obj_$variant/spt_harness ${command#* }"
     tests=$((tests + 1))
+    names+=("$name")
+    if [[ $collected -eq 1 ]]; then
+      status=$(cat "build/tests/$name.status" 2> /dev/null || echo none)
+      echo "$status" > "$logs/$name.status"
+      continue
+    fi
     while [[ $(jobs -rp | wc -l) -ge $jobs_max ]]; do
       wait -n
     done
-    names+=("$name")
     run_one "$name" "$command" &
   done < "$list"
 done

@@ -5,6 +5,7 @@ import shutil
 import signal
 import subprocess
 import sys
+import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
@@ -51,16 +52,26 @@ def test_command(name):
 
 def environment():
     env = dict(os.environ, TMPDIR="/tmp")
+    env.pop("SPT_COVERAGE_FILE", None)
     if shutil.which("ccache"):
-        # relative paths under the work folder let every mutant copy share one cache
+        # a copy lays out its files as the tree does, so with paths made relative to the tree
+        # every copy hits the objects of the unmutated builds except where its change lands
         env.update(
             OBJCACHE="ccache",
-            CCACHE_DIR=str(WORK / "ccache"),
-            CCACHE_BASEDIR=str(WORK),
+            CCACHE_DIR=os.environ.get("CCACHE_DIR", str(ROOT / "build" / "ccache")),
+            CCACHE_BASEDIR=str(ROOT),
             CCACHE_NOHASHDIR="1",
             CCACHE_SLOPPINESS="pch_defines,time_macros,include_file_mtime,include_file_ctime",
         )
     return env
+
+
+def cost(test):
+    """rough build and run time of a test, so the longest start first"""
+    command = test_command(test) or ""
+    if "spt_harness" in command:
+        return 3
+    return 2 if test == "unit_spt_engine" else 1
 
 
 def prepare(folder):
@@ -76,6 +87,7 @@ def tidy(folder):
     """keep the mutated sources and the log, drop the objects"""
     for name in ("build", "obj_dir", "obj_dir_reduced"):
         shutil.rmtree(folder / name, ignore_errors=True)
+    (folder / "coverage.dat").unlink(missing_ok=True)
 
 
 def apply(folder, row):
@@ -100,11 +112,14 @@ def shell(folder, text, limit, log):
     """exit status, or None when the wall-clock limit ran out"""
     log.write(f"$ {text}\n")
     log.flush()
+    start = time.monotonic()
     process = subprocess.Popen(["bash", "-c", text], cwd=folder, env=environment(), stdout=log,
                                stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
                                start_new_session=True)
     try:
-        return process.wait(timeout=limit)
+        status = process.wait(timeout=limit)
+        log.write(f"exit {status} after {time.monotonic() - start:.0f} s\n")
+        return status
     except subprocess.TimeoutExpired:
         # the build and the simulator run under the shell, so stop its whole group
         os.killpg(process.pid, signal.SIGKILL)
@@ -202,14 +217,15 @@ def main():
         print(f"FAIL {len(waived)} waived rows, at most {MAX_WAIVED} are allowed")
 
     proofs = [row for row in chosen if (ROOT / "dv/mutants/eqy" / f"{row['id']}.eqy").exists()]
-    tests = sorted({row["test"] for row in chosen if row not in proofs})
+    tests = sorted({row["test"] for row in chosen if row not in proofs}, key=cost, reverse=True)
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         baselines = dict(pool.map(baseline, tests))
     for test, outcome in baselines.items():
         if outcome != "pass":
             print(f"FAIL baseline {test}: {outcome}, see build/mutants/base_{test}/mutant.log")
 
-    runnable = proofs + [row for row in chosen if baselines.get(row["test"]) == "pass"]
+    runnable = [row for row in chosen if baselines.get(row["test"]) == "pass"]
+    runnable = proofs + sorted(runnable, key=lambda row: cost(row["test"]), reverse=True)
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         results = dict((row["id"], result) for row, result in pool.map(mutant, runnable))
 
