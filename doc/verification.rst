@@ -193,3 +193,7 @@ above was never hit. The cover points of the other checkers are listed when neve
 fail the step. Exclusions are listed in ``dv/coverage/exclusions.tsv`` (file, line or range,
 reason), and only code that no legal stimulus can reach is excluded. The step also fails when an
 excluded point was reached, or an exclusion matches no point.
+
+CI builds the test lists' own harnesses with coverage instead, and ``make coverage-merge`` reads
+the counts that each top-level test left in ``build/cov/data``. The report and its rules are the
+same, and a top-level test of either list without counts fails the step.

@@ -61,10 +61,16 @@ make pnr DESIGN=spt_desc   # OpenROAD flow through routing, outside CI
 .ci/run                    # what CI runs
 ```
 
-CI runs `.ci/run`, which installs what it needs and calls `make lint`, `make elab`,
-`make test VARIANT=array`, `make test VARIANT=reduced`, `make coverage`, `make formal` and
-`make mutants`, closing with `N passed, N failed`. Tests listed in `dv/tests/known_issues.list`
-are reported as KNOWN and do not fail the run, and one that passes while listed fails it.
+CI runs `.ci/run`, which installs what it needs and closes with `N passed, N failed`. It runs
+`make lint`, `make elab`, both test lists, `make formal` and `make mutants` side by side, with the
+number of test, mutant and compile jobs sized from `nproc` and the memory. The test lists run once,
+on harnesses built with coverage (`HARNESS_FLAGS="--coverage-line --coverage-user"`), and each
+top-level test leaves its counts in `build/cov/data`, from which `make coverage-merge` gives the
+same report as `make coverage`. The mutants start once the build lines of both lists have finished,
+because every copy builds against the compiler cache of those builds and recompiles only the
+generated files that its change touches. Within a list the builds start first and then the tests
+with the most elements. Tests listed in `dv/tests/known_issues.list` are reported as KNOWN and do
+not fail the run, and one that passes while listed fails it.
 
 The harness runs the requirements' scenario directly:
 
