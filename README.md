@@ -65,10 +65,16 @@ make pnr DESIGN=spt_desc   # OpenROAD flow through routing, outside CI
 .ci/run                    # what CI runs
 ```
 
-CI runs `.ci/run`, which installs what it needs and calls `make lint`, `make elab`,
-`make test VARIANT=array`, `make test VARIANT=reduced`, `make coverage`, `make formal` and
-`make mutants`, closing with `N passed, N failed`. Tests listed in `dv/tests/known_issues.list`
-are reported as KNOWN and do not fail the run, and one that passes while listed fails it.
+CI runs `.ci/run`, which installs what it needs and closes with `N passed, N failed`. It runs
+`make lint`, `make elab`, both test lists, `make formal` and `make mutants` side by side, with the
+number of test, mutant and compile jobs sized from `nproc` and the memory. The test lists run once,
+on harnesses built with coverage (`HARNESS_FLAGS="--coverage-line --coverage-user"`), and each
+top-level test leaves its counts in `build/cov/data`, from which `make coverage-merge` gives the
+same report as `make coverage`. The mutants start once the build lines of both lists have finished,
+because every copy builds against the compiler cache of those builds and recompiles only the
+generated files that its change touches. Within a list the builds start first and then the tests
+with the most elements. Tests listed in `dv/tests/known_issues.list` are reported as KNOWN and do
+not fail the run, and one that passes while listed fails it.
 
 The harness runs the requirements' scenario directly:
 
@@ -173,7 +179,7 @@ runner reads. Targets missed and checks not run are listed here.
 | `spt_rts` setup | Fails at the slow corner by 1170.5 ps in `make sta DESIGN=spt_engine`. The read address of the lambda RAM (`u_lambda_ram`, 78 `fakeregfile_32x46` macros) starts at `rts_tse_list_rd_ctx_o`, crosses a chain of 32 buffers that ABC built for its fanout (1.65 ns), and ends in one AO221 gate that drives 52 macro address pins (1.71 ns). The fix is to register the RAM read address a cycle earlier, replicated per group of macro columns. It has not been made, so the path has had no attempt. |
 | `spt_tse` hold | Fails at the fast corner by 1.9 ps at the write port of a `fakeregfile_128x64` macro of the leaf list (`u_path_ram`), whose hold time is 50 ps. Hold buffering in the layout flow is expected to fix it. |
 | Netlist simulation | `make netsim-synth` and `make netsim` are written, but the netlist has not been run through the harness test or the reset from X in Icarus. The harness runs the netlist in Verilator because Verilator 5.052 accepts the platform's UDP cell models. |
-| CI time | The last `.ci/run` took 42 minutes on an 8-core machine, in a fresh clone whose compiler cache held part of an interrupted earlier run, so a cold run takes longer. The aim is half an hour. Most of it is Verilator builds: the two harnesses, the two coverage harnesses and a harness rebuild for each top-level mutant. |
+| CI time | A cold `.ci/run` of this flow (fresh clone, empty HOME and compiler cache) was started on an 8-core machine that other builds kept at a load average of 30 to 55 with its memory full, and it had not finished when this was written. Phases measured there: `make lint` 695 s, `make elab` 678 s, `model_selftest` 426 s, `unit_spt_regs` 498 s, `unit_spt_engine` 239 s, and the array harness took over 25 minutes to verilate and compile. On that machine the earlier build of one harness as two grouped compile units ran over 80 minutes without finishing. The half-hour aim has not been shown, and a run on an unloaded machine must still measure it. |
 | Coverage | Only line and branch-arm coverage is collected, not toggle or expression coverage. Four cover points of the unit checkers, outside the test plan's list, are never hit: a four-beat output element (`c_long`, 8 layers of 256-QAM), a full output FIFO, all eight R slots of tenant 0 in use, and all 256 reorder entries of tenant 0 in use. `doc/verification.rst` lists the uncovered branches and the stimulus each needs. |
 | Vector credits | The store signals a vector entry's pop at issue but reads the entry up to 13 cycles later, so the reduced build's intake holds each returned credit for 12 cycles. The rotation relies on its own write latency for the same rule. The store's checker asserts that an issued entry is read before it is rewritten, and no test has fired it, but returning the credit at the read would remove the hazard for both writers. |
 | `spt_ram_sp` | The one-port RAM wrapper is linted but no unit of either build instantiates it. |
