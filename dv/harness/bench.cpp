@@ -968,6 +968,7 @@ void Bench::sample_sink() {
   }
   if (valid && !tready_now_) {
     for (bool resetting : resetting_) reset_stall_cycles_ += resetting;
+    if (packet_.active) ++packet_.stalls;
   }
   out_hold_ = valid && !tready_now_;
   out_data_ = data;
@@ -1077,6 +1078,10 @@ void Bench::packet_done(Packet& packet) {
   if (bad) ++stats.mismatches;
 
   ++stats.elements;
+  if (packet.beats == 4) {
+    ++stats.long_elements;
+    stats.stalled_long += packet.stalls > 0;
+  }
   stats.nodes += expected.nodes;
   stats.exhausted += expected.exhausted;
   if (!stats.first_out) stats.first_out = cycle_;
@@ -1099,6 +1104,13 @@ void Bench::packet_done(Packet& packet) {
     }
     break;
   }
+}
+
+std::vector<uint32_t> Bench::pending_nodes(int tenant) const {
+  std::vector<uint32_t> nodes;
+  for (const auto& element : expected_[size_t(tenant)]) nodes.push_back(element.nodes);
+  for (uint32_t count : model_.expected_nodes(tenant)) nodes.push_back(count);
+  return nodes;
 }
 
 // interrupts, completions and the fault log
@@ -1336,21 +1348,34 @@ void Bench::final_checks() {
 }
 
 void Bench::report(const std::string& title) {
-  std::printf("%s\n", title.c_str());
-  std::printf("  %-6s %9s %12s %7s %10s %11s %10s %10s\n", "tenant", "elements", "elements/s", "share",
-              "exhausted", "mean nodes", "mismatch", "bit error");
+  // engine share from the NODES counters, delivered share from the model's counts of the elements out
+  auto engine = std::make_shared<std::array<uint32_t, kTenants>>();
+  if (!in_reset_) {
+    for (int tenant = 0; tenant < kTenants; ++tenant) {
+      read(reg::page(tenant) + reg::nodes,
+           [engine, tenant](uint32_t, uint32_t value) { (*engine)[size_t(tenant)] = value; });
+    }
+    axil_settle();
+  }
+  uint64_t engine_total = 0;
+  for (uint32_t nodes : *engine) engine_total += nodes;
   uint64_t total_nodes = 0;
   for (const auto& stats : stats_) total_nodes += stats.nodes;
+
+  std::printf("%s\n", title.c_str());
+  std::printf("  %-6s %9s %12s %12s %15s %10s %11s %10s %10s\n", "tenant", "elements", "elements/s", "engine share",
+              "delivered share", "exhausted", "mean nodes", "mismatch", "bit error");
   for (int tenant = 0; tenant < kTenants; ++tenant) {
     const auto& stats = stats_[size_t(tenant)];
     if (!stats.elements && jobs_[size_t(tenant)].empty()) continue;
     double span = double(stats.last_out - stats.first_out);
     double rate = span > 0 ? double(stats.elements - 1) / span * kClockHz : 0.0;
-    double share = total_nodes ? double(stats.nodes) / double(total_nodes) : 0.0;
+    double share = engine_total ? double((*engine)[size_t(tenant)]) / double(engine_total) : 0.0;
+    double delivered = total_nodes ? double(stats.nodes) / double(total_nodes) : 0.0;
     double mean = stats.elements ? double(stats.nodes) / double(stats.elements) : 0.0;
     double ber = stats.bits ? double(stats.bit_errors) / double(stats.bits) : 0.0;
-    std::printf("  %-6d %9llu %12.4g %6.1f%% %10llu %11.1f %10llu %10.2e\n", tenant,
-                (unsigned long long)stats.elements, rate, 100.0 * share,
+    std::printf("  %-6d %9llu %12.4g %11.1f%% %14.1f%% %10llu %11.1f %10llu %10.2e\n", tenant,
+                (unsigned long long)stats.elements, rate, 100.0 * share, 100.0 * delivered,
                 (unsigned long long)stats.exhausted, mean, (unsigned long long)stats.mismatches, ber);
   }
 }

@@ -123,6 +123,8 @@ struct TenantStats {
   uint64_t last_out = 0;
   uint64_t bit_errors = 0;
   uint64_t bits = 0;
+  uint64_t long_elements = 0;
+  uint64_t stalled_long = 0;
   std::vector<double> latencies;
 };
 
@@ -180,6 +182,7 @@ class Bench {
   int errors() const { return errors_; }
   int assertion_failures() const { return assertion_failures_; }
   uint32_t next_tag(int tenant) const { return expected_tag_[size_t(tenant)]; }
+  std::vector<uint32_t> pending_nodes(int tenant) const;
   void fail(const std::string& message);
   void note(const std::string& message);
   bool reduced() const;
@@ -239,6 +242,7 @@ class Bench {
     std::vector<uint8_t> bytes;
     std::vector<uint16_t> keeps;
     int beats = 0;
+    int stalls = 0;
   };
 
   void drive_axil();

@@ -72,6 +72,13 @@ bool ModelPort::pop_expected(int tenant, Expected& out) {
   return true;
 }
 
+// node counts of the elements still to come out, in output order
+std::vector<uint32_t> ModelPort::expected_nodes(int tenant) const {
+  std::vector<uint32_t> nodes;
+  for (const auto& element : impl_->model.expected(tenant)) nodes.push_back(element.nodes);
+  return nodes;
+}
+
 std::vector<JobFault> ModelPort::take_faults() {
   std::vector<JobFault> faults;
   for (int tenant = 0; tenant < spt::JobModel::kTenants; ++tenant) {

@@ -69,6 +69,7 @@ class ModelPort {
   void beat(Stream stream, int tenant, int tag, bool last, const uint32_t* words, bool tenant_ready);
 
   bool pop_expected(int tenant, Expected& out);
+  std::vector<uint32_t> expected_nodes(int tenant) const;
   std::vector<JobFault> take_faults();
   std::vector<JobDone> take_completions(int tenant);
   Counters counters(int tenant) const;
