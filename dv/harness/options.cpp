@@ -52,12 +52,13 @@ std::vector<std::string> word_list(const std::string& text) {
 
 std::string usage() {
   return "usage: spt_harness [--variant=array|reduced] [--test=NAME] [--tenants=N] [--layers=N]\n"
-         "  [--hog-elems=N] [--hog-jobs=N]\n"
+         "  [--hog-elems=N] [--hog-jobs=N] [--hog-budget=N]\n"
          "  [--qam=Q,...] [--snr-db=X] [--budget=N] [--seed=N] [--hog=T] [--list=L] [--sparse=K]\n"
          "  [--group=G] [--elems=N] [--jobs=N] [--backlog=N] [--weights=W,...] [--quotas=Q,...]\n"
          "  [--clip=C] [--threshold=T] [--quantum=Q] [--backpressure=P] [--source-gap=P]\n"
          "  [--stall=T:PERIOD:LOW] [--max-cycles=N] [--watchdog=N] [--sample-period=N] [--window=N]\n"
          "  [--require-rate=X] [--require-util=X] [--require-share=X] [--require-latency=X]\n"
+         "  [--require-rob-full=X]\n"
          "  [--expect-exhausted=0|1] [--sweep=layers,qam,list,sparse] [--verbose]\n";
 }
 
@@ -92,6 +93,7 @@ bool parse_options(int argc, char** argv, Options& options, std::string& error) 
       else if (key == "hog") options.hog = std::stoi(value);
       else if (key == "hog-elems") options.hog_elems = std::stoi(value);
       else if (key == "hog-jobs") options.hog_jobs = std::stoi(value);
+      else if (key == "hog-budget") options.hog_budget = uint32_t(std::stoul(value, nullptr, 0));
       else if (key == "list") options.list = std::stoi(value);
       else if (key == "sparse") options.sparse = std::stoi(value);
       else if (key == "group") options.group = std::stoi(value);
@@ -113,6 +115,7 @@ bool parse_options(int argc, char** argv, Options& options, std::string& error) 
       else if (key == "require-util") options.require_util = std::stod(value);
       else if (key == "require-share") options.require_share = std::stod(value);
       else if (key == "require-latency") options.require_latency = std::stod(value);
+      else if (key == "require-rob-full") options.require_rob_full = std::stod(value);
       else if (key == "sweep") options.sweeps = word_list(value);
       else if (key == "expect-exhausted") options.expect_exhausted = std::stoi(value) != 0;
       else if (key == "stall") {

@@ -24,6 +24,7 @@ struct Options {
   int hog = -1;
   int hog_elems = 16;
   int hog_jobs = 2;
+  uint32_t hog_budget = 0;
   int list = 8;
   int sparse = 15;
   int group = 64;
@@ -46,6 +47,7 @@ struct Options {
   double require_util = 0.0;
   double require_share = 0.0;
   double require_latency = 0.0;
+  double require_rob_full = 0.0;
   bool expect_exhausted = false;
   std::vector<std::string> sweeps;
   bool verbose = false;

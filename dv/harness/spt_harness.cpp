@@ -12,6 +12,8 @@
 
 namespace tb {
 
+double hog_rob_full(Bench& bench, int hog, uint64_t start, uint64_t stop);
+
 namespace {
 
 // per-job variation for the sweeps
@@ -37,11 +39,11 @@ JobSpec swept_spec(const Options& opt, int job) {
   return spec;
 }
 
-// the model searches every hog element to its full budget, so hog jobs stay short
+// the model searches every hog element to its full budget, so large-budget hog jobs stay short
 JobSpec hog_spec(const Options& opt) {
   JobSpec spec = base_spec(opt);
   spec.desc.elems = uint32_t(std::min(opt.elems, opt.hog_elems));
-  spec.desc.budget = 0xFFFFF;
+  spec.desc.budget = opt.hog_budget ? opt.hog_budget : opt.budget;
   spec.desc.nvar = noise_code(0.0);
   spec.channel.snr_db = 0.0;
   spec.channel.channel = ChannelKind::rank_one;
@@ -668,6 +670,7 @@ int test_isolation(Bench& bench) {
   bench.report("hog stalled");
   auto span = backlogged_span(bench, others);
   double worst = worst_share(bench, others, mask, span.first, span.second);
+  hog_rob_full(bench, hog, span.first, span.second);
 
   bench.reset_tenant(hog, false);
   bench.set_stall(hog, false);
@@ -692,6 +695,8 @@ int test_isolation(Bench& bench) {
 }  // namespace
 
 int test_charge_spent(Bench& bench);
+int test_long_elements(Bench& bench);
+int test_slots_full(Bench& bench);
 int test_no_lending(Bench& bench);
 int test_lone_tenant(Bench& bench);
 int test_frontend_share(Bench& bench);
@@ -735,6 +740,8 @@ int main(int argc, char** argv) {
       {"frontend_share", test_frontend_share},
       {"mixed_layers", test_mixed_layers},
       {"format", test_format},
+      {"long_elements", test_long_elements},
+      {"slots_full", test_slots_full},
   };
   for (const char* kind : {"early_last", "early_last_boundary", "late_last", "cut", "wrong_tag", "overrun"}) {
     std::string name = kind;
