@@ -16,6 +16,7 @@ module spt_core_cover
     input spt_fault_e                                    fault_code,
     input logic                                          llr_tvalid,
     input logic                                          llr_tready,
+    input logic                                          llr_tlast,
     input logic        [NumTenants-1:0]                  llr_tenant_ready
 );
 
@@ -160,6 +161,35 @@ module spt_core_cover
   c_output_tenant_stall :
   cover property (|(u_backend.u_egress.head_done & ~llr_tenant_ready));
 
+  // storage limits
+  logic [           1:0] llr_beat_q;
+  logic [NumTenants-1:0] slots_full;
+  logic [NumTenants-1:0] rob_full;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      llr_beat_q <= '0;
+    end else if (llr_tvalid && llr_tready) begin
+      llr_beat_q <= llr_tlast ? '0 : llr_beat_q + 1'b1;
+    end
+  end
+
+  always_comb begin
+    for (int tenant = 0; tenant < NumTenants; tenant++) begin
+      slots_full[tenant] = u_backend.u_rstore.slot_count_q[tenant] == (RSlotW + 1)'(RSlots);
+      rob_full[tenant]   = u_backend.u_sched.rob_used_q[tenant] == (RobW + 1)'(RobDepth);
+    end
+  end
+
+  c_output_four_beats :
+  cover property (llr_tvalid && llr_tready && llr_tlast && llr_beat_q == 2'd3);
+  c_output_fifo_full :
+  cover property (32'(u_backend.u_egress.u_out.fifo_count_q) == spt_egress_pkg::OutFifoDepth);
+  c_r_slots_full :
+  cover property (|slots_full);
+  c_reorder_full :
+  cover property (|rob_full);
+
   // faults and refusals
   c_fault_elems :
   cover property (fault_valid && fault_code == FaultElems);
@@ -204,5 +234,6 @@ bind spt_core spt_core_cover #(
     .fault_code      (desc_csr_fault_code),
     .llr_tvalid      (m_axis_llr_tvalid),
     .llr_tready      (m_axis_llr_tready),
+    .llr_tlast       (m_axis_llr_tlast),
     .llr_tenant_ready(llr_tenant_ready)
 );
