@@ -54,9 +54,21 @@ leaves exactly once, in order, and bit-exact.
    * - aggregate throughput of a lone tenant
      - Measurement conditions
      - ``top_lone_tenant``
-   * - isolation from a hogging, stalled tenant
+   * - isolation from a hogging, stalled tenant, with the hog at the run's budget and at the largest
+       budget
      - Measurement conditions
-     - ``top_isolation``, ``top_requirements_hog``
+     - ``top_isolation_budget``, ``top_requirements_hog_isolation``, ``top_isolation``,
+       ``top_requirements_hog``
+   * - a tenant's reorder buffer full behind its stalled output while the others run
+     - Engine-cycle accounting and scheduling
+     - ``top_isolation_budget``, ``top_requirements_hog_isolation``
+   * - all R slots of a tenant in use while it can hold no context, then its quota restored
+     - Engine-cycle accounting and scheduling
+     - ``top_limits_slots``
+   * - elements of four output beats (8 layers of 256-QAM) beside other tenants, under TREADY
+       backpressure
+     - Output stream
+     - ``top_limits_long``
    * - shares after a tenant's large-budget elements, without lending, and with 4 and 8 layers
        side by side in the engines and the front end
      - Engine-cycle accounting and scheduling
@@ -173,10 +185,39 @@ layers, the two classes of rotation cost.
      - TVALID is high and TREADY low on the LLR stream
    * - ``c_output_tenant_stall``
      - the next element of a tenant is complete while its tenant-ready input is low
+   * - ``c_output_four_beats``
+     - the fourth and last beat of an element is taken on the LLR stream
+   * - ``c_output_fifo_full``
+     - the beat FIFO of the output stream holds its two beats
+   * - ``c_r_slots_full``
+     - a tenant has all eight of its R slots in use
+   * - ``c_reorder_full``
+     - a tenant has all 256 of its reorder entries in use
    * - ``c_fault_elems`` to ``c_fault_format``
      - a job takes each fault code from 1 to 12
    * - ``c_refused_queue_full``
      - a submit to an enabled tenant finds 64 jobs in its queue
+
+Isolation runs
+--------------
+
+The hog of the isolation runs submits rank-deficient elements at 0 dB and holds its tenant-ready
+output bit low. By default its elements get the run's budget, so each one exhausts it, completes and
+waits in the hog's reorder buffer. Once its 256 reorder entries are taken the hog must stop issuing,
+and it holds no engine while the others run. ``--hog-budget`` sets another budget, and
+``top_isolation`` keeps the largest one (2^20 - 1), whose few elements hold their contexts for the
+whole run.
+
+Because the stalled hog retires nothing and issues in order, its NODES counter rests at the model's
+node count of its first 256 elements exactly when its reorder buffer is full, and a count above that
+means it issued past its reorder entries, which fails the test. The run prints the fraction of
+100,000-cycle windows through which the buffer stays full, and ``--require-rob-full`` sets the least
+fraction that passes. The share of each other tenant in every window and its job latency against the
+same load with the hog idle are held to the specification's limits of 0.95 and 1.10.
+
+The per-tenant table that the harness prints gives two shares. The engine share is the tenant's part
+of the NODES counters over the run, so a hog that spends engine cycles without delivering shows there.
+The delivered share is the tenant's part of the model's node counts of the elements that came out.
 
 Code coverage
 -------------
