@@ -119,7 +119,8 @@ runner reads. Targets missed and checks not run are listed here.
 | Engine timing | The `spt_tse` figure is from the synthesized netlist without wires or clock tree, at the slow corner only. Hold and the fast corner have not been checked. |
 | Netlist simulation | The synthesized netlist has not been run through a top-level test, and no run from X in Icarus has checked that control outputs leave reset known. |
 | CI time | The last `.ci/run` took 42 minutes on an 8-core machine, in a fresh clone whose compiler cache held part of an interrupted earlier run, so a cold run takes longer. The aim is half an hour. Most of it is Verilator builds: the two harnesses, the two coverage harnesses and a harness rebuild for each top-level mutant. |
-| Coverage | Only line and branch-arm coverage is collected, not toggle or expression coverage. Four cover points of the unit checkers, outside the test plan's list, are never hit: a four-beat output element (`c_long`, 8 layers of 256-QAM), a full output FIFO, all eight R slots of tenant 0 in use, and all 256 reorder entries of tenant 0 in use. `doc/verification.rst` lists the uncovered branches and the stimulus each needs. |
+| Coverage | Only line and branch-arm coverage is collected, not toggle or expression coverage. The four-beat output element, the full output FIFO, a tenant's eight R slots in use and its 256 reorder entries in use are now test-plan cover points (`c_output_four_beats`, `c_output_fifo_full`, `c_r_slots_full`, `c_reorder_full`), aimed at by `top_limits_long`, `top_limits_slots` and `top_isolation_budget` in both builds. `make coverage` has not been rerun since they were added, so whether each is hit is not yet known. `doc/verification.rst` lists the uncovered branches and the stimulus each needs. |
+| Run-budget hog and limit tests | `top_isolation_budget`, `top_requirements_hog_isolation`, `top_limits_long`, `top_limits_slots` and their reduced-build counterparts have not been run yet, so they have no figures and may fail. |
 | Vector credits | The store signals a vector entry's pop at issue but reads the entry up to 13 cycles later, so the reduced build's intake holds each returned credit for 12 cycles. The rotation relies on its own write latency for the same rule. The store's checker asserts that an issued entry is read before it is rewritten, and no test has fired it, but returning the credit at the read would remove the hazard for both writers. |
 | Context count | No register shows how many engine contexts a tenant holds, so `top_no_lending` checks the no-lending rule through job latency only. |
 | `spt_ram_sp` | The one-port RAM wrapper is linted but no unit of either build instantiates it. |
