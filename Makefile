@@ -155,8 +155,24 @@ flow-home:
 synth:
 	$(ORFS) synth
 
+# layout of every unit, or of the one given as DESIGN, each in its own folder and checked at the end
+PNR_UNITS ?= spt_csr spt_desc spt_ingress spt_qrd spt_rot spt_rstore spt_sched spt_tse spt_rts \
+  spt_llr spt_egress
+PNR_CORES ?= 3
+PNR_WORK = $(CURDIR)/build/pnr
+
+ifeq ($(origin DESIGN),command line)
 pnr:
-	$(ORFS) finish
+	$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk SPT_ROOT=$(CURDIR) \
+	  SPT_DESIGN=$(DESIGN) WORK_HOME=$(PNR_WORK)/$(DESIGN) NUM_CORES=$(PNR_CORES) finish
+	python3 scripts/pnr_report.py $(PNR_WORK)/$(DESIGN) $(DESIGN)
+else
+pnr:
+	failed=; for unit in $(PNR_UNITS); do \
+	  $(MAKE) pnr DESIGN=$$unit || failed="$$failed $$unit"; \
+	done; \
+	test -z "$$failed" || { echo "pnr failed:$$failed"; exit 1; }
+endif
 
 # slow-corner setup timing of the synthesized netlist, with no wires
 sta:

@@ -32,3 +32,10 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
 export TNS_END_PERCENT = 100
+
+# hold repair aims past zero, because the fast-corner slack moves by a few ps once the routes
+# are extracted and the repair would otherwise stop just short
+export HOLD_SLACK_MARGIN ?= 20
+
+# per-corner slack, cell count and unrouted nets of the finished layout
+export POST_FINAL_REPORT_TCL = $(SPT_ROOT)/syn/pnr_signoff.tcl
