@@ -161,8 +161,13 @@ PNR_UNITS ?= spt_csr spt_desc spt_ingress spt_qrd spt_rot spt_rstore spt_sched s
 PNR_CORES ?= 3
 PNR_WORK = $(CURDIR)/build/pnr
 
+# units past about 40,000 cells with no parameter of their own that brings them under
+PNR_OVERSIZE ?= spt_tse
+
 ifeq ($(origin DESIGN),command line)
 pnr:
+	@test -z "$(filter $(DESIGN),$(PNR_OVERSIZE))" || \
+	  { echo "pnr $(DESIGN): FAIL (past the layout size and no parameter of its own reduces it)"; exit 1; }
 	$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk SPT_ROOT=$(CURDIR) \
 	  SPT_DESIGN=$(DESIGN) WORK_HOME=$(PNR_WORK)/$(DESIGN) NUM_CORES=$(PNR_CORES) finish
 	python3 scripts/pnr_report.py $(PNR_WORK)/$(DESIGN) $(DESIGN)

@@ -9,7 +9,7 @@ SIGNOFF_LINE = re.compile(
     r"|(cells|macros|unrouted) (\d+)"
     r"|(cell_area|macro_area) (\d+(?:\.\d+)?))$"
 )
-ROUTE_VIOLATIONS = re.compile(r"\[INFO DRT-0199\]\s+Number of violations = (\d+)\.?$")
+ROUTE_VIOLATIONS = re.compile(r"Number of violations = (\d+)\.$")
 
 
 class ReportError(Exception):
