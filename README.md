@@ -57,7 +57,8 @@ make coverage              # line and branch coverage of rtl/ and the test plan'
 make accuracy              # bit-exact model against exhaustive max-log, outside CI
 make synth DESIGN=spt_tse  # OpenROAD flow synthesis on ASAP7, outside CI
 make sta DESIGN=spt_tse    # slow-corner timing of that netlist, outside CI
-make pnr DESIGN=spt_desc   # OpenROAD flow through routing, outside CI
+make pnr DESIGN=spt_desc   # OpenROAD flow through routing of one unit, outside CI
+make pnr                   # the same for every unit
 .ci/run                    # what CI runs
 ```
 
@@ -106,6 +107,25 @@ bound at two tenants, and the reorder buffers' order and completeness to a depth
 The bit-exact model itself passes its self-tests (`make model`), and the floating-point model's
 sorted QR agrees with scipy.linalg (`python3 dv/float/test_float.py`).
 
+### Layout
+
+`make pnr` takes each unit alone through the OpenROAD flow on ASAP7, from `syn/config.mk` and
+`syn/constraint.sdc`, at 384 MHz (2,604 ps) with separate minimum and maximum delays on every data
+port, and `make pnr DESIGN=<unit>` runs one unit in `build/pnr/<unit>`. Each run ends with
+`scripts/pnr_report.py`, which passes the unit only with every net routed, no router DRC violation,
+no negative setup slack at the slow corner (WC) and no negative hold slack at the fast corner (BC).
+Units under about 40,000 cells are laid out whole. A larger unit is laid out at reduced sizes set by
+its own parameters, and where it has none `make pnr` fails it. Cells after synthesis are from
+`make synth DESIGN=<unit>`, the other figures from `make pnr DESIGN=<unit>`.
+
+| Unit | Size laid out | Cells after synthesis | Cells after layout | Area (um^2) | Setup WNS, WC | Hold WNS, BC | DRC | Unrouted |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `spt_csr` | whole | 13,797 | not run | | | | | |
+| `spt_desc` | whole | 14,583 and 56 `fakeregfile_32x46` | not finished | | | | | |
+| `spt_sched` | whole | 13,455 | not run | | | | | |
+| `spt_tse` | none, past the size limit | 154,718 | fails, no parameter reduces it | | | | | |
+| `spt_ingress`, `spt_qrd`, `spt_rot`, `spt_rstore`, `spt_rts`, `spt_llr`, `spt_egress` | not chosen | not measured | not run | | | | | |
+
 ## Known issues
 
 Tests that fail stay in the suite and are listed in `dv/tests/known_issues.list`, which the test
@@ -114,7 +134,8 @@ runner reads. Targets missed and checks not run are listed here.
 | Item | Status |
 | --- | --- |
 | `top_frontend_share` | Fails (0.83 of half the front-end cycles for the 8-layer tenant, needs 0.95). At its load the load bus, not the front end, limits the rate, so the run cannot show the front-end share. `unit_spt_qrd_share` and `unit_spt_rot` show it at each unit. |
-| Layout | `make pnr DESIGN=spt_desc` (14,583 cells after synthesis and 56 `fakeregfile_32x46` macros) routes every net with no router DRC violation and meets setup at the slow corner (worst slack +553 ps), but two hold endpoints fail at the fast corner, worst -0.98 ps, at the write port of a `fakeregfile_32x46` macro. The other units and the full design have not been taken through the layout flow. |
+| Layout | No unit has finished `make pnr`. The `spt_desc` run was still in macro placement after an hour on a shared machine. An earlier run of that unit routed every net with no router DRC violation and met setup at the slow corner (worst slack +553 ps), but two hold endpoints failed at the fast corner, worst -0.98 ps, at the write port of a `fakeregfile_32x46` macro. `syn/config.mk` now sets a hold repair margin of 20 ps for them, which no finished run has yet shown to work. The other units and the full design have not been laid out. |
+| `spt_tse` layout | One `spt_tse` is 154,718 cells after synthesis. Its contexts, lanes and list size are package constants, not parameters of its own, so `make pnr DESIGN=spt_tse` fails it. Laying it out needs a reduced size of its own or a layout of each of its parts. |
 | Full-size synthesis | `make synth` of `spt_top_array` and `spt_top_reduced` has not been run. One `spt_tse` alone is 154,718 cells, so the full design is several million cells. |
 | Engine timing | The `spt_tse` figure is from the synthesized netlist without wires or clock tree, at the slow corner only. Hold and the fast corner have not been checked. |
 | Netlist simulation | The synthesized netlist has not been run through a top-level test, and no run from X in Icarus has checked that control outputs leave reset known. |
