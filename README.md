@@ -121,10 +121,13 @@ its own parameters, and where it has none `make pnr` fails it. Cells after synth
 | Unit | Size laid out | Cells after synthesis | Cells after layout | Area (um^2) | Setup WNS, WC | Hold WNS, BC | DRC | Unrouted |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `spt_csr` | whole | 13,797 | not run | | | | | |
-| `spt_desc` | whole | 14,583 and 56 `fakeregfile_32x46` | not finished | | | | | |
+| `spt_desc` | whole | 14,583, of them 56 `fakeregfile_32x46` macros | not finished | | | | | |
 | `spt_sched` | whole | 13,455 | not run | | | | | |
 | `spt_tse` | none, past the size limit | 154,718 | fails, no parameter reduces it | | | | | |
-| `spt_ingress`, `spt_qrd`, `spt_rot`, `spt_rstore`, `spt_rts`, `spt_llr`, `spt_egress` | not chosen | not measured | not run | | | | | |
+| `spt_egress` | whole | 27,589, of them 96 `fakeregfile` macros | not run | | | | | |
+| `spt_llr` | whole | 23,384 | not run | | | | | |
+| `spt_rstore` | whole | 29,611, of them 138 `fakeregfile_32x46` macros | not run | | | | | |
+| `spt_ingress`, `spt_qrd`, `spt_rot`, `spt_rts` | not chosen | not measured | not run | | | | | |
 
 ## Known issues
 
