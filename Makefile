@@ -162,7 +162,7 @@ PNR_CORES ?= 3
 PNR_WORK = $(CURDIR)/build/pnr
 
 # units past about 40,000 cells with no parameter of their own that brings them under
-PNR_OVERSIZE ?= spt_tse
+PNR_OVERSIZE ?= spt_ingress spt_tse spt_rts
 
 ifeq ($(origin DESIGN),command line)
 pnr:

@@ -127,7 +127,9 @@ its own parameters, and where it has none `make pnr` fails it. Cells after synth
 | `spt_egress` | whole | 27,589, of them 96 `fakeregfile` macros | not run | | | | | |
 | `spt_llr` | whole | 23,384 | not run | | | | | |
 | `spt_rstore` | whole | 29,611, of them 138 `fakeregfile_32x46` macros | not run | | | | | |
-| `spt_ingress`, `spt_qrd`, `spt_rot`, `spt_rts` | not chosen | not measured | not run | | | | | |
+| `spt_ingress` | none, past the size limit | 66,167, of them 64 `fakeregfile` macros | fails, no parameter reduces it | | | | | |
+| `spt_rts` | none, past the size limit | 70,231, of them 52 `fakeregfile_32x46` macros | fails, no parameter reduces it | | | | | |
+| `spt_qrd`, `spt_rot` | not chosen | not measured | not run | | | | | |
 
 ## Known issues
 
@@ -138,7 +140,7 @@ runner reads. Targets missed and checks not run are listed here.
 | --- | --- |
 | `top_frontend_share` | Fails (0.83 of half the front-end cycles for the 8-layer tenant, needs 0.95). At its load the load bus, not the front end, limits the rate, so the run cannot show the front-end share. `unit_spt_qrd_share` and `unit_spt_rot` show it at each unit. |
 | Layout | No unit has finished `make pnr`. The `spt_desc` run was still in macro placement after an hour on a shared machine. An earlier run of that unit routed every net with no router DRC violation and met setup at the slow corner (worst slack +553 ps), but two hold endpoints failed at the fast corner, worst -0.98 ps, at the write port of a `fakeregfile_32x46` macro. `syn/config.mk` now sets a hold repair margin of 20 ps for them, which no finished run has yet shown to work. The other units and the full design have not been laid out. |
-| `spt_tse` layout | One `spt_tse` is 154,718 cells after synthesis. Its contexts, lanes and list size are package constants, not parameters of its own, so `make pnr DESIGN=spt_tse` fails it. Laying it out needs a reduced size of its own or a layout of each of its parts. |
+| Units past the layout size | `spt_tse` (154,718 cells after synthesis), `spt_rts` (70,231) and the array build's `spt_ingress` (66,167) have no parameter of their own that reduces contexts, lanes or buffers, because those sizes are package constants, so `make pnr` fails them. Laying them out needs reduced sizes of their own or a layout of each of their parts. `spt_qrd` and `spt_rot` have not been synthesized alone, so their size is not known. |
 | Full-size synthesis | `make synth` of `spt_top_array` and `spt_top_reduced` has not been run. One `spt_tse` alone is 154,718 cells, so the full design is several million cells. |
 | Engine timing | The `spt_tse` figure is from the synthesized netlist without wires or clock tree, at the slow corner only. Hold and the fast corner have not been checked. |
 | Netlist simulation | The synthesized netlist has not been run through a top-level test, and no run from X in Icarus has checked that control outputs leave reset known. |
