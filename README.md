@@ -120,7 +120,7 @@ its own parameters, and where it has none `make pnr` fails it. Cells after synth
 
 | Unit | Size laid out | Cells after synthesis | Cells after layout | Area (um^2) | Setup WNS, WC | Hold WNS, BC | DRC | Unrouted |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `spt_csr` | whole | 13,797 | not run | | | | | |
+| `spt_csr` | whole | 13,797 | not finished | | | | | |
 | `spt_desc` | whole | 14,583, of them 56 `fakeregfile_32x46` macros | not finished | | | | | |
 | `spt_sched` | whole | 13,455 | not run | | | | | |
 | `spt_tse` | none, past the size limit | 154,718 | fails, no parameter reduces it | | | | | |
@@ -139,7 +139,7 @@ runner reads. Targets missed and checks not run are listed here.
 | Item | Status |
 | --- | --- |
 | `top_frontend_share` | Fails (0.83 of half the front-end cycles for the 8-layer tenant, needs 0.95). At its load the load bus, not the front end, limits the rate, so the run cannot show the front-end share. `unit_spt_qrd_share` and `unit_spt_rot` show it at each unit. |
-| Layout | No unit has finished `make pnr`. The `spt_desc` run was still in macro placement after an hour on a shared machine. An earlier run of that unit routed every net with no router DRC violation and met setup at the slow corner (worst slack +553 ps), but two hold endpoints failed at the fast corner, worst -0.98 ps, at the write port of a `fakeregfile_32x46` macro. `syn/config.mk` now sets a hold repair margin of 20 ps for them, which no finished run has yet shown to work. The other units and the full design have not been laid out. |
+| Layout | No unit has finished `make pnr`. The `spt_desc` run was stopped in macro placement, and the `spt_csr` run had reached global routing. An earlier run of `spt_desc` routed every net with no router DRC violation and met setup at the slow corner (worst slack +553 ps), but two hold endpoints failed at the fast corner, worst -0.98 ps, at the write port of a `fakeregfile_32x46` macro. `syn/config.mk` now sets a hold repair margin of 20 ps for them, which no finished run has yet shown to work. The other units and the full design have not been laid out. |
 | Units past the layout size | `spt_tse` (154,718 cells after synthesis), `spt_rts` (70,231) and the array build's `spt_ingress` (66,167) have no parameter of their own that reduces contexts, lanes or buffers, because those sizes are package constants, so `make pnr` fails them. Laying them out needs reduced sizes of their own or a layout of each of their parts. `spt_qrd` and `spt_rot` have not been synthesized alone, so their size is not known. |
 | Full-size synthesis | `make synth` of `spt_top_array` and `spt_top_reduced` has not been run. One `spt_tse` alone is 154,718 cells, so the full design is several million cells. |
 | Engine timing | The `spt_tse` figure is from the synthesized netlist without wires or clock tree, at the slow corner only. Hold and the fast corner have not been checked. |
