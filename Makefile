@@ -166,8 +166,29 @@ synth sta pnr: flow-home
 flow-home:
 	@test -f "$(FLOW_HOME)/Makefile" || { echo "set FLOW_HOME to the OpenROAD flow folder"; exit 1; }
 
+# layout of every unit, or of the one given as DESIGN, each in its own folder and checked at the end
+PNR_UNITS ?= spt_csr spt_desc spt_ingress spt_qrd spt_rot spt_rstore spt_sched spt_tse spt_rts \
+  spt_llr spt_egress
+PNR_CORES ?= 3
+PNR_WORK = $(CURDIR)/build/pnr
+
+# units past about 40,000 cells with no parameter of their own that brings them under
+PNR_OVERSIZE ?= spt_ingress spt_tse spt_rts
+
+ifeq ($(origin DESIGN),command line)
 pnr:
-	$(ORFS) finish
+	@test -z "$(filter $(DESIGN),$(PNR_OVERSIZE))" || \
+	  { echo "pnr $(DESIGN): FAIL (past the layout size and no parameter of its own reduces it)"; exit 1; }
+	$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk SPT_ROOT=$(CURDIR) \
+	  SPT_DESIGN=$(DESIGN) WORK_HOME=$(PNR_WORK)/$(DESIGN) NUM_CORES=$(PNR_CORES) finish
+	python3 scripts/pnr_report.py $(PNR_WORK)/$(DESIGN) $(DESIGN)
+else
+pnr:
+	failed=; for unit in $(PNR_UNITS); do \
+	  $(MAKE) pnr DESIGN=$$unit || failed="$$failed $$unit"; \
+	done; \
+	test -z "$$failed" || { echo "pnr failed:$$failed"; exit 1; }
+endif
 
 # a full-size top is synthesized around spt_engine as a black box, and the engine once on its own
 SYN_TOPS := spt_top_array spt_top_reduced

@@ -61,7 +61,8 @@ make synth DESIGN=spt_top_array  # spt_engine once, then the top around it as a 
 make sta DESIGN=spt_top_array    # timing of the top netlist stitched with the engine netlist
 make netsim-synth          # the reduced build at NETSIM_ENGINES engines (default 1)
 make netsim                # one harness test and a reset from X on that netlist, outside CI
-make pnr DESIGN=spt_desc   # OpenROAD flow through routing, outside CI
+make pnr DESIGN=spt_desc   # OpenROAD flow through routing of one unit, outside CI
+make pnr                   # the same for every unit
 .ci/run                    # what CI runs
 ```
 
@@ -165,6 +166,30 @@ bound at two tenants, and the reorder buffers' order and completeness to a depth
 The bit-exact model itself passes its self-tests (`make model`), and the floating-point model's
 sorted QR agrees with scipy.linalg (`python3 dv/float/test_float.py`).
 
+### Layout
+
+`make pnr` takes each unit alone through the OpenROAD flow on ASAP7, from `syn/config.mk` and
+`syn/constraint.sdc`, at 384 MHz (2,604 ps) with separate minimum and maximum delays on every data
+port, and `make pnr DESIGN=<unit>` runs one unit in `build/pnr/<unit>`. Each run ends with
+`scripts/pnr_report.py`, which passes the unit only with every net routed, no router DRC violation,
+no negative setup slack at the slow corner (WC) and no negative hold slack at the fast corner (BC).
+Units under about 40,000 cells are laid out whole. A larger unit is laid out at reduced sizes set by
+its own parameters, and where it has none `make pnr` fails it. Cells after synthesis are from
+`make synth DESIGN=<unit>`, the other figures from `make pnr DESIGN=<unit>`.
+
+| Unit | Size laid out | Cells after synthesis | Cells after layout | Area (um^2) | Setup WNS, WC | Hold WNS, BC | DRC | Unrouted |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `spt_csr` | whole | 13,797 | not finished | | | | | |
+| `spt_desc` | whole | 14,583, of them 56 `fakeregfile_32x46` macros | not finished | | | | | |
+| `spt_sched` | whole | 13,455 | not run | | | | | |
+| `spt_tse` | none, past the size limit | 154,718 | fails, no parameter reduces it | | | | | |
+| `spt_egress` | whole | 27,589, of them 96 `fakeregfile` macros | not run | | | | | |
+| `spt_llr` | whole | 23,384 | not run | | | | | |
+| `spt_rstore` | whole | 29,611, of them 138 `fakeregfile_32x46` macros | not run | | | | | |
+| `spt_ingress` | none, past the size limit | 66,167, of them 64 `fakeregfile` macros | fails, no parameter reduces it | | | | | |
+| `spt_rts` | none, past the size limit | 70,231, of them 52 `fakeregfile_32x46` macros | fails, no parameter reduces it | | | | | |
+| `spt_qrd`, `spt_rot` | not chosen | not measured | not run | | | | | |
+
 ## Known issues
 
 Tests that fail stay in the suite and are listed in `dv/tests/known_issues.list`, which the test
@@ -173,7 +198,8 @@ runner reads. Targets missed and checks not run are listed here.
 | Item | Status |
 | --- | --- |
 | `top_frontend_share` | Fails (0.83 of half the front-end cycles for the 8-layer tenant, needs 0.95). At its load the load bus, not the front end, limits the rate, so the run cannot show the front-end share. `unit_spt_qrd_share` and `unit_spt_rot` show it at each unit. |
-| Layout | `make pnr DESIGN=spt_desc` (14,583 cells after synthesis and 56 `fakeregfile_32x46` macros) routes every net with no router DRC violation and meets setup at the slow corner (worst slack +553 ps), but two hold endpoints fail at the fast corner, worst -0.98 ps, at the write port of a `fakeregfile_32x46` macro. The other units and the full design have not been taken through the layout flow. |
+| Layout | No unit has finished `make pnr`. The `spt_desc` run was stopped in macro placement, and the `spt_csr` run had reached global routing. An earlier run of `spt_desc` routed every net with no router DRC violation and met setup at the slow corner (worst slack +553 ps), but two hold endpoints failed at the fast corner, worst -0.98 ps, at the write port of a `fakeregfile_32x46` macro. `syn/config.mk` now sets a hold repair margin of 20 ps for them, which no finished run has yet shown to work. The other units and the full design have not been laid out. |
+| Units past the layout size | `spt_tse` (154,718 cells after synthesis), `spt_rts` (70,231) and the array build's `spt_ingress` (66,167) have no parameter of their own that reduces contexts, lanes or buffers, because those sizes are package constants, so `make pnr` fails them. Laying them out needs reduced sizes of their own or a layout of each of their parts. `spt_qrd` and `spt_rot` have not been synthesized alone, so their size is not known. |
 | Full-size synthesis | `spt_top_array` has no netlist. On the shared machine its first run was killed by the out-of-memory killer at 4.9 GB after 12 minutes, in the coarse optimization passes, and the rerun was stopped by a termination signal in the technology-mapping passes after about 100 minutes. The `spt_top_reduced` netlist is written. The flow's database step after it fails because OpenSTA cannot parse the parameter that yosys writes on the engine black box, so `make synth` of a top now stops at the netlist, and `make sta` and `make netsim` remove that parameter first. Per-unit runs of `spt_rstore`, `spt_ingress`, `spt_qrd`, `spt_rot`, `spt_rts` and `spt_llr` have not been made. |
 | Full-size timing | `make sta` of the stitched netlists has not been run for either build. The engine alone needs 1.1 GB in OpenSTA, so a stitched top needs roughly 16 GB, which the shared machine did not have free. |
 | `spt_rts` setup | Fails at the slow corner by 1170.5 ps in `make sta DESIGN=spt_engine`. The read address of the lambda RAM (`u_lambda_ram`, 78 `fakeregfile_32x46` macros) starts at `rts_tse_list_rd_ctx_o`, crosses a chain of 32 buffers that ABC built for its fanout (1.65 ns), and ends in one AO221 gate that drives 52 macro address pins (1.71 ns). The fix is to register the RAM read address a cycle earlier, replicated per group of macro columns. It has not been made, so the path has had no attempt. |
