@@ -92,25 +92,27 @@ model:
 	  dv/model/spt_job_model.cpp dv/model/spt_model_dpi.cpp
 	build/model/test_model
 
-# accuracy of the bit-exact model against exhaustive max-log, outside CI
+# accuracy of the bit-exact model against exhaustive max-log; the test lists run it with a smaller
+# ACC_COUNT, which checks the first elements of the same draws
 ACC := build/accuracy
+ACC_COUNT ?= 20000
 ACC_RUNS := 4:16:10:64 4:16:15:64 4:16:20:64 4:16:0:127 2:256:10:64 2:256:15:64 2:256:20:64 2:256:5:127
 accuracy:
 	@mkdir -p $(ACC)
 	g++ -std=c++17 -O2 -o $(ACC)/spt_model_cli dv/model/spt_model_cli.cpp dv/model/spt_model.cpp
-	set -e; for run in $(ACC_RUNS); do \
+	set -eo pipefail; for run in $(ACC_RUNS); do \
 	  IFS=: read layers qam snr clip <<< "$$run"; name=$(ACC)/n$${layers}_q$${qam}_$${snr}db_c$${clip}; \
 	  python3 dv/float/accuracy.py gen --layers $$layers --qam $$qam --snr-db $$snr --clip $$clip \
-	    --count 20000 --seed 20000 --group 64 --out $$name.cases; \
+	    --count $(ACC_COUNT) --seed 20000 --group 64 --out $$name.cases; \
 	  $(ACC)/spt_model_cli --cases $$name.cases --out $$name.res --list 16 --sparse 16 --budget 1048575; \
 	  python3 dv/float/accuracy.py compare --cases $$name.cases --results $$name.res \
 	    --llr-bound 0.99 --max-flagged 0 | tee $$name.txt; \
 	done
-	python3 dv/float/accuracy.py gen --layers 4 --qam 16 --snr-db 15 --count 20000 --seed 15 \
+	python3 dv/float/accuracy.py gen --layers 4 --qam 16 --snr-db 15 --count $(ACC_COUNT) --seed 15 \
 	  --group 64 --out $(ACC)/default_budget.cases
 	$(ACC)/spt_model_cli --cases $(ACC)/default_budget.cases --out $(ACC)/default_budget.res \
 	  --list 8 --sparse 15 --budget 128
-	python3 dv/float/accuracy.py compare --cases $(ACC)/default_budget.cases \
+	set -o pipefail; python3 dv/float/accuracy.py compare --cases $(ACC)/default_budget.cases \
 	  --results $(ACC)/default_budget.res --ml-bound 0.995 | tee $(ACC)/default_budget.txt
 
 # DRR share invariants unbounded, reorder buffer order and completeness bounded at depth 16
