@@ -50,12 +50,22 @@ def command_reference(args):
     print(f"{args.out}: {total} elements in {elapsed:.1f} s ({1e3 * elapsed / max(total, 1):.2f} ms an element)")
 
 
+def fail(message):
+    print(f"FAIL {message}")
+    sys.exit(1)
+
+
 def command_compare(args):
-    jobs = model.read_cases(args.cases)
-    rows = model.read_results(args.results)
+    try:
+        jobs = model.read_cases(args.cases)
+        rows = model.read_results(args.results)
+    except (OSError, ValueError) as error:
+        fail(error)
     total = sum(job.count for job in jobs)
+    if total == 0:
+        fail(f"{args.cases}: no elements to compare")
     if len(rows) != total:
-        sys.exit(f"{args.results}: {len(rows)} results for {total} elements")
+        fail(f"{args.results}: {len(rows)} results for {total} elements")
 
     start = time.perf_counter()
     results = reference(jobs)
@@ -72,7 +82,7 @@ def command_compare(args):
         for e in range(job.count):
             row_index, flags, node_count, hard, got = rows[index]
             if row_index != index or len(got) != job.bits or (hard is not None and len(hard) != job.bits):
-                sys.exit(f"{args.results}: result {index} is malformed")
+                fail(f"{args.results}: result {index} is malformed")
             index += 1
             distance = np.abs(got - codes[e])
             within += int(np.sum(distance <= 1))
@@ -88,7 +98,8 @@ def command_compare(args):
             ml_equal += int(np.array_equal(hard, ml_bits[e]))
             clip_errors += int(np.sum(np.abs(got) > limit))
             flagged += int(flags & model.FLAG_BUDGET_EXHAUSTED != 0)
-            nodes.append(node_count)
+            if node_count is not None:
+                nodes.append(node_count)
 
     stats = {
         "llr_within_1lsb": within / bits,
@@ -104,8 +115,12 @@ def command_compare(args):
     print(f"{'sign_errors':28s} {sign_errors}")
     print(f"{'clip_errors':28s} {clip_errors}")
     print(f"{'budget_exhausted':28s} {flagged}")
-    print(f"{'nodes_mean':28s} {np.mean(nodes):.2f}")
-    print(f"{'nodes_max':28s} {np.max(nodes)}")
+    if nodes:
+        print(f"{'nodes_mean':28s} {np.mean(nodes):.2f}")
+        print(f"{'nodes_max':28s} {np.max(nodes)}")
+    else:
+        print(f"{'nodes_mean':28s} -")
+        print(f"{'nodes_max':28s} -")
 
     misses = []
     if args.llr_bound is not None and stats["llr_within_1lsb"] < args.llr_bound:

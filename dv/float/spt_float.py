@@ -384,9 +384,14 @@ def read_results(path):
             tokens = line.split()
             if not tokens or tokens[0].startswith("#"):
                 continue
-            if tokens[0] != "res" or len(tokens) < 6:
-                raise ValueError(f"{path}:{number}: bad result record")
-            hard = None if tokens[4] == "-" else np.array([int(c) for c in tokens[4]], dtype=np.uint8)
-            rows.append((int(tokens[1]), int(tokens[2]), int(tokens[3]), hard,
-                         np.array(tokens[5:], dtype=np.int64)))
+            try:
+                if tokens[0] != "res" or len(tokens) < 6:
+                    raise ValueError("bad result record")
+                if tokens[4] != "-" and set(tokens[4]) - {"0", "1"}:
+                    raise ValueError("hard bits must be 0 and 1")
+                hard = None if tokens[4] == "-" else np.array([int(c) for c in tokens[4]], dtype=np.uint8)
+                nodes = None if tokens[3] == "-" else int(tokens[3])
+                rows.append((int(tokens[1]), int(tokens[2]), nodes, hard, np.array(tokens[5:], dtype=np.int64)))
+            except (ValueError, TypeError, OverflowError) as error:
+                raise ValueError(f"{path}:{number}: {error}") from None
     return rows

@@ -301,6 +301,49 @@ def compare_passes_model_and_catches_errors():
         assert "FAIL llr_within_1lsb" in run.stdout and "FAIL budget_exhausted" in run.stdout
 
 
+@test
+def compare_fails_without_comparable_results():
+    script = [sys.executable, str(HERE / "accuracy.py")]
+    bounds = ["--llr-bound", "0.99", "--max-flagged", "0"]
+
+    def compare(cases, results):
+        run = subprocess.run(script + ["compare", "--cases", cases, "--results", results] + bounds,
+                             capture_output=True, text=True)
+        assert run.returncode != 0 and "FAIL" in run.stdout, run.stdout + run.stderr
+        return run.stdout
+
+    with tempfile.TemporaryDirectory() as folder:
+        cases, results = f"{folder}/c.cases", f"{folder}/c.res"
+        subprocess.run(script + ["gen", "--layers", "2", "--qam", "16", "--snr-db", "0", "--count", "40",
+                                 "--seed", "9", "--group", "16", "--out", cases], check=True, capture_output=True)
+        subprocess.run(script + ["ref", "--cases", cases, "--out", results], check=True, capture_output=True)
+        good = open(results).read().splitlines()
+
+        # node counts and hard bits the block does not show
+        lines = []
+        for line in good:
+            tokens = line.split()
+            tokens[3] = tokens[4] = "-"
+            lines.append(" ".join(tokens))
+        open(results, "w").write("\n".join(lines) + "\n")
+        run = subprocess.run(script + ["compare", "--cases", cases, "--results", results] + bounds,
+                             capture_output=True, text=True)
+        assert run.returncode == 0 and "nodes_mean                   -" in run.stdout, run.stdout + run.stderr
+
+        assert "no such file" in compare(cases, f"{folder}/missing.res").lower()
+        compare(f"{folder}/missing.cases", results)
+        open(f"{folder}/empty.cases", "w").write("# nothing\n")
+        open(f"{folder}/empty.res", "w").write("")
+        assert "no elements" in compare(f"{folder}/empty.cases", f"{folder}/empty.res")
+        open(f"{folder}/short.res", "w").write("\n".join(good[:-1]) + "\n")
+        compare(cases, f"{folder}/short.res")
+        for spoiled in ("res 3 0 x", "res 3 0 12 01x1 1 2 3 4 5 6 7 8", "llr 3 0 12 - 1 2"):
+            open(f"{folder}/bad.res", "w").write("\n".join(good[:3] + [spoiled] + good[4:]) + "\n")
+            compare(cases, f"{folder}/bad.res")
+        open(f"{folder}/bad.cases", "w").write(open(cases).read().replace("elem ", "elem 1 ", 1))
+        compare(f"{folder}/bad.cases", results)
+
+
 def main():
     passed = failed = 0
     for function in TESTS:
