@@ -1092,6 +1092,7 @@ void Bench::packet_done(Packet& packet) {
       }
       stats.bits += sent.size();
     }
+    if (!opt_.dump.empty()) job.outputs.push_back({packet.user, packet.bytes});
     ++job.received;
     job.last_out_cycle = cycle_;
     if (expected.last_of_job && job.first_beat_cycle) {

@@ -88,6 +88,12 @@ struct JobSpec {
 uint32_t qam_field(const std::vector<int>& orders, int layers, int empty_order = 4);
 JobSpec base_spec(const Options& opt, int empty_order = 4);
 
+// an element as it left the block, kept only for --dump
+struct ElementOut {
+  uint32_t user = 0;
+  std::vector<uint8_t> bytes;
+};
+
 struct Job {
   int tenant = 0;
   int index = 0;
@@ -111,6 +117,7 @@ struct Job {
   bool expect_refused = false;
   bool overran = false;
   std::array<bool, 3> closed{};
+  std::vector<ElementOut> outputs;
 };
 
 

@@ -58,7 +58,7 @@ std::string usage() {
          "  [--clip=C] [--threshold=T] [--quantum=Q] [--backpressure=P] [--source-gap=P]\n"
          "  [--stall=T:PERIOD:LOW] [--max-cycles=N] [--watchdog=N] [--sample-period=N] [--window=N]\n"
          "  [--require-rate=X] [--require-util=X] [--require-share=X] [--require-latency=X]\n"
-         "  [--expect-exhausted=0|1] [--sweep=layers,qam,list,sparse] [--verbose]\n";
+         "  [--expect-exhausted=0|1] [--sweep=layers,qam,list,sparse] [--dump=PREFIX] [--verbose]\n";
 }
 
 bool parse_options(int argc, char** argv, Options& options, std::string& error) {
@@ -114,6 +114,7 @@ bool parse_options(int argc, char** argv, Options& options, std::string& error) 
       else if (key == "require-share") options.require_share = std::stod(value);
       else if (key == "require-latency") options.require_latency = std::stod(value);
       else if (key == "sweep") options.sweeps = word_list(value);
+      else if (key == "dump") options.dump = value;
       else if (key == "expect-exhausted") options.expect_exhausted = std::stoi(value) != 0;
       else if (key == "stall") {
         StallPattern stall;

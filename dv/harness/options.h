@@ -48,6 +48,7 @@ struct Options {
   double require_latency = 0.0;
   bool expect_exhausted = false;
   std::vector<std::string> sweeps;
+  std::string dump;
   bool verbose = false;
 };
 
