@@ -1,4 +1,5 @@
 #include <cstdio>
+#include <filesystem>
 #include <fstream>
 #include <string>
 #include <vector>
@@ -111,6 +112,8 @@ int test_accuracy(Bench& bench) {
     return bench.errors();
   }
 
+  std::error_code ignored;
+  std::filesystem::create_directories(std::filesystem::path(cases_path).parent_path(), ignored);
   std::ofstream cases(cases_path);
   std::ofstream results(results_path);
   if (!cases || !results) {
