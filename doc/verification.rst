@@ -127,6 +127,58 @@ Errors
    * - submit to a full queue, a disabled tenant and a tenant in reset
      - ``top_refusals``
 
+Accuracy
+--------
+
+The accuracy targets are measured against ``dv/float``, which computes the exhaustive max-log LLRs
+and the exhaustive ML decision of each element in double precision from the channel and sample codes
+that the detector receives. ``accuracy.py compare`` counts the LLR codes within 1 LSB of the float
+codes, the elements whose hard bits equal ML and the elements flagged as exhausted, and exits with
+status 1 when a bound is missed. A missing or unparsable case or results file, a results file whose
+count differs from the case file, and a case file without elements also fail it.
+
+.. list-table:: Accuracy runs
+   :header-rows: 1
+   :widths: 24 16 36 24
+
+   * - Test
+     - Detector
+     - Elements
+     - Bounds
+   * - ``make accuracy``
+     - bit-exact model
+     - 20,000 per condition, every accuracy condition of the measurement table in the interface
+       specification
+     - 99 % of LLRs within 1 LSB and no exhausted element at the unlimited budget, and 99.5 % of
+       hard decisions equal to ML at budget 128
+   * - ``accuracy_model``
+     - bit-exact model
+     - the first 4,000 elements of each draw of ``make accuracy``
+     - the same
+   * - ``top_accuracy_16qam``
+     - array build
+     - 1,024 of 4-layer 16-QAM at 0 dB, clip 127, four tenants
+     - 99 % of LLRs within 1 LSB, none exhausted
+   * - ``top_accuracy_256qam``
+     - array build
+     - 1,024 of 2-layer 256-QAM at 5 dB, clip 127, four tenants
+     - the same
+
+``accuracy_model`` runs in the first phase of the array list, beside the builds, and took 97 s there
+on a loaded 8-core machine. Both top-level runs use budget 2^20 - 1, L = 16 and K = 16 at the
+unclipped conditions of the target, because at 10 dB and above most LLRs of these constellations
+reach the clip. The harness
+test ``accuracy`` with ``--dump=PREFIX`` writes the job records, channel codes and sample codes that
+it drove to ``PREFIX.cases`` and the LLR bytes and exhausted flag of every element, as it left the
+block, to ``PREFIX.res``. The test fails unless every element of every job came out whole, and the
+harness still compares every byte with the bit-exact model. The list line then runs ``compare`` on the
+two files and removes them only when both checks pass. The file names carry the shell's process
+number, so the same line run by ``make coverage`` at the same time writes files of its own. The node
+count and the ML bits of an element
+are not visible at the ports, so the results file has ``-`` in both fields and ``compare`` reads the
+hard decision from the LLR signs. A code of 0 then reads as bit 0, which is why ``ml_match`` of these
+runs is below the model's and why they set no bound on it.
+
 Cover points
 ------------
 

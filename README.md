@@ -54,7 +54,7 @@ make test VARIANT=reduced
 make formal                # SymbiYosys proofs of the deficit accounting and the reorder buffers
 make mutants               # one-line RTL faults from dv/mutants/mutants.tsv, each on a copy
 make coverage              # line and branch coverage of rtl/ and the test plan's cover points
-make accuracy              # bit-exact model against exhaustive max-log, outside CI
+make accuracy              # bit-exact model against exhaustive max-log, 20,000 elements a condition
 make synth DESIGN=spt_tse  # OpenROAD flow synthesis on ASAP7, outside CI
 make sta DESIGN=spt_tse    # slow-corner timing of that netlist, outside CI
 make pnr DESIGN=spt_desc   # OpenROAD flow through routing, outside CI
@@ -92,6 +92,8 @@ passed 36.
 | Worst share with one tenant at budget 65,536, then 128 | at least 0.95 | 1.000 (202 windows) | the same (`top_charge_spent`) |
 | LLRs within 1 LSB of exhaustive max-log, unlimited budget, L = K = 16 (20,000 elements each of 4-layer 16-QAM and 2-layer 256-QAM, at 10, 15 and 20 dB, and 0 and 5 dB with clip 127) | at least 99 % of bits | 100 % of bits in every run | `make accuracy` (bit-exact model) |
 | Hard decision equal to exhaustive ML, 4-layer 16-QAM, 15 dB, budget 128 | at least 99.5 % | 100 % | `make accuracy` (bit-exact model) |
+| Both accuracy targets on the first 4,000 elements of each of those conditions | the same | 100 % of bits and 100 % of hard decisions | `make test VARIANT=array` (`accuracy_model`, bit-exact model) |
+| LLRs of the array build within 1 LSB of exhaustive max-log, unlimited budget, L = K = 16 (1,024 elements each of 4-layer 16-QAM at 0 dB and 2-layer 256-QAM at 5 dB, clip 127) | at least 99 % of bits | 100 % of bits in both runs, none exhausted | `make test VARIANT=array` (`top_accuracy_16qam`, `top_accuracy_256qam`) |
 | QR, 64 x 4 from group start to last write | at most 200 cycles | 187 cycles | `make unit UNIT=spt_qrd` |
 | QR, 64 x 8 from group start to last write | at most 640 cycles | 472 cycles | `make unit UNIT=spt_qrd` |
 | Rotation interval, n = 1 to 8 layers | one element every 4 cycles at 4 layers, every 8 at 8 | max(4, n) cycles at every n | `make unit UNIT=spt_rot` |
