@@ -50,6 +50,7 @@ struct Options {
   double require_rob_full = 0.0;
   bool expect_exhausted = false;
   std::vector<std::string> sweeps;
+  std::string dump;
   bool verbose = false;
 };
 

@@ -706,6 +706,7 @@ int test_mixed_layers(Bench& bench);
 int test_format(Bench& bench);
 int test_tenant_reconfig(Bench& bench);
 int test_lending(Bench& bench);
+int test_accuracy(Bench& bench);
 
 }  // namespace tb
 
@@ -748,6 +749,7 @@ int main(int argc, char** argv) {
       {"lending", test_lending},
       {"long_elements", test_long_elements},
       {"slots_full", test_slots_full},
+      {"accuracy", test_accuracy},
   };
   for (const char* kind : {"early_last", "early_last_boundary", "late_last", "cut", "wrong_tag", "overrun"}) {
     std::string name = kind;
