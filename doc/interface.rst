@@ -684,6 +684,21 @@ sets D to 0. The engine for an issued element is the one with the most free cont
 before the issue, the lowest index on a tie, so a context freed in that cycle is not yet counted. The
 scheduler makes no decision in the cycle after an issue.
 
+Two tenants a and b are backlogged together over a window of cycles when both are enabled and not in
+reset, WEIGHT and QUANTUM have not changed since the last refill or reset before the window, and
+both are contending in every cycle of the window in which the deficits are refilled. Let S be the
+engine cycles charged to a tenant within the window, its overheads at issue plus its node
+expansions. Their service then stays within the share bound
+
+``|w_b * S_a - w_a * S_b| <= w_b * (w_a * QUANTUM + V_a) + w_a * (w_b * QUANTUM + V_b)``
+
+where V is a tenant's deepest overdraft, ``V = P + N - 1``. P is the largest overhead of one
+element, 77 at 8 layers of 256-QAM. N is the most node expansions that the tenant's elements in
+flight can still perform just after an issue, the issued element included. It is at most the
+largest number of contexts the tenant holds times the largest effective budget of its elements.
+The bound holds because D stays between -V and w * QUANTUM and a refill adds w * QUANTUM to both
+tenants without loss. It assumes V below 2^23, where D saturates.
+
 Node expansions inside the engines are ordered by a second counter per tenant, the node credit C
 (signed, 24 bits, saturating). In every cycle, C of each tenant falls by the node expansions its
 elements performed in that cycle, and nothing else is charged to it. In a cycle in which at least one
