@@ -8,14 +8,17 @@ cover
 bmc: mode bmc
 bmc: depth 30
 prove: mode prove
+prove: depth 4
 prove_heavy: mode prove
+prove_heavy: depth 4
 cover: mode cover
 cover: depth 16
+timeout 1200
 
 [engines]
 bmc: abc bmc3
-prove: abc pdr
-prove_heavy: abc pdr
+prove: smtbmc yices
+prove_heavy: smtbmc yices
 cover: smtbmc yices
 
 [script]

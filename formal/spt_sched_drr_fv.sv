@@ -127,6 +127,52 @@ module spt_sched_drr_fv
     settled_q <= rst_n;
   end
 
+  // share bound over windows in which both tenants contend at every refill
+  // The wrapper keeps the weighted difference of the two services and not the two totals, because
+  // the totals grow without limit while the difference is what the bound limits. The register is
+  // wide enough for the bound plus one cycle's step, so it cannot wrap before an assertion fires.
+  localparam int Overdraft = -Floor;
+  localparam int ShareBound = int'(WeightB) * (int'(WeightA * Quantum) + Overdraft) +
+      int'(WeightA) * (int'(WeightB * Quantum) + Overdraft);
+  localparam acc_t Bound = acc_t'(ShareBound);
+  localparam acc_t CapA = acc_t'(WeightA * Quantum);
+  localparam acc_t CapB = acc_t'(WeightB * Quantum);
+
+  logic       refill_loss;
+  logic       window_q;
+  acc_t       balance_q;
+  acc_t       balance_step;
+  acc_t [1:0] start_q;
+
+  assign refill_loss  = dut.replenish && contending != 2'b11;
+  assign balance_step = acc_t'(WeightB) * spent[0] - acc_t'(WeightA) * spent[1];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || refill_loss) begin
+      window_q  <= 1'b0;
+      balance_q <= '0;
+    end else begin
+      window_q  <= 1'b1;
+      balance_q <= (window_q ? balance_q : '0) + balance_step;
+      if (!window_q) begin
+        start_q <= deficit;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (settled_q) begin
+      assert (!window_q || (balance_q <= Bound && balance_q >= -Bound));
+      // induction helpers: the balance is the weighted change of the two deficits, and a window
+      // starts from deficits inside their range
+      assert (!window_q || balance_q == acc_t'(WeightB) * (start_q[0] - deficit[0]) -
+              acc_t'(WeightA) * (start_q[1] - deficit[1]));
+      assert (!window_q || (start_q[0] >= acc_t'(Floor) && start_q[0] <= CapA));
+      assert (!window_q || (start_q[1] >= acc_t'(Floor) && start_q[1] <= CapB));
+      cover (window_q && (balance_q > Bound / 2 || balance_q < -Bound / 2));
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (settled_q) begin
       // credit of a round
@@ -134,6 +180,14 @@ module spt_sched_drr_fv
       // at most one quantum saved, and an overdraft of at most one element and the pending work
       assert (deficit[0] <= acc_t'(WeightA * Quantum) && deficit[1] <= acc_t'(WeightB * Quantum));
       assert (deficit[0] >= acc_t'(Floor) && deficit[1] >= acc_t'(Floor));
+      // the narrow copies of the deficits are exact
+      assert (&dut.deficit_q[0][DeficitW-1:AccW-1] || !(|dut.deficit_q[0][DeficitW-1:AccW-1]));
+      assert (&dut.deficit_q[1][DeficitW-1:AccW-1] || !(|dut.deficit_q[1][DeficitW-1:AccW-1]));
+      // the floor leaves room for the work still pending
+      assert (outstanding_q[0] <= 4'(InFlight * ElementNodes));
+      assert (outstanding_q[1] <= 4'(InFlight * ElementNodes));
+      assert (deficit[0] - acc_t'(outstanding_q[0]) >= acc_t'(Floor));
+      assert (deficit[1] - acc_t'(outstanding_q[1]) >= acc_t'(Floor));
       // while both contend every unit of service is paid from the deficit and every round adds
       // the full credit, so no credit is lost
       assert (!both_q || deficit[0] == deficit_q[0] - spent_q[0] + (replenish_q ? credit_q[0] : 0));
