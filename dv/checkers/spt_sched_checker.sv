@@ -24,7 +24,10 @@ module spt_sched_checker
     input logic           [NumTenants-1:0][          4:0] nodes,
     input logic           [NumTenants-1:0][ DeficitW-1:0] node_credit,
     input logic           [NumTenants-1:0]                credit,
-    input logic           [NumTenants-1:0]                flush_done
+    input logic           [NumTenants-1:0]                flush_done,
+    input logic           [NumTenants-1:0]                contending,
+    input logic           [NumTenants-1:0][          7:0] charge,
+    input logic                                           refill
 );
 
   localparam int unsigned QuotaSumW = CtxQuotaW + TenantW + 1;
@@ -163,6 +166,90 @@ module spt_sched_checker
     assert property (longint'($signed(node_credit[t])) == node_next_q[t]);
   end
 
+  // share bound between every pair of tenants backlogged together
+  localparam int unsigned Overhead = int'(load_beats(LayerCountW'(MaxLayers))) + MaxBits;
+  localparam longint SaturationEdge = 64'sd1 <<< (DeficitW - 1);
+
+  logic   [NumTenants-1:0] config_changed;
+  logic   [NumTenants-1:0] config_fresh_q;
+  longint                  served         [NumTenants];
+  longint                  overdraft      [NumTenants];
+  logic   [ CtxQuotaW-1:0] held_max_q     [NumTenants];
+  logic   [   BudgetW-1:0] budget_max_q   [NumTenants];
+  logic   [   WeightW-1:0] weight_q       [NumTenants];
+  logic   [  QuantumW-1:0] quantum_q;
+
+  always_ff @(posedge clk) begin
+    quantum_q <= cfg.quantum;
+    for (int unsigned t = 0; t < NumTenants; t++) weight_q[t] <= cfg.weight[t];
+  end
+
+  // the deficit is at most w * QUANTUM once a refill or a reset follows the last change
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      config_fresh_q <= '1;
+      for (int unsigned t = 0; t < NumTenants; t++) begin
+        held_max_q[t]   <= '0;
+        budget_max_q[t] <= '0;
+      end
+    end else begin
+      for (int unsigned t = 0; t < NumTenants; t++) begin
+        if (config_changed[t]) begin
+          config_fresh_q[t] <= 1'b0;
+        end else if (cfg.tenant_flush[t] || (refill && cfg.tenant_en[t])) begin
+          config_fresh_q[t] <= 1'b1;
+        end
+        if (held[t] > held_max_q[t]) held_max_q[t] <= held[t];
+        if (head_valid[t] && head_meta[t].budget > budget_max_q[t]) begin
+          budget_max_q[t] <= head_meta[t].budget;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned t = 0; t < NumTenants; t++) begin
+      logic [CtxQuotaW-1:0] held_most;
+      held_most = held[t] > held_max_q[t] ? held[t] : held_max_q[t];
+      config_changed[t] = cfg.weight[t] != weight_q[t] || cfg.quantum != quantum_q;
+      served[t] = longint'(nodes[t]) +
+          (issue_valid && issue_tenant == spt_tenant_t'(t) ? longint'(charge[t]) : 0);
+      overdraft[t] = longint'(Overhead) + longint'(held_most) * longint'(budget_max_q[t]) - 1;
+    end
+  end
+
+  for (genvar a = 0; a < NumTenants; a++) begin : g_first
+    for (genvar b = a + 1; b < NumTenants; b++) begin : g_second
+      logic   together;
+      logic   window_q;
+      longint balance_q;
+      longint bound;
+
+      assign together = cfg.tenant_en[a] && cfg.tenant_en[b] && !cfg.tenant_flush[a] &&
+          !cfg.tenant_flush[b] && config_fresh_q[a] && config_fresh_q[b] && !config_changed[a] &&
+          !config_changed[b] && !(refill && !(contending[a] && contending[b]));
+      assign bound = longint'(cfg.weight[b]) *
+          (longint'(cfg.weight[a]) * longint'(cfg.quantum) + overdraft[a]) +
+          longint'(cfg.weight[a]) *
+          (longint'(cfg.weight[b]) * longint'(cfg.quantum) + overdraft[b]);
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          window_q  <= 1'b0;
+          balance_q <= 0;
+        end else begin
+          window_q <= together;
+          balance_q <= (window_q ? balance_q : 0) +
+              longint'(cfg.weight[b]) * served[a] - longint'(cfg.weight[a]) * served[b];
+        end
+      end
+
+      a_share_bound :
+      assert property (window_q && overdraft[a] < SaturationEdge && overdraft[b] < SaturationEdge
+                       |-> balance_q <= bound && -balance_q <= bound);
+    end
+  end
+
   c_issue :
   cover property (issue_valid);
   c_rob_full :
@@ -195,5 +282,8 @@ bind spt_sched spt_sched_checker #(
     .nodes       (sch_csr_nodes_o),
     .flush_done  (sch_csr_flush_done_o),
     .node_credit (node_credit_q),
-    .credit      (sch_eng_credit_o)
+    .credit      (sch_eng_credit_o),
+    .contending  (contending),
+    .charge      (charge_q),
+    .refill      (u_drr.replenish)
 );
