@@ -113,10 +113,11 @@ accuracy:
 	python3 dv/float/accuracy.py compare --cases $(ACC)/default_budget.cases \
 	  --results $(ACC)/default_budget.res --ml-bound 0.995 | tee $(ACC)/default_budget.txt
 
-# DRR share invariants unbounded, reorder buffer order and completeness bounded at depth 16
+# share bound, deficit accounting and reorder flags unbounded, the whole egress to depth 16
 formal:
 	@mkdir -p build/formal
 	cd formal && sby -f --prefix ../build/formal/spt_sched_drr spt_sched_drr.sby
+	cd formal && sby -f --prefix ../build/formal/spt_egress_rob spt_egress_rob.sby
 	cd formal && sby -f --prefix ../build/formal/spt_egress spt_egress.sby
 
 # array harness in obj_dir, reduced harness in obj_dir_reduced
