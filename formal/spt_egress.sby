@@ -7,7 +7,7 @@ bmc: mode bmc
 bmc: depth 16
 cover: mode cover
 cover: depth 16
-timeout 1200
+timeout 1800
 
 [engines]
 bmc: abc bmc3

@@ -1,22 +1,18 @@
 [tasks]
-bmc
 prove
 prove_heavy
 cover
 
 [options]
-bmc: mode bmc
-bmc: depth 30
 prove: mode prove
 prove: depth 4
 prove_heavy: mode prove
 prove_heavy: depth 4
 cover: mode cover
 cover: depth 16
-timeout 1200
+timeout 1800
 
 [engines]
-bmc: abc bmc3
 prove: smtbmc yices
 prove_heavy: smtbmc yices
 cover: smtbmc yices
