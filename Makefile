@@ -42,12 +42,10 @@ check_sources = -f rtl/spt_common.f $(filter-out $(COMMON_SOURCES),rtl/$(1).sv) 
 endif
 
 LATCH_CELLS := t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$sr
-# the engines are identical, so two of them show every loop or driver fault between engines and
-# keep the flattened check within the time budget
-ELAB_PARAMS := -G EngineCount=2
-elab_script = read_slang --top $(1) $(if $(LINT_TOPS),$(ELAB_PARAMS)) $(call check_sources,$(1)); \
-  hierarchy -check -top $(1); proc; flatten; \
-  select -assert-none $(LATCH_CELLS); check -assert
+# Every build is flattened at full size. Without flattening the checks miss loops through module
+# ports and save little, because reading the sixteen engines takes most of the time and memory.
+elab_script = read_slang --top $(1) $(call check_sources,$(1)); hierarchy -check -top $(1); proc; \
+  flatten; select -assert-none $(LATCH_CELLS); check -assert
 
 .PHONY: lint elab test unit harness model accuracy formal synth sta pnr flow-home coverage
 .PHONY: $(addprefix lint-,$(CHECK_TARGETS)) $(addprefix elab-,$(CHECK_TARGETS))
