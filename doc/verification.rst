@@ -193,3 +193,52 @@ above was never hit. The cover points of the other checkers are listed when neve
 fail the step. Exclusions are listed in ``dv/coverage/exclusions.tsv`` (file, line or range,
 reason), and only code that no legal stimulus can reach is excluded. The step also fails when an
 excluded point was reached, or an exclusion matches no point.
+
+Formal proofs
+-------------
+
+``make formal`` runs SymbiYosys on three wrappers in ``formal/``. Each drives one unit from free
+inputs under the rules that its neighbours keep. A failed proof, an unreached cover statement and an
+undecided result all fail the target, and every task fails after 30 minutes.
+
+.. list-table:: Formal proofs
+   :header-rows: 1
+   :widths: 26 46 28
+
+   * - Wrapper
+     - Properties
+     - Engine and depth
+   * - ``spt_sched_drr_fv``, two tenants at weights 1 and 2 with QUANTUM 3, and at 3 and 1 with
+       QUANTUM 5
+     - the share bound of the interface specification, the one-quantum cap, the deficit floor, and
+       that every cycle of service is paid from the deficit while both tenants contend
+     - k-induction (smtbmc with yices, four steps), without a bound
+   * - ``spt_egress_rob_fv``, two tenants with four reorder entries each
+     - the head is the oldest element and is offered only once complete, and a completion flag is
+       set by its own element and cleared by its retirement
+     - abc pdr, without a bound
+   * - ``spt_egress_fv``, two engines and two tenants with two reorder entries each
+     - elements leave in allocation order, once each and uncorrupted, none before it completes, and
+       a completed oldest element leaves within 24 ready cycles
+     - abc bmc3 to 16 cycles
+
+In the scheduler wrapper an element's overhead is at most 15 and a tenant has at most 12 node
+expansions pending after an issue, so the deepest overdraft V is 26 and the share bounds are 90 and
+134 for the two weight sets. The wrapper keeps only the weighted service difference
+``w_b * S_a - w_a * S_b``, because the service totals grow without limit. The same bound is the
+concurrent assertion ``a_share_bound`` in ``spt_sched_checker``, checked for every pair of tenants in
+every harness test. There V is taken from the most contexts the tenant has held and the largest
+effective budget at the head of its queue since reset.
+
+The whole egress wrapper, with its RAMs and output pipeline, does not close under abc pdr in 17
+minutes (two of its nine properties are proved), so it is proved to 16 cycles only. Every wrapper
+also has cover statements that must be reached within 16 or 20 cycles.
+
+Elaboration
+-----------
+
+``make elab`` reads each build with Yosys ``read_slang`` at full size (16 engines), flattens it and
+checks it. No latch cell may remain after ``proc``, and ``check -assert`` must find no undriven or
+multiply driven net and no combinational loop. The design is flattened because a loop can pass
+through module ports. Checking module by module at full size was tried and saves little, because
+reading the sixteen engines takes most of the time and memory.

@@ -51,7 +51,7 @@ make lint                  # Verilator -Wall and slang on each build
 make elab                  # Yosys read_slang, no latch, loop, undriven or multiply driven net
 make test VARIANT=array    # unit and top-level tests, closing with "N passed, N failed"
 make test VARIANT=reduced
-make formal                # SymbiYosys proofs of the deficit accounting and the reorder buffers
+make formal                # SymbiYosys proofs of the share bound and the reorder buffers
 make mutants               # one-line RTL faults from dv/mutants/mutants.tsv, each on a copy
 make coverage              # line and branch coverage of rtl/ and the test plan's cover points
 make accuracy              # bit-exact model against exhaustive max-log, outside CI
@@ -101,8 +101,12 @@ passed 36.
 | Line and branch-arm coverage of `rtl/` over both builds' top-level tests | at least 90 %, every test-plan cover point hit | lines 99.2 %, branch arms 97.5 %, 38 of 38 cover points | `make coverage` |
 | Mutants (30 one-line faults) | every one killed, proved equivalent or waived (at most two) | 29 killed, 1 proved equivalent by eqy, none waived | `make mutants` |
 
-`make formal` proves the deficit accounting and the one-quantum cap of the scheduler without a
-bound at two tenants, and the reorder buffers' order and completeness to a depth of 16 cycles.
+`make formal` proves at two tenants and without a bound that the scheduler keeps the share bound of
+the interface specification, with its deficit accounting and one-quantum cap (k-induction, smtbmc
+with yices). The reorder flags and heads are proved in order and complete without a bound (abc pdr),
+and the whole egress with its RAMs and output pipeline to a depth of 16 cycles (abc bmc3), because
+abc pdr does not close on it. An undecided proof fails the target. `make elab` checks each build
+flattened at full size, with all 16 engines.
 The bit-exact model itself passes its self-tests (`make model`), and the floating-point model's
 sorted QR agrees with scipy.linalg (`python3 dv/float/test_float.py`).
 
