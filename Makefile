@@ -42,8 +42,8 @@ check_sources = -f rtl/spt_common.f $(filter-out $(COMMON_SOURCES),rtl/$(1).sv) 
 endif
 
 LATCH_CELLS := t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$sr
-# Every build is flattened at full size. Without flattening the checks miss loops through module
-# ports and save little, because reading the sixteen engines takes most of the time and memory.
+# Every build is flattened at full size, so the checks also see loops through module ports. A
+# module-by-module check at full size needs nearly as much time and memory.
 elab_script = read_slang --top $(1) $(call check_sources,$(1)); hierarchy -check -top $(1); proc; \
   flatten; select -assert-none $(LATCH_CELLS); check -assert
 

@@ -240,5 +240,5 @@ Elaboration
 ``make elab`` reads each build with Yosys ``read_slang`` at full size (16 engines), flattens it and
 checks it. No latch cell may remain after ``proc``, and ``check -assert`` must find no undriven or
 multiply driven net and no combinational loop. The design is flattened because a loop can pass
-through module ports. Checking module by module at full size was tried and saves little, because
-reading the sixteen engines takes most of the time and memory.
+through module ports. A module-by-module check at full size was tried and needs nearly as much time
+and memory. The flattened check takes about 2 minutes of CPU time and 4 GB for each build.
