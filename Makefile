@@ -47,12 +47,10 @@ check_sources = -f rtl/spt_common.f $(filter-out $(COMMON_SOURCES),rtl/$(1).sv) 
 endif
 
 LATCH_CELLS := t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$sr
-# the engines are identical, so two of them show every loop or driver fault between engines and
-# keep the flattened check within the time budget
-ELAB_PARAMS := -G EngineCount=2
-elab_script = read_slang --top $(1) $(if $(LINT_TOPS),$(ELAB_PARAMS)) $(call check_sources,$(1)); \
-  hierarchy -check -top $(1); proc; flatten; \
-  select -assert-none $(LATCH_CELLS); check -assert
+# Every build is flattened at full size, so the checks also see loops through module ports. A
+# module-by-module check at full size needs nearly as much time and memory.
+elab_script = read_slang --top $(1) $(call check_sources,$(1)); hierarchy -check -top $(1); proc; \
+  flatten; select -assert-none $(LATCH_CELLS); check -assert
 
 .PHONY: lint elab test unit harness model accuracy formal synth sta pnr flow-home coverage
 .PHONY: $(addprefix lint-,$(CHECK_TARGETS)) $(addprefix elab-,$(CHECK_TARGETS))
@@ -122,10 +120,11 @@ accuracy:
 	set -o pipefail; python3 dv/float/accuracy.py compare --cases $(ACC)/default_budget.cases \
 	  --results $(ACC)/default_budget.res --ml-bound 0.995 | tee $(ACC)/default_budget.txt
 
-# DRR share invariants unbounded, reorder buffer order and completeness bounded at depth 16
+# share bound, deficit accounting and reorder flags unbounded, the whole egress to depth 16
 formal:
 	@mkdir -p build/formal
 	cd formal && sby -f --prefix ../build/formal/spt_sched_drr spt_sched_drr.sby
+	cd formal && sby -f --prefix ../build/formal/spt_egress_rob spt_egress_rob.sby
 	cd formal && sby -f --prefix ../build/formal/spt_egress spt_egress.sby
 
 # array harness in obj_dir, reduced harness in obj_dir_reduced

@@ -51,7 +51,7 @@ make lint                  # Verilator -Wall and slang on each build
 make elab                  # Yosys read_slang, no latch, loop, undriven or multiply driven net
 make test VARIANT=array    # unit and top-level tests, closing with "N passed, N failed"
 make test VARIANT=reduced
-make formal                # SymbiYosys proofs of the deficit accounting and the reorder buffers
+make formal                # SymbiYosys proofs of the share bound and the reorder buffers
 make mutants               # one-line RTL faults from dv/mutants/mutants.tsv, each on a copy
 make coverage              # line and branch coverage of rtl/ and the test plan's cover points
 make accuracy              # bit-exact model against exhaustive max-log, 20,000 elements a condition
@@ -113,6 +113,7 @@ passed 36.
 | Engine expansions a cycle with all eight contexts held | none stated | 0.83 | `make unit UNIT=spt_engine` |
 | `spt_tse` setup timing at the slow corner (ASAP7 RVT SS), synthesized netlist, no wires | no negative slack at 384 MHz | met, worst slack +173 ps (154,718 cells, 22,069 um^2) | `make synth DESIGN=spt_tse` then `make sta DESIGN=spt_tse` |
 | Line and branch-arm coverage of `rtl/` over both builds' top-level tests | at least 90 %, every test-plan cover point hit | lines 99.2 %, branch arms 97.5 %, 38 of 38 cover points | `make coverage` |
+| Full-size elaboration, flattened with 16 engines | no latch, loop, undriven or multiply driven net | passes; `spt_top_array` 136 s of CPU time and 4.3 GB peak, `spt_top_reduced` 106 s and 4.0 GB | `make elab` |
 | Mutants (30 one-line faults) | every one killed, proved equivalent or waived (at most two) | 29 killed, 1 proved equivalent by eqy, none waived | `make mutants` |
 
 ### Synthesis
@@ -163,8 +164,12 @@ Icarus. That bench starts every flop at X, holds `rst_n` low for 16 cycles, and 
 on a ready, valid, `irq` or tenant-ready output, or on one that is not low in reset. After 256
 checked cycles it reads the ID register and compares it with the specification's value.
 
-`make formal` proves the deficit accounting and the one-quantum cap of the scheduler without a
-bound at two tenants, and the reorder buffers' order and completeness to a depth of 16 cycles.
+`make formal` proves at two tenants and without a bound that the scheduler keeps the share bound of
+the interface specification, with its deficit accounting and one-quantum cap (k-induction, smtbmc
+with yices). The reorder flags and heads are proved in order and complete without a bound (abc pdr),
+and the whole egress with its RAMs and output pipeline to a depth of 16 cycles (abc bmc3), because
+abc pdr does not close on it. An undecided proof fails the target. `make elab` checks each build
+flattened at full size, with all 16 engines.
 The bit-exact model itself passes its self-tests (`make model`), and the floating-point model's
 sorted QR agrees with scipy.linalg (`python3 dv/float/test_float.py`).
 
