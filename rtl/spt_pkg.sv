@@ -126,109 +126,109 @@ package spt_pkg;
 
   // descriptor as staged in the tenant page
   typedef struct packed {
-    logic [ElemCountW-1:0]              elems;
-    logic [GroupCountW-1:0]             group;
-    logic [LayerCountW-1:0]             layers;
-    logic [MaxLayers-1:0][1:0]          qam;
-    logic [NvarW-1:0]                   nvar;
-    logic [ListCountW-1:0]              list;
-    logic [SparseW-1:0]                 sparse;
-    logic [BudgetW-1:0]                 budget;
+    logic [ElemCountW-1:0]     elems;
+    logic [GroupCountW-1:0]    group;
+    logic [LayerCountW-1:0]    layers;
+    logic [MaxLayers-1:0][1:0] qam;
+    logic [NvarW-1:0]          nvar;
+    logic [ListCountW-1:0]     list;
+    logic [SparseW-1:0]        sparse;
+    logic [BudgetW-1:0]        budget;
   } spt_desc_t;
 
   // queue entry: descriptor, snapshot and derived constants
   typedef struct packed {
-    spt_desc_t                          desc;
-    logic [ClipW-1:0]                   clip;
-    logic [ClipW-1:0]                   threshold;
-    logic [BudgetW-1:0]                 budget_eff;
-    logic [MetricW-1:0]                 clip_radius;
-    logic [MetricW-1:0]                 thr_radius;
-    logic [InvMantW-1:0]                inv_mant;
-    logic [InvShiftW-1:0]               inv_shift;
-    logic [SigmaW-1:0]                  sigma;
-    spt_fault_e                         fault;
+    spt_desc_t            desc;
+    logic [ClipW-1:0]     clip;
+    logic [ClipW-1:0]     threshold;
+    logic [BudgetW-1:0]   budget_eff;
+    logic [MetricW-1:0]   clip_radius;
+    logic [MetricW-1:0]   thr_radius;
+    logic [InvMantW-1:0]  inv_mant;
+    logic [InvShiftW-1:0] inv_shift;
+    logic [SigmaW-1:0]    sigma;
+    spt_fault_e           fault;
   } spt_job_t;
 
   // administrator configuration seen by the units
   typedef struct packed {
-    logic [NumTenants-1:0]                   tenant_en;
-    logic [NumTenants-1:0]                   tenant_flush;
-    logic [NumTenants-1:0][WeightW-1:0]      weight;
-    logic [NumTenants-1:0][CtxQuotaW-1:0]    ctx_quota;
-    logic [NumTenants-1:0][BudgetW-1:0]      budget_cap;
-    logic [NumTenants-1:0][ClipW-1:0]        clip;
-    logic [NumTenants-1:0][ClipW-1:0]        threshold;
-    logic [QuantumW-1:0]                     quantum;
-    logic [BudgetW-1:0]                      lend_limit;
+    logic [NumTenants-1:0]                tenant_en;
+    logic [NumTenants-1:0]                tenant_flush;
+    logic [NumTenants-1:0][WeightW-1:0]   weight;
+    logic [NumTenants-1:0][CtxQuotaW-1:0] ctx_quota;
+    logic [NumTenants-1:0][BudgetW-1:0]   budget_cap;
+    logic [NumTenants-1:0][ClipW-1:0]     clip;
+    logic [NumTenants-1:0][ClipW-1:0]     threshold;
+    logic [QuantumW-1:0]                  quantum;
+    logic [BudgetW-1:0]                   lend_limit;
   } spt_cfg_t;
 
   // job closed on both input streams
   typedef struct packed {
-    spt_tenant_t                        tenant;
-    spt_tag_t                           tag;
-    logic [ElemCountW:0]                accepted;
-    spt_fault_e                         fault;
+    spt_tenant_t         tenant;
+    spt_tag_t            tag;
+    logic [ElemCountW:0] accepted;
+    spt_fault_e          fault;
   } spt_close_t;
 
   // element identity travelling with every element
   typedef struct packed {
-    spt_tag_t                           tag;
-    logic [ElemCountW-1:0]              index;
-    logic                               last_of_job;
+    spt_tag_t              tag;
+    logic [ElemCountW-1:0] index;
+    logic                  last_of_job;
   } spt_elem_id_t;
 
   // element as handed from the ingress to the rotation
   typedef struct packed {
-    spt_elem_id_t                       elem;
-    logic [GroupCountW-1:0]             group;
-    logic                               last_of_group;
+    spt_elem_id_t           elem;
+    logic [GroupCountW-1:0] group;
+    logic                   last_of_group;
   } spt_ing_elem_t;
 
   // channel matrix waiting in the ingress
   typedef struct packed {
-    spt_tag_t                           tag;
-    logic [GroupCountW-1:0]             group;
+    spt_tag_t               tag;
+    logic [GroupCountW-1:0] group;
   } spt_matrix_id_t;
 
   // per-level constants of one sorted layer
   typedef struct packed {
-    logic [RW-1:0]                      rd;
-    logic [MetricW-1:0]                 e;
-    logic [MetricW-1:0]                 g;
-    logic [CenterScaleW-1:0]            cs;
+    logic [RW-1:0]           rd;
+    logic [MetricW-1:0]      e;
+    logic [MetricW-1:0]      g;
+    logic [CenterScaleW-1:0] cs;
   } spt_layer_const_t;
 
   // job part of the load header, also beat 0 of an R slot record
   typedef struct packed {
-    spt_tag_t                           tag;
-    logic [LayerCountW-1:0]             layers;
-    logic [MaxLayers-1:0][1:0]          qam;
-    logic [MaxLayers-1:0][LayerW-1:0]   perm;
-    logic [ListCountW-1:0]              list;
-    logic [SparseW-1:0]                 sparse;
-    logic [BudgetW-1:0]                 budget;
-    logic [ClipW-1:0]                   clip;
-    logic [MetricW-1:0]                 clip_radius;
-    logic [MetricW-1:0]                 thr_radius;
-    logic [InvMantW-1:0]                inv_mant;
-    logic [InvShiftW-1:0]               inv_shift;
+    spt_tag_t                         tag;
+    logic [LayerCountW-1:0]           layers;
+    logic [MaxLayers-1:0][1:0]        qam;
+    logic [MaxLayers-1:0][LayerW-1:0] perm;
+    logic [ListCountW-1:0]            list;
+    logic [SparseW-1:0]               sparse;
+    logic [BudgetW-1:0]               budget;
+    logic [ClipW-1:0]                 clip;
+    logic [MetricW-1:0]               clip_radius;
+    logic [MetricW-1:0]               thr_radius;
+    logic [InvMantW-1:0]              inv_mant;
+    logic [InvShiftW-1:0]             inv_shift;
   } spt_slot_hdr_t;
 
   // load bus header beat
   typedef struct packed {
-    spt_tenant_t                        tenant;
-    spt_elem_id_t                       elem;
-    logic [RobW-1:0]                    rob;
-    spt_slot_hdr_t                      job;
+    spt_tenant_t     tenant;
+    spt_elem_id_t    elem;
+    logic [RobW-1:0] rob;
+    spt_slot_hdr_t   job;
   } spt_load_hdr_t;
 
   // R slot bookkeeping kept in flops by the store
   typedef struct packed {
-    spt_tag_t                           tag;
-    logic [LayerCountW-1:0]             layers;
-    logic [BudgetW-1:0]                 budget;
-    logic [BitCountW-1:0]               bits;
+    spt_tag_t               tag;
+    logic [LayerCountW-1:0] layers;
+    logic [BudgetW-1:0]     budget;
+    logic [BitCountW-1:0]   bits;
   } spt_slot_meta_t;
 
   // vector fifo entry
@@ -238,41 +238,41 @@ package spt_pkg;
   } spt_vec_kind_e;
 
   typedef struct packed {
-    spt_vec_kind_e                      kind;
-    logic [RSlotW-1:0]                  slot;
-    logic                               slot_last_use;
-    spt_elem_id_t                       elem;
-    logic [MaxLayers-1:0][2*VecW-1:0]   vec;
+    spt_vec_kind_e                    kind;
+    logic [RSlotW-1:0]                slot;
+    logic                             slot_last_use;
+    spt_elem_id_t                     elem;
+    logic [MaxLayers-1:0][2*VecW-1:0] vec;
   } spt_vec_entry_t;
 
   // Q buffer bookkeeping
   typedef struct packed {
-    spt_tag_t                           tag;
-    logic [GroupCountW-1:0]             group;
-    logic [LayerCountW-1:0]             layers;
-    logic [RSlotW-1:0]                  slot;
+    spt_tag_t               tag;
+    logic [GroupCountW-1:0] group;
+    logic [LayerCountW-1:0] layers;
+    logic [RSlotW-1:0]      slot;
   } spt_qbuf_meta_t;
 
   // load bus beat
   typedef struct packed {
-    logic [EngineW-1:0]                 engine;
-    logic [ContextW-1:0]                ctx;
-    logic [LoadBeatW-1:0]               beat;
-    logic                               last;
-    logic [LoadDataW-1:0]               data;
+    logic [EngineW-1:0]   engine;
+    logic [ContextW-1:0]  ctx;
+    logic [LoadBeatW-1:0] beat;
+    logic                 last;
+    logic [LoadDataW-1:0] data;
   } spt_load_beat_t;
 
   // result bus beat
   typedef struct packed {
-    spt_tenant_t                        tenant;
-    logic [RobW-1:0]                    rob;
-    logic [1:0]                         beat;
-    logic                               last;
-    logic [4:0]                         bytes;
-    spt_tag_t                           tag;
-    logic                               last_of_job;
-    logic                               exhausted;
-    logic [LlrDataW-1:0]                data;
+    spt_tenant_t         tenant;
+    logic [RobW-1:0]     rob;
+    logic [1:0]          beat;
+    logic                last;
+    logic [4:0]          bytes;
+    spt_tag_t            tag;
+    logic                last_of_job;
+    logic                exhausted;
+    logic [LlrDataW-1:0] data;
   } spt_result_beat_t;
 
   // qam helpers
