@@ -1,4 +1,3 @@
 rtl/spt_pkg.sv
-rtl/spt_ram_sp.sv
 rtl/spt_ram_1r1w.sv
 rtl/spt_rst_sync.sv

@@ -20,7 +20,6 @@ RANDOM_BYTES = 1 << 22
 # wiring, storage and synchronizer files carry no unit logic
 EXCLUDED = {
     "spt_pkg.sv",
-    "spt_ram_sp.sv",
     "spt_ram_1r1w.sv",
     "spt_rst_sync.sv",
     "spt_top_array.sv",

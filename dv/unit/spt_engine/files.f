@@ -1,5 +1,4 @@
 rtl/spt_pkg.sv
-rtl/spt_ram_sp.sv
 rtl/spt_ram_1r1w.sv
 rtl/spt_tse_pkg.sv
 rtl/spt_tse_order.sv

@@ -8,7 +8,7 @@ module tb_spt_ram;
 
   logic clk = 1'b0;
   int unsigned errors = 0;
-  int unsigned checks[2*SizeCount];
+  int unsigned checks[SizeCount];
   bit done[SizeCount];
 
   always #5 clk = ~clk;
@@ -26,11 +26,6 @@ module tb_spt_ram;
     localparam int unsigned Width = SizeWidth[size];
     localparam int unsigned AddrWidth = $clog2(Depth);
 
-    logic                 sp_en;
-    logic                 sp_we;
-    logic [AddrWidth-1:0] sp_addr;
-    logic [    Width-1:0] sp_wdata;
-    logic [    Width-1:0] sp_rdata;
     logic                 dual_wen;
     logic [AddrWidth-1:0] dual_waddr;
     logic [    Width-1:0] dual_wdata;
@@ -38,26 +33,10 @@ module tb_spt_ram;
     logic [AddrWidth-1:0] dual_raddr;
     logic [    Width-1:0] dual_rdata;
 
-    logic [    Width-1:0] sp_model            [Depth];
-    bit                   sp_written          [Depth];
     logic [    Width-1:0] dual_model          [Depth];
     bit                   dual_written        [Depth];
-    bit                   sp_pending = 1'b0;
-    logic [    Width-1:0] sp_expected;
     bit                   dual_pending = 1'b0;
     logic [    Width-1:0] dual_expected;
-
-    spt_ram_sp #(
-        .Depth(Depth),
-        .Width(Width)
-    ) u_sp (
-        .clk    (clk),
-        .en_i   (sp_en),
-        .we_i   (sp_we),
-        .addr_i (sp_addr),
-        .wdata_i(sp_wdata),
-        .rdata_o(sp_rdata)
-    );
 
     spt_ram_1r1w #(
         .Depth(Depth),
@@ -74,13 +53,9 @@ module tb_spt_ram;
 
     // stimulus on the falling edge
     initial begin
-      {sp_en, sp_we, dual_wen, dual_ren} = '0;
+      {dual_wen, dual_ren} = '0;
       repeat (Cycles) begin
         @(negedge clk);
-        sp_en = $urandom_range(3) != 0;
-        sp_we = $urandom_range(1) == 0;
-        sp_addr = AddrWidth'(pick_address(Depth));
-        sp_wdata = Width'({$urandom(), $urandom(), $urandom()});
         dual_wen = $urandom_range(2) != 0;
         dual_ren = $urandom_range(2) != 0;
         dual_waddr = AddrWidth'(pick_address(Depth));
@@ -88,31 +63,15 @@ module tb_spt_ram;
         dual_wdata = Width'({$urandom(), $urandom(), $urandom()});
       end
       @(negedge clk);
-      {sp_en, sp_we, dual_wen, dual_ren} = '0;
+      {dual_wen, dual_ren} = '0;
       repeat (2) @(negedge clk);
       done[size] = 1'b1;
     end
 
     // model and check on the rising edge, before the wrappers update
     always @(posedge clk) begin
-      if (sp_pending) begin
-        checks[2*size]++;
-        if (sp_rdata !== sp_expected) begin
-          errors++;
-          $display("sp depth %0d: read %h, expected %h", Depth, sp_rdata, sp_expected);
-        end
-      end
-      sp_pending = 1'b0;
-      if (sp_en && sp_we) begin
-        sp_model[sp_addr]   = sp_wdata;
-        sp_written[sp_addr] = 1'b1;
-      end else if (sp_en) begin
-        sp_pending  = sp_written[sp_addr];
-        sp_expected = sp_model[sp_addr];
-      end
-
       if (dual_pending) begin
-        checks[2*size+1]++;
+        checks[size]++;
         if (dual_rdata !== dual_expected) begin
           errors++;
           $display("1r1w depth %0d: read %h, expected %h", Depth, dual_rdata, dual_expected);
@@ -133,7 +92,7 @@ module tb_spt_ram;
   // verdict
   initial begin
     wait (done[0] && done[1]);
-    for (int index = 0; index < 2 * SizeCount; index++) begin
+    for (int index = 0; index < SizeCount; index++) begin
       $display("checker %0d: %0d reads compared", index, checks[index]);
       if (checks[index] < MinimumChecks) begin
         errors++;

@@ -122,4 +122,3 @@ runner reads. Targets missed and checks not run are listed here.
 | Coverage | Only line and branch-arm coverage is collected, not toggle or expression coverage. Four cover points of the unit checkers, outside the test plan's list, are never hit: a four-beat output element (`c_long`, 8 layers of 256-QAM), a full output FIFO, all eight R slots of tenant 0 in use, and all 256 reorder entries of tenant 0 in use. `doc/verification.rst` lists the uncovered branches and the stimulus each needs. |
 | Vector credits | The store signals a vector entry's pop at issue but reads the entry up to 13 cycles later, so the reduced build's intake holds each returned credit for 12 cycles. The rotation relies on its own write latency for the same rule. The store's checker asserts that an issued entry is read before it is rewritten, and no test has fired it, but returning the credit at the read would remove the hazard for both writers. |
 | Context count | No register shows how many engine contexts a tenant holds, so `top_no_lending` checks the no-lending rule through job latency only. |
-| `spt_ram_sp` | The one-port RAM wrapper is linted but no unit of either build instantiates it. |
