@@ -429,8 +429,9 @@ spt_engine
 
 One tree-search engine: ``spt_tse`` (context store, six-stage partial-distance pipeline, eight
 contexts with credited tenants first, list), ``spt_rts`` (counter-hypotheses, bit selection and
-constrained-search control) and ``spt_llr`` (one LLR a cycle). Parameter ``EngineIndex`` selects the
-load beats it takes.
+constrained-search control) and ``spt_llr`` (one LLR a cycle). The backend decodes the engine field
+of the load bus and passes each engine its own beats with the field at zero, so all sixteen instances
+are one module without parameters.
 
 .. list-table::
    :header-rows: 1

@@ -131,7 +131,7 @@ module spt_backend
   );
 
   // engine pool
-  // the engine field is decoded here, so all sixteen engines are one module with index 0
+  // the engine field is decoded here and passed on as zero, so all sixteen engines are one module
   for (genvar engine = 0; engine < NumEngines; engine++) begin : g_engine
     if (engine < EngineCount) begin : g_present
       logic           engine_load_valid;
@@ -143,9 +143,7 @@ module spt_backend
       end
       assign engine_load_valid = sto_eng_load_valid && sto_eng_load.engine == EngineW'(engine);
 
-      spt_engine #(
-          .EngineIndex(0)
-      ) u_engine (
+      spt_engine u_engine (
           .clk                     (clk),
           .rst_n                   (rst_n),
           .cfg_i                   (cfg_i),

@@ -1,9 +1,7 @@
 module spt_engine
   import spt_pkg::*;
   import spt_tse_pkg::*;
-#(
-    parameter int unsigned EngineIndex = 0
-) (
+(
     input  logic                              clk,
     input  logic                              rst_n,
     input  spt_cfg_t                          cfg_i,
@@ -59,9 +57,7 @@ module spt_engine
   logic                                    llr_done;
   logic            [    ContextW-1:0]      llr_done_ctx;
 
-  spt_tse #(
-      .EngineIndex(EngineIndex)
-  ) u_tse (
+  spt_tse u_tse (
       .clk                     (clk),
       .rst_n                   (rst_n),
       .cfg_i                   (cfg_i),

@@ -37,7 +37,7 @@ module tb_spt_engine;
   import "DPI-C" function int tb_exhausted(int handle);
   import "DPI-C" function int tb_nodes(int handle);
 
-  localparam int unsigned EngineIndex = 5;
+  localparam int unsigned LoadEngine = 0;
   localparam int unsigned TimeoutCycles = 4_000_000;
   localparam int KindRayleigh = 0;
   localparam int KindZero = 1;
@@ -61,9 +61,7 @@ module tb_spt_engine;
 
   always #1 clk = ~clk;
 
-  spt_engine #(
-      .EngineIndex(EngineIndex)
-  ) u_dut (
+  spt_engine u_dut (
       .clk                     (clk),
       .rst_n                   (rst_n),
       .cfg_i                   (cfg),
@@ -266,7 +264,7 @@ module tb_spt_engine;
     load_beat  <= '0;
     if ($urandom_range(99) < 10) begin
       load_valid       <= 1'b1;
-      load_beat.engine <= EngineW'(EngineIndex + 1);
+      load_beat.engine <= EngineW'(LoadEngine + 1);
       load_beat.ctx    <= ContextW'($urandom_range(NumContexts - 1));
       load_beat.beat   <= '0;
       load_beat.last   <= 1'b1;
@@ -303,7 +301,7 @@ module tb_spt_engine;
         continue;
       end
       load_valid       <= 1'b1;
-      load_beat.engine <= EngineW'(EngineIndex);
+      load_beat.engine <= EngineW'(LoadEngine);
       load_beat.ctx    <= ContextW'(ctx);
       load_beat.beat   <= LoadBeatW'(b);
       load_beat.last   <= b == beats - 1;
