@@ -48,10 +48,20 @@ elab_script = read_slang --top $(1) $(if $(LINT_TOPS),$(ELAB_PARAMS)) $(call che
   hierarchy -check -top $(1); proc; flatten; \
   select -assert-none $(LATCH_CELLS); check -assert
 
-.PHONY: lint elab test unit harness model accuracy formal synth sta pnr flow-home coverage
+.PHONY: lint lint-format elab test unit harness model accuracy formal synth sta pnr flow-home coverage
 .PHONY: $(addprefix lint-,$(CHECK_TARGETS)) $(addprefix elab-,$(CHECK_TARGETS))
 
-lint: $(addprefix lint-,$(CHECK_TARGETS))
+lint: lint-format $(addprefix lint-,$(CHECK_TARGETS))
+
+# every rtl file must be in Verible's default format, and each one that is not is named
+FORMAT_SOURCES := $(wildcard rtl/*.sv)
+lint-format:
+	@test -n "$(FORMAT_SOURCES)" || { echo "lint-format: no rtl/*.sv files"; exit 1; }
+	@status=0; for file in $(FORMAT_SOURCES); do \
+	  verible-verilog-format --verify $$file || status=1; \
+	done; \
+	test $$status -eq 0 || echo "lint-format: format with verible-verilog-format --inplace"; \
+	exit $$status
 
 $(addprefix lint-,$(CHECK_TARGETS)): lint-%:
 	$(VERILATOR_LINT) --top-module $* $(call check_sources,$*)
