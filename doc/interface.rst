@@ -110,6 +110,10 @@ flop. It is high in a cycle exactly when the tenant's buffer has room for one mo
 unit started before that cycle, the tenant is enabled, and the tenant is not in reset. The first
 beat of a unit that arrives while the bit is low is an overrun (see Errors).
 
+On the front-end stream a rotated vector holds its room in the buffer until the block reads it to
+load the element into an engine. The issue of the element does not free the room, so a load that
+waits behind another element also delays the tenant-ready bit.
+
 Antenna stream (array build). An element is four beats. Beat k carries receive ports 16k to 16k+15.
 Port 16k+m sits in bits [32m+31:32m], with I in the low half and Q in the high half, each a signed
 16-bit code whose value is code/2^11 in the units the harness uses. A job is 4N beats.

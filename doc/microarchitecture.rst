@@ -231,13 +231,11 @@ them into a store record through the level-constant unit, one R entry a cycle. T
 tenant's next free slot and is committed before the first vector of its group is offered. Each vector
 beat becomes one store entry, written in the cycle after the beat.
 
-The ingress holds 64 vector credits per tenant. The store pops an entry when the scheduler issues it,
-but reads the entry's vector only after the element ahead of it has left the load bus, which is up to
-13 cycles after the ``sto_vec_pop`` pulse (an 8-layer element has 13 load beats). The ingress
-therefore counts a returned credit 12 cycles after its pulse, so an entry is written again no earlier
-than 14 cycles after the pulse that freed it. A vector that is not the last of its group is offered
-only while two credits are free, so that a close in mid-group always has a credit for its release
-entry.
+The ingress holds 64 vector credits per tenant and counts a credit back in the cycle after the
+``sto_vec_pop`` pulse. The store gives the credit when its place can be written again, which is after
+the read, so the ingress needs no timing margin of its own (see spt_rstore). A vector that is not the
+last of its group is offered only while two credits are free, so that a close in mid-group always has
+a credit for its release entry.
 
 spt_qrd (array build)
 ---------------------
@@ -320,7 +318,8 @@ entry carries ``slot_last_use`` on that element.
    * - ``sto_vec_pop_i``
      - in
      - 4
-     - pulse, one entry left the tenant's queue (a credit back; 64 credits per tenant at reset)
+     - pulse, one place of the tenant's queue is free again (a credit back; 64 credits per tenant at
+       reset)
 
 spt_rstore
 ----------
@@ -330,6 +329,14 @@ RAMs, with slot metadata in flops. Slots are allocated and freed in ring order p
 freed when an element with ``slot_last_use`` has been fully loaded, or when a release entry for it
 reaches the head of the queue; the store consumes release entries by itself. It streams the load
 beats of an issued element onto the load bus.
+
+An element leaves the head of its queue when the scheduler issues it, but the store reads its vector
+only when the element's load starts. The load path holds one started element and one pending
+command, so an issued entry is read up to ``load_beats(8)`` + 1 = 14 cycles after its issue (it waits
+for an 8-layer element that starts beside the issue). The place of an entry is therefore handed back
+to the writer, as a ``sto_vec_pop_o`` pulse in the next cycle, only by the read of a vector entry or
+by the consumption of a release entry, never at the issue. Writers keep no timing margin of their own,
+and a delayed read only delays the credit.
 
 .. list-table::
    :header-rows: 1

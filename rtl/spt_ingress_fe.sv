@@ -63,22 +63,17 @@ module spt_ingress_fe
       group_p1: 1
   };
   localparam logic [CreditW-1:0] CreditsAtReset = CreditW'(VecFifoDepth);
-  // The store pops an entry at issue but reads it only once the element ahead of it has left the
-  // load bus, up to 13 cycles after the pop pulse. A returned credit is therefore held for 12
-  // cycles, so the earliest rewrite of the entry comes 14 cycles after the pulse.
-  localparam int unsigned CreditDelay = int'(load_beats(LayerCountW'(MaxLayers))) - 1;
 
-  fe_state_t [NumTenants-1:0]                              state_q;
-  logic      [NumTenants-1:0]                              room_q;
-  logic      [NumTenants-1:0]                              record_pend_q;
-  logic      [NumTenants-1:0]                              cancel_q;
-  logic      [NumTenants-1:0][     RSlotW-1:0]             group_slot_q;
-  logic      [NumTenants-1:0]                              release_pend_q;
-  logic      [NumTenants-1:0][     RSlotW-1:0]             release_slot_q;
-  logic      [NumTenants-1:0][    CreditW-1:0]             credit_q;
-  logic      [NumTenants-1:0][CreditDelay-1:0]             pop_delay_q;
-  logic      [NumTenants-1:0][  MaxLayers-1:0][LayerW-1:0] perm_q;
-  logic      [NumTenants-1:0][      NvarW-1:0]             weight_q;
+  fe_state_t [NumTenants-1:0]                            state_q;
+  logic      [NumTenants-1:0]                            room_q;
+  logic      [NumTenants-1:0]                            record_pend_q;
+  logic      [NumTenants-1:0]                            cancel_q;
+  logic      [NumTenants-1:0][   RSlotW-1:0]             group_slot_q;
+  logic      [NumTenants-1:0]                            release_pend_q;
+  logic      [NumTenants-1:0][   RSlotW-1:0]             release_slot_q;
+  logic      [NumTenants-1:0][  CreditW-1:0]             credit_q;
+  logic      [NumTenants-1:0][MaxLayers-1:0][LayerW-1:0] perm_q;
+  logic      [NumTenants-1:0][    NvarW-1:0]             weight_q;
 
   // record order must be a permutation of the layers
   function automatic logic perm_ok(logic [MaxLayers-1:0][LayerW-1:0] perm,
@@ -351,7 +346,7 @@ module spt_ingress_fe
     assign record_pend_next = (record_pend_q[t] && !record_done_i[t]) || (here && record_complete);
     assign release_pend_next = (release_pend_q[t] && !release_write) || release_set;
     assign credit_next = credit_q[t] - CreditW'(here && vec_write) - CreditW'(release_write) +
-        CreditW'(pop_delay_q[t][CreditDelay-1]);
+        CreditW'(sto_vec_pop_i[t]);
     assign next_last = after.group_p1 == cur_job_i[t].desc.group ||
         after.elem_p1 == cur_job_i[t].desc.elems;
 
@@ -376,7 +371,6 @@ module spt_ingress_fe
         release_pend_q[t] <= 1'b0;
         release_slot_q[t] <= '0;
         credit_q[t]       <= CreditsAtReset;
-        pop_delay_q[t]    <= '0;
       end else if (flush_i[t]) begin
         state_q[t]        <= Fresh;
         room_q[t]         <= 1'b0;
@@ -384,14 +378,12 @@ module spt_ingress_fe
         cancel_q[t]       <= 1'b0;
         release_pend_q[t] <= 1'b0;
         credit_q[t]       <= CreditsAtReset;
-        pop_delay_q[t]    <= '0;
       end else begin
         state_q[t] <= after;
         room_q[t] <= room_next;
         record_pend_q[t] <= record_pend_next;
         release_pend_q[t] <= release_pend_next;
         credit_q[t] <= credit_next;
-        pop_delay_q[t] <= {pop_delay_q[t][CreditDelay-2:0], sto_vec_pop_i[t]};
         if (record_done_i[t]) begin
           cancel_q[t] <= 1'b0;
           group_slot_q[t] <= record_slot_i;

@@ -62,7 +62,9 @@ module spt_rstore
   logic           [NumTenants-1:0][    VecFifoW-1:0] vq_rptr_q;
   logic           [NumTenants-1:0][      VecFifoW:0] vq_count_q;
   logic           [NumTenants-1:0]                   vq_pop;
-  logic           [NumTenants-1:0]                   vq_pop_q;
+  spt_tenant_t                                       vec_read_tenant;
+  logic           [NumTenants-1:0]                   vec_credit;
+  logic           [NumTenants-1:0]                   vec_credit_q;
   vec_side_t      [NumTenants-1:0]                   head_side;
 
   // r slots
@@ -160,9 +162,13 @@ module spt_rstore
   assign sto_sch_issue_ready_o = cmd_ready;
   assign issue_take = sch_sto_issue_valid_i && cmd_ready && head_valid[sch_sto_issue_tenant_i];
 
+  // an issued entry keeps its place until the load reads it, and only then goes back to the writer
   always_comb begin
     vq_pop = release_take;
     vq_pop[sch_sto_issue_tenant_i] = vq_pop[sch_sto_issue_tenant_i] || issue_take;
+    vec_read_tenant = spt_tenant_t'(vec_raddr[VecAddrW-1-:TenantW]);
+    vec_credit = release_take;
+    vec_credit[vec_read_tenant] = vec_credit[vec_read_tenant] || vec_ren;
     slot_free = release_take;
     if (load_free_valid) begin
       slot_free[load_free_tenant] = 1'b1;
@@ -208,13 +214,13 @@ module spt_rstore
       vq_wptr_q    <= '0;
       vq_rptr_q    <= '0;
       vq_count_q   <= '0;
-      vq_pop_q     <= '0;
+      vec_credit_q <= '0;
       slot_wptr_q  <= '0;
       slot_rptr_q  <= '0;
       slot_count_q <= '0;
       flush_done_q <= '0;
     end else begin
-      vq_pop_q <= vq_pop;
+      vec_credit_q <= vec_credit;
       for (int unsigned t = 0; t < NumTenants; t++) begin
         logic push;
         push = vec_wen && fe_sto_vec_tenant_i == spt_tenant_t'(t);
@@ -261,7 +267,7 @@ module spt_rstore
   end
 
   assign sto_slot_next_o = slot_wptr_q;
-  assign sto_vec_pop_o = vq_pop_q;
+  assign sto_vec_pop_o = vec_credit_q;
   assign sto_csr_flush_done_o = flush_done_q;
 
 endmodule

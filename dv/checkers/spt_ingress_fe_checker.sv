@@ -21,53 +21,34 @@ module spt_ingress_fe_checker
     input logic           [NumTenants-1:0]              sto_vec_pop_i
 );
 
-  // store queue entries as the ingress fills them
-  localparam int unsigned ReadAfterPop = int'(load_beats(LayerCountW'(MaxLayers)));
-  localparam int unsigned AgeW = 5;
-  localparam logic [AgeW-1:0] AgeMax = '1;
-
-  logic [NumTenants-1:0][VecFifoW-1:0] wptr_q;
-  logic [NumTenants-1:0][VecFifoW-1:0] rptr_q;
-  logic [NumTenants-1:0][VecFifoDepth-1:0][AgeW-1:0] since_pop_q;
+  // store places written and not yet given back
+  logic [NumTenants-1:0][VecFifoW:0] held_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wptr_q      <= '0;
-      rptr_q      <= '0;
-      since_pop_q <= '1;
+      held_q <= '0;
     end else begin
       for (int unsigned t = 0; t < NumTenants; t++) begin
+        logic write;
+        write = ing_sto_vec_valid_o && ing_sto_vec_tenant_o == spt_tenant_t'(t);
         if (flush_i[t]) begin
-          wptr_q[t]      <= '0;
-          rptr_q[t]      <= '0;
-          since_pop_q[t] <= '1;
+          held_q[t] <= '0;
         end else begin
-          if (ing_sto_vec_valid_o && ing_sto_vec_tenant_o == spt_tenant_t'(t)) begin
-            wptr_q[t] <= wptr_q[t] + 1'b1;
-          end
-          if (sto_vec_pop_i[t]) begin
-            rptr_q[t] <= rptr_q[t] + 1'b1;
-          end
-          for (int unsigned e = 0; e < VecFifoDepth; e++) begin
-            if (sto_vec_pop_i[t] && rptr_q[t] == VecFifoW'(e)) begin
-              since_pop_q[t][e] <= '0;
-            end else if (since_pop_q[t][e] != AgeMax) begin
-              since_pop_q[t][e] <= since_pop_q[t][e] + 1'b1;
-            end
-          end
+          held_q[t] <= held_q[t] + (VecFifoW + 1)'(write) - (VecFifoW + 1)'(sto_vec_pop_i[t]);
         end
       end
     end
   end
 
-  // an entry is rewritten only after the store has read its popped vector
+  // an entry is written only into a place that the store has given back
   assert property (@(posedge clk) disable iff (!rst_n)
-      ing_sto_vec_valid_o |->
-      since_pop_q[ing_sto_vec_tenant_o][wptr_q[ing_sto_vec_tenant_o]] >= AgeW'(ReadAfterPop));
+      ing_sto_vec_valid_o |-> held_q[ing_sto_vec_tenant_o] < (VecFifoW + 1)'(VecFifoDepth));
 
   for (genvar t = 0; t < NumTenants; t++) begin : gen_tenant
     // vector credits never wrap
     assert property (@(posedge clk) disable iff (!rst_n) credit_q[t] <= CreditW'(VecFifoDepth));
+    assert property (@(posedge clk) disable iff (!rst_n)
+        sto_vec_pop_i[t] && !flush_i[t] |-> held_q[t] != '0);
 
     // no unit is offered while a record or a release is outstanding
     assert property (@(posedge clk) disable iff (!rst_n)

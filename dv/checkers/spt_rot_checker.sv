@@ -45,6 +45,7 @@ module spt_rot_checker
     input logic        [NumTenants-1:0] retire,
 
     input logic                            vec_valid,
+    input spt_tenant_t                     vec_tenant,
     input spt_vec_entry_t                  vec_entry,
     input logic           [NumTenants-1:0] vec_pop,
     input logic           [NumTenants-1:0] flush_done
@@ -58,6 +59,29 @@ module spt_rot_checker
   default clocking @(posedge clk);
   endclocking
   default disable iff (!rst_n);
+
+  // store places written and not yet given back
+  logic [NumTenants-1:0][VecFifoW:0] held_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q <= '0;
+    end else begin
+      for (int unsigned t = 0; t < NumTenants; t++) begin
+        logic write;
+        write = vec_valid && vec_tenant == spt_tenant_t'(t);
+        if (flush[t]) begin
+          held_q[t] <= '0;
+        end else begin
+          held_q[t] <= held_q[t] + (VecFifoW + 1)'(write) - (VecFifoW + 1)'(vec_pop[t]);
+        end
+      end
+    end
+  end
+
+  a_vec_place_free :
+  assert property (vec_valid && !flush[vec_tenant] |->
+                   held_q[vec_tenant] < (VecFifoW + 1)'(VecFifoDepth));
 
   // q buffer ring
   a_commit_into_empty :
@@ -210,6 +234,7 @@ bind spt_rot spt_rot_checker u_spt_rot_checker (
     .step_qbuf      (step_token_q.qbuf),
     .retire         (retire),
     .vec_valid      (rot_sto_vec_valid_o),
+    .vec_tenant     (rot_sto_vec_tenant_o),
     .vec_entry      (rot_sto_vec_entry_o),
     .vec_pop        (sto_vec_pop_i),
     .flush_done     (rot_csr_flush_done_o)

@@ -120,5 +120,4 @@ runner reads. Targets missed and checks not run are listed here.
 | Netlist simulation | The synthesized netlist has not been run through a top-level test, and no run from X in Icarus has checked that control outputs leave reset known. |
 | CI time | The last `.ci/run` took 42 minutes on an 8-core machine, in a fresh clone whose compiler cache held part of an interrupted earlier run, so a cold run takes longer. The aim is half an hour. Most of it is Verilator builds: the two harnesses, the two coverage harnesses and a harness rebuild for each top-level mutant. |
 | Coverage | Only line and branch-arm coverage is collected, not toggle or expression coverage. Four cover points of the unit checkers, outside the test plan's list, are never hit: a four-beat output element (`c_long`, 8 layers of 256-QAM), a full output FIFO, all eight R slots of tenant 0 in use, and all 256 reorder entries of tenant 0 in use. `doc/verification.rst` lists the uncovered branches and the stimulus each needs. |
-| Vector credits | The store signals a vector entry's pop at issue but reads the entry up to 13 cycles later, so the reduced build's intake holds each returned credit for 12 cycles. The rotation relies on its own write latency for the same rule. The store's checker asserts that an issued entry is read before it is rewritten, and no test has fired it, but returning the credit at the read would remove the hazard for both writers. |
 | Context count | No register shows how many engine contexts a tenant holds, so `top_no_lending` checks the no-lending rule through job latency only. |
