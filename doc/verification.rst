@@ -67,6 +67,10 @@ leaves exactly once, in order, and bit-exact.
    * - channel stream a job ahead of the antenna stream
      - Input streams
      - ``top_chan_ahead``
+   * - vector room held until the read, with every read of a 1-layer tenant's full queue delayed
+       behind an 8-layer element on the load bus while its writer waits
+     - Input streams
+     - ``top_vector_credit``
    * - clip level changed between jobs, taken from the submit snapshot
      - Jobs
      - ``top_clip_change``

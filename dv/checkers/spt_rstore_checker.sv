@@ -26,6 +26,7 @@ module spt_rstore_checker
     input logic        [      NumTenants-1:0][VecFifoW-1:0] vq_rptr,
     input logic                                             vec_ren,
     input logic        [TenantW+VecFifoW-1:0]               vec_raddr,
+    input logic        [      NumTenants-1:0]               vec_credit,
 
     input logic        [NumTenants-1:0] head_valid,
     input logic        [NumTenants-1:0] release_take,
@@ -38,6 +39,17 @@ module spt_rstore_checker
     input logic        [NumTenants-1:0] load_busy,
     input logic        [NumTenants-1:0] flush_done
 );
+
+  // the directed credit test collects every rewrite of an issued entry
+  import "DPI-C" function void spt_vec_entry_rewritten(
+    input int tenant,
+    input int read_wait,
+    input int rewrite_gap,
+    input bit writer_starved
+  );
+
+  // an issue can land a cycle before an 8-layer element starts its load, and waits for all its beats
+  localparam int unsigned MaxReadWait = int'(load_beats(LayerCountW'(MaxLayers))) + 1;
 
   default clocking @(posedge clk);
   endclocking
@@ -68,28 +80,86 @@ module spt_rstore_checker
 
   // an issued entry is read before its place is written again
   logic [NumTenants-1:0][VecFifoDepth-1:0] unread_q;
+  logic [NumTenants-1:0][VecFifoDepth-1:0] read_q;
+  logic [NumTenants-1:0][VecFifoDepth-1:0] starved_q;
+  longint unsigned cycle_q;
+  longint unsigned issue_cycle_q[NumTenants][VecFifoDepth];
+  longint unsigned read_cycle_q[NumTenants][VecFifoDepth];
+  logic [NumTenants-1:0][VecFifoW:0] held_q;
+  spt_tenant_t read_tenant;
+  logic [VecFifoW-1:0] read_entry;
+
+  assign read_tenant = spt_tenant_t'(vec_raddr[TenantW+VecFifoW-1-:TenantW]);
+  assign read_entry  = vec_raddr[VecFifoW-1:0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      unread_q <= '0;
+      unread_q  <= '0;
+      read_q    <= '0;
+      starved_q <= '0;
+      held_q    <= '0;
+      cycle_q   <= 0;
     end else begin
+      cycle_q <= cycle_q + 1;
       for (int unsigned t = 0; t < NumTenants; t++) begin
+        logic write;
+        write = vec_valid && vec_tenant == spt_tenant_t'(t);
+        if (flush[t]) begin
+          held_q[t] <= '0;
+        end else begin
+          held_q[t] <= held_q[t] + (VecFifoW + 1)'(write) - (VecFifoW + 1)'(vec_credit[t]);
+        end
         for (int unsigned e = 0; e < VecFifoDepth; e++) begin
           if (flush[t]) begin
             unread_q[t][e] <= 1'b0;
+            read_q[t][e]   <= 1'b0;
           end else if (issue_take && issue_tenant == spt_tenant_t'(t) &&
                        vq_rptr[t] == VecFifoW'(e)) begin
             unread_q[t][e] <= 1'b1;
-          end else if (vec_ren && vec_raddr == {spt_tenant_t'(t), VecFifoW'(e)}) begin
-            unread_q[t][e] <= 1'b0;
+            read_q[t][e]   <= 1'b0;
+          end else if (vec_ren && read_tenant == spt_tenant_t'(t) && read_entry == VecFifoW'(e)) begin
+            unread_q[t][e]  <= 1'b0;
+            read_q[t][e]    <= unread_q[t][e];
+            starved_q[t][e] <= held_q[t] == (VecFifoW + 1)'(VecFifoDepth);
+          end else if (write && vq_wptr[t] == VecFifoW'(e)) begin
+            read_q[t][e] <= 1'b0;
           end
         end
       end
     end
   end
 
+  // issue and read times of each entry, and the report of each rewrite after a read
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      if (issue_take) begin
+        issue_cycle_q[issue_tenant][vq_rptr[issue_tenant]] <= cycle_q;
+      end
+      if (vec_ren) begin
+        read_cycle_q[read_tenant][read_entry] <= cycle_q;
+      end
+      if (vec_valid && !flush[vec_tenant] && read_q[vec_tenant][vq_wptr[vec_tenant]]) begin
+        spt_vec_entry_rewritten(int'(vec_tenant),
+                                int'(read_cycle_q[vec_tenant][vq_wptr[vec_tenant]] -
+                                     issue_cycle_q[vec_tenant][vq_wptr[vec_tenant]]),
+                                int'(cycle_q - read_cycle_q[vec_tenant][vq_wptr[vec_tenant]]),
+                                starved_q[vec_tenant][vq_wptr[vec_tenant]]);
+      end
+    end
+  end
+
   a_vec_read_before_rewrite :
   assert property (vec_valid && !flush[vec_tenant] |-> !unread_q[vec_tenant][vq_wptr[vec_tenant]]);
+
+  // a writer holds one credit for every place that it has not written or that came back
+  a_vec_credit_room :
+  assert property (vec_valid && !flush[vec_tenant] |->
+                   held_q[vec_tenant] < (VecFifoW + 1)'(VecFifoDepth));
+
+  // the load reads an issued entry within the longest element ahead of it
+  a_vec_read_wait :
+  assert property (vec_ren && unread_q[read_tenant][read_entry] |->
+                   cycle_q - issue_cycle_q[read_tenant][read_entry] <= longint'(MaxReadWait));
 
   // scheduler handshake
   a_issue_head :
@@ -109,6 +179,8 @@ module spt_rstore_checker
     assert property (vq_count[t] <= (VecFifoW + 1)'(VecFifoDepth));
     a_pop_nonempty :
     assert property (vq_pop[t] |-> vq_count[t] != '0);
+    a_credit_written :
+    assert property (vec_credit[t] && !flush[t] |-> held_q[t] != '0);
     a_free_allocated :
     assert property (slot_free[t] && !flush[t] |-> slot_count[t] != '0);
 
@@ -132,6 +204,10 @@ module spt_rstore_checker
 
   c_release_taken :
   cover property (|release_take);
+  c_vec_read_held :
+  cover property (vec_ren && unread_q[read_tenant][read_entry] &&
+                  held_q[read_tenant] == (VecFifoW + 1)'(VecFifoDepth) &&
+                  cycle_q - issue_cycle_q[read_tenant][read_entry] == longint'(MaxReadWait));
   c_slots_full :
   cover property (slot_count[0] == (RSlotW + 1)'(RSlots));
 
@@ -161,6 +237,7 @@ bind spt_rstore spt_rstore_checker u_spt_rstore_checker (
     .vq_rptr           (vq_rptr_q),
     .vec_ren           (vec_ren),
     .vec_raddr         (vec_raddr),
+    .vec_credit        (sto_vec_pop_o),
     .head_valid        (sto_sch_head_valid_o),
     .release_take      (release_take),
     .issue_valid       (sch_sto_issue_valid_i),

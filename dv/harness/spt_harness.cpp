@@ -697,6 +697,7 @@ int test_lone_tenant(Bench& bench);
 int test_frontend_share(Bench& bench);
 int test_mixed_layers(Bench& bench);
 int test_format(Bench& bench);
+int test_vector_credit(Bench& bench);
 
 }  // namespace tb
 
@@ -735,6 +736,7 @@ int main(int argc, char** argv) {
       {"frontend_share", test_frontend_share},
       {"mixed_layers", test_mixed_layers},
       {"format", test_format},
+      {"vector_credit", test_vector_credit},
   };
   for (const char* kind : {"early_last", "early_last_boundary", "late_last", "cut", "wrong_tag", "overrun"}) {
     std::string name = kind;
