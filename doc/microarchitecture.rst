@@ -332,8 +332,8 @@ beats of an issued element onto the load bus.
 
 An element leaves the head of its queue when the scheduler issues it, but the store reads its vector
 only when the element's load starts. The load path holds one started element and one pending
-command, so an issued entry is read up to ``load_beats(8)`` + 1 = 14 cycles after its issue (it waits
-for an 8-layer element that starts beside the issue). The place of an entry is therefore handed back
+command, so an issued entry is read up to ``load_beats(8)`` + 1 = 14 cycles after its issue, when an
+8-layer element starts its load in the cycle after the issue. The place of an entry is therefore handed back
 to the writer, as a ``sto_vec_pop_o`` pulse in the next cycle, only by the read of a vector entry or
 by the consumption of a release entry, never at the issue. Writers keep no timing margin of their own,
 and a delayed read only delays the credit.
