@@ -10,8 +10,7 @@ SEED ?= 1
 MUTANT_UNITS ?= csr desc ingress qrd rot rstore tse rts llr egress
 
 LINT_TOPS ?= spt_top_array spt_top_reduced
-LINT_UNITS ?= spt_rst_sync spt_ram_sp spt_ram_1r1w
-LINT_PARAMS_spt_ram_sp := -GDepth=512 -GWidth=40
+LINT_UNITS ?= spt_rst_sync spt_ram_1r1w
 LINT_PARAMS_spt_ram_1r1w := -GDepth=512 -GWidth=40
 
 SYN_WORK ?= $(CURDIR)/build/syn
@@ -52,10 +51,20 @@ LATCH_CELLS := t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$sr
 elab_script = read_slang --top $(1) $(call check_sources,$(1)); hierarchy -check -top $(1); proc; \
   flatten; select -assert-none $(LATCH_CELLS); check -assert
 
-.PHONY: lint elab test unit harness model accuracy formal synth sta pnr flow-home coverage
+.PHONY: lint lint-format elab test unit harness model accuracy formal synth sta pnr flow-home coverage
 .PHONY: $(addprefix lint-,$(CHECK_TARGETS)) $(addprefix elab-,$(CHECK_TARGETS))
 
-lint: $(addprefix lint-,$(CHECK_TARGETS))
+lint: lint-format $(addprefix lint-,$(CHECK_TARGETS))
+
+# every rtl file must be in Verible's default format, and each one that is not is named
+FORMAT_SOURCES := $(wildcard rtl/*.sv)
+lint-format:
+	@test -n "$(FORMAT_SOURCES)" || { echo "lint-format: no rtl/*.sv files"; exit 1; }
+	@status=0; for file in $(FORMAT_SOURCES); do \
+	  verible-verilog-format --verify $$file || status=1; \
+	done; \
+	test $$status -eq 0 || echo "lint-format: format with verible-verilog-format --inplace"; \
+	exit $$status
 
 $(addprefix lint-,$(CHECK_TARGETS)): lint-%:
 	$(VERILATOR_LINT) --top-module $* $(call check_sources,$*)
@@ -200,9 +209,8 @@ syn_netlist = $(1)/results/asap7/$(2)/$(3)/1_2_yosys.v
 IS_TOP := $(filter $(DESIGN),$(SYN_TOPS))
 STA_NETLISTS = build/sta/$(DESIGN).v $(if $(IS_TOP),$(call syn_netlist,$(ENGINE_WORK),spt_engine,base))
 
-# yosys writes the black box with its EngineIndex override, which the engine netlist has no port for
-# and OpenSTA cannot parse, so the override is dropped from the top netlist
-strip_engine_params = perl -0pe 's/\bspt_engine\s*\#\(\s*\.EngineIndex\([^()]*\)\s*\)/spt_engine/g' $(1) > $(2)
+# the top netlist is copied next to the engine netlist that is linked under it
+strip_engine_params = cp $(1) $(2)
 ORFS_TOP = $(ORFS) FLOW_VARIANT=$(SYN_VARIANT) $(if $(IS_TOP),SYNTH_BLACKBOXES=spt_engine) \
   $(if $(SYN_TOP_PARAMS),VERILOG_TOP_PARAMS="$(SYN_TOP_PARAMS)")
 

@@ -1,9 +1,7 @@
 module spt_tse
   import spt_pkg::*;
   import spt_tse_pkg::*;
-#(
-    parameter int unsigned EngineIndex = 0
-) (
+(
     input  logic                                 clk,
     input  logic                                 rst_n,
     // the engine uses only the flush bits of the configuration
@@ -146,9 +144,7 @@ module spt_tse
   logic           [NumContexts-1:0]      free_pick;
   logic           [ NumTenants-1:0]      flush_done_q;
 
-  spt_tse_load #(
-      .EngineIndex(EngineIndex)
-  ) u_load (
+  spt_tse_load u_load (
       .clk                  (clk),
       .rst_n                (rst_n),
       .sto_eng_load_valid_i (sto_eng_load_valid_i),

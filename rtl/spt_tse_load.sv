@@ -1,13 +1,14 @@
 module spt_tse_load
   import spt_pkg::*;
   import spt_tse_pkg::*;
-#(
-    parameter int unsigned EngineIndex = 0
-) (
+(
     input  logic                          clk,
     input  logic                          rst_n,
     input  logic                          sto_eng_load_valid_i,
+    // the backend decodes the engine field, so it is not read here
+    /* verilator lint_off UNUSEDSIGNAL */
     input  spt_load_beat_t                sto_eng_load_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic                          load_tse_hdr_valid_o,
     output logic           [ContextW-1:0] load_tse_hdr_ctx_o,
     output spt_load_hdr_t                 load_tse_hdr_o,
@@ -98,7 +99,7 @@ module spt_tse_load
   logic                               copy_finish;
   logic                               start_now;
 
-  assign beat_mine = sto_eng_load_valid_i && sto_eng_load_i.engine == EngineW'(EngineIndex);
+  assign beat_mine = sto_eng_load_valid_i;
   assign beat_index = sto_eng_load_i.beat;
   assign beat_header = beat_mine && beat_index == '0;
   assign beat_data = sto_eng_load_i.data;

@@ -707,6 +707,7 @@ int test_format(Bench& bench);
 int test_tenant_reconfig(Bench& bench);
 int test_lending(Bench& bench);
 int test_accuracy(Bench& bench);
+int test_vector_credit(Bench& bench);
 
 }  // namespace tb
 
@@ -750,6 +751,7 @@ int main(int argc, char** argv) {
       {"long_elements", test_long_elements},
       {"slots_full", test_slots_full},
       {"accuracy", test_accuracy},
+      {"vector_credit", test_vector_credit},
   };
   for (const char* kind : {"early_last", "early_last_boundary", "late_last", "cut", "wrong_tag", "overrun"}) {
     std::string name = kind;

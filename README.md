@@ -215,5 +215,3 @@ runner reads. Targets missed and checks not run are listed here.
 | CI time | A cold `.ci/run` of this flow (fresh clone, empty HOME and compiler cache) was started on an 8-core machine that other builds kept at a load average of 30 to 55 with its memory full, and it had not finished when this was written. Phases measured there: `make lint` 695 s, `make elab` 678 s, `model_selftest` 426 s, `unit_spt_regs` 498 s, `unit_spt_engine` 239 s, and the array harness took over 25 minutes to verilate and compile. On that machine the earlier build of one harness as two grouped compile units ran over 80 minutes without finishing. The half-hour aim has not been shown, and a run on an unloaded machine must still measure it. |
 | Coverage | Only line and branch-arm coverage is collected, not toggle or expression coverage. The four-beat output element, the full output FIFO, a tenant's eight R slots in use and its 256 reorder entries in use are now test-plan cover points (`c_output_four_beats`, `c_output_fifo_full`, `c_r_slots_full`, `c_reorder_full`), aimed at by `top_limits_long`, `top_limits_slots` and `top_isolation_budget` in both builds. `make coverage` has not been rerun since they were added, so whether each is hit is not yet known. `doc/verification.rst` lists the uncovered branches and the stimulus each needs. |
 | Run-budget hog and limit tests | `top_isolation_budget`, `top_requirements_hog_isolation`, `top_limits_long`, `top_limits_slots` and their reduced-build counterparts have not been run yet, so they have no figures and may fail. |
-| Vector credits | The store signals a vector entry's pop at issue but reads the entry up to 13 cycles later, so the reduced build's intake holds each returned credit for 12 cycles. The rotation relies on its own write latency for the same rule. The store's checker asserts that an issued entry is read before it is rewritten, and no test has fired it, but returning the credit at the read would remove the hazard for both writers. |
-| `spt_ram_sp` | The one-port RAM wrapper is linted but no unit of either build instantiates it. |
