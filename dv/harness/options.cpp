@@ -58,10 +58,8 @@ std::string usage() {
          "  [--clip=C] [--threshold=T] [--quantum=Q] [--backpressure=P] [--source-gap=P]\n"
          "  [--stall=T:PERIOD:LOW] [--max-cycles=N] [--watchdog=N] [--sample-period=N] [--window=N]\n"
          "  [--require-rate=X] [--require-util=X] [--require-share=X] [--require-latency=X]\n"
-         "  [--require-rob-full=X]
-"
-         "  [--expect-exhausted=0|1] [--sweep=layers,qam,list,sparse] [--dump=PREFIX] [--verbose]
-";
+         "  [--require-rob-full=X]\n"
+         "  [--expect-exhausted=0|1] [--sweep=layers,qam,list,sparse] [--dump=PREFIX] [--verbose]\n";
 }
 
 bool parse_options(int argc, char** argv, Options& options, std::string& error) {

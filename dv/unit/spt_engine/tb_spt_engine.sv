@@ -258,12 +258,12 @@ module tb_spt_engine;
     end
   end
 
-  // load bus: elements into free contexts, with beats for other engines in between
+  // load bus: elements into free contexts, with beats for other engines in between; the backend
+  // decodes the engine field, so those beats reach this engine with valid low
   task automatic drive_idle();
     load_valid <= 1'b0;
     load_beat  <= '0;
     if ($urandom_range(99) < 10) begin
-      load_valid       <= 1'b1;
       load_beat.engine <= EngineW'(LoadEngine + 1);
       load_beat.ctx    <= ContextW'($urandom_range(NumContexts - 1));
       load_beat.beat   <= '0;
