@@ -37,78 +37,96 @@ module spt_rts
     output logic            [BitPositions-1:0]      rts_llr_ml_labels_o     [NumContexts]
 );
 
-  typedef enum logic [2:0] {
-    RtsIdle       = 3'd0,
-    RtsInitMl     = 3'd1,
-    RtsInitMlData = 3'd2,
-    RtsInitScan   = 3'd3,
-    RtsInitWrite  = 3'd4,
-    RtsStartPick  = 3'd5,
-    RtsStartRead  = 3'd6,
-    RtsStartData  = 3'd7
+  localparam int unsigned StateW = 4;
+  localparam int unsigned LambdaW = $bits(spt_lambda_row_t);
+  localparam int unsigned RamGroups = 4;
+  localparam int unsigned SliceW = (LambdaW + RamGroups - 1) / RamGroups;
+  localparam int unsigned PaddedLambdaW = RamGroups * SliceW;
+
+  typedef enum logic [StateW-1:0] {
+    RtsIdle       = 4'd0,
+    RtsInitMl     = 4'd1,
+    RtsInitMlData = 4'd2,
+    RtsInitScan   = 4'd3,
+    RtsInitWrite  = 4'd4,
+    RtsStartPick  = 4'd5,
+    RtsStartRead  = 4'd6,
+    RtsStartWait  = 4'd7,
+    RtsStartData  = 4'd8
   } spt_rts_state_e;
 
-  spt_rts_state_e                     state_q;
-  logic            [    ContextW-1:0] seq_ctx_q;
-  logic            [    ContextW-1:0] last_pick_q;
-  logic                               settle_q;
-  logic            [  ListCountW-1:0] scan_index_q;
-  spt_lambda_row_t                    acc_q;
-  logic            [     BitPosW-1:0] bit_q;
-  logic            [BitPositions-1:0] ml_labels_q     [NumContexts];
-  logic            [BitPositions-1:0] class1_q        [NumContexts];
-  logic            [BitPositions-1:0] class2_q        [NumContexts];
-  logic            [     SparseW-1:0] selected_q      [NumContexts];
+  spt_rts_state_e                      state_q;
+  logic            [     ContextW-1:0] seq_ctx_q;
+  logic            [     ContextW-1:0] last_pick_q;
+  logic                                settle_q;
+  logic            [   ListCountW-1:0] scan_index_q;
+  spt_lambda_row_t                     acc_q;
+  logic            [      BitPosW-1:0] bit_q;
+  logic            [ BitPositions-1:0] ml_labels_q      [NumContexts];
+  logic            [ BitPositions-1:0] class1_q         [NumContexts];
+  logic            [ BitPositions-1:0] class2_q         [NumContexts];
+  logic            [      SparseW-1:0] selected_q       [NumContexts];
 
-  logic            [ NumContexts-1:0] request;
-  logic                               pick_valid;
-  logic            [    ContextW-1:0] pick_ctx;
-  logic                               seq_kill;
+  logic            [  NumContexts-1:0] request;
+  logic                                pick_valid;
+  logic            [     ContextW-1:0] pick_ctx;
+  logic                                seq_kill;
 
   // lambda memory ports
-  logic                               ram_ren;
-  logic            [    ContextW-1:0] ram_raddr;
-  spt_lambda_row_t                    ram_rdata;
-  logic                               ram_wen;
-  logic            [    ContextW-1:0] ram_waddr;
-  spt_lambda_row_t                    ram_wdata;
+  logic                                ram_ren;
+  logic            [     ContextW-1:0] ram_raddr;
+  logic                                ram_ren_b        [  RamGroups];
+  logic            [     ContextW-1:0] ram_raddr_b      [  RamGroups];
+  logic            [     ContextW-1:0] ram_ctx_q        [  RamGroups];
+  logic            [     ContextW-1:0] ram_ctx;
+  logic            [PaddedLambdaW-1:0] ram_rdata_padded;
+  spt_lambda_row_t                     ram_rdata;
+  logic                                ram_wen          [  RamGroups];
+  logic            [     ContextW-1:0] ram_waddr        [  RamGroups];
+  spt_lambda_row_t                     ram_wdata;
+  logic            [PaddedLambdaW-1:0] ram_wdata_padded;
 
   // leaf update, read then write
-  logic                               leaf_valid_b;
-  logic            [    ContextW-1:0] leaf_ctx_b;
-  logic            [     MetricW-1:0] leaf_metric_b;
-  logic            [BitPositions-1:0] leaf_differ_b;
-  logic            [BitPositions-1:0] leaf_differ;
-  spt_lambda_row_t                    leaf_row;
+  logic                                leaf_valid_b;
+  logic            [     ContextW-1:0] leaf_ctx_b;
+  logic            [      MetricW-1:0] leaf_metric_b;
+  logic            [ BitPositions-1:0] leaf_differ_b;
+  logic                                leaf_valid_c;
+  logic            [     ContextW-1:0] leaf_ctx_c;
+  logic            [      MetricW-1:0] leaf_metric_c;
+  logic            [ BitPositions-1:0] leaf_differ_c;
+  logic            [ BitPositions-1:0] leaf_differ;
+  spt_lambda_row_t                     leaf_row;
 
-  logic                               seq_read_ok;
-  logic                               llr_read_ok;
-  logic                               seq_write_ok;
-  logic                               init_write;
-  logic                               start_read;
-  logic                               llr_pending_q;
+  logic                                seq_read_ok;
+  logic                                llr_read_ok;
+  logic                                seq_write_ok;
+  logic                                init_write;
+  logic                                start_read;
+  logic                                llr_read_b;
+  logic                                llr_read_c;
 
-  logic            [    ContextW-1:0] ctx;
-  logic            [ LayerCountW-1:0] layers;
-  logic            [BitPositions-1:0] valid_positions;
-  logic            [     MetricW-1:0] lambda_ml;
-  spt_lambda_row_t                    scan_row;
-  logic            [BitPositions-1:0] scan_differ;
-  logic            [BitPositions-1:0] acc_class1;
-  logic            [BitPositions-1:0] acc_class2;
-  logic            [BitPositions-1:0] pending_bits;
-  logic            [     BitPosW-1:0] next_bit;
-  logic                               finish;
+  logic            [     ContextW-1:0] ctx;
+  logic            [  LayerCountW-1:0] layers;
+  logic            [ BitPositions-1:0] valid_positions;
+  logic            [      MetricW-1:0] lambda_ml;
+  spt_lambda_row_t                     scan_row;
+  logic            [ BitPositions-1:0] scan_differ;
+  logic            [ BitPositions-1:0] acc_class1;
+  logic            [ BitPositions-1:0] acc_class2;
+  logic            [ BitPositions-1:0] pending_bits;
+  logic            [      BitPosW-1:0] next_bit;
+  logic                                finish;
 
-  logic            [     RadiusW-1:0] reach;
-  spt_lambda_t                        start_lambda;
-  logic            [     RadiusW-1:0] start_radius;
-  logic            [      LayerW-1:0] start_layer;
-  logic                               start_part;
-  logic            [             1:0] start_label;
-  spt_qam_e                           start_qam;
-  logic            [   PamPoints-1:0] start_mask;
-  logic            [      LevelW-1:0] start_depth;
+  logic            [      RadiusW-1:0] reach;
+  spt_lambda_t                         start_lambda;
+  logic            [      RadiusW-1:0] start_radius;
+  logic            [       LayerW-1:0] start_layer;
+  logic                                start_part;
+  logic            [              1:0] start_label;
+  spt_qam_e                            start_qam;
+  logic            [    PamPoints-1:0] start_mask;
+  logic            [       LevelW-1:0] start_depth;
 
   assign ctx = seq_ctx_q;
   assign layers = tse_hdr_i[ctx].job.layers;
@@ -134,13 +152,13 @@ module spt_rts
   end
 
   // memory arbitration: leaf updates first
-  assign seq_read_ok = !tse_rts_leaf_valid_i && !(tse_rts_leaf_valid_i && tse_rts_leaf_ctx_i == ctx) &&
-      !(leaf_valid_b && leaf_ctx_b == ctx);
-  assign start_read = state_q == RtsStartRead && seq_read_ok && !seq_kill;
+  assign ram_ctx = ram_ctx_q[0];
+  assign seq_read_ok = !tse_rts_leaf_valid_i && !(leaf_valid_b && leaf_ctx_b == ram_ctx);
+  assign start_read = state_q == RtsStartRead && seq_read_ok && !tse_kill_i[ram_ctx];
   assign llr_read_ok = !tse_rts_leaf_valid_i && !start_read &&
       !(leaf_valid_b && leaf_ctx_b == llr_rts_row_ctx_i);
   assign rts_llr_row_gnt_o = llr_rts_row_req_i && llr_read_ok;
-  assign seq_write_ok = !leaf_valid_b;
+  assign seq_write_ok = !leaf_valid_c;
   assign init_write = state_q == RtsInitWrite && seq_write_ok && !seq_kill;
 
   always_comb begin
@@ -151,49 +169,72 @@ module spt_rts
       ram_raddr = tse_rts_leaf_ctx_i;
     end else if (start_read) begin
       ram_ren   = 1'b1;
-      ram_raddr = ctx;
+      ram_raddr = ram_ctx;
     end else if (rts_llr_row_gnt_o) begin
       ram_ren   = 1'b1;
       ram_raddr = llr_rts_row_ctx_i;
     end
   end
 
-  always_comb begin
-    ram_wen   = 1'b0;
-    ram_waddr = '0;
-    ram_wdata = leaf_row;
-    if (leaf_valid_b) begin
-      ram_wen   = 1'b1;
-      ram_waddr = leaf_ctx_b;
-    end else if (init_write) begin
-      ram_wen   = 1'b1;
-      ram_waddr = ctx;
-      ram_wdata = acc_q;
-    end
-  end
+  assign ram_wdata = leaf_valid_c ? leaf_row : acc_q;
+  assign ram_wdata_padded = PaddedLambdaW'(ram_wdata);
+  assign ram_rdata = spt_lambda_row_t'(ram_rdata_padded[LambdaW-1:0]);
 
-  spt_ram_1r1w #(
-      .Depth(NumContexts),
-      .Width($bits(spt_lambda_row_t))
-  ) u_lambda_ram (
-      .clk    (clk),
-      .wen_i  (ram_wen),
-      .waddr_i(ram_waddr),
-      .wdata_i(ram_wdata),
-      .ren_i  (ram_ren),
-      .raddr_i(ram_raddr),
-      .rdata_o(ram_rdata)
-  );
+  // The read request is registered one cycle ahead of the macros, once per group of macro columns,
+  // so that no flop drives more than about 13 address pins. The copies carry keep so that synthesis
+  // does not merge them back into one register.
+  for (genvar group = 0; group < RamGroups; group++) begin : gen_lambda_group
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        ram_ren_b[group]   <= 1'b0;
+        ram_raddr_b[group] <= '0;
+      end else begin
+        ram_ren_b[group] <= ram_ren;
+        if (ram_ren) begin
+          ram_raddr_b[group] <= ram_raddr;
+        end
+      end
+    end
+
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        ram_ctx_q[group] <= '0;
+      end else if (state_q == RtsIdle && pick_valid && !settle_q) begin
+        ram_ctx_q[group] <= pick_ctx;
+      end
+    end
+
+    assign ram_wen[group] = leaf_valid_c ||
+        (state_q == RtsInitWrite && !tse_kill_i[ram_ctx_q[group]]);
+    assign ram_waddr[group] = leaf_valid_c ? leaf_ctx_c : ram_ctx_q[group];
+
+    spt_ram_1r1w #(
+        .Depth(NumContexts),
+        .Width(SliceW)
+    ) u_lambda_ram (
+        .clk    (clk),
+        .wen_i  (ram_wen[group]),
+        .waddr_i(ram_waddr[group]),
+        .wdata_i(ram_wdata_padded[group*SliceW+:SliceW]),
+        .ren_i  (ram_ren_b[group]),
+        .raddr_i(ram_raddr_b[group]),
+        .rdata_o(ram_rdata_padded[group*SliceW+:SliceW])
+    );
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      llr_pending_q <= 1'b0;
+      llr_read_b <= 1'b0;
+      llr_read_c <= 1'b0;
     end else begin
-      llr_pending_q <= rts_llr_row_gnt_o;
+      llr_read_b <= rts_llr_row_gnt_o;
+      llr_read_c <= llr_read_b;
     end
   end
 
-  assign rts_llr_row_valid_o = llr_pending_q;
+  assign rts_llr_row_valid_o = llr_read_c;
   assign rts_llr_row_o = ram_rdata;
 
   // leaf of a constrained search lowers every counter-hypothesis it beats
@@ -206,8 +247,10 @@ module spt_rts
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       leaf_valid_b <= 1'b0;
+      leaf_valid_c <= 1'b0;
     end else begin
       leaf_valid_b <= tse_rts_leaf_valid_i;
+      leaf_valid_c <= leaf_valid_b;
     end
   end
 
@@ -219,11 +262,19 @@ module spt_rts
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (leaf_valid_b) begin
+      leaf_ctx_c    <= leaf_ctx_b;
+      leaf_metric_c <= leaf_metric_b;
+      leaf_differ_c <= leaf_differ_b;
+    end
+  end
+
   always_comb begin
     leaf_row = ram_rdata;
     for (int i = 0; i < BitPositions; i++) begin
-      if (leaf_differ_b[i] && (ram_rdata[i].missing || leaf_metric_b < ram_rdata[i].metric)) begin
-        leaf_row[i] = '{missing: 1'b0, metric: leaf_metric_b};
+      if (leaf_differ_c[i] && (ram_rdata[i].missing || leaf_metric_c < ram_rdata[i].metric)) begin
+        leaf_row[i] = '{missing: 1'b0, metric: leaf_metric_c};
       end
     end
   end
@@ -373,8 +424,12 @@ module spt_rts
 
           RtsStartRead: begin
             if (start_read) begin
-              state_q <= RtsStartData;
+              state_q <= RtsStartWait;
             end
+          end
+
+          RtsStartWait: begin
+            state_q <= RtsStartData;
           end
 
           RtsStartData: begin

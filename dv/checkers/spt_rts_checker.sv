@@ -1,16 +1,22 @@
 module spt_rts_checker
   import spt_pkg::*;
   import spt_tse_pkg::*;
-(
+#(
+    parameter int unsigned RamGroups = 1
+) (
     input logic                         clk,
     input logic                         rst_n,
     input spt_load_hdr_t                tse_hdr_i             [NumContexts],
     input logic          [ MetricW-1:0] tse_best_i            [NumContexts],
     input logic          [ SparseW-1:0] selected_q            [NumContexts],
+    input logic          [ContextW-1:0] seq_ctx_q,
     input logic                         ram_ren,
-    input logic                         ram_wen,
     input logic          [ContextW-1:0] ram_raddr,
-    input logic          [ContextW-1:0] ram_waddr,
+    input logic                         ram_ren_b             [  RamGroups],
+    input logic          [ContextW-1:0] ram_raddr_b           [  RamGroups],
+    input logic          [ContextW-1:0] ram_ctx_q             [  RamGroups],
+    input logic                         ram_wen               [  RamGroups],
+    input logic          [ContextW-1:0] ram_waddr             [  RamGroups],
     input logic                         leaf_valid_b,
     input logic                         rts_tse_start_done_o,
     input logic          [ContextW-1:0] rts_tse_start_ctx_o,
@@ -23,7 +29,23 @@ module spt_rts_checker
 
   // no read of a row in the cycle it is written
   assert property (@(posedge clk) disable iff (!rst_n)
-      ram_ren && ram_wen |-> ram_raddr != ram_waddr);
+      ram_ren_b[0] && ram_wen[0] |-> ram_raddr_b[0] != ram_waddr[0]);
+
+  // the macro groups see one request
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ram_ren |=> ram_ren_b[0] && ram_raddr_b[0] == $past(
+      ram_raddr
+  ));
+
+  assert property (@(posedge clk) disable iff (!rst_n) !ram_ren |=> !ram_ren_b[0]);
+
+  for (genvar group = 0; group < RamGroups; group++) begin : gen_group
+    assert property (@(posedge clk) disable iff (!rst_n) ram_ctx_q[group] == seq_ctx_q);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ram_ren_b[group] == ram_ren_b[0] && ram_raddr_b[group] == ram_raddr_b[0] &&
+        ram_wen[group] == ram_wen[0] && ram_waddr[group] == ram_waddr[0]);
+  end
 
   // a constrained search starts inside the ml metric plus the clip radius
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -44,4 +66,4 @@ module spt_rts_checker
 
 endmodule
 
-bind spt_rts spt_rts_checker u_spt_rts_checker (.*);
+bind spt_rts spt_rts_checker #(.RamGroups(RamGroups)) u_spt_rts_checker (.*);
