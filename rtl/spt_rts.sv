@@ -154,7 +154,9 @@ module spt_rts
   // memory arbitration: leaf updates first
   assign ram_ctx = ram_ctx_q[0];
   assign seq_read_ok = !tse_rts_leaf_valid_i && !(leaf_valid_b && leaf_ctx_b == ram_ctx);
-  assign start_read = state_q == RtsStartRead && seq_read_ok && !tse_kill_i[ram_ctx];
+  // the start read is asked for in the pick cycle too, so that the registered request costs no cycle
+  assign start_read = (state_q == RtsStartPick || state_q == RtsStartRead) && seq_read_ok &&
+      !tse_kill_i[ram_ctx];
   assign llr_read_ok = !tse_rts_leaf_valid_i && !start_read &&
       !(leaf_valid_b && leaf_ctx_b == llr_rts_row_ctx_i);
   assign rts_llr_row_gnt_o = llr_rts_row_req_i && llr_read_ok;
@@ -418,7 +420,7 @@ module spt_rts
               end else begin
                 class2_q[ctx][next_bit] <= 1'b0;
               end
-              state_q <= RtsStartRead;
+              state_q <= start_read ? RtsStartWait : RtsStartRead;
             end
           end
 
