@@ -123,7 +123,7 @@ so they are far above those of an idle machine.
 | Run | Cells | Area (um^2) | Macros | Run time | Peak memory | Command |
 | --- | --- | --- | --- | --- | --- | --- |
 | `spt_top_reduced` without its engines | 155,574 | 56,866 | 304 | 110 min | 0.99 GB | `make synth DESIGN=spt_top_reduced` |
-| `spt_engine` (one of 16) | 233,611 | 36,326 | 79 | 47 min | 1.1 GB | `make synth DESIGN=spt_engine` |
+| `spt_engine` (one of 16) | 237,278 | 36,721 | 79 | 45 min | 1.2 GB | `make synth DESIGN=spt_engine` |
 | `spt_egress` | 27,589 | 23,373 | 96 | 28 min | 0.21 GB | `make synth DESIGN=spt_egress` |
 | `spt_desc` | 14,583 | 6,298 | 56 | 2.3 min | 0.19 GB | `make synth DESIGN=spt_desc` |
 | `spt_csr` | 13,797 | 1,913 | 0 | 3.5 min | 0.19 GB | `make synth DESIGN=spt_csr` |
@@ -132,16 +132,17 @@ so they are far above those of an idle machine.
 Sixteen engines come to about 3.74 million cells and 581,000 um^2, so the reduced build is about
 3.89 million cells and 638,000 um^2 in all.
 
-The engine netlist alone, timed with the SDC's port delays on the engine ports, took 40 minutes and
-1.1 GB in OpenSTA. Its results at 384 MHz are below. They are from the netlist made before the
-lambda RAM read request in `spt_rts` was registered, and have not been measured again since.
+The engine netlist alone, timed with the SDC's port delays on the engine ports, needs 1.1 GB in
+OpenSTA. Its results at 384 MHz are below. The netlist was made before the constrained-search start
+of `spt_rts` asked for its RAM read in the pick cycle, a change that only adds a state to the
+condition of the registered read request.
 
 | Unit in `spt_engine` | Setup worst slack, slow corner | Hold worst slack, fast corner | Command |
 | --- | --- | --- | --- |
-| `spt_tse` | +240.4 ps | -1.9 ps | `make sta DESIGN=spt_engine` |
-| `spt_rts` | -1170.5 ps | +18.8 ps | the same |
-| `spt_llr` | +438.4 ps | +46.1 ps | the same |
-| whole engine | -1170.5 ps (total -365,512 ps) | -1.9 ps | the same |
+| `spt_tse` | +261.8 ps | -1.9 ps | `make sta DESIGN=spt_engine` |
+| `spt_rts` | +300.3 ps | +19.1 ps | the same |
+| `spt_llr` | +381.1 ps | +48.7 ps | the same |
+| whole engine | +261.8 ps | -1.9 ps (total -2.7 ps) | the same |
 
 ### Netlist simulation
 
@@ -170,7 +171,7 @@ runner reads. Targets missed and checks not run are listed here.
 | Layout | `make pnr DESIGN=spt_desc` (14,583 cells after synthesis and 56 `fakeregfile_32x46` macros) routes every net with no router DRC violation and meets setup at the slow corner (worst slack +553 ps), but two hold endpoints fail at the fast corner, worst -0.98 ps, at the write port of a `fakeregfile_32x46` macro. The other units and the full design have not been taken through the layout flow. |
 | Full-size synthesis | `spt_top_array` has no netlist. On the shared machine its first run was killed by the out-of-memory killer at 4.9 GB after 12 minutes, in the coarse optimization passes, and the rerun was stopped by a termination signal in the technology-mapping passes after about 100 minutes. The `spt_top_reduced` netlist is written. The flow's database step after it fails because OpenSTA cannot parse the parameter that yosys writes on the engine black box, so `make synth` of a top now stops at the netlist, and `make sta` and `make netsim` remove that parameter first. Per-unit runs of `spt_rstore`, `spt_ingress`, `spt_qrd`, `spt_rot`, `spt_rts` and `spt_llr` have not been made. |
 | Full-size timing | `make sta` of the stitched netlists has not been run for either build. The engine alone needs 1.1 GB in OpenSTA, so a stitched top needs roughly 16 GB, which the shared machine did not have free. |
-| `spt_rts` setup | Failed at the slow corner by 1170.5 ps in `make sta DESIGN=spt_engine` on the lambda RAM read address, which crossed a chain of 32 buffers (1.65 ns) and ended in one AO221 gate driving 52 `fakeregfile_32x46` address pins (1.71 ns). The read request is now registered one cycle ahead of the macros. The RAM is split into four groups of 13 macros, and each group has its own kept copy of the read-request and context registers, so no flop drives more than 13 address pins. A constrained-search start asks for its read in the pick cycle, so the sequencer keeps its cycle count, and the LLR's row arrives one cycle later than before. The engine has not yet been timed again after the change. |
+| `spt_rts` setup | Met at the slow corner (+300.3 ps) in `make sta DESIGN=spt_engine`. The lambda RAM read address used to fail by 1170.5 ps, because it crossed a chain of 32 buffers (1.65 ns) and ended in one AO221 gate driving 52 `fakeregfile_32x46` address pins (1.71 ns). The read request is now registered one cycle ahead of the macros. The RAM is split into four groups of 13 macros, and each group has its own kept copy of the read-request and context registers, so no net drives more than 13 address pins. A constrained-search start asks for its read in the pick cycle, so the sequencer keeps its cycle count, and the LLR's row arrives one cycle later than before. The netlist has not been synthesized again since that last change. |
 | `spt_tse` hold | Fails at the fast corner by 1.9 ps at the write port of a `fakeregfile_128x64` macro of the leaf list (`u_path_ram`), whose hold time is 50 ps. Hold buffering in the layout flow is expected to fix it. |
 | Netlist simulation | `make netsim-synth` and `make netsim` are written, but the netlist has not been run through the harness test or the reset from X in Icarus. The harness runs the netlist in Verilator because Verilator 5.052 accepts the platform's UDP cell models. |
 | CI time | The last `.ci/run` took 42 minutes on an 8-core machine, in a fresh clone whose compiler cache held part of an interrupted earlier run, so a cold run takes longer. The aim is half an hour. Most of it is Verilator builds: the two harnesses, the two coverage harnesses and a harness rebuild for each top-level mutant. |
