@@ -29,6 +29,10 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # floorplan and placement
+# spt_llr has 5,122 pins, which need a longer perimeter than its cells give at 40 %
+ifeq ($(SPT_DESIGN),spt_llr)
+export CORE_UTILIZATION ?= 18
+endif
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
 export TNS_END_PERCENT = 100

@@ -86,19 +86,21 @@ make harness VARIANT=array
 
 ## Results
 
-Each figure names the command that measured it. Clock figures assume 384 MHz. On the last run,
-`make test VARIANT=array` passed 48 tests with one known issue, and `make test VARIANT=reduced`
-passed 36.
+Each figure names the command that measured it. Clock figures assume 384 MHz. Figures from the
+test lists come from the last `.ci/run`, on harnesses built with coverage, unless the row says
+otherwise. That run did not finish before these figures were written (see CI time under known
+issues), so its closing counts are not given here.
 
 | Figure | Target | Measured | Command |
 | --- | --- | --- | --- |
-| Aggregate rate at the throughput condition (4 layers, 64-QAM, 20 dB, budget 128, L = 8, K = 15, four tenants backlogged) | at least 48 M elements/s | 59.6 M elements/s | `make test VARIANT=array` (`top_throughput`) |
-| Engine utilization at that condition | at least 85 % | 88.1 % (mean 90.9 nodes an element) | the same |
+| Aggregate rate at the throughput condition (4 layers, 64-QAM, 20 dB, budget 128, L = 8, K = 15, four tenants backlogged) | at least 48 M elements/s | 59.4 M elements/s | `make test VARIANT=array` (`top_throughput`) |
+| Engine utilization at that condition | at least 85 % | 87.9 % (mean 90.9 nodes an element) | the same |
 | One tenant alone, budget-exhausting elements (budget 128 at 0 dB) | none stated | 48.0 M elements/s at 99.9 % utilization | the same (`top_lone_tenant`) |
-| Worst share of a tenant beside a stalled hog, 100,000-cycle windows | at least 0.95 of its weighted share | 1.000 (7 windows) | the same (`top_isolation`) |
-| Job latency beside the stalled hog against the hog idle | at most 1.10 | 1.007 to 1.016 | the same (`top_isolation`) |
+| Worst share of a tenant beside a stalled hog (large hog budget), 100,000-cycle windows | at least 0.95 of its weighted share | 1.001 (7 windows) | the same (`top_isolation`) |
+| Job latency beside the stalled hog against the hog idle | at most 1.10 | 1.008 to 1.015 | the same (`top_isolation`) |
+| The requirements' hog run at the run's budget (`--budget=128 --hog=0`), hog stalled with its 256 reorder entries taken | share at least 0.95, latency at most 1.10 | reorder buffer full in 26 of 26 windows, worst share 1.333, latency 0.992 to 0.996; reduced build 27 of 27, 1.333, 1.002 to 1.004 | `make test` (`top_requirements_hog_isolation`, `top_reduced_requirements_hog_isolation`) |
 | Reduced build at the throughput condition | at least 48 M elements/s, 85 % | 59.5 M elements/s, 88.2 % | `make test VARIANT=reduced` (`top_reduced_throughput`) |
-| Reduced build beside a stalled hog | share at least 0.95, latency at most 1.10 | share 1.000, latency 1.021 to 1.028 | the same (`top_reduced_isolation`) |
+| Reduced build beside a stalled hog | share at least 0.95, latency at most 1.10 | share 1.000, latency 1.020 to 1.025 | the same (`top_reduced_isolation`) |
 | Job latency of a newly active tenant while another holds its full context quota with budget-512 elements | at most 1.10 | 1.014 | `make test VARIANT=array` (`top_no_lending`) |
 | Engine contexts held (CTX_HELD, read every 256 cycles) by a tenant of quota 16 within the lending limit beside a tenant of quota 48 above it, two tenants disabled | no more than quota plus the disabled tenants' 64 contexts, and no lending above the limit | peak 80 and 48 | the same (`top_lending`) |
 | Worst share with one tenant at budget 65,536, then 128 | at least 0.95 | 1.000 (202 windows) | the same (`top_charge_spent`) |
@@ -111,7 +113,7 @@ passed 36.
 | Rotation interval, n = 1 to 8 layers | one element every 4 cycles at 4 layers, every 8 at 8 | max(4, n) cycles at every n | `make unit UNIT=spt_rot` |
 | QR share by compute cycles, 4-layer and 8-layer tenant, weights 1:1 and 1:3 | within 5 % of the weighted share | 0.503 and 0.251 for the 4-layer tenant | `unit_spt_qrd_share` in `make test VARIANT=array` |
 | Engine expansions a cycle with all eight contexts held | none stated | 0.83 | `make unit UNIT=spt_engine` |
-| `spt_tse` setup timing at the slow corner (ASAP7 RVT SS), synthesized netlist, no wires | no negative slack at 384 MHz | met, worst slack +173 ps (154,718 cells, 22,069 um^2) | `make synth DESIGN=spt_tse` then `make sta DESIGN=spt_tse` |
+| `spt_engine` timing, synthesized netlist without wires, setup at the slow corner (ASAP7 RVT SS) and hold at the fast corner (RVT FF) | no negative slack at 384 MHz | setup met, worst slack +261.8 ps; hold fails by 1.9 ps at one macro write pin (see known issues) | `make synth DESIGN=spt_engine` then `make sta DESIGN=spt_engine` |
 | Line and branch-arm coverage of `rtl/` over both builds' top-level tests | at least 90 %, every test-plan cover point hit | lines 99.2 %, branch arms 97.5 %, 38 of 38 cover points | `make coverage` |
 | Full-size elaboration, flattened with 16 engines | no latch, loop, undriven or multiply driven net | passes; `spt_top_array` 136 s of CPU time and 4.3 GB peak, `spt_top_reduced` 106 s and 4.0 GB | `make elab` |
 | Mutants (30 one-line faults) | every one killed, proved equivalent or waived (at most two) | 29 killed, 1 proved equivalent by eqy, none waived | `make mutants` |
@@ -207,13 +209,13 @@ runner reads. Targets missed and checks not run are listed here.
 | Item | Status |
 | --- | --- |
 | `top_frontend_share` | Fails (0.83 of half the front-end cycles for the 8-layer tenant, needs 0.95). At its load the load bus, not the front end, limits the rate, so the run cannot show the front-end share. `unit_spt_qrd_share` and `unit_spt_rot` show it at each unit. |
-| Layout | No unit has finished `make pnr`. The `spt_desc` run was stopped in macro placement, and the `spt_csr` run had reached global routing. An earlier run of `spt_desc` routed every net with no router DRC violation and met setup at the slow corner (worst slack +553 ps), but two hold endpoints failed at the fast corner, worst -0.98 ps, at the write port of a `fakeregfile_32x46` macro. `syn/config.mk` now sets a hold repair margin of 20 ps for them, which no finished run has yet shown to work. The other units and the full design have not been laid out. |
+| Layout | No unit has finished `make pnr`. `spt_csr` reached detailed routing and was stopped in its repair iterations to free the machine for CI, `spt_sched` was stopped in detailed routing for the same reason, and `spt_llr` (whole, with `CORE_UTILIZATION=18` because its 5,122 pins did not fit the perimeter at 40 %) was in detailed routing with no violations at 20 % when this was written. `spt_desc` was stopped in macro placement. An earlier run of `spt_desc` routed every net with no router DRC violation and met setup at the slow corner (worst slack +553 ps), but two hold endpoints failed at the fast corner, worst -0.98 ps. `syn/config.mk` now sets a hold repair margin of 20 ps for them, which no finished run has yet shown to work. The other units and the full design have not been laid out. |
 | Units past the layout size | `spt_tse` (154,718 cells after synthesis), `spt_rts` (70,231) and the array build's `spt_ingress` (66,167) have no parameter of their own that reduces contexts, lanes or buffers, because those sizes are package constants, so `make pnr` fails them. Laying them out needs reduced sizes of their own or a layout of each of their parts. `spt_qrd` and `spt_rot` have not been synthesized alone, so their size is not known. |
-| Full-size synthesis | `spt_top_array` has no netlist. On the shared machine its first run was killed by the out-of-memory killer at 4.9 GB after 12 minutes, in the coarse optimization passes, and the rerun was stopped by a termination signal in the technology-mapping passes after about 100 minutes. The `spt_top_reduced` netlist is written. The flow's database step after it fails because OpenSTA cannot parse the parameter that yosys writes on the engine black box, so `make synth` of a top now stops at the netlist, and `make sta` and `make netsim` remove that parameter first. Per-unit runs of `spt_rstore`, `spt_ingress`, `spt_qrd`, `spt_rot`, `spt_rts` and `spt_llr` have not been made. |
+| Full-size synthesis | `spt_top_array` has no netlist. Its first run was killed by the out-of-memory killer at 4.9 GB after 12 minutes in the coarse optimization passes, and two later runs were stopped to free memory for other work on the shared machine, the last one in the coarse optimization passes after 23 minutes. The `spt_top_reduced` netlist around the engine black box is written (155,574 cells without its engines). The flow's database step after a top's netlist failed because OpenSTA could not parse the engine parameter on the black box. That parameter has since been removed from `spt_engine`, but `make synth` of a top still stops at the netlist, and the database step has not been tried again. Per-unit runs of `spt_rstore`, `spt_ingress`, `spt_qrd`, `spt_rot` and `spt_rts` were started for sizing and stopped or not made. |
 | Full-size timing | `make sta` of the stitched netlists has not been run for either build. The engine alone needs 1.1 GB in OpenSTA, so a stitched top needs roughly 16 GB, which the shared machine did not have free. |
-| `spt_rts` setup | Met at the slow corner (+300.3 ps) in `make sta DESIGN=spt_engine`. The lambda RAM read address used to fail by 1170.5 ps, because it crossed a chain of 32 buffers (1.65 ns) and ended in one AO221 gate driving 52 `fakeregfile_32x46` address pins (1.71 ns). The read request is now registered one cycle ahead of the macros. The RAM is split into four groups of 13 macros, and each group has its own kept copy of the read-request and context registers, so no net drives more than 13 address pins. A constrained-search start asks for its read in the pick cycle, so the sequencer keeps its cycle count, and the LLR's row arrives one cycle later than before. The netlist has not been synthesized again since that last change. |
+| `spt_rts` netlist | The engine netlist timed by `make sta DESIGN=spt_engine` (setup met in `spt_rts` by +300.3 ps, where the lambda RAM read address failed by 1170.5 ps before its read request was registered per group of 13 macros) predates the last change to `spt_rts`, which asks for the start read in the pick cycle. That change has not been synthesized. It adds one state to the condition of a registered read request whose inputs had +1908.8 ps of slack. |
 | `spt_tse` hold | Fails at the fast corner by 1.9 ps at the write port of a `fakeregfile_128x64` macro of the leaf list (`u_path_ram`), whose hold time is 50 ps. Hold buffering in the layout flow is expected to fix it. |
 | Netlist simulation | `make netsim-synth` and `make netsim` are written, but the netlist has not been run through the harness test or the reset from X in Icarus. The harness runs the netlist in Verilator because Verilator 5.052 accepts the platform's UDP cell models. |
-| CI time | A cold `.ci/run` of this flow (fresh clone, empty HOME and compiler cache) was started on an 8-core machine that other builds kept at a load average of 30 to 55 with its memory full, and it had not finished when this was written. Phases measured there: `make lint` 695 s, `make elab` 678 s, `model_selftest` 426 s, `unit_spt_regs` 498 s, `unit_spt_engine` 239 s, and the array harness took over 25 minutes to verilate and compile. On that machine the earlier build of one harness as two grouped compile units ran over 80 minutes without finishing. The half-hour aim has not been shown, and a run on an unloaded machine must still measure it. |
-| Coverage | Only line and branch-arm coverage is collected, not toggle or expression coverage. The four-beat output element, the full output FIFO, a tenant's eight R slots in use and its 256 reorder entries in use are now test-plan cover points (`c_output_four_beats`, `c_output_fifo_full`, `c_r_slots_full`, `c_reorder_full`), aimed at by `top_limits_long`, `top_limits_slots` and `top_isolation_budget` in both builds. `make coverage` has not been rerun since they were added, so whether each is hit is not yet known. `doc/verification.rst` lists the uncovered branches and the stimulus each needs. |
-| Run-budget hog and limit tests | `top_isolation_budget`, `top_requirements_hog_isolation`, `top_limits_long`, `top_limits_slots` and their reduced-build counterparts have not been run yet, so they have no figures and may fail. |
+| CI time | Not shown within half an hour. The last `.ci/run` (fresh clone, empty HOME, on an 8-core machine whose load average stayed between 10 and 25 from other runs) built both coverage harnesses in about 16 minutes (938 s for the array build), and its top-level tests were still running 37 minutes after its start, with the coverage merge and the mutants after them, when these figures were written. The harnesses are now built one generated file a job (`--output-groups 0`), each with half the compile slots, and the mutant copies share the compiler cache of those builds. Full-size flattened elaboration adds about 4 minutes of CPU time to the first phase. |
+| Coverage | Only line and branch-arm coverage is collected, not toggle or expression coverage. The four-beat output element, the full output FIFO, a tenant's eight R slots in use and its 256 reorder entries in use are now test-plan cover points (`c_output_four_beats`, `c_output_fifo_full`, `c_r_slots_full`, `c_reorder_full`), aimed at by `top_limits_long`, `top_limits_slots` and the run-budget isolation runs. In the last `.ci/run`, `top_limits_long` sent 384 four-beat elements with 332 held by TREADY after their first beat, and the run-budget hog held all 256 reorder entries in every window, but the coverage merge had not finished when this was written, so whether each point was hit (in particular the full output FIFO) is not yet known, and the line and branch figures in the results are from the run before. |
+| New tests that fail | `top_isolation_budget` (array build): share and latency are met, but after the stalled hog's tenant reset one element of the hog (tag 0) leaves the output that the model does not predict, while the reduced build passes the same run. Until its cause is found this is treated as possible data corruption at a tenant reset. `top_tenant_reconfig` and `top_reduced_tenant_reconfig`: every LLR matches the model, but the reconfigured tenant got 0.921 and 0.878 of its new weighted share in the first 25,000-cycle window after its reset (needs 0.95). `top_reduced_limits_long`: the harness reports front-end ready bits high while the tenants are disabled, before the run starts. Each is in `dv/tests/known_issues.list`. |
