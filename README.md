@@ -114,7 +114,7 @@ issues), so its closing counts are not given here.
 | QR share by compute cycles, 4-layer and 8-layer tenant, weights 1:1 and 1:3 | within 5 % of the weighted share | 0.503 and 0.251 for the 4-layer tenant | `unit_spt_qrd_share` in `make test VARIANT=array` |
 | Engine expansions a cycle with all eight contexts held | none stated | 0.83 | `make unit UNIT=spt_engine` |
 | `spt_engine` timing, synthesized netlist without wires, setup at the slow corner (ASAP7 RVT SS) and hold at the fast corner (RVT FF) | no negative slack at 384 MHz | setup met, worst slack +261.8 ps; hold fails by 1.9 ps at one macro write pin (see known issues) | `make synth DESIGN=spt_engine` then `make sta DESIGN=spt_engine` |
-| Line and branch-arm coverage of `rtl/` over both builds' top-level tests | at least 90 %, every test-plan cover point hit | lines 99.2 %, branch arms 97.5 %, 38 of 38 cover points | `make coverage` |
+| Line and branch-arm coverage of `rtl/` over both builds' top-level tests | at least 90 %, every test-plan cover point hit | lines 99.6 %, branch arms 97.9 %, 42 of 42 cover points | `make coverage-merge` after the lists in `.ci/run` |
 | Full-size elaboration, flattened with 16 engines | no latch, loop, undriven or multiply driven net | passes; `spt_top_array` 136 s of CPU time and 4.3 GB peak, `spt_top_reduced` 106 s and 4.0 GB | `make elab` |
 | Mutants (30 one-line faults) | every one killed, proved equivalent or waived (at most two) | 29 killed, 1 proved equivalent by eqy, none waived | `make mutants` |
 
@@ -216,6 +216,6 @@ runner reads. Targets missed and checks not run are listed here.
 | `spt_rts` netlist | The engine netlist timed by `make sta DESIGN=spt_engine` (setup met in `spt_rts` by +300.3 ps, where the lambda RAM read address failed by 1170.5 ps before its read request was registered per group of 13 macros) predates the last change to `spt_rts`, which asks for the start read in the pick cycle. That change has not been synthesized. It adds one state to the condition of a registered read request whose inputs had +1908.8 ps of slack. |
 | `spt_tse` hold | Fails at the fast corner by 1.9 ps at the write port of a `fakeregfile_128x64` macro of the leaf list (`u_path_ram`), whose hold time is 50 ps. Hold buffering in the layout flow is expected to fix it. |
 | Netlist simulation | `make netsim-synth` and `make netsim` are written, but the netlist has not been run through the harness test or the reset from X in Icarus. The harness runs the netlist in Verilator because Verilator 5.052 accepts the platform's UDP cell models. |
-| CI time | Not shown within half an hour. The last `.ci/run` (fresh clone, empty HOME, on an 8-core machine whose load average stayed between 10 and 25 from other runs) built both coverage harnesses in about 16 minutes (938 s for the array build), and its top-level tests were still running 37 minutes after its start, with the coverage merge and the mutants after them, when these figures were written. The harnesses are now built one generated file a job (`--output-groups 0`), each with half the compile slots, and the mutant copies share the compiler cache of those builds. Full-size flattened elaboration adds about 4 minutes of CPU time to the first phase. |
-| Coverage | Only line and branch-arm coverage is collected, not toggle or expression coverage. The four-beat output element, the full output FIFO, a tenant's eight R slots in use and its 256 reorder entries in use are now test-plan cover points (`c_output_four_beats`, `c_output_fifo_full`, `c_r_slots_full`, `c_reorder_full`), aimed at by `top_limits_long`, `top_limits_slots` and the run-budget isolation runs. In the last `.ci/run`, `top_limits_long` sent 384 four-beat elements with 332 held by TREADY after their first beat, and the run-budget hog held all 256 reorder entries in every window, but the coverage merge had not finished when this was written, so whether each point was hit (in particular the full output FIFO) is not yet known, and the line and branch figures in the results are from the run before. |
+| CI time | Not shown within half an hour. The last `.ci/run` ran in a fresh clone with an empty HOME on an 8-core machine whose load average stayed between 10 and 25 from other runs. Its phases, side by side from the start of lint: `make lint` 429 s, `make elab` 736 s, `make formal` 569 s, the array list 1,731 s and the reduced list 1,612 s (both harnesses built with coverage in about 16 minutes, 938 s for the array build), then the coverage merge. The mutants start once the build lines of both lists are done and had not finished 35 minutes after the start, so the run was over half an hour. That run predates the last two commits, so it counted the three newly listed known issues as failures and failed the coverage merge on three exclusions at moved lines; the merge report with the corrected exclusions passes on the same data (lines 99.6 %, branch arms 97.9 %, 42 of 42 cover points). |
+| Coverage | Only line and branch-arm coverage is collected, not toggle or expression coverage. The four-beat output element, the full output FIFO, a tenant's eight R slots in use and its 256 reorder entries in use are test-plan cover points (`c_output_four_beats`, `c_output_fifo_full`, `c_r_slots_full`, `c_reorder_full`) and were hit in the last `.ci/run`. |
 | New tests that fail | `top_isolation_budget` (array build): share and latency are met, but after the stalled hog's tenant reset one element of the hog (tag 0) leaves the output that the model does not predict, while the reduced build passes the same run. Until its cause is found this is treated as possible data corruption at a tenant reset. `top_tenant_reconfig` and `top_reduced_tenant_reconfig`: every LLR matches the model, but the reconfigured tenant got 0.921 and 0.878 of its new weighted share in the first 25,000-cycle window after its reset (needs 0.95). `top_reduced_limits_long`: the harness reports front-end ready bits high while the tenants are disabled, before the run starts. Each is in `dv/tests/known_issues.list`. |
