@@ -7,6 +7,15 @@ namespace tb {
 
 namespace {
 
+int16_t code16(int64_t value) {
+  int64_t rounded = spt::rnd(value, 4);
+  return int16_t(spt::sat(rounded, 16));
+}
+
+uint32_t pair(int16_t re, int16_t im) { return uint32_t(uint16_t(re)) | (uint32_t(uint16_t(im)) << 16); }
+
+}  // namespace
+
 spt::Descriptor model_descriptor(const Descriptor& desc) {
   spt::Descriptor out;
   out.elems = desc.elems;
@@ -19,15 +28,6 @@ spt::Descriptor model_descriptor(const Descriptor& desc) {
   out.budget = desc.budget;
   return out;
 }
-
-int16_t code16(int64_t value) {
-  int64_t rounded = spt::rnd(value, 4);
-  return int16_t(spt::sat(rounded, 16));
-}
-
-uint32_t pair(int16_t re, int16_t im) { return uint32_t(uint16_t(re)) | (uint32_t(uint16_t(im)) << 16); }
-
-}  // namespace
 
 struct ModelPort::Impl {
   explicit Impl(bool reduced) : model(reduced) {}

@@ -5,6 +5,7 @@
 #include <memory>
 #include <vector>
 
+#include "spt_model.h"
 #include "stimulus.h"
 
 namespace tb {
@@ -79,6 +80,9 @@ class ModelPort {
   std::unique_ptr<Impl> impl_;
   bool reduced_;
 };
+
+// the model's descriptor of a harness job
+spt::Descriptor model_descriptor(const Descriptor& desc);
 
 // front-end record and vector beats of one group, from the model's qr and rotation
 std::vector<Words8> frontend_group(const Descriptor& desc, const std::vector<Cplx16>& channel,

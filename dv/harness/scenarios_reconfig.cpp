@@ -45,19 +45,6 @@ void apply(Bench& bench, int tenant, const TenantConfig& config) {
   bench.configure(tenant, config.weight, int(config.quota), config.clip, config.threshold, config.cap);
 }
 
-spt::Descriptor model_descriptor(const Descriptor& desc) {
-  spt::Descriptor out;
-  out.elems = desc.elems;
-  out.group = desc.group;
-  out.layers = desc.layers;
-  for (int layer = 0; layer < spt::kMaxLayers; ++layer) out.qam[size_t(layer)] = layer_qam(desc.qam, layer);
-  out.nvar = desc.nvar;
-  out.list = desc.list;
-  out.sparse = desc.sparse;
-  out.budget = desc.budget;
-  return out;
-}
-
 spt::Cplx code_pair(uint32_t word) { return spt::Cplx{int16_t(word & 0xFFFF), int16_t(word >> 16)}; }
 
 spt::ElementResult search(const spt::SlotRecord& slot, const std::array<spt::Cplx, spt::kMaxLayers>& ybar) {
