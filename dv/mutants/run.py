@@ -74,6 +74,18 @@ def cost(test):
     return 2 if test == "unit_spt_engine" else 1
 
 
+def current_harness(command):
+    """the tree's harness folder when the test runs on it and it is newer than every source"""
+    folder = "obj_dir_reduced" if "obj_dir_reduced/" in command else "obj_dir"
+    binary = ROOT / folder / "spt_harness"
+    if "spt_harness" not in command or not binary.exists():
+        return None
+    sources = [path for pattern in ("rtl/*", "dv/checkers/*", "dv/harness/*", "dv/model/*")
+               for path in ROOT.glob(pattern)]
+    newest = max(path.stat().st_mtime for path in sources)
+    return folder if binary.stat().st_mtime > newest else None
+
+
 def prepare(folder):
     """copy of rtl/ with the shared testbench and Makefile linked in"""
     shutil.rmtree(folder, ignore_errors=True)
@@ -193,7 +205,15 @@ def main():
         folder = WORK / f"base_{test}"
         prepare(folder)
         with open(folder / "mutant.log", "w") as log:
-            outcome = run_test(folder, test, limits, log)
+            harness = current_harness(test_command(test) or "")
+            if harness:
+                log.write(f"unmutated harness of the tree: {ROOT / harness}\n")
+                (folder / harness).symlink_to(ROOT / harness)
+                status = shell(folder, test_command(test), limits[1], log)
+                (folder / harness).unlink()
+                outcome = "timeout" if status is None else "pass" if status == 0 else "fail"
+            else:
+                outcome = run_test(folder, test, limits, log)
         tidy(folder)
         return test, outcome
 
