@@ -178,7 +178,9 @@ All registers are 32 bits wide. Unused bits read as zero and ignore writes. Addr
 ignored. A write to a read-only register is answered OKAY and changes nothing. CTX_QUOTA values
 above 128 are stored as written and act as 128. An access to an address not listed is answered with SLVERR, as is
 a refused submit. AW and W may arrive in either order, and the block takes one access at a time; a
-read and a write that are both pending are served write first.
+read and a write that are both pending are served write first. A write takes effect at the clock
+edge that raises BVALID, so the block acts on the new value from the first cycle in which BVALID is
+high, however long BREADY stays low. The tenant-ready bits follow a TENANT_EN write from that cycle.
 
 The global page is at 0x0000. Tenant t's page is at 0x1000 * (t+1).
 

@@ -263,6 +263,16 @@ layers, the two classes of rotation cost.
    * - ``c_refused_queue_full``
      - a submit to an enabled tenant finds 64 jobs in its queue
 
+Tenant-ready bits
+-----------------
+
+In every cycle the harness checks that the tenant-ready bits of a disabled tenant, and of a tenant
+from the second cycle of its reset, are low. A TENANT_EN write acts from the first cycle in which
+its BVALID is high, so while BREADY holds that response back the harness takes the written mask as
+the enables. Taking them from the B handshake instead would flag ready bits that the block raised
+correctly, as in ``top_reduced_limits_long``, whose random BREADY holds the first TENANT_EN response
+for two cycles.
+
 Isolation runs
 --------------
 

@@ -913,10 +913,19 @@ void Bench::sample_streams() {
       beat_sent(beat);
     }
   }
+  // A TENANT_EN write acts from the edge that raises BVALID, so while BREADY holds its response the
+  // block already runs on the written mask and the harness has not yet seen the write finish.
+  uint32_t enables = 0;
+  for (int tenant = 0; tenant < kTenants; ++tenant) enables |= uint32_t(enabled_[size_t(tenant)]) << tenant;
+  if (axil_active_ && axil_op_.write && (axil_op_.addr & 0xFFFF) == reg::tenant_en && top->s_axil_bvalid &&
+      top->s_axil_bresp == kOkay) {
+    enables = axil_op_.data;
+  }
   for (int tenant = 0; tenant < kTenants; ++tenant) {
     size_t t = size_t(tenant);
+    bool disabled = !((enables >> tenant) & 1u);
     bool quiet = resetting_[t] && reset_cycle_[t] != ~uint64_t(0) && cycle_ > reset_cycle_[t] + 1;
-    if (quiet || (!enabled_[t] && !resetting_[t] && cycle_ > enable_change_cycle_ + 2)) {
+    if (quiet || (disabled && !resetting_[t] && cycle_ > enable_change_cycle_ + 2)) {
       for (int stream = 0; stream < kStreams; ++stream) {
         if ((ready_now_[size_t(stream)] >> tenant) & 1u) {
           fail(std::string(stream_name(Stream(stream))) + " ready bit of tenant " + std::to_string(tenant) +
