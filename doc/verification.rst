@@ -294,6 +294,23 @@ The per-tenant table that the harness prints gives two shares. The engine share 
 of the NODES counters over the run, so a hog that spends engine cycles without delivering shows there.
 The delivered share is the tenant's part of the model's node counts of the elements that came out.
 
+Share after a reconfiguration
+-----------------------------
+
+The share target applies to a window only while the tenants it compares are backlogged at the
+engines, that is, while each of them is contending in the sense of the interface specification (an
+element waits at the head of its queue, it has a free reorder entry and a context is available to
+it). The harness cannot see these conditions. In ``top_tenant_reconfig`` and
+``top_reduced_tenant_reconfig`` the windows therefore start 10,000 cycles after the reconfigured
+tenant is enabled again, once the contexts that the others borrowed have drained, and not before its
+first new job has left the output. They end when the first tenant's source has sent its last beat.
+
+That first job's 0 dB elements run to the new budget cap of 2,000 nodes. While the slowest of them
+holds the tenant's oldest reorder entry, the elements behind it finish and take the other 255
+entries, and the tenant stops contending. The test prints the cycle at which that job left and the
+windows start. In the later windows the tenant still reaches its quota of 64 contexts at times, when
+it is not contending either, and those windows are held to 0.95 as well.
+
 Code coverage
 -------------
 

@@ -245,7 +245,15 @@ int test_tenant_reconfig(Bench& bench) {
     share.weight[size_t(tenant)] = tenant == victim ? changed.weight : initial.weight;
     share.overhead[size_t(tenant)] = element_overhead(spec.desc);
   }
-  uint64_t start = reenabled + kSettleCycles;
+
+  // The probing job's slowest element holds the victim's oldest reorder entry while the elements
+  // behind it finish and take the other 255, and a tenant without a free reorder entry is not
+  // contending, so the windows start once that job has left.
+  const Job& probe = *bench.jobs(victim)[first_new];
+  if (!probe.last_out_cycle) bench.fail("the victim's probing job never completed at the output");
+  uint64_t start = std::max(reenabled + kSettleCycles, probe.last_out_cycle);
+  std::printf("tenant %d: probing job out by cycle %llu, share windows from cycle %llu\n", victim,
+              (unsigned long long)probe.last_out_cycle, (unsigned long long)start);
   uint64_t stop = ~uint64_t(0);
   for (int tenant = 0; tenant < kTenants; ++tenant) stop = std::min(stop, bench.sources_done_cycle(tenant));
   share.measure(bench.samples(), start, stop, opt.window);
