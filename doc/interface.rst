@@ -691,7 +691,10 @@ context is available to it. A context is available when the tenant holds fewer c
 CTX_QUOTA, or when the element's effective budget is at most LEND_LIMIT and the lendable pool is not
 used up. The lendable pool is 128 minus the sum of the CTX_QUOTA of the enabled tenants (at least
 zero), and it is used by the contexts that tenants hold beyond their own quota. Contexts of an
-enabled tenant are never lent, even when that tenant is idle.
+enabled tenant are never lent, even when that tenant is idle. An element is contending only while
+some engine had a free context in the cycle before. When the quotas of the enabled tenants add up
+to more than 128, a tenant below its quota can therefore wait for a context, and no refill happens
+while every context is held.
 
 A contending tenant is eligible when D > 0. Among eligible tenants the scheduler issues round-robin,
 starting after the tenant it issued last. At issue, D falls by the element's overhead, its load beats
