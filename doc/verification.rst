@@ -308,8 +308,12 @@ first new job has left the output. They end when the first tenant's source has s
 That first job's 0 dB elements run to the new budget cap of 2,000 nodes. While the slowest of them
 holds the tenant's oldest reorder entry, the elements behind it finish and take the other 255
 entries, and the tenant stops contending. The test prints the cycle at which that job left and the
-windows start. In the later windows the tenant still reaches its quota of 64 contexts at times, when
-it is not contending either, and those windows are held to 0.95 as well.
+windows start.
+
+In the later windows the tenant often holds its whole quota of 64 contexts when the deficits are
+refilled. It is not contending then either, and the refill caps its saved credit at one quantum, so
+its 64 contexts rather than its weight set its share. Those windows are still held to 0.95, with
+little margin, which is listed among the known issues.
 
 Code coverage
 -------------
