@@ -178,7 +178,9 @@ All registers are 32 bits wide. Unused bits read as zero and ignore writes. Addr
 ignored. A write to a read-only register is answered OKAY and changes nothing. CTX_QUOTA values
 above 128 are stored as written and act as 128. An access to an address not listed is answered with SLVERR, as is
 a refused submit. AW and W may arrive in either order, and the block takes one access at a time; a
-read and a write that are both pending are served write first.
+read and a write that are both pending are served write first. A write takes effect at the clock
+edge that raises BVALID, so the block acts on the new value from the first cycle in which BVALID is
+high, however long BREADY stays low. The tenant-ready bits follow a TENANT_EN write from that cycle.
 
 The global page is at 0x0000. Tenant t's page is at 0x1000 * (t+1).
 
@@ -689,7 +691,10 @@ context is available to it. A context is available when the tenant holds fewer c
 CTX_QUOTA, or when the element's effective budget is at most LEND_LIMIT and the lendable pool is not
 used up. The lendable pool is 128 minus the sum of the CTX_QUOTA of the enabled tenants (at least
 zero), and it is used by the contexts that tenants hold beyond their own quota. Contexts of an
-enabled tenant are never lent, even when that tenant is idle.
+enabled tenant are never lent, even when that tenant is idle. An element is contending only while
+some engine had a free context in the cycle before. When the quotas of the enabled tenants add up
+to more than 128, a tenant below its quota can therefore wait for a context, and no refill happens
+while every context is held.
 
 A contending tenant is eligible when D > 0. Among eligible tenants the scheduler issues round-robin,
 starting after the tenant it issued last. At issue, D falls by the element's overhead, its load beats

@@ -263,6 +263,16 @@ layers, the two classes of rotation cost.
    * - ``c_refused_queue_full``
      - a submit to an enabled tenant finds 64 jobs in its queue
 
+Tenant-ready bits
+-----------------
+
+In every cycle the harness checks that the tenant-ready bits of a disabled tenant, and of a tenant
+from the second cycle of its reset, are low. A TENANT_EN write acts from the first cycle in which
+its BVALID is high, so while BREADY holds that response back the harness takes the written mask as
+the enables. Taking them from the B handshake instead would flag ready bits that the block raised
+correctly, as in ``top_reduced_limits_long``, whose random BREADY holds the first TENANT_EN response
+for two cycles.
+
 Isolation runs
 --------------
 
@@ -283,6 +293,27 @@ same load with the hog idle are held to the specification's limits of 0.95 and 1
 The per-tenant table that the harness prints gives two shares. The engine share is the tenant's part
 of the NODES counters over the run, so a hog that spends engine cycles without delivering shows there.
 The delivered share is the tenant's part of the model's node counts of the elements that came out.
+
+Share after a reconfiguration
+-----------------------------
+
+The share target applies to a window only while the tenants it compares are backlogged at the
+engines, that is, while each of them is contending in the sense of the interface specification (an
+element waits at the head of its queue, it has a free reorder entry and a context is available to
+it). The harness cannot see these conditions. In ``top_tenant_reconfig`` and
+``top_reduced_tenant_reconfig`` the windows therefore start 10,000 cycles after the reconfigured
+tenant is enabled again, once the contexts that the others borrowed have drained, and not before its
+first new job has left the output. They end when the first tenant's source has sent its last beat.
+
+That first job's 0 dB elements run to the new budget cap of 2,000 nodes. While the slowest of them
+holds the tenant's oldest reorder entry, the elements behind it finish and take the other 255
+entries, and the tenant stops contending. The test prints the cycle at which that job left and the
+windows start.
+
+In the later windows the tenant often holds its whole quota of 64 contexts when the deficits are
+refilled. It is not contending then either, and the refill caps its saved credit at one quantum, so
+its 64 contexts rather than its weight set its share. Those windows are still held to 0.95, with
+little margin, which is listed among the known issues.
 
 Code coverage
 -------------
