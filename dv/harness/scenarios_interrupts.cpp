@@ -1,0 +1,135 @@
+#include <algorithm>
+#include <cstdio>
+#include <functional>
+#include <string>
+#include <vector>
+
+#include "bench.h"
+#include "options.h"
+
+namespace tb {
+
+namespace {
+
+constexpr int kLogDepth = 16;
+constexpr uint32_t kLogValid = 1u << 31;
+constexpr uint32_t kLogLost = 1u << 8;
+constexpr uint32_t kDoneBit = 1;
+constexpr uint32_t kFaultBit = 2;
+constexpr int kFirstFaults = kLogDepth + 2;
+constexpr int kLaterFaults = 2;
+constexpr int kSettleCycles = 64;
+constexpr int kTenantsUsed[] = {1, 2};
+
+uint32_t log_entry(const Job& job) {
+  return kLogValid | (uint32_t(job.outcome.fault) << 24) | (uint32_t(job.tenant) << 16) | uint32_t(job.outcome.tag);
+}
+
+// faulted jobs in the order their submits were answered, which is the order of the log
+std::vector<const Job*> faulted_jobs(Bench& bench) {
+  std::vector<const Job*> jobs;
+  for (int tenant : kTenantsUsed) {
+    for (const auto& job : bench.jobs(tenant)) {
+      if (job->submitted && job->outcome.fault != 0) jobs.push_back(job.get());
+    }
+  }
+  std::sort(jobs.begin(), jobs.end(), [](const Job* a, const Job* b) { return a->submit_cycle < b->submit_cycle; });
+  return jobs;
+}
+
+void idle_cycles(Bench& bench, int cycles) {
+  bench.axil_settle();
+  for (int cycle = 0; cycle < cycles; ++cycle) bench.step();
+  bench.axil_settle();
+}
+
+}  // namespace
+
+// two tenants with their interrupts masked fill the fault log past its depth, then the masks open
+int test_fault_log(Bench& bench) {
+  const Options& opt = bench.options();
+  uint32_t mask = 0;
+  for (int tenant : kTenantsUsed) {
+    bench.configure(tenant, 1, 32, opt.clip, opt.threshold, 0xFFFFF);
+    bench.write(reg::page(tenant) + reg::irq_enable, 0);
+    mask |= 1u << tenant;
+  }
+  bench.set_enables(mask);
+  bench.axil_settle();
+
+  JobSpec good = base_spec(opt);
+  int n = int(good.desc.layers);
+  std::vector<std::function<void(Descriptor&)>> flaws = {
+      [](Descriptor& d) { d.elems = 0; },
+      [](Descriptor& d) { d.layers = 9; },
+      [](Descriptor& d) { d.nvar = 0; },
+      [](Descriptor& d) { d.list = 17; },
+      [](Descriptor& d) { d.sparse = 17; },
+      [n](Descriptor& d) { d.budget = uint32_t(2 * n - 1); },
+  };
+  auto add_bad = [&](int tenant, int index) {
+    JobSpec bad = good;
+    bad.desc.elems = 8;
+    flaws[size_t(index) % flaws.size()](bad.desc);
+    bench.add_job(tenant, bad);
+  };
+
+  // a clean job of each tenant among more faults than the log holds
+  for (int tenant : kTenantsUsed) bench.add_job(tenant, good);
+  for (int index = 0; index < kFirstFaults; ++index) add_bad(kTenantsUsed[index % 2], index);
+  bench.drain(opt.max_cycles);
+
+  auto faulted = faulted_jobs(bench);
+  if (int(faulted.size()) != kFirstFaults) {
+    bench.fail(std::to_string(faulted.size()) + " jobs faulted at submit, expected " + std::to_string(kFirstFaults));
+    return bench.errors();
+  }
+  bench.expect_read(reg::fault_log_status, uint32_t(kLogDepth) | kLogLost, "FAULT_LOG_STATUS with the log full");
+  for (int index = 0; index < kLogDepth; ++index) {
+    bench.expect_read(reg::fault_log, log_entry(*faulted[size_t(index)]),
+                      "FAULT_LOG entry " + std::to_string(index));
+  }
+  bench.expect_read(reg::fault_log, 0, "FAULT_LOG once emptied");
+  bench.expect_read(reg::fault_log_status, kLogLost, "FAULT_LOG_STATUS once emptied");
+
+  // the bench clears IRQ_STATUS only when irq is high, so a status that stays set shows irq stayed low
+  for (int tenant : kTenantsUsed) {
+    bench.expect_read(reg::page(tenant) + reg::irq_status, kDoneBit | kFaultBit,
+                      "IRQ_STATUS of tenant " + std::to_string(tenant) + " with its interrupts masked");
+  }
+  bench.axil_settle();
+
+  // bit 1 alone under enable bit 0 keeps irq low
+  const int tenant = kTenantsUsed[0];
+  const uint32_t page = reg::page(tenant);
+  bench.expect_write(page + reg::irq_status, kDoneBit, kOkay, "IRQ_STATUS clear of bit 0");
+  bench.expect_read(page + reg::irq_status, kFaultBit, "IRQ_STATUS after clearing bit 0");
+  bench.expect_write(page + reg::irq_enable, kDoneBit, kOkay, "IRQ_ENABLE of bit 0");
+  idle_cycles(bench, kSettleCycles);
+  bench.expect_read(page + reg::irq_status, kFaultBit, "IRQ_STATUS under an enable of the other bit");
+  bench.axil_settle();
+
+  // enable bit 1: irq rises and the bench's handler clears the status
+  bench.expect_write(page + reg::irq_enable, kFaultBit, kOkay, "IRQ_ENABLE of bit 1");
+  idle_cycles(bench, kSettleCycles);
+  bench.read(page + reg::irq_status, [&bench, tenant](uint32_t, uint32_t status) {
+    if (status & kFaultBit) {
+      bench.fail("IRQ_STATUS of tenant " + std::to_string(tenant) + " still holds its fault bit once enabled, so "
+                 "irq did not rise");
+    }
+  });
+  bench.axil_settle();
+
+  // the log takes entries again after it was popped, and the lost flag stays; the tenant whose faults
+  // now raise irq would have the handler pop them, so the masked tenant submits these
+  for (int index = 0; index < kLaterFaults; ++index) add_bad(kTenantsUsed[1], index);
+  bench.drain(opt.max_cycles);
+  bench.expect_read(reg::fault_log_status, uint32_t(kLaterFaults) | kLogLost, "FAULT_LOG_STATUS after later faults");
+  bench.axil_settle();
+
+  bench.final_checks();
+  bench.report("fault log past its depth and masked interrupts");
+  return bench.errors();
+}
+
+}  // namespace tb
