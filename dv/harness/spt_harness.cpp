@@ -709,6 +709,7 @@ int test_lending(Bench& bench);
 int test_accuracy(Bench& bench);
 int test_vector_credit(Bench& bench);
 int test_fault_log(Bench& bench);
+int test_record_last(Bench& bench);
 
 }  // namespace tb
 
@@ -754,6 +755,7 @@ int main(int argc, char** argv) {
       {"accuracy", test_accuracy},
       {"vector_credit", test_vector_credit},
       {"fault_log", test_fault_log},
+      {"record_last", test_record_last},
   };
   for (const char* kind : {"early_last", "early_last_boundary", "late_last", "cut", "wrong_tag", "overrun"}) {
     std::string name = kind;
