@@ -710,6 +710,7 @@ int test_accuracy(Bench& bench);
 int test_vector_credit(Bench& bench);
 int test_fault_log(Bench& bench);
 int test_record_last(Bench& bench);
+int test_register_rules(Bench& bench);
 
 }  // namespace tb
 
@@ -756,6 +757,7 @@ int main(int argc, char** argv) {
       {"vector_credit", test_vector_credit},
       {"fault_log", test_fault_log},
       {"record_last", test_record_last},
+      {"register_rules", test_register_rules},
   };
   for (const char* kind : {"early_last", "early_last_boundary", "late_last", "cut", "wrong_tag", "overrun"}) {
     std::string name = kind;

@@ -1,6 +1,7 @@
 #include <algorithm>
 #include <cstdio>
 #include <functional>
+#include <iterator>
 #include <string>
 #include <vector>
 
@@ -129,6 +130,62 @@ int test_fault_log(Bench& bench) {
 
   bench.final_checks();
   bench.report("fault log past its depth and masked interrupts");
+  return bench.errors();
+}
+
+// unaligned addresses, then a clearing write to every counter after traffic has set it
+int test_register_rules(Bench& bench) {
+  const Options& opt = bench.options();
+  const int busy = 0;
+  const int disabled = 3;
+  const uint32_t id = 0x5350544D;
+
+  bench.expect_read(reg::id | 1, id, "ID at address bit 0 set");
+  bench.expect_read(reg::id | 3, id, "ID at address bits 1:0 set");
+  bench.expect_write(reg::weight(1) | 2, 5, kOkay, "WEIGHT write at address bit 1 set");
+  bench.expect_read(reg::weight(1), 5, "WEIGHT after the unaligned write");
+  bench.expect_write(reg::weight(1), 1, kOkay, "WEIGHT restore");
+  bench.axil_settle();
+
+  bench.configure(busy, 1, 32, opt.clip, opt.threshold, 0xFFFFF);
+  bench.set_enables(1u << busy);
+  bench.axil_settle();
+
+  // every counter of one tenant moves: elements, exhausted budgets, a fault, a dropped beat
+  JobSpec spec = base_spec(opt);
+  spec.desc.budget = uint32_t(2 * spec.desc.layers);
+  bench.add_job(busy, spec);
+  JobSpec bad = spec;
+  bad.desc.list = 0;
+  bench.add_job(busy, bad);
+  bench.drain(opt.max_cycles);
+  int stale = int((bench.next_tag(busy) + 100) & 0xFF);
+  bench.send_raw(bench.reduced() ? Stream::frontend : Stream::antenna, busy, stale, 1);
+  Job& refused = bench.add_job(disabled, spec);
+  refused.force_submit = true;
+  refused.expect_refused = true;
+  Job* pointer = &refused;
+  bench.run_until([pointer] { return pointer->refused || pointer->submitted; }, opt.max_cycles,
+                  "submit to a disabled tenant");
+  bench.drain(opt.max_cycles);
+  bench.final_checks();
+  bench.axil_settle();
+
+  const uint32_t counters[] = {reg::elems_in, reg::elems_out, reg::nodes, reg::exhausted, reg::faults, reg::dropped};
+  const char* names[] = {"ELEMS_IN", "ELEMS_OUT", "NODES", "EXHAUSTED", "FAULTS", "DROPPED"};
+  auto clear = [&bench](int tenant, uint32_t offset, const std::string& name) {
+    uint32_t addr = reg::page(tenant) + offset;
+    std::string who = name + " of tenant " + std::to_string(tenant);
+    bench.read(addr, [&bench, who](uint32_t, uint32_t value) {
+      if (!value) bench.fail(who + " is 0 before its clearing write, so the clear cannot be seen");
+    });
+    bench.expect_write(addr, 0xFFFFFFFF, kOkay, who + " clearing write");
+    bench.expect_read(addr, 0, who + " after its clearing write");
+  };
+  for (size_t index = 0; index < std::size(counters); ++index) clear(busy, counters[index], names[index]);
+  clear(disabled, reg::refused, "REFUSED");
+  bench.axil_settle();
+  bench.report("register address and counter rules");
   return bench.errors();
 }
 
