@@ -6,6 +6,7 @@
 #include <vector>
 
 #include "bench.h"
+#include "context_watch.h"
 #include "options.h"
 
 namespace tb {
@@ -186,6 +187,50 @@ int test_register_rules(Bench& bench) {
   clear(disabled, reg::refused, "REFUSED");
   bench.axil_settle();
   bench.report("register address and counter rules");
+  return bench.errors();
+}
+
+}  // namespace tb
+
+namespace tb {
+
+// one tenant alone at budgets above LEND_LIMIT, so only its own quota bounds the contexts it holds
+int test_quota_cap(Bench& bench) {
+  const Options& opt = bench.options();
+  const int tenant = 0;
+  const uint32_t lend_limit = 512;
+  const uint64_t watch_period = 256;
+  struct Phase {
+    uint32_t quota;
+    uint32_t held;
+  };
+  const Phase phases[] = {{100, 100}, {200, 128}, {255, 128}};
+  ContextWatch watch(bench, watch_period);
+
+  JobSpec spec = base_spec(opt, 64);
+  if (spec.desc.budget <= lend_limit) bench.fail("the quota test needs --budget above LEND_LIMIT (512)");
+  if (bench.errors()) return bench.errors();
+
+  for (const auto& phase : phases) {
+    std::string what = "CTX_QUOTA " + std::to_string(phase.quota);
+    bench.configure(tenant, 1, int(phase.quota), opt.clip, opt.threshold, 0xFFFFF);
+    bench.set_enables(1u << tenant);
+    bench.expect_read(reg::ctx_quota(tenant), phase.quota, what + " stored as written");
+    bench.axil_settle();
+    watch.clear();
+    watch.set_limit(tenant, phase.held);
+    for (int job = 0; job < opt.jobs; ++job) bench.add_job(tenant, spec);
+    watch.run_until([&] { return bench.tenant_idle(tenant); }, opt.max_cycles, "the jobs at " + what);
+    watch.print(what);
+    if (watch.peak(tenant) != phase.held) {
+      bench.fail(what + ": CTX_HELD peaked at " + std::to_string(watch.peak(tenant)) + ", expected " +
+                 std::to_string(phase.held));
+    }
+  }
+
+  bench.drain(opt.max_cycles);
+  bench.final_checks();
+  bench.report("context quotas above the 128 contexts");
   return bench.errors();
 }
 

@@ -711,6 +711,7 @@ int test_vector_credit(Bench& bench);
 int test_fault_log(Bench& bench);
 int test_record_last(Bench& bench);
 int test_register_rules(Bench& bench);
+int test_quota_cap(Bench& bench);
 
 }  // namespace tb
 
@@ -758,6 +759,7 @@ int main(int argc, char** argv) {
       {"fault_log", test_fault_log},
       {"record_last", test_record_last},
       {"register_rules", test_register_rules},
+      {"quota_cap", test_quota_cap},
   };
   for (const char* kind : {"early_last", "early_last_boundary", "late_last", "cut", "wrong_tag", "overrun"}) {
     std::string name = kind;
