@@ -235,3 +235,42 @@ int test_quota_cap(Bench& bench) {
 }
 
 }  // namespace tb
+
+namespace tb {
+
+// a second TENANT_RST write while the reset runs, then the tenant reconfigured and given new jobs
+int test_reset_repeat(Bench& bench) {
+  const Options& opt = bench.options();
+  const uint32_t mask = (1u << opt.tenants) - 1;
+  const int victim = opt.tenants > 1 ? 1 : 0;
+  for (int tenant = 0; tenant < opt.tenants; ++tenant) {
+    bench.configure(tenant, 1, 32, opt.clip, opt.threshold, 0xFFFFF);
+  }
+  bench.set_enables(mask);
+  bench.axil_settle();
+  for (int job = 0; job < opt.jobs; ++job) {
+    for (int tenant = 0; tenant < opt.tenants; ++tenant) bench.add_job(tenant, base_spec(opt));
+  }
+  uint64_t half = uint64_t(opt.elems) / 2 + 1;
+  bench.run_until([&] { return bench.stats(victim).elements >= half; }, opt.max_cycles,
+                  "traffic of the tenant to reset");
+
+  bench.reset_tenant(victim, false);
+  bench.expect_write(reg::tenant_rst, 1u << victim, kOkay, "second TENANT_RST write");
+  bench.read(reg::tenant_rst, [&bench, victim](uint32_t, uint32_t value) {
+    if (!((value >> victim) & 1u)) bench.fail("the reset had ended before the second TENANT_RST write");
+  });
+  bench.axil_settle();
+
+  // a reset left pending by the second write would now disable the tenant and refuse its submits
+  bench.configure(victim, 1, 32, opt.clip, opt.threshold, 0xFFFFF);
+  bench.set_enables(mask);
+  bench.axil_settle();
+  for (int job = 0; job < 2; ++job) bench.add_job(victim, base_spec(opt));
+  bench.drain(opt.max_cycles);
+  bench.final_checks();
+  bench.report("second tenant reset write during a reset");
+  return bench.errors();
+}
+
+}  // namespace tb

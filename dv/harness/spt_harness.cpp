@@ -712,6 +712,7 @@ int test_fault_log(Bench& bench);
 int test_record_last(Bench& bench);
 int test_register_rules(Bench& bench);
 int test_quota_cap(Bench& bench);
+int test_reset_repeat(Bench& bench);
 
 }  // namespace tb
 
@@ -760,6 +761,7 @@ int main(int argc, char** argv) {
       {"record_last", test_record_last},
       {"register_rules", test_register_rules},
       {"quota_cap", test_quota_cap},
+      {"reset_repeat", test_reset_repeat},
   };
   for (const char* kind : {"early_last", "early_last_boundary", "late_last", "cut", "wrong_tag", "overrun"}) {
     std::string name = kind;
