@@ -13,8 +13,9 @@ Tests are listed in ``dv/tests/array.list`` and ``dv/tests/reduced.list``, one p
 its own name as the seed, except the two runs of the command given in the requirements, which keep
 its seed of 11. ``make test VARIANT=array`` and ``make test VARIANT=reduced`` run them.
 Every top-level test in the array list has a counterpart in the reduced list with the prefix
-``top_reduced_``, except ``top_chan_ahead``, which needs the channel stream, and the share and
-lone-tenant runs, which measure the array build only.
+``top_reduced_``, except ``top_chan_ahead`` and ``top_frontend_share``, which need the channel stream
+and the QR and rotation of the array build. ``top_reduced_format`` and ``top_reduced_record_last`` have
+no array counterpart, because the array build has no front-end stream.
 
 Features
 --------
@@ -146,11 +147,209 @@ Errors
    * - beat of the next job (code 11)
      - ``top_cut``
    * - front-end record with a bad order or diagonal (code 12)
-     - none yet
+     - ``top_reduced_format``
    * - beat with an unknown tag
      - ``top_wrong_tag``
    * - submit to a full queue, a disabled tenant and a tenant in reset
      - ``top_refusals``
+
+Tests by build
+--------------
+
+Each row is a feature or target of the requirements, or a rule of the interface specification, with
+the top-level tests that check it in each build. A test is named only where it asserts the feature
+against the bit-exact model, the floating-point model or a bound of its own. Every top-level test
+except ``top_csr`` compares each element, TUSER flag, completion and counter with the model, and the
+checker assertion ``a_share_bound`` is on in all of them, so a row that rests on that alone says
+"every test". Tests in ``dv/tests/known_issues.list`` are marked (known issue).
+
+.. list-table:: Top-level tests by build
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Feature
+     - Array build
+     - Reduced build
+   * - register reset values, field widths, write rules, SLVERR on unmapped addresses
+     - ``top_csr``
+     - ``top_reduced_csr``
+   * - address bits 1:0 ignored
+     - ``top_register_rules``
+     - ``top_reduced_register_rules``
+   * - per-tenant counters read at the end against the model
+     - every test
+     - every test
+   * - every counter cleared by a write after traffic has set it
+     - ``top_register_rules``
+     - ``top_reduced_register_rules``
+   * - a write served ahead of a read pending in the same cycle
+     - none, because the harness issues one access at a time
+     - none, for the same reason
+   * - collisions within one cycle (an event and a clearing write of its counter or IRQ_STATUS bit, a
+       fault and a pop of a full log, the end of a tenant reset and a write of its registers)
+     - none, because the harness cannot place two events in one cycle (checker assertions cover the
+       first whenever it occurs)
+     - none, for the same reasons
+   * - fault log order, its 16 entries, the lost flag and popping
+     - ``top_fault_log``
+     - ``top_reduced_fault_log``
+   * - IRQ_STATUS cleared by writing 1, ``irq`` masked by IRQ_ENABLE
+     - ``top_fault_log``
+     - ``top_reduced_fault_log``
+   * - CLIP, RTS_THR and BUDGET_CAP taken from the submit snapshot
+     - ``top_clip_change``
+     - ``top_reduced_clip_change``
+   * - descriptor queue of 64 jobs, submit to a full queue refused
+     - ``top_refusals``
+     - ``top_reduced_refusals``
+   * - descriptor validation (codes 1 to 7), a malformed job faulting only itself
+     - ``top_malformed``, ``top_malformed_8``
+     - ``top_reduced_malformed``, ``top_reduced_malformed_8``
+   * - job tags past 255 and queue slots reused, with 300 jobs of one tenant
+     - ``top_tag_wrap``
+     - ``top_reduced_tag_wrap``
+   * - per-tenant input buffers and tenant-ready bits
+     - ``top_overrun``, ``top_backpressure``
+     - ``top_reduced_overrun``, ``top_reduced_backpressure``
+   * - vector room held until the load reads it
+     - ``top_vector_credit``
+     - ``top_reduced_vector_credit``
+   * - sorted regularized QR and rotation, bit-exact
+     - every test
+     - none, because the reduced build has neither unit
+   * - QR cycle bounds (200 at 64 x 4, 640 at 64 x 8) and rotation interval
+     - none at the top level (``unit_spt_qrd`` and ``unit_spt_rot``)
+     - none, because the reduced build has neither unit
+   * - channel stream a job ahead of the antenna stream
+     - ``top_chan_ahead``
+     - none, because the reduced build has no channel stream
+   * - front-end time divided by weight between a 4-layer and an 8-layer tenant
+     - ``top_frontend_share`` (known issue)
+     - none, because the reduced build has no front end
+   * - front-end record format (code 12)
+     - none, because the array build has no front-end stream
+     - ``top_reduced_format``
+   * - TLAST on the last R row of a record (code 8), and on a beat that also has a format fault
+       (code 12)
+     - none, because the array build has no front-end stream
+     - ``top_reduced_record_last``
+   * - R slots of a tenant all in use, then released
+     - ``top_limits_slots``
+     - ``top_reduced_limits_slots``
+   * - weighted engine shares at unequal weights
+     - ``top_tenants_weights``, ``top_tenants_two``
+     - ``top_reduced_tenants_weights``, ``top_reduced_tenants_two``
+   * - shares at a QUANTUM of 64
+     - ``top_quantum``
+     - ``top_reduced_quantum``
+   * - charge as nodes are spent, across a tenant's budget switch from 65,536 to 128
+     - ``top_charge_spent``
+     - ``top_reduced_charge_spent``
+   * - shares of an 8-layer and a 4-layer tenant side by side in the engines
+     - ``top_mixed_layers``
+     - ``top_reduced_mixed_layers``
+   * - a stalled tenant stops issuing once its 256 reorder entries are taken
+     - ``top_isolation_budget`` (known issue), ``top_requirements_hog_isolation``
+     - ``top_reduced_isolation_budget``, ``top_reduced_requirements_hog_isolation``
+   * - context quotas, the lendable pool and LEND_LIMIT
+     - ``top_lending``, ``top_no_lending``
+     - ``top_reduced_lending``, ``top_reduced_no_lending``
+   * - CTX_QUOTA enforced, and values above 128 stored as written and acting as 128
+     - ``top_quota_cap``
+     - ``top_reduced_quota_cap``
+   * - tree search at 1 to 8 layers and every QAM order
+     - ``top_layers_sweep``, ``top_qam_qpsk``, ``top_qam_16``, ``top_qam_64``, ``top_qam_256``,
+       ``top_qam_sweep_8``
+     - the same with ``top_reduced_``
+   * - list sizes 1 to 16
+     - ``top_list_sweep``
+     - ``top_reduced_list_sweep``
+   * - repeated-tree search with K from 0 to 16, and the threshold
+     - ``top_sparse_sweep``, ``top_clip_change``
+     - ``top_reduced_sparse_sweep``, ``top_reduced_clip_change``
+   * - LLR scaling, clipping and bit order of each layer
+     - every test, ``top_qam_mixed``
+     - every test, ``top_reduced_qam_mixed``
+   * - output flow control per tenant and by TREADY
+     - ``top_backpressure``
+     - ``top_reduced_backpressure``
+   * - elements of four output beats
+     - ``top_limits_long``
+     - ``top_reduced_limits_long`` (known issue)
+   * - throughput target, 48 M elements/s at 85 % utilization
+     - ``top_throughput``
+     - ``top_reduced_throughput``
+   * - accuracy target at the unlimited budget, 1,024 elements a condition
+     - ``top_accuracy_16qam``, ``top_accuracy_256qam``
+     - ``top_reduced_accuracy_16qam``, ``top_reduced_accuracy_256qam``
+   * - accuracy target at the default budget (hard decisions against exhaustive ML), 2,048 elements
+     - ``top_accuracy_default_budget``
+     - ``top_reduced_accuracy_default_budget``
+   * - isolation target, share and latency beside a stalled hog
+     - ``top_isolation``, ``top_requirements_hog_isolation``
+     - ``top_reduced_isolation``, ``top_reduced_requirements_hog_isolation``
+   * - rate of a lone tenant (no target in the requirements)
+     - ``top_lone_tenant``
+     - ``top_reduced_lone_tenant``
+   * - nothing pruned under the radius, and an exhausted budget flagged
+     - every test, ``top_accuracy_16qam``, ``top_accuracy_256qam``, ``top_budget_list``,
+       ``top_budget_rts``
+     - every test, ``top_reduced_accuracy_16qam``, ``top_reduced_accuracy_256qam``,
+       ``top_reduced_budget_list``, ``top_reduced_budget_rts``
+   * - LLR sign equal to the ML bit and magnitude at most the clip
+     - every test, the three ``top_accuracy_`` tests (clip), ``top_accuracy_default_budget`` (signs)
+     - every test, the three ``top_reduced_accuracy_`` tests (clip),
+       ``top_reduced_accuracy_default_budget`` (signs)
+   * - every element out exactly once and in order, and the share bound
+     - every test
+     - every test
+   * - two identical channel columns
+     - ``top_corner``, ``top_corner_mixed``
+     - ``top_reduced_corner``, ``top_reduced_corner_mixed``
+   * - an all-zero received vector and ties on decision boundaries
+     - ``top_corner``, ``top_corner_mixed``
+     - ``top_reduced_corner``, ``top_reduced_corner_mixed``
+   * - budget exhausted mid counter-hypothesis search
+     - ``top_budget_rts``
+     - ``top_reduced_budget_rts``
+   * - mixed QAM orders within one tree
+     - ``top_qam_mixed``, ``top_corner_mixed``
+     - ``top_reduced_qam_mixed``, ``top_reduced_corner_mixed``
+   * - one tenant reset and reconfigured mid-job while three others run
+     - ``top_tenant_reconfig`` (known issue)
+     - ``top_reduced_tenant_reconfig`` (known issue)
+   * - early TLAST, missing TLAST and a beat of the next job (codes 8, 9 and 11)
+     - ``top_early_last``, ``top_early_last_boundary``, ``top_late_last``, ``top_cut``
+     - the same with ``top_reduced_``
+   * - overrun (code 10) and a beat with an unknown tag
+     - ``top_overrun``, ``top_wrong_tag``
+     - ``top_reduced_overrun``, ``top_reduced_wrong_tag``
+   * - both streams faulting one job (the first fault wins, the antenna stream on a tie)
+     - none
+     - none, because the reduced build has one input stream
+   * - a beat of the next job that is itself an overrun or carries an early TLAST
+     - none
+     - none
+   * - a job's beats sent 8 cycles after its SUBMIT write is answered
+     - none, because the harness waits 10 cycles
+     - none, for the same reason
+   * - submit to a full queue, a disabled tenant and a tenant in reset
+     - ``top_refusals``
+     - ``top_reduced_refusals``
+   * - global reset in mid-traffic, outputs held in reset, an access and a beat in the first cycle
+       after it
+     - ``top_global_reset``
+     - ``top_reduced_global_reset``
+   * - tenant reset in mid-traffic within 2,048 cycles, registers back to their reset values, a
+       write right after it
+     - ``top_tenant_reset``
+     - ``top_reduced_tenant_reset``
+   * - tenant reset with an element of the tenant held on the output by TREADY
+     - ``top_refusals``
+     - ``top_reduced_refusals``
+   * - a second TENANT_RST write while the reset is in progress has no effect
+     - ``top_reset_repeat``
+     - ``top_reduced_reset_repeat``
 
 Accuracy
 --------
@@ -188,21 +387,35 @@ count differs from the case file, and a case file without elements also fail it.
      - array build
      - 1,024 of 2-layer 256-QAM at 5 dB, clip 127, four tenants
      - the same
+   * - ``top_reduced_accuracy_16qam``, ``top_reduced_accuracy_256qam``
+     - reduced build
+     - as the two rows above
+     - the same
+   * - ``top_accuracy_default_budget``, ``top_reduced_accuracy_default_budget``
+     - each build
+     - 2,048 of 4-layer 16-QAM at 15 dB, budget 128, L = 8, K = 15, clip 64, four tenants
+     - 99.5 % of hard decisions, read from the LLR signs, equal to ML
 
 ``accuracy_model`` runs in the first phase of the array list, beside the builds, and took 97 s there
-on a loaded 8-core machine. Both top-level runs use budget 2^20 - 1, L = 16 and K = 16 at the
-unclipped conditions of the target, because at 10 dB and above most LLRs of these constellations
-reach the clip. The harness
-test ``accuracy`` with ``--dump=PREFIX`` writes the job records, channel codes and sample codes that
-it drove to ``PREFIX.cases`` and the LLR bytes and exhausted flag of every element, as it left the
-block, to ``PREFIX.res``. The test fails unless every element of every job came out whole, and the
-harness still compares every byte with the bit-exact model. The list line then runs ``compare`` on the
-two files and removes them only when both checks pass. The file names carry the shell's process
-number, so the same line run by ``make coverage`` at the same time writes files of its own. The node
-count and the ML bits of an element
-are not visible at the ports, so the results file has ``-`` in both fields and ``compare`` reads the
-hard decision from the LLR signs. A code of 0 then reads as bit 0, which is why ``ml_match`` of these
-runs is below the model's and why they set no bound on it.
+on a loaded 8-core machine. The unlimited-budget top-level runs of each build use budget 2^20 - 1,
+L = 16 and K = 16 at the unclipped conditions of the target, because at 10 dB and above most LLRs of
+these constellations reach the clip. The harness test ``accuracy`` with ``--dump=PREFIX`` writes the
+job records, channel codes and sample codes that it drove to ``PREFIX.cases`` and the LLR bytes and
+exhausted flag of every element, as it left the block, to ``PREFIX.res``. The test fails unless
+every element of every job came out whole, and the harness still compares every byte with the
+bit-exact model. The list line then runs ``compare`` on the two files and removes them only when
+both checks pass. The file names carry the shell's process number, so the same line run by
+``make coverage`` at the same time writes files of its own. The node count and the ML bits of an
+element are not visible at the ports, so the results file has ``-`` in both fields and ``compare``
+reads the hard decision from the LLR signs. A code of 0 then reads as bit 0, which is why
+``ml_match`` of the unlimited-budget runs is below the model's and why they set no bound on it. At
+15 dB nearly every LLR of the default-budget runs reaches the clip, and a code of 0 can only lower
+``ml_match``, so those runs hold the bound of the target. ``make accuracy`` runs the model on its
+own QR, so it does not cover the reduced build, whose R and rotated vectors arrive as 16-bit stream
+codes. The reduced build was therefore also run at 20,000 elements for every condition of the
+target, by hand with the list lines of ``top_reduced_accuracy_16qam`` and
+``top_reduced_accuracy_default_budget`` at ``--elems=1000 --jobs=5`` and the condition's layers, QAM
+order, SNR and clip, and the README gives the result.
 
 Cover points
 ------------
