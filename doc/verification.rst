@@ -261,6 +261,9 @@ checker assertion ``a_share_bound`` is on in all of them, so a row that rests on
      - ``top_layers_sweep``, ``top_qam_qpsk``, ``top_qam_16``, ``top_qam_64``, ``top_qam_256``,
        ``top_qam_sweep_8``
      - the same with ``top_reduced_``
+   * - one node expansion a cycle in each engine over its eight contexts (utilization)
+     - ``top_throughput``
+     - ``top_reduced_throughput``
    * - list sizes 1 to 16
      - ``top_list_sweep``
      - ``top_reduced_list_sweep``
@@ -270,9 +273,9 @@ checker assertion ``a_share_bound`` is on in all of them, so a row that rests on
    * - LLR scaling, clipping and bit order of each layer
      - every test, ``top_qam_mixed``
      - every test, ``top_reduced_qam_mixed``
-   * - output flow control per tenant and by TREADY
-     - ``top_backpressure``
-     - ``top_reduced_backpressure``
+   * - output flow control per tenant and by TREADY, a stalled tenant blocking no other
+     - ``top_backpressure``, ``top_isolation``
+     - ``top_reduced_backpressure``, ``top_reduced_isolation``
    * - elements of four output beats
      - ``top_limits_long``
      - ``top_reduced_limits_long`` (known issue)

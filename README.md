@@ -108,6 +108,12 @@ issues), so its closing counts are not given here.
 | Hard decision equal to exhaustive ML, 4-layer 16-QAM, 15 dB, budget 128 | at least 99.5 % | 100 % | `make accuracy` (bit-exact model) |
 | Both accuracy targets on the first 4,000 elements of each of those conditions | the same | 100 % of bits and 100 % of hard decisions | `make test VARIANT=array` (`accuracy_model`, bit-exact model) |
 | LLRs of the array build within 1 LSB of exhaustive max-log, unlimited budget, L = K = 16 (1,024 elements each of 4-layer 16-QAM at 0 dB and 2-layer 256-QAM at 5 dB, clip 127) | at least 99 % of bits | 100 % of bits in both runs, none exhausted | `make test VARIANT=array` (`top_accuracy_16qam`, `top_accuracy_256qam`) |
+| LLRs of the reduced build within 1 LSB of exhaustive max-log, unlimited budget, L = K = 16 (1,024 elements each of 4-layer 16-QAM at 0 dB and 2-layer 256-QAM at 5 dB, clip 127) | at least 99 % of bits | 100 % of bits in both runs, none exhausted (harness without coverage) | `make test VARIANT=reduced` (`top_reduced_accuracy_16qam`, `top_reduced_accuracy_256qam`) |
+| LLRs of the reduced build within 1 LSB of exhaustive max-log, 20,000 elements at each unlimited-budget condition of the target | at least 99 % of bits | 100 % of bits at all eight conditions, none exhausted | the line of `top_reduced_accuracy_16qam` with `--elems=1000 --jobs=5` and each condition's layers, QAM order, SNR and clip, run by hand |
+| Hard decision equal to exhaustive ML at the default budget (4-layer 16-QAM, 15 dB, budget 128), read from the LLR signs | at least 99.5 % | 100 % of 2,048 elements in each build (harness without coverage); 100 % of 20,000 elements in the reduced build | `make test` (`top_accuracy_default_budget`, `top_reduced_accuracy_default_budget`); the reduced line with `--elems=1000 --jobs=5`, run by hand |
+| Reduced build, one tenant alone | none stated | 47.95 M elements/s at 99.9 % utilization with budget-exhausting elements, 59.6 M elements/s at 88.3 % at the throughput condition (harness without coverage) | `make test VARIANT=reduced` (`top_reduced_lone_tenant`) |
+| Reduced build, worst share with one tenant at budget 65,536, then 128 | at least 0.95 | 1.000 (202 windows, harness without coverage) | the same (`top_reduced_charge_spent`) |
+| Reduced build, worst engine-cycle share of an 8-layer and a 4-layer tenant | at least 0.95 | 1.000 (60 windows, harness without coverage) | the same (`top_reduced_mixed_layers`) |
 | QR, 64 x 4 from group start to last write | at most 200 cycles | 187 cycles | `make unit UNIT=spt_qrd` |
 | QR, 64 x 8 from group start to last write | at most 640 cycles | 472 cycles | `make unit UNIT=spt_qrd` |
 | Rotation interval, n = 1 to 8 layers | one element every 4 cycles at 4 layers, every 8 at 8 | max(4, n) cycles at every n | `make unit UNIT=spt_rot` |
