@@ -328,11 +328,11 @@ checker assertion ``a_share_bound`` is on in all of them, so a row that rests on
      - ``top_overrun``, ``top_wrong_tag``
      - ``top_reduced_overrun``, ``top_reduced_wrong_tag``
    * - both streams faulting one job (the first fault wins, the antenna stream on a tie)
-     - none
+     - none, because no scenario faults both streams of one job yet
      - none, because the reduced build has one input stream
    * - a beat of the next job that is itself an overrun or carries an early TLAST
-     - none
-     - none
+     - none, because no scenario sends such a beat yet
+     - none, for the same reason
    * - a job's beats sent 8 cycles after its SUBMIT write is answered
      - none, because the harness waits 10 cycles
      - none, for the same reason
