@@ -327,10 +327,16 @@ checker assertion ``a_share_bound`` is on in all of them, so a row that rests on
    * - overrun (code 10) and a beat with an unknown tag
      - ``top_overrun``, ``top_wrong_tag``
      - ``top_reduced_overrun``, ``top_reduced_wrong_tag``
-   * - both streams faulting one job (the first fault wins, the antenna stream on a tie)
-     - none, because no scenario faults both streams of one job yet
+   * - both streams faulting one job, the first fault giving the code
+     - ``top_fault_order``
      - none, because the reduced build has one input stream
-   * - a beat of the next job that is itself an overrun or carries an early TLAST
+   * - both streams faulting one job in the same cycle (the antenna stream wins)
+     - none, because the harness cannot place the two faults in one cycle
+     - none, because the reduced build has one input stream
+   * - a beat of the next job that carries an early TLAST, closing both jobs
+     - ``top_cut_close`` (known issue)
+     - ``top_reduced_cut_close``
+   * - a beat of the next job that is itself an overrun
      - none, because no scenario sends such a beat yet
      - none, for the same reason
    * - a job's beats sent 8 cycles after its SUBMIT write is answered

@@ -713,6 +713,8 @@ int test_record_last(Bench& bench);
 int test_register_rules(Bench& bench);
 int test_quota_cap(Bench& bench);
 int test_reset_repeat(Bench& bench);
+int test_fault_order(Bench& bench);
+int test_cut_close(Bench& bench);
 
 }  // namespace tb
 
@@ -762,6 +764,8 @@ int main(int argc, char** argv) {
       {"register_rules", test_register_rules},
       {"quota_cap", test_quota_cap},
       {"reset_repeat", test_reset_repeat},
+      {"fault_order", test_fault_order},
+      {"cut_close", test_cut_close},
   };
   for (const char* kind : {"early_last", "early_last_boundary", "late_last", "cut", "wrong_tag", "overrun"}) {
     std::string name = kind;
