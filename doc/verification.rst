@@ -190,7 +190,8 @@ checker assertion ``a_share_bound`` is on in all of them, so a row that rests on
      - none, because the harness cannot place two events in one cycle (checker assertions cover the
        first whenever it occurs)
      - none, for the same reasons
-   * - fault log order, its 16 entries, the lost flag and popping
+   * - fault log order, its 16 entries, popping, and the lost flag kept over a tenant reset and
+       cleared by a global reset
      - ``top_fault_log``
      - ``top_reduced_fault_log``
    * - IRQ_STATUS cleared by writing 1, ``irq`` masked by IRQ_ENABLE

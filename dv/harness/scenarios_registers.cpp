@@ -131,6 +131,16 @@ int test_fault_log(Bench& bench) {
 
   bench.final_checks();
   bench.report("fault log past its depth and masked interrupts");
+
+  // the lost flag survives a tenant reset and is cleared by a global reset
+  bench.reset_tenant(kTenantsUsed[1], false);
+  bench.axil_settle();
+  bench.expect_read(reg::fault_log_status, kLogLost, "FAULT_LOG_STATUS after a tenant reset");
+  bench.axil_settle();
+  bench.hold_reset(4);
+  bench.run_until([&bench] { return !bench.in_reset(); }, 100, "reset release");
+  bench.expect_read(reg::fault_log_status, 0, "FAULT_LOG_STATUS after a global reset");
+  bench.axil_settle();
   return bench.errors();
 }
 
