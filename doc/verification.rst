@@ -283,7 +283,8 @@ checker assertion ``a_share_bound`` is on in all of them, so a row that rests on
    * - throughput target, 48 M elements/s at 85 % utilization
      - ``top_throughput``
      - ``top_reduced_throughput``
-   * - accuracy target at the unlimited budget, 1,024 elements a condition
+   * - accuracy target at the unlimited budget, 1,024 elements at each unclipped condition (the
+       20,000 of the target are run as described under Accuracy)
      - ``top_accuracy_16qam``, ``top_accuracy_256qam``
      - ``top_reduced_accuracy_16qam``, ``top_reduced_accuracy_256qam``
    * - accuracy target at the default budget (hard decisions against exhaustive ML), 2,048 elements
