@@ -200,9 +200,6 @@ int test_register_rules(Bench& bench) {
   return bench.errors();
 }
 
-}  // namespace tb
-
-namespace tb {
 
 // one tenant alone at budgets above LEND_LIMIT, so only its own quota bounds the contexts it holds
 int test_quota_cap(Bench& bench) {
@@ -244,9 +241,6 @@ int test_quota_cap(Bench& bench) {
   return bench.errors();
 }
 
-}  // namespace tb
-
-namespace tb {
 
 // a second TENANT_RST write while the reset runs, then the tenant reconfigured and given new jobs
 int test_reset_repeat(Bench& bench) {
