@@ -2,6 +2,7 @@
 #include <cstdio>
 #include <functional>
 #include <iterator>
+#include <map>
 #include <string>
 #include <vector>
 
@@ -275,6 +276,20 @@ int test_reset_repeat(Bench& bench) {
   bench.final_checks();
   bench.report("second tenant reset write during a reset");
   return bench.errors();
+}
+
+int test_record_last(Bench& bench);
+int test_fault_order(Bench& bench);
+int test_cut_close(Bench& bench);
+
+void add_feature_tests(std::map<std::string, std::function<int(Bench&)>>& tests) {
+  tests["fault_log"] = test_fault_log;
+  tests["register_rules"] = test_register_rules;
+  tests["quota_cap"] = test_quota_cap;
+  tests["reset_repeat"] = test_reset_repeat;
+  tests["record_last"] = test_record_last;
+  tests["fault_order"] = test_fault_order;
+  tests["cut_close"] = test_cut_close;
 }
 
 }  // namespace tb

@@ -708,13 +708,7 @@ int test_tenant_reconfig(Bench& bench);
 int test_lending(Bench& bench);
 int test_accuracy(Bench& bench);
 int test_vector_credit(Bench& bench);
-int test_fault_log(Bench& bench);
-int test_record_last(Bench& bench);
-int test_register_rules(Bench& bench);
-int test_quota_cap(Bench& bench);
-int test_reset_repeat(Bench& bench);
-int test_fault_order(Bench& bench);
-int test_cut_close(Bench& bench);
+void add_feature_tests(std::map<std::string, std::function<int(Bench&)>>& tests);
 
 }  // namespace tb
 
@@ -759,18 +753,12 @@ int main(int argc, char** argv) {
       {"slots_full", test_slots_full},
       {"accuracy", test_accuracy},
       {"vector_credit", test_vector_credit},
-      {"fault_log", test_fault_log},
-      {"record_last", test_record_last},
-      {"register_rules", test_register_rules},
-      {"quota_cap", test_quota_cap},
-      {"reset_repeat", test_reset_repeat},
-      {"fault_order", test_fault_order},
-      {"cut_close", test_cut_close},
   };
   for (const char* kind : {"early_last", "early_last_boundary", "late_last", "cut", "wrong_tag", "overrun"}) {
     std::string name = kind;
     tests[name] = [name](Bench& target) { return test_stream_error(target, name); };
   }
+  add_feature_tests(tests);
   const std::string& test = opt.test;
   auto found = tests.find(test);
   if (found == tests.end()) {
