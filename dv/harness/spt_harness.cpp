@@ -708,6 +708,7 @@ int test_tenant_reconfig(Bench& bench);
 int test_lending(Bench& bench);
 int test_accuracy(Bench& bench);
 int test_vector_credit(Bench& bench);
+void add_feature_tests(std::map<std::string, std::function<int(Bench&)>>& tests);
 
 }  // namespace tb
 
@@ -757,6 +758,7 @@ int main(int argc, char** argv) {
     std::string name = kind;
     tests[name] = [name](Bench& target) { return test_stream_error(target, name); };
   }
+  add_feature_tests(tests);
   const std::string& test = opt.test;
   auto found = tests.find(test);
   if (found == tests.end()) {

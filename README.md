@@ -109,6 +109,12 @@ issues), so its closing counts are not given here.
 | Hard decision equal to exhaustive ML, 4-layer 16-QAM, 15 dB, budget 128 | at least 99.5 % | 100 % | `make accuracy` (bit-exact model) |
 | Both accuracy targets on the first 4,000 elements of each of those conditions | the same | 100 % of bits and 100 % of hard decisions | `make test VARIANT=array` (`accuracy_model`, bit-exact model) |
 | LLRs of the array build within 1 LSB of exhaustive max-log, unlimited budget, L = K = 16 (1,024 elements each of 4-layer 16-QAM at 0 dB and 2-layer 256-QAM at 5 dB, clip 127) | at least 99 % of bits | 100 % of bits in both runs, none exhausted | `make test VARIANT=array` (`top_accuracy_16qam`, `top_accuracy_256qam`) |
+| LLRs of the reduced build within 1 LSB of exhaustive max-log, unlimited budget, L = K = 16 (1,024 elements each of 4-layer 16-QAM at 0 dB and 2-layer 256-QAM at 5 dB, clip 127) | at least 99 % of bits | 100 % of bits in both runs, none exhausted (harness without coverage) | `make test VARIANT=reduced` (`top_reduced_accuracy_16qam`, `top_reduced_accuracy_256qam`) |
+| LLRs of the reduced build within 1 LSB of exhaustive max-log, 20,000 elements at each unlimited-budget condition of the target | at least 99 % of bits | 100 % of bits at all eight conditions, none exhausted | the line of `top_reduced_accuracy_16qam` with `--elems=1000 --jobs=5` and each condition's layers, QAM order, SNR and clip, run by hand |
+| Hard decision equal to exhaustive ML at the default budget (4-layer 16-QAM, 15 dB, budget 128), read from the LLR signs | at least 99.5 % | 100 % of 2,048 elements in each build (harness without coverage); 100 % of 20,000 elements in the reduced build | `make test` (`top_accuracy_default_budget`, `top_reduced_accuracy_default_budget`); the reduced line with `--elems=1000 --jobs=5`, run by hand |
+| Reduced build, one tenant alone | none stated | 47.95 M elements/s at 99.9 % utilization with budget-exhausting elements, 59.6 M elements/s at 88.3 % at the throughput condition (harness without coverage) | `make test VARIANT=reduced` (`top_reduced_lone_tenant`) |
+| Reduced build, worst share with one tenant at budget 65,536, then 128 | at least 0.95 | 1.000 (202 windows, harness without coverage) | the same (`top_reduced_charge_spent`) |
+| Reduced build, worst engine-cycle share of an 8-layer and a 4-layer tenant | at least 0.95 | 1.000 (60 windows, harness without coverage) | the same (`top_reduced_mixed_layers`) |
 | QR, 64 x 4 from group start to last write | at most 200 cycles | 187 cycles | `make unit UNIT=spt_qrd` |
 | QR, 64 x 8 from group start to last write | at most 640 cycles | 472 cycles | `make unit UNIT=spt_qrd` |
 | Rotation interval, n = 1 to 8 layers | one element every 4 cycles at 4 layers, every 8 at 8 | max(4, n) cycles at every n | `make unit UNIT=spt_rot` |
@@ -220,4 +226,4 @@ runner reads. Targets missed and checks not run are listed here.
 | CI time | Not shown within half an hour. The last `.ci/run` ran in a fresh clone with an empty HOME on an 8-core machine whose load average stayed between 10 and 25 from other runs. Its phases, side by side from the start of lint: `make lint` 429 s, `make elab` 736 s, `make formal` 569 s, the array list 1,731 s and the reduced list 1,612 s (both harnesses built with coverage in about 16 minutes, 938 s for the array build), then the coverage merge. The mutants start once the build lines of both lists are done and had not finished 35 minutes after the start, so the run was over half an hour. That run predates the last two commits, so it counted the three newly listed known issues as failures and failed the coverage merge on three exclusions at moved lines; the merge report with the corrected exclusions passes on the same data (lines 99.6 %, branch arms 97.9 %, 42 of 42 cover points). |
 | Coverage | Only line and branch-arm coverage is collected, not toggle or expression coverage. The four-beat output element, the full output FIFO, a tenant's eight R slots in use and its 256 reorder entries in use are test-plan cover points (`c_output_four_beats`, `c_output_fifo_full`, `c_r_slots_full`, `c_reorder_full`) and were hit in the last `.ci/run`. |
 | Share after a reconfiguration | `top_tenant_reconfig` and `top_reduced_tenant_reconfig` pass at 0.957 and 0.951 of the weighted share, but the margin depends on the seed. The same run of the array build with `--seed=3` gives 0.945 in the window from cycle 23,117, and seeds 1 and 2 give 0.956 to 0.961 in both builds. The enabled quotas add up to 160 contexts, and the reconfigured tenant (weight 3 of 6, quota 64) holds its whole quota at most refills, so a refill caps its saved credit and its contexts rather than its weight limit its share. |
-| New tests that fail | `top_isolation_budget` (array build): share and latency are met, but after the stalled hog's tenant reset one element of the hog (tag 0) leaves the output that the model does not predict, while the reduced build passes the same run. Until its cause is found this is treated as possible data corruption at a tenant reset. It is in `dv/tests/known_issues.list`. |
+| New tests that fail | `top_isolation_budget` (array build): share and latency are met, but after the stalled hog's tenant reset one element of the hog (tag 0) leaves the output that the model does not predict, while the reduced build passes the same run. Until its cause is found this is treated as possible data corruption at a tenant reset. `top_cut_close` (array build): when the first antenna beat of the next job carries TLAST, the cut job closes with code 11 but the next job is not closed with code 8, so it never completes and the tenant hangs. The reduced build passes the same run (`top_reduced_cut_close`). Until its cause is found this is treated as a hang of the block. Each is in `dv/tests/known_issues.list`. |
