@@ -101,6 +101,13 @@ leaves exactly once, in order, and bit-exact.
        tenants' contexts, read from CTX_HELD during the run
      - Engine-cycle accounting and scheduling, Register map
      - ``top_no_lending``, ``top_lending``
+   * - tenant resets one at a time at random cycles under random jobs and output backpressure, with
+       the tenant's elements in the front end, the store, the engines, the reorder buffer, the output
+       FIFO and on the port with TREADY low, each followed by new settings or the old ones and a new
+       job, and a global reset in the same run
+     - Tenant reset, Clock and reset
+     - ``top_reset_random_small``, ``top_reset_random_wide``, ``top_reset_random_long``,
+       ``top_reset_random_small_b10``
 
 Corner cases
 ------------
@@ -283,6 +290,95 @@ same load with the hog idle are held to the specification's limits of 0.95 and 1
 The per-tenant table that the harness prints gives two shares. The engine share is the tenant's part
 of the NODES counters over the run, so a hog that spends engine cycles without delivering shows there.
 The delivered share is the tenant's part of the model's node counts of the elements that came out.
+
+Reset runs
+----------
+
+The random reset run (``--test=reset_random``) keeps all four tenants busy and resets them one at a
+time. Every tenant keeps two jobs open. A job has 1 to ``--layers`` layers with a QAM order drawn per
+layer, a group size from Gmin(n) to 2 Gmin(n), 1 to ``--elems`` elements, an SNR from 0 to 25 dB, L
+from 1 to 16, K from 0 to 16 and a budget from 2n to 2n + ``--budget`` - 1. Each tenant gets a
+weight from 1 to 8, a CTX_QUOTA from 4 to 48, a random CLIP and RTS_THR, and one tenant in four a
+BUDGET_CAP from 6 to 205. The ``llr_tenant_ready`` bit of each tenant is high, toggles at random or
+stays low for up to 2,800 cycles, in spells of a few thousand cycles. TREADY is dropped with a
+probability of 0, 0.1, 0.3 or 0.6 that changes every 2,000 to 6,000 cycles. These runs leave
+``--backpressure`` at 0, because it also delays BREADY, and the harness would then take a TENANT_EN
+write as done some cycles after the block has taken it.
+
+The run makes ``--jobs`` tenant resets, at least seven. The first seven are aimed at the places
+below in a random order, and later ones at places drawn at random. Each place is reached through the
+ports alone. A reset that misses its place is counted and made anyway, and the next reset aims at the
+same place again, at most three times in a run.
+
+.. list-table:: Places of the tenant reset
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Place
+     - How the reset is placed
+   * - any cycle
+     - 0 to 3,000 cycles after the previous step
+   * - front end
+     - 0 to 600 cycles after the first input beat of one of the tenant's jobs
+   * - store
+     - after 1,500 to 4,500 cycles with the tenant's CTX_QUOTA at 0 and another tenant's at 128, so
+       that the lendable pool is empty and none of its elements can issue
+   * - engines
+     - within 64 cycles of a nonzero CTX_HELD read, while a job of 4 to 11 elements at 0 dB with
+       L = K = 16 and a budget of 3,000 to 8,000 has none of its elements out
+   * - reorder buffer
+     - after 1,500 to 5,500 cycles with the tenant's ``llr_tenant_ready`` low
+   * - output FIFO
+     - with TREADY held low under another tenant's element on the port
+   * - output port
+     - with TREADY held low under the tenant's own element, in half the cases after its first beat
+       has gone, while the other tenants' ``llr_tenant_ready`` bits are low
+
+A quarter of the resets are followed by the harness's register accesses in the first cycles after
+the reset ends, and half of the others by a SUBMIT write to the tenant right behind the TENANT_RST
+write. When the reset is over the
+tenant gets new settings or its old ones back, one reset in three replays six beats with the last
+tag of the tenant, and the tenant is enabled with a new job. A tenant is reset again only after that
+job has completed. Halfway through the run ``rst_n`` is held low for 3 to 8 cycles, between two
+tenant resets or during one, with a register read and an input beat in the first cycle after the
+release, and every tenant then starts again with new settings.
+
+The run fails on any of these:
+
+- an element of any tenant that differs from the model, comes out of order, twice or not at all;
+- an element of the reset tenant that starts after the TENANT_RST write was answered, more than one
+  element of the tenant finishing after that, or none when its element was held on the port;
+- a change of the tenant's DONE_COUNT or LAST_DONE while TENANT_RST reads 1;
+- TENANT_RST reading 1 for longer than 2,048 cycles plus the cycles in which the tenant's element was
+  stalled on the port by TREADY, or a reset that has not ended after 20,000 cycles;
+- a submit during the reset answered OKAY, REFUSED above 0 after it, CTX_HELD above 0 after the
+  reset, or a register that the reset rule sets and the harness reads afterwards;
+- a first job after a tenant reset that does not complete, or 50,000 cycles without progress on any
+  stream;
+- a place that no reset reached, or no global reset.
+
+.. list-table:: Reset runs
+   :header-rows: 1
+   :widths: 30 38 32
+
+   * - Test
+     - Jobs and resets
+     - Stress
+   * - ``top_reset_random_small``
+     - 1 to 4 layers, up to 32 elements, budget up to 2n + 63, 14 resets
+     - many one-beat elements in the output path
+   * - ``top_reset_random_wide``
+     - 1 to 8 layers, up to 96 elements, budget up to 2n + 255, 12 resets
+     - 8-layer groups in the front end, elements of up to four beats
+   * - ``top_reset_random_long``
+     - 1 to 8 layers, up to 48 elements, budget up to 2n + 2,047, 10 resets
+     - long searches in the engines
+   * - ``top_reset_random_small_b10``
+     - as ``top_reset_random_small``, with the seed ``b10``
+     - the run that first showed another tenant's LLRs changed by a tenant reset
+
+Each has a counterpart in the reduced list with the prefix ``top_reduced_``. Each line takes about
+25 s on a loaded 8-core machine.
 
 Code coverage
 -------------
