@@ -107,7 +107,7 @@ leaves exactly once, in order, and bit-exact.
        job, and a global reset in the same run
      - Tenant reset, Clock and reset
      - ``top_reset_random_small``, ``top_reset_random_wide``, ``top_reset_random_long``,
-       ``top_reset_random_small_b10``
+       ``top_reset_random_small_b10``, ``top_reset_random_small_d40``
 
 Corner cases
 ------------
@@ -376,6 +376,9 @@ The run fails on any of these:
    * - ``top_reset_random_small_b10``
      - as ``top_reset_random_small``, with the seed ``b10``
      - the run that first showed another tenant's LLRs changed by a tenant reset
+   * - ``top_reset_random_small_d40``
+     - as ``top_reset_random_small``, with the seed ``d40``
+     - the run that first showed LLRs of the reset tenant's next job changed by its reset
 
 Each has a counterpart in the reduced list with the prefix ``top_reduced_``. Each line takes about
 25 s on a loaded 8-core machine.
