@@ -11,7 +11,8 @@ assertion failure fails the test that caused it.
 
 Tests are listed in ``dv/tests/array.list`` and ``dv/tests/reduced.list``, one per line. Each uses
 its own name as the seed, except the two runs of the command given in the requirements, which keep
-its seed of 11. ``make test VARIANT=array`` and ``make test VARIANT=reduced`` run them.
+its seed of 11, and the reset runs ending in ``_b10`` and ``_d40``, which keep the seed of the run
+that first failed. ``make test VARIANT=array`` and ``make test VARIANT=reduced`` run them.
 Every top-level test in the array list has a counterpart in the reduced list with the prefix
 ``top_reduced_``, except ``top_chan_ahead``, which needs the channel stream, and the share and
 lone-tenant runs, which measure the array build only.
@@ -336,10 +337,10 @@ same place again, at most three times in a run.
 
 A quarter of the resets are followed by the harness's register accesses in the first cycles after
 the reset ends, and half of the others by a SUBMIT write to the tenant right behind the TENANT_RST
-write. When the reset is over the
-tenant gets new settings or its old ones back, one reset in three replays six beats with the last
-tag of the tenant, and the tenant is enabled with a new job. A tenant is reset again only after that
-job has completed. Halfway through the run ``rst_n`` is held low for 3 to 8 cycles, between two
+write. When the reset is over the tenant gets new settings or its old ones back. After one reset in
+three, beats with the last tag of the tenant are replayed (four on the antenna or front-end stream
+and two on the channel stream). The tenant is then enabled with a new job, and it is reset again
+only after that job has completed. Halfway through the run ``rst_n`` is held low for 3 to 8 cycles, between two
 tenant resets or during one, with a register read and an input beat in the first cycle after the
 release, and every tenant then starts again with new settings.
 
