@@ -709,6 +709,7 @@ int test_lending(Bench& bench);
 int test_accuracy(Bench& bench);
 int test_vector_credit(Bench& bench);
 void add_feature_tests(std::map<std::string, std::function<int(Bench&)>>& tests);
+int test_reset_random(Bench& bench);
 
 }  // namespace tb
 
@@ -753,6 +754,7 @@ int main(int argc, char** argv) {
       {"slots_full", test_slots_full},
       {"accuracy", test_accuracy},
       {"vector_credit", test_vector_credit},
+      {"reset_random", test_reset_random},
   };
   for (const char* kind : {"early_last", "early_last_boundary", "late_last", "cut", "wrong_tag", "overrun"}) {
     std::string name = kind;
