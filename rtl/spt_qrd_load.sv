@@ -245,6 +245,9 @@ module spt_qrd_load
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       col_first_q <= 1'b1;
+    end else if (state_q == StJob) begin
+      // a flushed load can stop inside a column, so every load starts a fresh column sum
+      col_first_q <= 1'b1;
     end else if (sq_valid_q) begin
       col_first_q <= sq_last_q;
     end

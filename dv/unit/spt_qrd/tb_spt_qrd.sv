@@ -892,6 +892,46 @@ module tb_spt_qrd;
     wait_idle(50000);
     report_pending("flush");
 
+    // tenant 2 flushed while its channel columns are read, then a group of tenant 0 is loaded
+    for (int t = 0; t < NumTenants; t++) add_job(t, 2, 8, random_qam(8), nvar_for_snr(15), 0, 1.0);
+    begin
+      longint start;
+      start = cycle;
+      while (!(dut.u_load.state_q == dut.u_load.StRead && dut.u_load.tenant_q == 2'd2 &&
+               dut.u_load.rd_col_q == 3'd1 && dut.u_load.rd_beat_q == 3'd3) &&
+             cycle - start < 20000)
+      @(posedge clk);
+      if (cycle - start >= 20000) begin
+        $display("ERROR tenant 2 never read its second column");
+        errors++;
+      end
+      #1;
+      cfg.tenant_flush[2] = 1'b1;
+      flush_quiet = 1'b1;
+      @(posedge clk);
+      #1;
+      ing_q[2].delete();
+      exp_q[2].delete();
+      qfree_time[2].delete();
+      sfree_time[2].delete();
+      qbuf_wptr[2] = 0;
+      qbuf_used[2] = 0;
+      slot_wptr[2] = 0;
+      slot_used[2] = 0;
+      start = cycle;
+      @(posedge clk);
+      while (!flush_done[2] && cycle - start < 2048) @(posedge clk);
+      if (!flush_done[2]) begin
+        $display("ERROR flush of tenant 2 not done after 2048 cycles");
+        errors++;
+      end
+      repeat (3) @(posedge clk);
+      cfg.tenant_flush[2] = 1'b0;
+      add_job(0, 2, 8, random_qam(8), nvar_for_snr(15), 0, 1.0);
+    end
+    wait_idle(50000);
+    report_pending("flush mid-column");
+
     $display("%0d groups committed", commits);
     for (int n = 1; n <= 8; n++) begin
       $display(
