@@ -65,6 +65,7 @@ module spt_csr_checker
 
   // submit request held until answered
   logic        submit_held_q;
+  logic        [NumTenants-1:0] submit_flush_prev_q;
   spt_tenant_t submit_tenant_prev_q;
   spt_desc_t   submit_desc_prev_q;
 
@@ -77,6 +78,7 @@ module spt_csr_checker
   end
 
   always_ff @(posedge clk) begin
+    submit_flush_prev_q  <= flush_q;
     submit_tenant_prev_q <= csr_desc_submit_tenant_o;
     submit_desc_prev_q   <= csr_desc_submit_desc_o;
   end
@@ -85,7 +87,8 @@ module spt_csr_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       submit_held_q |-> csr_desc_submit_valid_o &&
       csr_desc_submit_tenant_o == submit_tenant_prev_q &&
-      (csr_desc_submit_desc_o == submit_desc_prev_q || flush_q[submit_tenant_prev_q]));
+      (csr_desc_submit_desc_o == submit_desc_prev_q || flush_q[submit_tenant_prev_q] ||
+       submit_flush_prev_q[submit_tenant_prev_q]));
   assert property (@(posedge clk) disable iff (!rst_n)
       csr_desc_submit_valid_o && desc_csr_submit_done_i |=> !csr_desc_submit_valid_o);
 

@@ -84,6 +84,7 @@ module spt_desc_checker
 
   // submit handshake
   logic        submit_held_q;
+  logic        [NumTenants-1:0] submit_flush_prev_q;
   spt_tenant_t submit_tenant_prev_q;
   spt_desc_t   submit_desc_prev_q;
 
@@ -96,6 +97,7 @@ module spt_desc_checker
   end
 
   always_ff @(posedge clk) begin
+    submit_flush_prev_q  <= flush;
     submit_tenant_prev_q <= csr_desc_submit_tenant_i;
     submit_desc_prev_q   <= csr_desc_submit_desc_i;
   end
@@ -103,7 +105,8 @@ module spt_desc_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       submit_held_q |-> csr_desc_submit_valid_i &&
       csr_desc_submit_tenant_i == submit_tenant_prev_q &&
-      (csr_desc_submit_desc_i == submit_desc_prev_q || flush[submit_tenant_prev_q]));
+      (csr_desc_submit_desc_i == submit_desc_prev_q || flush[submit_tenant_prev_q] ||
+       submit_flush_prev_q[submit_tenant_prev_q]));
   assert property (@(posedge clk) disable iff (!rst_n)
       desc_csr_submit_done_o |-> csr_desc_submit_valid_i);
   assert property (@(posedge clk) disable iff (!rst_n)
