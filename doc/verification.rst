@@ -11,8 +11,8 @@ assertion failure fails the test that caused it.
 
 Tests are listed in ``dv/tests/array.list`` and ``dv/tests/reduced.list``, one per line. Each uses
 its own name as the seed, except the two runs of the command given in the requirements, which keep
-its seed of 11, and the reset runs ending in ``_b10`` and ``_d40``, which keep the seed of the run
-that first failed. ``make test VARIANT=array`` and ``make test VARIANT=reduced`` run them.
+its seed of 11, and the reset runs ``top_reset_random_qr_flush``, ``top_reduced_reset_random_row_request``
+and the two ``_own_job`` runs, whose seeds are named after what they showed. ``make test VARIANT=array`` and ``make test VARIANT=reduced`` run them.
 Every top-level test in the array list has a counterpart in the reduced list with the prefix
 ``top_reduced_``, except ``top_chan_ahead`` and ``top_frontend_share``, which need the channel stream
 and the QR and rotation of the array build. ``top_reduced_format`` and ``top_reduced_record_last`` have
@@ -109,7 +109,7 @@ leaves exactly once, in order, and bit-exact.
        job, and a global reset in the same run
      - Tenant reset, Clock and reset
      - ``top_reset_random_small``, ``top_reset_random_wide``, ``top_reset_random_long``,
-       ``top_reset_random_small_b10``, ``top_reset_random_small_d40``
+       ``top_reset_random_qr_flush``, ``top_reset_random_own_job``
 
 Corner cases
 ------------
@@ -629,15 +629,19 @@ The run fails on any of these:
    * - ``top_reset_random_long``
      - 1 to 8 layers, up to 48 elements, budget up to 2n + 2,047, 10 resets
      - long searches in the engines
-   * - ``top_reset_random_small_b10``
-     - as ``top_reset_random_small``, with the seed ``b10``
-     - the run that first showed another tenant's LLRs changed by a tenant reset
-   * - ``top_reset_random_small_d40``
-     - as ``top_reset_random_small``, with the seed ``d40``
-     - the run that first showed LLRs of the reset tenant's next job changed by its reset
+   * - ``top_reset_random_qr_flush``
+     - as ``top_reset_random_small``, with the seed ``qr_flush_13``
+     - a tenant reset while the QR load reads that tenant's channel columns, which once left the
+       column sum of the next group, of another tenant, started on the aborted partial sum
+   * - ``top_reset_random_own_job``
+     - as ``top_reset_random_small``, with the seed ``own_job``
+     - a further small run, in place of the unnamed seed that first showed the same fault on the
+       reset tenant's own next job
 
-Each has a counterpart in the reduced list with the prefix ``top_reduced_``. Each line takes about
-25 s on a loaded 8-core machine.
+The others have a counterpart in the reduced list with the prefix ``top_reduced_``. In place of
+``top_reset_random_qr_flush`` the reduced list has ``top_reduced_reset_random_row_request`` (seed
+``row_request_9``), a run in which a killed context drops the LLR unit's row request before its grant,
+which the search checker once did not allow. Each line takes about 25 s on a loaded 8-core machine.
 
 Code coverage
 -------------
