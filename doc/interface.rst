@@ -166,8 +166,9 @@ LLR bytes come in original layer order. Layer 0 gives bytes 0 to Qm0-1 for its b
 layer 1 follows, and so on. Bit labels are those of the QAM mappings in 3GPP TS 38.211, section
 5.1.
 
-The block starts an element for tenant t only in a cycle in which ``llr_tenant_ready[t]`` is high,
-and then sends the whole element without interleaving another. TREADY stalls the stream as a whole.
+The block chooses an element of tenant t only in a cycle in which ``llr_tenant_ready[t]`` is high.
+The element starts in the next cycle, with its first beat on the port, and the whole element is then
+sent without interleaving another. TREADY stalls the stream as a whole.
 Within a tenant, elements leave in job order and element order. Between tenants the order is free;
 the block picks round-robin among tenants whose next element is complete and whose ready bit is high.
 
@@ -743,12 +744,20 @@ Tenant reset
 Writing 1 to TENANT_RST[t] starts a reset of tenant t while the others run. From the next cycle
 until the reset ends, the tenant's ready bits are low, its submits are refused, its input beats are
 dropped, every unit drops the tenant's queued work and data, engine contexts of the tenant are killed
-from the second cycle (expansions in flight are squashed), an element of the tenant already started on the output is
-finished, and no further element of the tenant is sent. Completions of its jobs are not reported.
+from the second cycle (expansions in flight are squashed), and no further element of the tenant is
+sent. Completions of its jobs are not reported.
+
+The next cycle is the one in which BVALID of the write is first asserted. An element of the tenant
+that starts in that cycle or earlier is sent in full, however long TREADY holds it, because it was
+chosen before the reset. Every other element of the tenant, whether in an engine, in the reorder
+buffer or ready for the output, is dropped. For example, an element chosen in the cycle in which the
+write is taken starts in the first cycle of the reset and is sent.
+
 The reset ends when every unit holds nothing of the tenant, at most 2,048 cycles after it starts plus
 the cycles in which the output stream is stalled by TREADY while an element of the tenant is on it.
 TENANT_RST[t] then reads 0. The end of the reset wins over a register write of the tenant in the same cycle. The tenant's
-counters keep counting during the reset and are cleared when it ends. The tenant's staging registers,
+counters keep counting during the reset and are cleared when it ends, but an element sent during the
+reset is not counted in ELEMS_OUT or EXHAUSTED. The tenant's staging registers,
 queue, IRQ_STATUS, IRQ_ENABLE, counters,
 LAST_DONE, LAST_FAULT, WEIGHT, CTX_QUOTA, BUDGET_CAP, CLIP and RTS_THR return to their reset values,
 its TENANT_EN bit is cleared, and NEXT_TAG keeps its value, so beats of old jobs cannot match a new

@@ -521,6 +521,13 @@ beats, in a RAM), in-order retirement, and the output stream.
      - 4, 4
      - counter events
 
+The output picks the next element among complete reorder heads whose tenant-ready bit is high in
+that cycle, and the element's first beat is in the output register in the next cycle. The flush bit
+of a tenant stops the pick from its first cycle, which is the cycle of BVALID. An element picked
+before that, even in the cycle before, is already in the output path and is sent in full. A last beat
+taken while the flush bit is high raises no sent event, so that element is neither counted nor
+reported to the descriptor queue.
+
 Timing contracts
 ----------------
 

@@ -382,6 +382,8 @@ void Bench::sample_axil() {
   if (top->s_axil_wvalid && top->s_axil_wready) w_done_ = true;
   if (top->s_axil_arvalid && top->s_axil_arready) ar_done_ = true;
 
+  if (axil_op_.write && axil_op_.addr == reg::tenant_rst && top->s_axil_bvalid) reset_started();
+
   bool finished = false;
   uint32_t resp = 0;
   uint32_t data = 0;
@@ -450,12 +452,35 @@ void Bench::reset_tenant(int tenant, bool probe_after) {
   resetting_[t] = true;
   reset_cycle_[t] = ~uint64_t(0);
   reset_stall_cycles_ = 0;
-  write(reg::tenant_rst, 1u << tenant, [this, tenant, t, probe_after](uint32_t resp) {
+  write(reg::tenant_rst, 1u << tenant, [this, tenant, probe_after](uint32_t resp) {
     if (resp != kOkay) fail("TENANT_RST write refused");
+    reset_poll(tenant, probe_after);
+  });
+}
+
+// The reset is in force from the first cycle of BVALID. An element of the tenant whose first beat
+// is on the port in that cycle or earlier is still sent, so its prediction is kept. This runs ahead
+// of the output sample of the cycle, so a first beat on the port now is not yet in packet_.
+void Bench::reset_started() {
+  auto* top = dut_->top.get();
+  bool valid = top->m_axis_llr_tvalid;
+  int dest = int(top->m_axis_llr_tdest);
+  for (int tenant = 0; tenant < kTenants; ++tenant) {
+    size_t t = size_t(tenant);
+    if (!((axil_op_.data >> tenant) & 1u) || !resetting_[t] || reset_cycle_[t] != ~uint64_t(0)) continue;
     reset_cycle_[t] = cycle_;
-    bool started = (packet_.active && packet_.tenant == tenant) ||
-                   (!packet_.active && packet_pending_start_ && int(out_dest_) == tenant);
-    if (started) {
+
+    bool first_beat = valid && dest == tenant && !packet_.active && !packet_pending_start_;
+    bool inside = packet_.active && packet_.tenant == tenant;
+    bool waiting = !packet_.active && packet_pending_start_ && int(out_dest_) == tenant;
+    ResetStart& start = reset_starts_[t];
+    ++start.resets;
+    start.first_beat += first_beat;
+    start.held += valid && dest == tenant && out_hold_;
+    start.inside += inside;
+    start.none += !valid || dest != tenant;
+
+    if (first_beat || inside || waiting) {
       Expected head;
       if (expected_[t].empty() && model_.pop_expected(tenant, head)) expected_[t].push_back(head);
       while (expected_[t].size() > 1) expected_[t].pop_back();
@@ -478,8 +503,7 @@ void Bench::reset_tenant(int tenant, bool probe_after) {
       source.wrong_sent = false;
       source.raw.clear();
     }
-    reset_poll(tenant, probe_after);
-  });
+  }
 }
 
 void Bench::reset_poll(int tenant, bool probe_after) {
@@ -913,10 +937,13 @@ void Bench::sample_streams() {
       beat_sent(beat);
     }
   }
+  // an enable takes effect with BVALID, which BREADY may hold ahead of the response seen here
+  bool enabling = axil_active_ && axil_op_.write && axil_op_.addr == reg::tenant_en && top->s_axil_bvalid;
   for (int tenant = 0; tenant < kTenants; ++tenant) {
     size_t t = size_t(tenant);
     bool quiet = resetting_[t] && reset_cycle_[t] != ~uint64_t(0) && cycle_ > reset_cycle_[t] + 1;
-    if (quiet || (!enabled_[t] && !resetting_[t] && cycle_ > enable_change_cycle_ + 2)) {
+    bool idle = !enabled_[t] && !resetting_[t] && !enabling && cycle_ > enable_change_cycle_ + 2;
+    if (quiet || idle) {
       for (int stream = 0; stream < kStreams; ++stream) {
         if ((ready_now_[size_t(stream)] >> tenant) & 1u) {
           fail(std::string(stream_name(Stream(stream))) + " ready bit of tenant " + std::to_string(tenant) +

@@ -136,6 +136,15 @@ struct TenantStats {
   std::vector<double> latencies;
 };
 
+// what the output held of a tenant in the first cycle of each of its resets
+struct ResetStart {
+  int resets = 0;
+  int first_beat = 0;
+  int held = 0;
+  int inside = 0;
+  int none = 0;
+};
+
 struct CounterSample {
   uint64_t cycle = 0;
   std::array<uint32_t, kTenants> nodes{};
@@ -187,6 +196,7 @@ class Bench {
   std::vector<std::unique_ptr<Job>>& jobs(int tenant) { return jobs_[size_t(tenant)]; }
   uint32_t tenant_ready(Stream stream) const;
   uint64_t sources_done_cycle(int tenant) const { return sources_done_[size_t(tenant)]; }
+  const ResetStart& reset_start(int tenant) const { return reset_starts_[size_t(tenant)]; }
   int errors() const { return errors_; }
   int assertion_failures() const { return assertion_failures_; }
   uint32_t next_tag(int tenant) const { return expected_tag_[size_t(tenant)]; }
@@ -279,6 +289,7 @@ class Bench {
   void take_model_events();
   void register_written(uint32_t addr, uint32_t data);
   void global_reset_state();
+  void reset_started();
   void reset_poll(int tenant, bool probe_after);
   void poll_done(int tenant, std::function<void(bool)> done);
   const Job* accepted_job(int tenant, uint32_t position) const;
@@ -340,6 +351,7 @@ class Bench {
   std::array<bool, kTenants> enabled_{};
   std::array<bool, kTenants> resetting_{};
   std::array<uint64_t, kTenants> reset_cycle_{};
+  std::array<ResetStart, kTenants> reset_starts_{};
   std::array<bool, kTenants> stalled_{};
   std::array<Descriptor, kTenants> staged_{};
   std::array<Snapshot, kTenants> config_{};

@@ -19,8 +19,10 @@ namespace spt {
 //
 // Calls that the model cannot time are the harness's duty: a job's beats must be sent at least
 // 8 cycles after its SUBMIT write was answered, and a tenant reset is reported by begin_reset()
-// when TENANT_RST is written and by end_reset() when it reads 0 again. An element already on the
-// output when a reset starts is finished by the block but is no longer expected here.
+// in the first cycle of BVALID of the TENANT_RST write and by end_reset() when it reads 0 again.
+// begin_reset() drops every expected element of the tenant. The block still sends an element whose
+// first beat is on the output in that cycle or earlier, so the harness must pop that element before
+// the call.
 //
 // Elements are expected in order per tenant. pop_expected() must be called as each output element
 // is checked, because a job completes only when its accepted elements have left.
