@@ -92,6 +92,12 @@ leaves exactly once, in order, and bit-exact.
    * - tenant reset in mid-traffic while the others run, then reconfiguration
      - Tenant reset
      - ``top_tenant_reset``
+   * - 48 tenant resets timed against the tenant's output, released from a stall a few cycles
+       before the write, with 2-beat and 4-beat elements and TREADY held or random; the run must
+       see a first beat in the first cycle of the reset, an element held by TREADY, an element half
+       sent and a reset with none of the tenant's beats on the port
+     - Tenant reset, Output stream
+     - ``top_reset_window``
    * - tenant reset mid-job while three others run, then a new weight, quota, clip level, threshold
        and budget cap, judged by the model, the engine share against the new weight and CTX_HELD
        against the new quota

@@ -708,6 +708,7 @@ int test_tenant_reconfig(Bench& bench);
 int test_lending(Bench& bench);
 int test_accuracy(Bench& bench);
 int test_vector_credit(Bench& bench);
+int test_reset_window(Bench& bench);
 
 }  // namespace tb
 
@@ -752,6 +753,7 @@ int main(int argc, char** argv) {
       {"slots_full", test_slots_full},
       {"accuracy", test_accuracy},
       {"vector_credit", test_vector_credit},
+      {"reset_window", test_reset_window},
   };
   for (const char* kind : {"early_last", "early_last_boundary", "late_last", "cut", "wrong_tag", "overrun"}) {
     std::string name = kind;
