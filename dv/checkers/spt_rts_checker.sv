@@ -24,7 +24,9 @@ module spt_rts_checker
     input logic          [ RadiusW-1:0] rts_tse_start_radius_o,
     input logic                         rts_tse_init_done_o,
     input logic                         llr_rts_row_req_i,
-    input logic                         rts_llr_row_gnt_o
+    input logic          [ContextW-1:0] llr_rts_row_ctx_i,
+    input logic                         rts_llr_row_gnt_o,
+    input logic                         tse_kill_i            [NumContexts]
 );
 
   // no read of a row in the cycle it is written
@@ -60,9 +62,9 @@ module spt_rts_checker
       rts_tse_start_done_o && rts_tse_start_search_o |->
       selected_q[rts_tse_start_ctx_o] <= tse_hdr_i[rts_tse_start_ctx_o].job.sparse);
 
-  // the llr's row request is held until granted
+  // the llr's row request is held until granted, unless its context is killed
   assert property (@(posedge clk) disable iff (!rst_n)
-      llr_rts_row_req_i && !rts_llr_row_gnt_o |=> llr_rts_row_req_i);
+      llr_rts_row_req_i && !rts_llr_row_gnt_o && !tse_kill_i[llr_rts_row_ctx_i] |=> llr_rts_row_req_i);
 
 endmodule
 
