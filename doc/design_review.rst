@@ -3,8 +3,9 @@ Design review
 
 The architecture plan was reviewed before any design work against the requirements alone. The
 reviewers worked concrete cases through the plan and reported only faults they could show. A second
-reading of the plan added cases 12 to 14. Each fault below is fixed in the specification, and the
-last column names the test or run that covers it, or says that none exists yet.
+reading of the plan added cases 12 to 14. Case 15 was found later by a top-level test. Each fault
+below is fixed in the specification, and the last column names the test or run that covers it, or
+says that none exists yet.
 
 .. list-table::
    :header-rows: 1
@@ -126,3 +127,17 @@ last column names the test or run that covers it, or says that none exists yet.
        tenant running budget-512 elements; the test also reads CTX_HELD every 256 cycles and requires
        that tenant to reach its quota of 32 and never pass it while the enabled idle tenants hold
        none
+   * - 15
+     - The tenant reset rule did not say which cycle starts the reset on the output. The output
+       picks an element in the cycle in which the TENANT_RST write is taken, so its first beat is on
+       the port in the first cycle of BVALID, and the testbench dropped its prediction there. The
+       stalled hog of ``top_isolation_budget`` showed it as an element that the model did not
+       predict.
+     - medium
+     - The reset is in force from the first cycle of BVALID, and an element whose first beat is on
+       the port in that cycle or earlier is sent in full. The RTL already did this. The testbench
+       now keeps the prediction of that element and fails any element of the tenant that starts
+       later.
+     - ``top_reset_window`` and ``top_reduced_reset_window`` (48 resets each, timed against the
+       tenant's output, which must include a first beat in the first cycle of BVALID, an element
+       held by TREADY, an element half sent and an idle output); ``top_isolation_budget``

@@ -218,4 +218,4 @@ runner reads. Targets missed and checks not run are listed here.
 | Netlist simulation | `make netsim-synth` and `make netsim` are written, but the netlist has not been run through the harness test or the reset from X in Icarus. The harness runs the netlist in Verilator because Verilator 5.052 accepts the platform's UDP cell models. |
 | CI time | Not shown within half an hour. The last `.ci/run` ran in a fresh clone with an empty HOME on an 8-core machine whose load average stayed between 10 and 25 from other runs. Its phases, side by side from the start of lint: `make lint` 429 s, `make elab` 736 s, `make formal` 569 s, the array list 1,731 s and the reduced list 1,612 s (both harnesses built with coverage in about 16 minutes, 938 s for the array build), then the coverage merge. The mutants start once the build lines of both lists are done and had not finished 35 minutes after the start, so the run was over half an hour. That run predates the last two commits, so it counted the three newly listed known issues as failures and failed the coverage merge on three exclusions at moved lines; the merge report with the corrected exclusions passes on the same data (lines 99.6 %, branch arms 97.9 %, 42 of 42 cover points). |
 | Coverage | Only line and branch-arm coverage is collected, not toggle or expression coverage. The four-beat output element, the full output FIFO, a tenant's eight R slots in use and its 256 reorder entries in use are test-plan cover points (`c_output_four_beats`, `c_output_fifo_full`, `c_r_slots_full`, `c_reorder_full`) and were hit in the last `.ci/run`. |
-| New tests that fail | `top_isolation_budget` (array build): share and latency are met, but after the stalled hog's tenant reset one element of the hog (tag 0) leaves the output that the model does not predict, while the reduced build passes the same run. Until its cause is found this is treated as possible data corruption at a tenant reset. `top_tenant_reconfig` and `top_reduced_tenant_reconfig`: every LLR matches the model, but the reconfigured tenant got 0.924 and 0.878 of its new weighted share in the first 25,000-cycle window after its reset (needs 0.95). `top_reduced_limits_long`: the harness reports front-end ready bits high while the tenants are disabled, before the run starts. Each is in `dv/tests/known_issues.list`. |
+| New tests that fail | `top_tenant_reconfig` and `top_reduced_tenant_reconfig`: every LLR matches the model, but the reconfigured tenant got 0.924 and 0.878 of its new weighted share in the first 25,000-cycle window after its reset (needs 0.95). `top_reduced_limits_long`: the harness reports front-end ready bits high while the tenants are disabled, before the run starts. Each is in `dv/tests/known_issues.list`. |
