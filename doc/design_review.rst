@@ -140,4 +140,5 @@ says that none exists yet.
        later.
      - ``top_reset_window`` and ``top_reduced_reset_window`` (48 resets each, timed against the
        tenant's output, which must include a first beat in the first cycle of BVALID, an element
-       held by TREADY, an element half sent and an idle output); ``top_isolation_budget``
+       held by TREADY, an element half sent, an idle output and contexts held just before the
+       write); ``top_isolation_budget``

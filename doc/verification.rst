@@ -130,7 +130,7 @@ Corner cases
    * - budget exhausted mid counter-hypothesis search
      - ``top_budget_rts``
    * - an element of a tenant held on the output by TREADY while the tenant is reset
-     - ``top_refusals``
+     - ``top_refusals``, ``top_reset_window``
 
 Errors
 ------
