@@ -12,8 +12,33 @@ module spt_llr_checker
     input logic             [BitCountW-1:0] walk_index_q,
     input logic             [BitCountW-1:0] landed_q,
     input logic                             walk_active_q,
-    input logic                             assembly_full_q
+    input logic                             assembly_full_q,
+    input logic             [ ContextW-1:0] ctx_q,
+    input logic                             llr_rts_row_req_o,
+    input logic                             rts_llr_row_gnt_i,
+    input logic                             rts_llr_row_valid_i,
+    input logic                             row_wait
 );
+
+  logic [1:0] row_read_q;
+  logic [ContextW-1:0] row_ctx_q[2];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_read_q <= '0;
+    end else begin
+      row_read_q <= {row_read_q[0], llr_rts_row_req_o && rts_llr_row_gnt_i};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    row_ctx_q[0] <= ctx_q;
+    row_ctx_q[1] <= row_ctx_q[0];
+  end
+
+  // the row taken while waiting is the one read for the waiting context
+  assert property (@(posedge clk) disable iff (!rst_n)
+      row_wait && rts_llr_row_valid_i |-> row_read_q[1] && row_ctx_q[1] == ctx_q);
 
   // an offered beat stays unchanged until taken, unless its context is killed
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -35,4 +60,7 @@ module spt_llr_checker
 
 endmodule
 
-bind spt_llr spt_llr_checker u_spt_llr_checker (.*);
+bind spt_llr spt_llr_checker u_spt_llr_checker (
+    .*,
+    .row_wait(state_q == LlrWait)
+);
