@@ -710,6 +710,7 @@ int test_accuracy(Bench& bench);
 int test_vector_credit(Bench& bench);
 void add_feature_tests(std::map<std::string, std::function<int(Bench&)>>& tests);
 int test_reset_random(Bench& bench);
+int test_reset_window(Bench& bench);
 
 }  // namespace tb
 
@@ -755,6 +756,7 @@ int main(int argc, char** argv) {
       {"accuracy", test_accuracy},
       {"vector_credit", test_vector_credit},
       {"reset_random", test_reset_random},
+      {"reset_window", test_reset_window},
   };
   for (const char* kind : {"early_last", "early_last_boundary", "late_last", "cut", "wrong_tag", "overrun"}) {
     std::string name = kind;
