@@ -220,6 +220,10 @@ accepted elements on in order.
      - in
      - 4
      - pulse, oldest element consumed
+   * - ``ing_rot_done_tag_o``
+     - out
+     - 4 x 8
+     - every job with an older tag has handed its last element to the rotation
    * - slot and vector write ports
      - out
      -
@@ -229,6 +233,9 @@ An element is handed to the rotation only when it is accepted (its group's matri
 buffer or already taken by the QR). ``last_of_group`` is set on element G-1 of a group and on element
 N-1 of the job. Elements of a group whose matrix will never arrive are discarded when the channel
 stream closes.
+
+The done tag is the tag of the oldest element in the antenna buffer, or the stream's ingest position
+when the buffer is empty. It lags the buffer by one cycle and never moves back between tenant resets.
 
 In the reduced build the ingress keeps the R rows of a group record in a row RAM per tenant and turns
 them into a store record through the level-constant unit, one R entry a cycle. The record takes the
@@ -303,6 +310,10 @@ Tags compare modulo 256 within a window of 128. A buffer of an older job, or of 
 same job, is stale: it is freed, and a release entry for its R slot is written to the store. A
 buffer that matches is used, and it is freed after the element with ``last_of_group``. The vector
 entry carries ``slot_last_use`` on that element.
+
+A job cut inside a group, or one whose last groups get no elements, has no newer element to retire its
+buffers when it is the tenant's last job, or when the next job has no elements and its matrices wait
+for a Q buffer. A full buffer whose job is older than the ingress done tag is therefore also stale.
 
 .. list-table::
    :header-rows: 1

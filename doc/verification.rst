@@ -344,7 +344,7 @@ checker assertion ``a_share_bound`` is on in all of them, so a row that rests on
      - none, because the harness cannot place the two faults in one cycle
      - none, because the reduced build has one input stream
    * - a beat of the next job that carries an early TLAST, closing both jobs
-     - ``top_cut_close`` (known issue)
+     - ``top_cut_close`` (96 elements), ``top_cut_close_48``
      - ``top_reduced_cut_close``
    * - a beat of the next job that is itself an overrun
      - none, because no scenario sends such a beat yet

@@ -115,6 +115,7 @@ module spt_core
   logic           [           1:0]                  rot_ing_ant_rd_beat;
   logic           [  AntDataW-1:0]                  ing_rot_ant_rd_data;
   logic           [NumTenants-1:0]                  rot_ing_elem_pop;
+  spt_tag_t       [NumTenants-1:0]                  ing_rot_done_tag;
 
 
   // front-end writes into the store, from the qr and rotation or from the ingress
@@ -297,6 +298,7 @@ module spt_core
       .rot_ing_ant_rd_beat_i       (rot_ing_ant_rd_beat),
       .ing_rot_ant_rd_data_o       (ing_rot_ant_rd_data),
       .rot_ing_elem_pop_i          (rot_ing_elem_pop),
+      .ing_rot_done_tag_o          (ing_rot_done_tag),
       .ing_sto_slot_wr_en_o        (ing_sto_slot_wr_en),
       .ing_sto_slot_wr_tenant_o    (ing_sto_slot_wr_tenant),
       .ing_sto_slot_wr_slot_o      (ing_sto_slot_wr_slot),
@@ -396,6 +398,7 @@ module spt_core
         .rot_ing_ant_rd_beat_o    (rot_ing_ant_rd_beat),
         .ing_rot_ant_rd_data_i    (ing_rot_ant_rd_data),
         .rot_ing_elem_pop_o       (rot_ing_elem_pop),
+        .ing_rot_done_tag_i       (ing_rot_done_tag),
         .rot_sto_vec_valid_o      (rot_sto_vec_valid),
         .rot_sto_vec_tenant_o     (rot_sto_vec_tenant),
         .rot_sto_vec_entry_o      (rot_sto_vec_entry),

@@ -53,6 +53,7 @@ module spt_ingress
     input  logic           [           1:0]                 rot_ing_ant_rd_beat_i,
     output logic           [  AntDataW-1:0]                 ing_rot_ant_rd_data_o,
     input  logic           [NumTenants-1:0]                 rot_ing_elem_pop_i,
+    output spt_tag_t       [NumTenants-1:0]                 ing_rot_done_tag_o,
     output logic                                            ing_sto_slot_wr_en_o,
     output spt_tenant_t                                     ing_sto_slot_wr_tenant_o,
     output logic           [    RSlotW-1:0]                 ing_sto_slot_wr_slot_o,
@@ -214,6 +215,7 @@ module spt_ingress
         .nxt_valid_i            (nxt_valid[0]),
         .nxt_tag_i              (nxt_tag[0]),
         .nxt_job_i              (nxt_job[0]),
+        .pos_i                  (pos[0]),
         .other_pos_i            (pos[1]),
         .close_o                (close[0]),
         .close_next_o           (close_next[0]),
@@ -238,6 +240,7 @@ module spt_ingress
         .rot_ing_ant_rd_beat_i  (rot_ing_ant_rd_beat_i),
         .ing_rot_ant_rd_data_o  (ing_rot_ant_rd_data_o),
         .rot_ing_elem_pop_i     (rot_ing_elem_pop_i),
+        .ing_rot_done_tag_o     (ing_rot_done_tag_o),
         .elem_in_o              (elem_in),
         .idle_o                 (ant_idle)
     );
@@ -405,6 +408,7 @@ module spt_ingress
     assign ing_rot_elem_valid_o   = '0;
     assign ing_rot_elem_o         = '0;
     assign ing_rot_ant_rd_data_o  = '0;
+    assign ing_rot_done_tag_o     = '0;
 
   end
 

@@ -17,6 +17,7 @@ module spt_ingress_ant
     input  logic          [NumTenants-1:0]             nxt_valid_i,
     input  spt_tag_t      [NumTenants-1:0]             nxt_tag_i,
     input  spt_job_t      [NumTenants-1:0]             nxt_job_i,
+    input  spt_tag_t      [NumTenants-1:0]             pos_i,
     input  spt_tag_t      [NumTenants-1:0]             other_pos_i,
     output logic          [NumTenants-1:0]             close_o,
     output logic          [NumTenants-1:0]             close_next_o,
@@ -41,6 +42,7 @@ module spt_ingress_ant
     input  logic          [           1:0]             rot_ing_ant_rd_beat_i,
     output logic          [  AntDataW-1:0]             ing_rot_ant_rd_data_o,
     input  logic          [NumTenants-1:0]             rot_ing_elem_pop_i,
+    output spt_tag_t      [NumTenants-1:0]             ing_rot_done_tag_o,
     output logic          [NumTenants-1:0]             elem_in_o,
     output logic          [NumTenants-1:0]             idle_o
 );
@@ -217,6 +219,7 @@ module spt_ingress_ant
     spt_tag_t                            cov_tag_q;
     logic              [     CountW-1:0] cov_count_q;
     logic                                lookup_pend_q;
+    spt_tag_t                            done_tag_q;
 
     logic                                here;
     logic                                retire;
@@ -313,6 +316,15 @@ module spt_ingress_ant
       head_q <= cand;
     end
 
+    // every job older than this tag has handed its last element to the rotation
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        done_tag_q <= '0;
+      end else begin
+        done_tag_q <= cand_valid ? cand.tag : pos_i[t];
+      end
+    end
+
     assign lookup_req_o[t] = occ_q[t] != '0 && !head_acc_q && !head_disc_q && !lookup_pend_q &&
         !(chan_live_valid_i[t] && chan_live_tag_i[t] == head_q.tag) &&
         !(cov_valid_q && cov_tag_q == head_q.tag) &&
@@ -327,6 +339,7 @@ module spt_ingress_ant
             group: head_group_q,
             last_of_group: head_q.last_of_group
         };
+    assign ing_rot_done_tag_o[t] = done_tag_q;
     assign elem_in_o[t] = pop && !flush_i[t];
     assign idle_o[t] = occ_q[t] == '0 && state_q[t].beat == '0 && !lookup_pend_q;
 

@@ -25,6 +25,7 @@ module spt_rot
     output logic          [           1:0] rot_ing_ant_rd_beat_o,
     input  logic          [  AntDataW-1:0] ing_rot_ant_rd_data_i,
     output logic          [NumTenants-1:0] rot_ing_elem_pop_o,
+    input  spt_tag_t      [NumTenants-1:0] ing_rot_done_tag_i,
 
     output logic                            rot_sto_vec_valid_o,
     output spt_tenant_t                     rot_sto_vec_tenant_o,
@@ -90,6 +91,7 @@ module spt_rot
   // element decision
   spt_qbuf_meta_t [NumTenants-1:0]                head_meta;
   logic           [NumTenants-1:0]                head_stale;
+  logic           [NumTenants-1:0]                head_done;
   logic           [NumTenants-1:0]                head_match;
   logic           [NumTenants-1:0]                want_release;
   logic           [NumTenants-1:0]                want_load;
@@ -180,6 +182,7 @@ module spt_rot
   always_comb begin
     for (int unsigned t = 0; t < NumTenants; t++) begin
       spt_tag_t tag_diff;
+      spt_tag_t done_diff;
       logic     full;
       logic     same_tag;
       logic     idle_tenant;
@@ -189,12 +192,18 @@ module spt_rot
       head_stale[t] = full && ((!same_tag && !tag_diff[TagW-1]) ||
                                (same_tag && head_meta[t].group < ing_rot_elem_i[t].group));
       head_match[t] = full && same_tag && head_meta[t].group == ing_rot_elem_i[t].group;
+
+      // a job cut inside a group, or with groups past its last element, has no newer element to
+      // retire its buffers, so they are also freed once the ingress has passed its last element
+      done_diff = ing_rot_done_tag_i[t] - head_meta[t].tag;
+      head_done[t] = full && done_diff != '0 && !done_diff[TagW-1];
+
       idle_tenant = !(load_active_q && load_tenant_q == spt_tenant_t'(t));
-      want_release[t] = ing_rot_elem_valid_i[t] && head_stale[t] && credit_q[t] != '0 &&
-          !cfg_i.tenant_flush[t] && idle_tenant && token_space;
+      want_release[t] = ((ing_rot_elem_valid_i[t] && head_stale[t]) || head_done[t]) &&
+          credit_q[t] != '0 && !cfg_i.tenant_flush[t] && idle_tenant && token_space;
       want_load[t] = ing_rot_elem_valid_i[t] && head_match[t] && credit_q[t] != '0 &&
           !cfg_i.tenant_flush[t] && !load_active_q && ybuf_free && token_space;
-      if (head_stale[t]) begin
+      if (head_stale[t] || head_done[t]) begin
         charge[t] = ChargeW'(1);
       end else if (head_meta[t].layers < MinCharge) begin
         charge[t] = MinCharge;

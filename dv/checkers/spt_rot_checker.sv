@@ -22,6 +22,7 @@ module spt_rot_checker
     input logic          [NumTenants-1:0] elem_valid,
     input spt_ing_elem_t [NumTenants-1:0] elem,
     input logic          [NumTenants-1:0] head_stale,
+    input logic          [NumTenants-1:0] head_done,
     input logic          [NumTenants-1:0] head_match,
     input logic          [NumTenants-1:0] want_release,
     input logic          [NumTenants-1:0] want_load,
@@ -125,6 +126,9 @@ module spt_rot_checker
           elem[t].group,
           qbuf_dptr[t]
       );
+    // the ingress never reports a job done while one of its elements is offered
+    a_done_not_offered :
+    assert property (elem_valid[t] && !flush[t] |-> !head_done[t] || !head_match[t]);
     a_buffer_state_known :
     assert property (qbuf_state[t][0] != 2'd3 && qbuf_state[t][1] != 2'd3);
 
@@ -187,6 +191,8 @@ module spt_rot_checker
 
   c_release :
   cover property (vec_valid && vec_entry.kind == VecKindRelease);
+  c_release_done :
+  cover property (gnt_valid && head_done[gnt_tenant] && !elem_valid[gnt_tenant]);
   c_last_use :
   cover property (vec_valid && vec_entry.kind == VecKindVector && vec_entry.slot_last_use);
   c_back_to_back_loads :
@@ -214,6 +220,7 @@ bind spt_rot spt_rot_checker u_spt_rot_checker (
     .elem_valid     (ing_rot_elem_valid_i),
     .elem           (ing_rot_elem_i),
     .head_stale     (head_stale),
+    .head_done      (head_done),
     .head_match     (head_match),
     .want_release   (want_release),
     .want_load      (want_load),

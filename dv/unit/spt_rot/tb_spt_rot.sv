@@ -105,6 +105,7 @@ module tb_spt_rot;
   logic [1:0] ant_rd_beat;
   logic [AntDataW-1:0] ant_rd_data;
   logic [NumTenants-1:0] elem_pop;
+  spt_tag_t [NumTenants-1:0] done_tag;
 
   logic vec_valid;
   spt_tenant_t vec_tenant;
@@ -132,6 +133,7 @@ module tb_spt_rot;
       .rot_ing_ant_rd_beat_o    (ant_rd_beat),
       .ing_rot_ant_rd_data_i    (ant_rd_data),
       .rot_ing_elem_pop_o       (elem_pop),
+      .ing_rot_done_tag_i       (done_tag),
       .rot_sto_vec_valid_o      (vec_valid),
       .rot_sto_vec_tenant_o     (vec_tenant),
       .rot_sto_vec_entry_o      (vec_entry),
@@ -149,7 +151,6 @@ module tb_spt_rot;
   Group q_held[NumTenants][$];
   Element ing_q[NumTenants][$];
   Entry exp_q[NumTenants][$];
-  Entry release_wait[NumTenants][$];
   int next_tag[NumTenants];
   int slot_next[NumTenants];
   int qbuf_wptr[NumTenants];
@@ -376,7 +377,6 @@ module tb_spt_rot;
         e.last_of_group = (i % group == group - 1) || i == elems - 1;
         e.last_of_job = i == elems - 1;
         fill_y(e, n, mix);
-        while (release_wait[t].size() > 0) exp_q[t].push_back(release_wait[t].pop_front());
         exp_q[t].push_back(expect_vector(grp, e));
         push_element(t, e);
         if (e.last_of_group) complete = 1'b1;
@@ -389,7 +389,7 @@ module tb_spt_rot;
         x.tag = tag;
         x.group = g;
         x.n = n;
-        release_wait[t].push_back(x);
+        exp_q[t].push_back(x);
       end
     end
   endtask
@@ -470,6 +470,7 @@ module tb_spt_rot;
       q_wr_en <= 1'b0;
       q_commit <= 1'b0;
       head_shown <= '0;
+      done_tag <= '0;
       vec_pop <= '0;
       ant_rd_data <= '0;
     end else begin
@@ -636,6 +637,7 @@ module tb_spt_rot;
         bit shown;
         shown = ing_q[t].size() > 0 && ing_q[t][0].shown <= cycle;
         head_shown[t] <= shown;
+        done_tag[t] <= spt_tag_t'(ing_q[t].size() > 0 ? ing_q[t][0].tag : next_tag[t]);
         elem[t] <= '0;
         if (ing_q[t].size() > 0) begin
           elem[t].elem.tag         <= spt_tag_t'(ing_q[t][0].tag);
@@ -694,7 +696,6 @@ module tb_spt_rot;
     q_todo[t].delete();
     q_held[t].delete();
     exp_q[t].delete();
-    release_wait[t].delete();
     store_held[t] = 0;
     outstanding[t] = 0;
     start = cycle;
@@ -813,7 +814,6 @@ module tb_spt_rot;
       q_held[t].delete();
       ing_q[t].delete();
       exp_q[t].delete();
-      release_wait[t].delete();
       qbuf_wptr[t]   = 0;
       qbuf_used[t]   = 0;
       slot_next[t]   = 0;
@@ -964,6 +964,11 @@ module tb_spt_rot;
     add_job(3, 3, 60, 24, 60, 3, QModel, YMixed);
     wait_idle(40000, "stale");
 
+    // a job cut inside a group and a job without elements free their buffers with nothing after them
+    add_job(0, 4, 96, 32, 48, 1 << 20, QModel, YMixed);
+    add_job(0, 4, 96, 32, 0, 1 << 20, QModel, YMixed);
+    wait_idle(20000, "cut job with nothing after it");
+
     // extreme codes saturate ybar
     add_job(0, 8, 96, 96, 96, 1, QExtreme, YExtreme);
     add_job(1, 5, 48, 48, 48, 1, QRandom, YMixed);
@@ -1108,10 +1113,6 @@ module tb_spt_rot;
     for (int t = 0; t < NumTenants; t++) begin
       if (qbuf_used[t] != 0) begin
         $display("ERROR tenant %0d still holds %0d Q buffers at the end", t, qbuf_used[t]);
-        errors++;
-      end
-      if (release_wait[t].size() != 0) begin
-        $display("ERROR tenant %0d has a release no element can trigger", t);
         errors++;
       end
     end
