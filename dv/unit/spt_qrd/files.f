@@ -14,6 +14,7 @@ dv/checkers/spt_lvlconst_checker.sv
 dv/checkers/spt_qrd_sqrt_checker.sv
 dv/checkers/spt_qrd_arb_checker.sv
 dv/checkers/spt_qrd_seq_checker.sv
+dv/checkers/spt_qrd_load_checker.sv
 dv/checkers/spt_qrd_checker.sv
 dv/model/spt_model.cpp
 dv/model/spt_model_dpi.cpp
