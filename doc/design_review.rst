@@ -126,3 +126,40 @@ last column names the test or run that covers it, or says that none exists yet.
        tenant running budget-512 elements; the test also reads CTX_HELD every 256 cycles and requires
        that tenant to reach its quota of 32 and never pass it while the enabled idle tenants hold
        none
+
+Abort and flush review
+----------------------
+
+The flush, abort and close paths of the ingress, QR, rotation and store were read for state that a
+tenant reset or an early job close leaves half-updated, so that the next group, element or job of any
+tenant inherits it. Each row is a fault found in the RTL, with the case that shows it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 15
+     - A tenant reset while the QR load reads a channel column leaves the column-norm first flag
+       cleared. The next group loaded, of any tenant, adds its first column to the aborted partial
+       sum, which gives wrong norms, a wrong sorted order and R, and wrong LLRs for a whole job.
+     - high
+     - The load restarts the column sum at every load.
+     - ``unit_spt_qrd`` (flush mid-column) and the assertion that the first read of a load finds a
+       fresh column sum
+   * - 16
+     - Job A's antenna stream is cut inside a group by job B, whose first beat carries TLAST, and B
+       has three channel matrices. A's partial group and its empty last group hold both Q buffers of
+       the tenant, because only a newer element frees a stale buffer. B's matrices wait for a Q
+       buffer, B never closes on the channel stream and the tenant hangs. At 48 elements B closes,
+       but its matrices fill the channel buffer and the next job C hangs.
+     - high
+     - The ingress gives the rotation a done tag per tenant, the tag of its oldest buffered element
+       or its ingest position. A full Q buffer of an older job is stale and is freed with a release
+       entry.
+     - ``top_cut_close``, ``top_cut_close_48``, ``unit_spt_rot`` (a cut job and a job without
+       elements with nothing after them)
