@@ -3,9 +3,12 @@ Design review
 
 The architecture plan was reviewed before any design work against the requirements alone. The
 reviewers worked concrete cases through the plan and reported only faults they could show. A second
-reading of the plan added cases 12 to 14. Case 15 was found later by a top-level test, and case 16,
-a fault of the RTL, by the random reset runs. Each fault below is fixed in the specification or the
-RTL, and the last column names the test or run that covers it, or says that none exists yet.
+reading of the plan added cases 12 to 14. Case 15 was found later by a top-level test. Cases 16 and
+17 are faults of the RTL, found by the random reset runs and by a test of the close rules. The
+flush, abort and close paths of the ingress, QR, rotation and store were then read for further state
+that a tenant reset or an early close leaves half-updated, and that reading found no other fault.
+Each fault below is fixed in the specification or the RTL, and the last column names the test or
+run that covers it, or says that none exists yet.
 
 .. list-table::
    :header-rows: 1
@@ -149,5 +152,18 @@ RTL, and the last column names the test or run that covers it, or says that none
        every LLR of that job differs from the model.
      - high
      - The load restarts the column sum at every job (state StJob).
-     - ``unit_spt_qrd`` (flush mid-column, then a group of another tenant); ``top_reset_random_qr_flush``,
-       in which 23 elements of another tenant's job differed from the model before the fix
+     - ``unit_spt_qrd`` (flush mid-column, then a group of another tenant) and the assertion that the
+       first read of a load finds a fresh column sum; ``top_reset_random_qr_flush``, in which 23
+       elements of another tenant's job differed from the model before the fix
+   * - 17
+     - Job A's antenna stream is cut inside a group by job B, whose first beat carries TLAST, and B
+       has three channel matrices. A's partial group and its empty last group hold both Q buffers of
+       the tenant, because only a newer element frees a stale buffer. B's matrices wait for a Q
+       buffer, B never closes on the channel stream and the tenant hangs. At 48 elements B closes,
+       but its matrices fill the channel buffer and the next job C hangs.
+     - high
+     - The ingress gives the rotation a done tag per tenant, the tag of its oldest buffered element
+       or its ingest position. A full Q buffer of an older job is stale and is freed with a release
+       entry.
+     - ``top_cut_close``, ``top_cut_close_48``, ``unit_spt_rot`` (a cut job and a job without
+       elements with nothing after them)
