@@ -223,15 +223,44 @@ synth:
 STA_UNITS_spt_engine := tse u_tse.* rts u_rts.* llr u_llr.*
 STA_UNITS_spt_top_reduced := csr u_core.u_csr.* desc u_core.u_desc.* ingress u_core.u_ingress.* \
   rstore u_core.u_backend.u_rstore.* sched u_core.u_backend.u_sched.* \
-  egress u_core.u_backend.u_egress.* tse u_tse.* rts u_rts.* llr u_llr.*
+  egress u_core.u_backend.u_egress.* $(STA_ENGINE_UNITS_$(STA_ENGINE))
 STA_UNITS_spt_top_array := $(STA_UNITS_spt_top_reduced) qrd u_core.g_array.u_qrd.* \
   rot u_core.g_array.u_rot.*
 
+# A top is timed against liberty models of the engine (STA_ENGINE=model), because sixteen flat
+# engine netlists need about 16 GB in OpenSTA. STA_ENGINE=netlist links the flat netlists.
+STA_ENGINE ?= model
+STA_MODEL := build/sta/model
+STA_MODEL_TOLERANCE ?= 1.0
+STA_MODEL_LIBS := $(STA_MODEL)/spt_engine_WC.lib $(STA_MODEL)/spt_engine_BC.lib
+STA_ENGINE_UNITS_model := engine *u_engine
+STA_ENGINE_UNITS_netlist := $(STA_UNITS_spt_engine)
+STA_NETLISTS = build/sta/$(DESIGN).v $(if $(IS_TOP),$(if $(filter model,$(STA_ENGINE)),,\
+  $(call syn_netlist,$(ENGINE_WORK),spt_engine,base)))
+STA_MODELS = $(if $(and $(IS_TOP),$(filter model,$(STA_ENGINE))),WC $(STA_MODEL)/spt_engine_WC.lib \
+  BC $(STA_MODEL)/spt_engine_BC.lib)
+STA_ENV = SPT_SDC=$(CURDIR)/syn/constraint.sdc SPT_MODEL_DIR=$(STA_MODEL) \
+  SPT_MODEL_TOLERANCE=$(STA_MODEL_TOLERANCE)
+
+.PHONY: sta-model
+
+# engine models at each corner, each checked against the flat engine netlist at its ports
+sta-model: $(STA_MODEL_LIBS)
+
+$(STA_MODEL)/spt_engine_%.lib: $(call syn_netlist,$(ENGINE_WORK),spt_engine,base)
+	@mkdir -p $(STA_MODEL)
+	$(STA_ENV) SPT_DESIGN=spt_engine SPT_CORNER=$* SPT_NETLISTS=$< sta -exit syn/sta_model.tcl 2>&1 \
+	  | grep -v '^Warning' > $(STA_MODEL)/spt_engine_$*.txt; test $${PIPESTATUS[0]} -eq 0 \
+	  || { rm -f $@; tail -5 $(STA_MODEL)/spt_engine_$*.txt; exit 1; }
+	$(STA_ENV) SPT_DESIGN=spt_engine SPT_CORNER=$* sta -exit syn/sta_model_check.tcl 2>&1 \
+	  | grep -v '^Warning' | tee $(STA_MODEL)/spt_engine_$*_check.txt; test $${PIPESTATUS[0]} -eq 0 \
+	  || { rm -f $@; exit 1; }
+
 # setup at the slow corner and hold at the fast corner of the stitched netlists, with no wires
-sta:
+sta: $(if $(STA_MODELS),$(STA_MODEL_LIBS))
 	@mkdir -p build/sta
 	$(call strip_engine_params,$(call syn_netlist,$(SYN_WORK),$(DESIGN),$(SYN_VARIANT)),build/sta/$(DESIGN).v)
-	SPT_DESIGN=$(DESIGN) SPT_NETLISTS="$(STA_NETLISTS)" SPT_SDC=$(CURDIR)/syn/constraint.sdc \
+	$(STA_ENV) SPT_DESIGN=$(DESIGN) SPT_NETLISTS="$(STA_NETLISTS)" SPT_MODELS="$(STA_MODELS)" \
 	  SPT_UNITS="$(STA_UNITS_$(DESIGN))" sta -exit syn/sta_stitched.tcl 2>&1 | grep -v '^Warning' \
 	  | tee build/sta/$(DESIGN).txt; test $${PIPESTATUS[0]} -eq 0
 	@grep -q '^hold BC worst slack' build/sta/$(DESIGN).txt || { echo "sta: no timing result"; exit 1; }

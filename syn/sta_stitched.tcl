@@ -1,17 +1,11 @@
-set platform $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
 set design $::env(SPT_DESIGN)
 set units $::env(SPT_UNITS)
+source [file dirname [info script]]/sta_libs.tcl
+read_platform {WC BC}
 
-# setup at the slow corner, hold at the fast corner
-define_corners WC BC
-foreach corner {WC BC} process {SS FF} {
-  foreach group {AO_RVT_%s_nldm_211120.lib.gz INVBUF_RVT_%s_nldm_220122.lib.gz
-    OA_RVT_%s_nldm_211120.lib.gz SIMPLE_RVT_%s_nldm_211120.lib.gz SEQ_RVT_%s_nldm_220123.lib} {
-    read_liberty -corner $corner $platform/asap7sc7p5t_[format $group $process]
-  }
-  foreach lib [lsort [glob $platform/fakeregfile_*.lib $platform/fakeram7_*.lib]] {
-    read_liberty -corner $corner $lib
-  }
+# engine timing models, one a corner, in place of the engine netlist
+foreach {corner model} $::env(SPT_MODELS) {
+  read_liberty -corner $corner $model
 }
 
 foreach netlist $::env(SPT_NETLISTS) {
@@ -44,8 +38,22 @@ puts "setup WC total negative slack [format %.1f [total_negative_slack -max -cor
 puts "hold BC worst slack [format %.1f [worst_slack -min -corner BC]] ps"
 puts "hold BC total negative slack [format %.1f [total_negative_slack -min -corner BC]] ps"
 
-# worst slack of the endpoints inside each unit
-puts [format "%-12s %10s %10s %10s" unit cells setup_WC hold_BC]
+# cells, liberty area and worst endpoint slack of each unit
+set areas [dict create]
+proc unit_area {cells} {
+  global areas
+  set total 0.0
+  foreach cell $cells {
+    set ref [get_property $cell ref_name]
+    if {![dict exists $areas $ref]} {
+      dict set areas $ref [get_property [get_property $cell liberty_cell] area]
+    }
+    set total [expr {$total + [dict get $areas $ref]}]
+  }
+  return $total
+}
+
+puts [format "%-12s %10s %12s %10s %10s" unit cells area_um2 setup_WC hold_BC]
 foreach {unit pattern} $units {
   set cells [get_cells -quiet -hierarchical $pattern]
   if {[llength $cells] == 0} {
@@ -54,7 +62,7 @@ foreach {unit pattern} $units {
   }
   set setup [unit_slack $cells max WC]
   set hold [unit_slack $cells min BC]
-  puts [format "%-12s %10d %10s %10s" $unit [llength $cells] $setup $hold]
+  puts [format "%-12s %10d %12.1f %10s %10s" $unit [llength $cells] [unit_area $cells] $setup $hold]
 }
 
 report_checks -path_delay max -corner WC -group_path_count 20 -format end

@@ -1,0 +1,138 @@
+set design $::env(SPT_DESIGN)
+set corner $::env(SPT_CORNER)
+set model_dir $::env(SPT_MODEL_DIR)
+source [file dirname [info script]]/sta_libs.tcl
+read_platform $corner
+
+foreach netlist $::env(SPT_NETLISTS) {
+  read_verilog $netlist
+}
+link_design $design
+read_sdc $::env(SPT_SDC)
+set sta_recovery_removal_checks_enabled 0
+
+set model $model_dir/${design}_$corner.lib
+write_timing_model -scene $corner -library_name ${design}_$corner -cell_name $design $model.raw
+
+# Path objects die with the next search, so each delay is read at once. Paths from an input
+# port are left out of the clock-to-output delay, because the model has arcs of their own.
+proc arrival {point} {
+  return [get_property $point arrival]
+}
+
+proc clocked_delay {port edge delay} {
+  foreach path [find_timing_paths -${edge}_to $port -path_delay $delay -endpoint_path_count 16] {
+    if {![get_property [get_property $path startpoint] is_port]} {
+      return [arrival [lindex [get_property $path points] end]]
+    }
+  }
+  return ""
+}
+
+proc through_delay {input port edge delay} {
+  foreach path [find_timing_paths -from $input -${edge}_to $port -path_delay $delay] {
+    set points [get_property $path points]
+    return [expr {[arrival [lindex $points end]] - [arrival [lindex $points 0]]}]
+  }
+  return ""
+}
+
+# flat slack at every data port
+set table [open $model_dir/${design}_${corner}_ports.txt w]
+foreach port [concat [all_inputs -no_clocks] [all_outputs]] {
+  set name [get_full_name $port]
+  set slack "INF INF"
+
+  # a port with nothing on its net reports its own delay as slack, but has no path
+  set net [get_nets -quiet $name]
+  if {$net ne "" && [llength [get_pins -quiet -of_objects $net]] > 0} {
+    set slack "[get_property $port slack_max] [get_property $port slack_min]"
+  }
+  puts $table "$name $slack"
+}
+close $table
+
+# longest less shortest delay of each output arc of the model, at the fast corner
+set spreads [dict create]
+set raw [open $model.raw]
+set pin ""
+while {$corner eq "BC" && [gets $raw line] >= 0} {
+  if {[regexp {^\s*pin\("([^"]+)"\)} $line -> pin]} {
+  } elseif {[regexp {^\s*related_pin\s*:\s*"([^"]+)"} $line -> related]} {
+  } elseif {[regexp {^\s*timing_type\s*:\s*(\w+)} $line -> type]
+            && $type in {rising_edge combinational}} {
+    set port [get_ports $pin]
+    foreach edge {rise fall} {
+      if {$type eq "rising_edge"} {
+        set longest [clocked_delay $port $edge max]
+        set shortest [clocked_delay $port $edge min]
+      } else {
+        set longest [through_delay [get_ports $related] $port $edge max]
+        set shortest [through_delay [get_ports $related] $port $edge min]
+      }
+      if {$longest ne "" && $shortest ne ""} {
+        dict set spreads $pin $related $edge [expr {$longest - $shortest}]
+      }
+    }
+  }
+}
+close $raw
+
+# The model gives each output only its longest clock-to-output delay, which is optimistic for
+# hold. At the fast corner the delay tables are lowered by the spread so that they give the
+# shortest delay instead, and that model is used for hold checks only.
+set raw [open $model.raw]
+set out [open $model w]
+set pin ""
+set related ""
+set edge ""
+while {[gets $raw line] >= 0} {
+  if {[regexp {^\s*pin\("([^"]+)"\)} $line -> pin]} {
+    set edge ""
+  } elseif {[regexp {^\s*related_pin\s*:\s*"([^"]+)"} $line -> related]} {
+    set edge ""
+  } elseif {[regexp {^\s*cell_(rise|fall)\(} $line -> edge]} {
+  } elseif {[regexp {^\s*(rise|fall)_transition\(} $line]} {
+    set edge ""
+  }
+  if {$edge ne "" && [dict exists $spreads $pin $related $edge]
+      && [regexp {^(\s*values\(")([^"]*)("\);.*)$} $line -> head values tail]} {
+    set spread [dict get $spreads $pin $related $edge]
+    set lowered {}
+    foreach value [split $values ,] {
+      lappend lowered [format %.5f [expr {[string trim $value] - $spread}]]
+    }
+    set line "$head[join $lowered ,]$tail"
+  }
+  puts $out $line
+}
+close $raw
+close $out
+file delete $model.raw
+
+# a wrapper that links the model under the same port names
+set widths [dict create]
+set directions [dict create]
+foreach port [get_ports *] {
+  set name [get_full_name $port]
+  set width 0
+  if {[regexp {^(.*)\[(\d+)\]$} $name -> name bit]} {
+    set width [expr {$bit + 1}]
+  }
+  if {![dict exists $widths $name] || [dict get $widths $name] < $width} {
+    dict set widths $name $width
+  }
+  dict set directions $name [get_property $port direction]
+}
+set wrapper [open $model_dir/${design}_wrapper.v w]
+puts $wrapper "module ${design}_wrapper ([join [dict keys $widths] {, }]);"
+set connections {}
+dict for {name width} $widths {
+  set range [expr {$width > 0 ? "\[[expr {$width - 1}]:0\] " : ""}]
+  puts $wrapper "  [dict get $directions $name] $range$name;"
+  lappend connections ".$name\($name\)"
+}
+puts $wrapper "  $design u_model ([join $connections {, }]);"
+puts $wrapper "endmodule"
+close $wrapper
+puts "model of $design at $corner written to $model"
