@@ -43,7 +43,7 @@ module tb_netlist_reset;
   logic        [NumTenants-1:0] llr_tenant_ready;
   logic        [NumTenants-1:0] irq;
 
-  logic        [          17:0] control;
+  logic        [          15:0] control;
   int unsigned                  errors = 0;
   int unsigned                  checked = 0;
 
@@ -94,9 +94,21 @@ module tb_netlist_reset;
     s_axis_fe_tready,
     fe_tenant_ready,
     m_axis_llr_tvalid,
-    irq,
-    s_axil_bresp
+    irq
   };
+
+  // Response and stream fields are payload, defined only while their valid is high. Each one
+  // is tested alone because Icarus reports a concatenation of known vectors as unknown.
+  function automatic bit payload_unknown();
+    bit axil_unknown;
+    bit llr_unknown;
+    axil_unknown = (s_axil_bvalid === 1'b1 && $isunknown(s_axil_bresp)) ||
+        (s_axil_rvalid === 1'b1 && ($isunknown(s_axil_rdata) || $isunknown(s_axil_rresp)));
+    llr_unknown = $isunknown(m_axis_llr_tdata) || $isunknown(m_axis_llr_tkeep);
+    llr_unknown = llr_unknown || $isunknown(m_axis_llr_tdest) || $isunknown(m_axis_llr_tuser);
+    llr_unknown = llr_unknown || $isunknown(m_axis_llr_tlast);
+    return axil_unknown || (m_axis_llr_tvalid === 1'b1 && llr_unknown);
+  endfunction
 
   task automatic check_control(input string phase, input bit expect_low);
     checked++;
@@ -107,6 +119,9 @@ module tb_netlist_reset;
       errors++;
       if (errors <= 10)
         $display("FAIL %s: control outputs %b not low at %0t", phase, control, $time);
+    end else if (payload_unknown()) begin
+      errors++;
+      if (errors <= 10) $display("FAIL %s: unknown payload under a valid at %0t", phase, $time);
     end
   endtask
 
