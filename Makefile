@@ -219,14 +219,6 @@ synth:
 	$(if $(IS_TOP),$(MAKE) synth DESIGN=spt_engine SYN_WORK=$(ENGINE_WORK) SYN_VARIANT=base SYN_TOP_PARAMS=)
 	$(ORFS_TOP) $(if $(IS_TOP),$(call syn_netlist,$(SYN_WORK),$(DESIGN),$(SYN_VARIANT)),synth)
 
-# endpoint patterns of each unit, for the per-unit slack of the stitched netlist
-STA_UNITS_spt_engine := tse u_tse.* rts u_rts.* llr u_llr.*
-STA_UNITS_spt_top_reduced := csr u_core.u_csr.* desc u_core.u_desc.* ingress u_core.u_ingress.* \
-  rstore u_core.u_backend.u_rstore.* sched u_core.u_backend.u_sched.* \
-  egress u_core.u_backend.u_egress.* $(STA_ENGINE_UNITS_$(STA_ENGINE))
-STA_UNITS_spt_top_array := $(STA_UNITS_spt_top_reduced) qrd u_core.g_array.u_qrd.* \
-  rot u_core.g_array.u_rot.*
-
 # A top is timed against liberty models of the engine (STA_ENGINE=model), because sixteen flat
 # engine netlists need about 16 GB in OpenSTA. STA_ENGINE=netlist links the flat netlists.
 STA_ENGINE ?= model
@@ -234,7 +226,19 @@ STA_MODEL := build/sta/model
 STA_MODEL_TOLERANCE ?= 1.0
 STA_MODEL_LIBS := $(STA_MODEL)/spt_engine_WC.lib $(STA_MODEL)/spt_engine_BC.lib
 STA_ENGINE_UNITS_model := engine *u_engine
-STA_ENGINE_UNITS_netlist := $(STA_UNITS_spt_engine)
+STA_ENGINE_UNITS_netlist := tse u_tse.* rts u_rts.* llr u_llr.*
+
+# endpoint patterns of each unit, for the per-unit slack of the stitched netlist
+STA_UNITS_spt_engine := $(STA_ENGINE_UNITS_netlist)
+STA_UNITS_spt_top_reduced := csr u_core.u_csr.* desc u_core.u_desc.* ingress u_core.u_ingress.* \
+  rstore u_core.u_backend.u_rstore.* sched u_core.u_backend.u_sched.* \
+  egress u_core.u_backend.u_egress.* $(STA_ENGINE_UNITS_$(STA_ENGINE))
+STA_UNITS_spt_top_array := $(STA_UNITS_spt_top_reduced) qrd u_core.g_array.u_qrd.* \
+  rot u_core.g_array.u_rot.*
+
+# output flop of the reset synchronizer, whose unbuffered tree is ideal before placement
+STA_RESET_FLOPS = $(if $(IS_TOP),*u_rst_sync.rst_n_o*)
+
 STA_NETLISTS = build/sta/$(DESIGN).v $(if $(IS_TOP),$(if $(filter model,$(STA_ENGINE)),,\
   $(call syn_netlist,$(ENGINE_WORK),spt_engine,base)))
 STA_MODELS = $(if $(and $(IS_TOP),$(filter model,$(STA_ENGINE))),WC $(STA_MODEL)/spt_engine_WC.lib \
@@ -261,7 +265,7 @@ sta: $(if $(STA_MODELS),$(STA_MODEL_LIBS))
 	@mkdir -p build/sta
 	$(call strip_engine_params,$(call syn_netlist,$(SYN_WORK),$(DESIGN),$(SYN_VARIANT)),build/sta/$(DESIGN).v)
 	$(STA_ENV) SPT_DESIGN=$(DESIGN) SPT_NETLISTS="$(STA_NETLISTS)" SPT_MODELS="$(STA_MODELS)" \
-	  SPT_UNITS="$(STA_UNITS_$(DESIGN))" sta -exit syn/sta_stitched.tcl 2>&1 | grep -v '^Warning' \
+	  SPT_RESET_FLOPS="$(STA_RESET_FLOPS)" SPT_UNITS="$(STA_UNITS_$(DESIGN))" sta -exit syn/sta_stitched.tcl 2>&1 | grep -v '^Warning' \
 	  | tee build/sta/$(DESIGN).txt; test $${PIPESTATUS[0]} -eq 0
 	@grep -q '^hold BC worst slack' build/sta/$(DESIGN).txt || { echo "sta: no timing result"; exit 1; }
 

@@ -17,6 +17,37 @@ read_sdc $::env(SPT_SDC)
 # the reset tree is unbuffered before placement, so only data pins are timed
 set sta_recovery_removal_checks_enabled 0
 
+# The synchronized reset drives several thousand pins from one cell until the layout flow
+# buffers it, which puts hundreds of nanoseconds on the paths that it gates. Its tree is made
+# ideal here (no delay and no slew through its buffers and inverters), as the clock is.
+proc ideal_tree {driver} {
+  foreach corner {WC BC} {
+    set_assigned_transition -scene $corner 0 $driver
+  }
+  set net [get_nets -of_objects $driver]
+  foreach load [get_pins -quiet -of_objects $net -filter "direction == input"] {
+    set cell [get_cells -of_objects $load]
+    if {[regexp {^(BUF|INV)x} [get_property $cell ref_name]]} {
+      set output [get_pins -of_objects $cell -filter "direction == output"]
+      foreach corner {WC BC} {
+        set_assigned_delay -scene $corner -cell -from $load -to $output 0
+      }
+      ideal_tree $output
+    }
+  }
+}
+
+foreach pattern $::env(SPT_RESET_FLOPS) {
+  set flops [get_cells -quiet -hierarchical $pattern]
+  if {[llength $flops] == 0} {
+    puts "no reset synchronizer flop matches $pattern"
+    exit 1
+  }
+  foreach flop $flops {
+    ideal_tree [get_pins -of_objects $flop -filter "direction == output"]
+  }
+}
+
 # path objects die with the next search, so each slack is read at once
 proc unit_slack {cells delay corner} {
   set worst ""

@@ -8,6 +8,7 @@ module tb_netlist_reset;
   localparam int unsigned CheckCycles = 256;
   localparam int unsigned ReadLimit = 64;
   localparam logic [AxilDataW-1:0] IdValue = 32'h5350_544D;
+  localparam int unsigned ControlW = 7 + 2 * NumTenants;
 
   logic                         clk = 1'b0;
   logic                         rst_n;
@@ -43,7 +44,7 @@ module tb_netlist_reset;
   logic        [NumTenants-1:0] llr_tenant_ready;
   logic        [NumTenants-1:0] irq;
 
-  logic        [          15:0] control;
+  logic        [  ControlW-1:0] control;
   int unsigned                  errors = 0;
   int unsigned                  checked = 0;
 
