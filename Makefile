@@ -209,8 +209,6 @@ syn_netlist = $(1)/results/asap7/$(2)/$(3)/1_2_yosys.v
 IS_TOP := $(filter $(DESIGN),$(SYN_TOPS))
 STA_NETLISTS = build/sta/$(DESIGN).v $(if $(IS_TOP),$(call syn_netlist,$(ENGINE_WORK),spt_engine,base))
 
-# the top netlist is copied next to the engine netlist that is linked under it
-strip_engine_params = cp $(1) $(2)
 ORFS_TOP = $(ORFS) FLOW_VARIANT=$(SYN_VARIANT) $(if $(IS_TOP),SYNTH_BLACKBOXES=spt_engine) \
   $(if $(SYN_TOP_PARAMS),VERILOG_TOP_PARAMS="$(SYN_TOP_PARAMS)")
 
@@ -263,7 +261,7 @@ $(STA_MODEL)/spt_engine_%.lib: $(call syn_netlist,$(ENGINE_WORK),spt_engine,base
 # setup at the slow corner and hold at the fast corner of the stitched netlists, with no wires
 sta: $(if $(STA_MODELS),$(STA_MODEL_LIBS))
 	@mkdir -p build/sta
-	$(call strip_engine_params,$(call syn_netlist,$(SYN_WORK),$(DESIGN),$(SYN_VARIANT)),build/sta/$(DESIGN).v)
+	cp $(call syn_netlist,$(SYN_WORK),$(DESIGN),$(SYN_VARIANT)) build/sta/$(DESIGN).v
 	$(STA_ENV) SPT_DESIGN=$(DESIGN) SPT_NETLISTS="$(STA_NETLISTS)" SPT_MODELS="$(STA_MODELS)" \
 	  SPT_RESET_FLOPS="$(STA_RESET_FLOPS)" SPT_UNITS="$(STA_UNITS_$(DESIGN))" sta -exit syn/sta_stitched.tcl 2>&1 | grep -v '^Warning' \
 	  | tee build/sta/$(DESIGN).txt; test $${PIPESTATUS[0]} -eq 0
@@ -279,6 +277,8 @@ NETSIM_TEST ?= --test=random --tenants=1 --layers=4 --qam=16 --elems=64 --group=
 CELL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 CELL_MODELS = $(wildcard $(CELL_DIR)/*RVT*.v) $(CELL_DIR)/empty.v
 MACRO_MODELS := $(wildcard dv/netlist/fakeregfile_*.v)
+# NETSIM_TOP can name a changed copy of the top netlist, to show that the reset check fails on it
+NETSIM_TOP ?= $(call syn_netlist,$(SYN_WORK),spt_top_reduced,$(NETSIM_VARIANT))
 NETSIM_NETLISTS = $(NETSIM)/spt_top_reduced.v $(call syn_netlist,$(ENGINE_WORK),spt_engine,base)
 
 .PHONY: netsim netsim-synth netsim-macros netsim-harness netsim-reset
@@ -290,7 +290,7 @@ netsim-synth:
 
 netsim-macros:
 	@mkdir -p $(NETSIM)
-	$(call strip_engine_params,$(call syn_netlist,$(SYN_WORK),spt_top_reduced,$(NETSIM_VARIANT)),$(NETSIM)/spt_top_reduced.v)
+	cp $(NETSIM_TOP) $(NETSIM)/spt_top_reduced.v
 	python3 dv/netlist/check_macros.py --platform $(FLOW_HOME)/platforms/asap7 $(MACRO_MODELS)
 
 # one top-level test of the harness against the model
