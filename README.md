@@ -58,7 +58,8 @@ make accuracy              # bit-exact model against exhaustive max-log, 20,000 
 make synth DESIGN=spt_tse  # OpenROAD flow synthesis of one unit on ASAP7, outside CI
 make sta DESIGN=spt_tse    # setup at the slow corner and hold at the fast corner, outside CI
 make synth DESIGN=spt_top_array  # spt_engine once, then the top around it as a black box
-make sta DESIGN=spt_top_array    # timing of the top netlist stitched with the engine netlist
+make sta-model             # liberty models of the engine netlist, checked at its ports
+make sta DESIGN=spt_top_array    # timing of the top netlist with the engine models
 make netsim-synth          # the reduced build at NETSIM_ENGINES engines (default 1)
 make netsim                # one harness test and a reset from X on that netlist, outside CI
 make pnr DESIGN=spt_desc   # OpenROAD flow through routing of one unit, outside CI
@@ -113,7 +114,10 @@ issues), so its closing counts are not given here.
 | Rotation interval, n = 1 to 8 layers | one element every 4 cycles at 4 layers, every 8 at 8 | max(4, n) cycles at every n | `make unit UNIT=spt_rot` |
 | QR share by compute cycles, 4-layer and 8-layer tenant, weights 1:1 and 1:3 | within 5 % of the weighted share | 0.503 and 0.251 for the 4-layer tenant | `unit_spt_qrd_share` in `make test VARIANT=array` |
 | Engine expansions a cycle with all eight contexts held | none stated | 0.83 | `make unit UNIT=spt_engine` |
-| `spt_engine` timing, synthesized netlist without wires, setup at the slow corner (ASAP7 RVT SS) and hold at the fast corner (RVT FF) | no negative slack at 384 MHz | setup met, worst slack +261.8 ps; hold fails by 1.9 ps at one macro write pin (see known issues) | `make synth DESIGN=spt_engine` then `make sta DESIGN=spt_engine` |
+| `spt_engine` timing, synthesized netlist without wires, setup at the slow corner (ASAP7 RVT SS) and hold at the fast corner (RVT FF) | no negative slack at 384 MHz | setup met, worst slack +219.6 ps; hold fails by 1.9 ps at one macro write pin (see known issues) | `make synth DESIGN=spt_engine` then `make sta DESIGN=spt_engine` |
+| `spt_top_reduced` timing, the same, with liberty models of its 16 engines | no negative slack at 384 MHz | setup fails by 1849.1 ps in `spt_egress` (see known issues); hold met, worst slack +19.2 ps | `make sta DESIGN=spt_top_reduced` |
+| `spt_top_array` timing, the same | no negative slack at 384 MHz | not measured, no netlist (see known issues) | `make sta DESIGN=spt_top_array` |
+| Synthesized `spt_top_reduced` at one engine, started from X in Icarus | every control output known after reset | known in all 256 cycles after reset, low in reset, ID read correct | `make netsim-reset` |
 | Line and branch-arm coverage of `rtl/` over both builds' top-level tests | at least 90 %, every test-plan cover point hit | lines 99.6 %, branch arms 97.9 %, 42 of 42 cover points | `make coverage-merge` after the lists in `.ci/run` |
 | Full-size elaboration, flattened with 16 engines | no latch, loop, undriven or multiply driven net | passes; `spt_top_array` 136 s of CPU time and 4.3 GB peak, `spt_top_reduced` 106 s and 4.0 GB | `make elab` |
 | Mutants (30 one-line faults) | every one killed, proved equivalent or waived (at most two) | 29 killed, 1 proved equivalent by eqy, none waived | `make mutants` |
@@ -121,41 +125,86 @@ issues), so its closing counts are not given here.
 ### Synthesis
 
 The full-size design is synthesized hierarchically. `spt_engine` is synthesized once as its own
-netlist, each top is synthesized around it as a black box (`SYNTH_BLACKBOXES=spt_engine`), and
-`make sta` links the engine netlist under the sixteen engine instances of the top netlist. The
-script `syn/sta_stitched.tcl` checks setup with the RVT SS libraries and hold with the RVT FF
-libraries, with the separate minimum and maximum port delays of `syn/constraint.sdc`, and reports
-the worst slack of the endpoints in each unit. Recovery and removal checks are off because the
-reset tree is not buffered before placement. `ENGINE_WORK` names the folder of the engine netlist
-when it differs from `SYN_WORK`.
+netlist, and each top is synthesized around it as a black box (`SYNTH_BLACKBOXES=spt_engine`). A
+top's run stops at its netlist. `ENGINE_WORK` names the folder of the engine netlist when it differs
+from `SYN_WORK`, for example
+`make synth DESIGN=spt_top_array SYN_WORK=build/syn_array ENGINE_WORK=build/syn_engine`.
 
 Cells and area are from the synthesis statistics of each run and include the register-file macros
-at their liberty area. Run times were taken on a shared 8-core machine under a load average near 35,
-so they are far above those of an idle machine.
+at their liberty area. A top's figures leave out its sixteen engines. Run times were taken on a
+shared 8-core machine under a load average between 12 and 28, so they are far above those of an
+idle machine.
 
 | Run | Cells | Area (um^2) | Macros | Run time | Peak memory | Command |
 | --- | --- | --- | --- | --- | --- | --- |
-| `spt_top_reduced` without its engines | 155,574 | 56,866 | 304 | 110 min | 0.99 GB | `make synth DESIGN=spt_top_reduced` |
-| `spt_engine` (one of 16) | 237,278 | 36,721 | 79 | 45 min | 1.2 GB | `make synth DESIGN=spt_engine` |
+| `spt_engine` (one of 16) | 235,431 | 36,544 | 79 | 54 min | 1.11 GB | `make synth DESIGN=spt_engine` |
+| `spt_top_reduced` without its engines | 156,289 | 56,919 | 304 | 28 min | 0.97 GB | `make synth DESIGN=spt_top_reduced` |
+| `spt_top_array` without its engines | not finished | | | over 110 min | over 4.7 GB | `make synth DESIGN=spt_top_array` |
+| `spt_top_reduced` at one engine, without it | 146,365 | 55,917 | 304 | 26 min | 0.88 GB | `make netsim-synth` |
 | `spt_egress` | 27,589 | 23,373 | 96 | 28 min | 0.21 GB | `make synth DESIGN=spt_egress` |
 | `spt_desc` | 14,583 | 6,298 | 56 | 2.3 min | 0.19 GB | `make synth DESIGN=spt_desc` |
 | `spt_csr` | 13,797 | 1,913 | 0 | 3.5 min | 0.19 GB | `make synth DESIGN=spt_csr` |
 | `spt_sched` | 13,455 | 1,665 | 0 | 2.8 min | 0.24 GB | `make synth DESIGN=spt_sched` |
 
-Sixteen engines come to about 3.74 million cells and 581,000 um^2, so the reduced build is about
-3.89 million cells and 638,000 um^2 in all.
+Sixteen engines come to about 3.77 million cells and 585,000 um^2, so the reduced build is about
+3.92 million cells and 642,000 um^2 in all.
 
-The engine netlist alone, timed with the SDC's port delays on the engine ports, needs 1.1 GB in
-OpenSTA. Its results at 384 MHz are below. The netlist was made before the constrained-search start
-of `spt_rts` asked for its RAM read in the pick cycle, a change that only adds a state to the
-condition of the registered read request.
+### Timing
 
-| Unit in `spt_engine` | Setup worst slack, slow corner | Hold worst slack, fast corner | Command |
-| --- | --- | --- | --- |
-| `spt_tse` | +261.8 ps | -1.9 ps | `make sta DESIGN=spt_engine` |
-| `spt_rts` | +300.3 ps | +19.1 ps | the same |
-| `spt_llr` | +381.1 ps | +48.7 ps | the same |
-| whole engine | +261.8 ps | -1.9 ps (total -2.7 ps) | the same |
+`make sta DESIGN=<design>` times a netlist without wires at 384 MHz with `syn/sta_stitched.tcl`:
+setup with the RVT SS libraries (WC), hold with the RVT FF libraries (BC), and the separate minimum
+and maximum port delays of `syn/constraint.sdc`. It reports the worst slack of the endpoints in each
+unit. The netlist has no buffering yet, so two rules apply before placement. Recovery and removal
+checks are off, and the tree of the synchronized reset (`u_rst_sync`) is ideal, with no delay or
+slew through its buffers and inverters, as the clock is. That reset drives about 5,800 pins from one
+inverter in the top, which alone puts 770 ns on the paths that it gates, such as `s_axil_wready`.
+The layout flow buffers both and times them after placement.
+
+A top is linked against a liberty model of the engine at each corner (`STA_ENGINE=model`, the
+default), because sixteen flat engine netlists would need about 16 GB in OpenSTA (one needs 1.1 GB). `make sta-model`
+writes the models from the engine netlist with OpenSTA's `write_timing_model`
+(`syn/sta_model.tcl`) and checks each one against the flat engine netlist at every port
+(`syn/sta_model_check.tcl`). The target fails unless the model gives the flat netlist's setup slack
+at WC and hold slack at BC within 1 ps at every port. The extracted model carries only the longest
+clock-to-output delay of each output, so the BC model has its output delay tables lowered to the
+shortest path and is used for hold checks only. The models do not cover the following:
+
+- paths inside the engine, which `make sta DESIGN=spt_engine` times on the flat netlist
+- the slew at the engine inputs, because the model's setup and hold constraints are taken at an
+  ideal input slew
+- setup at the fast corner, which is not reported
+
+`STA_ENGINE=netlist` links the sixteen flat engine netlists instead. That analysis was not run.
+
+The tables give the worst endpoint slack of each unit. The combinational cells of a flattened
+netlist lose their unit's name, so the cells and area counted for a unit are its registers and
+macros only. Whole units are sized by the per-unit runs above and in the layout table.
+
+| Unit in `spt_engine` | Registers and macros | Their area (um^2) | Setup WC | Hold BC |
+| --- | --- | --- | --- | --- |
+| `spt_tse` | 15,767 | 8,245 | +219.6 ps | -1.9 ps |
+| `spt_rts` | 4,322 | 5,867 | +273.4 ps | +18.4 ps |
+| `spt_llr` | 3,039 | 1,108 | +392.1 ps | +48.7 ps |
+| whole engine | 235,431 (all cells) | 36,544 | +219.6 ps | -1.9 ps (total -2.9 ps) |
+
+The engine figures are from `make sta DESIGN=spt_engine`, which took 1 min and 1.13 GB. The model
+check passed at all 672 ports with a largest difference of 0.00 ps at both corners
+(`make sta-model`, 2.4 min and 0.84 GB).
+
+| Unit in `spt_top_reduced` | Registers and macros | Their area (um^2) | Setup WC | Hold BC |
+| --- | --- | --- | --- | --- |
+| `spt_csr` | 2,192 | 826 | +1297.8 ps | +36.9 ps |
+| `spt_desc` | 1,302 | 5,080 | +832.8 ps | +19.2 ps |
+| `spt_ingress` | 7,916 | 4,049 | +249.8 ps | +30.0 ps |
+| `spt_rstore` | 3,259 | 12,512 | +155.0 ps | +19.3 ps |
+| `spt_sched` | 1,035 | 391 | +951.6 ps | +30.9 ps |
+| `spt_egress` | 2,399 | 21,105 | -1849.1 ps | +49.0 ps |
+| 16 engine models, at their ports | 16 | 585,035 | +1129.9 ps | +76.7 ps |
+| whole top | | | -1849.1 ps (total -625,511.7 ps) | +19.2 ps |
+
+These figures are from `make sta DESIGN=spt_top_reduced`, which took 41 s and 0.87 GB. Every
+failing endpoint is in `spt_egress` (see known issues). The array build has no netlist yet, so
+`spt_qrd` and `spt_rot` have not been timed.
 
 ### Netlist simulation
 
@@ -165,8 +214,19 @@ netlist. `make netsim` first checks that the behavioural models of the `fakeregf
 the stitched netlist and the platform's RVT cell models (`*RVT*.v` and `empty.v`) and runs one
 top-level test against the model (`NETSIM_TEST`), and runs `dv/netlist/tb_netlist_reset.sv` in
 Icarus. That bench starts every flop at X, holds `rst_n` low for 16 cycles, and fails on any X or Z
-on a ready, valid, `irq` or tenant-ready output, or on one that is not low in reset. After 256
-checked cycles it reads the ID register and compares it with the specification's value.
+on a ready, valid, `irq` or tenant-ready output, or on one that is not low in reset. Response and
+stream fields are payload and are checked only while their valid is high. After 256 checked cycles
+the bench reads the ID register and compares it with the specification's value. The bench sees only
+the outputs, so a flop without reset that loads a known value at the first clock edge in reset is not
+caught. A copy with the reset of the register-port state flop `state_q[1]` of `spt_csr` tied off
+still passes, while the copy in the table below fails.
+
+| Check | Result | Run time | Peak memory | Command |
+| --- | --- | --- | --- | --- |
+| Macro models against the LEF and liberty views | 3 of 3 match | | | `make netsim-macros` |
+| Reset from X in Icarus, one engine | passes, 275 cycles checked | 2.9 min | 4.3 GB | `make netsim-reset` |
+| The same on a copy of the netlist in which the `tenant_en_q[0]` flop of `spt_csr` has its reset tied off | fails, X on `fe_tenant_ready[0]` in all 256 cycles after reset | 3.1 min | 4.3 GB | `make netsim-reset NETSIM=<folder> NETSIM_TOP=<copy>` |
+| Harness test on the netlist | not finished, Verilator stopped after 33 min in its passes | over 33 min | over 4.0 GB | `make netsim-harness` |
 
 `make formal` proves at two tenants and without a bound that the scheduler keeps the share bound of
 the interface specification, with its deficit accounting and one-quantum cap (k-induction, smtbmc
@@ -211,11 +271,10 @@ runner reads. Targets missed and checks not run are listed here.
 | `top_frontend_share` | Fails (0.83 of half the front-end cycles for the 8-layer tenant, needs 0.95). At its load the load bus, not the front end, limits the rate, so the run cannot show the front-end share. `unit_spt_qrd_share` and `unit_spt_rot` show it at each unit. |
 | Layout | No unit has finished `make pnr`. `spt_csr` reached detailed routing and was stopped in its repair iterations to free the machine for CI, `spt_sched` was stopped in detailed routing for the same reason, and `spt_llr` (whole, with `CORE_UTILIZATION=18` because its 5,122 pins did not fit the perimeter at 40 %) was in detailed routing with no violations at 20 % when this was written. `spt_desc` was stopped in macro placement. An earlier run of `spt_desc` routed every net with no router DRC violation and met setup at the slow corner (worst slack +553 ps), but two hold endpoints failed at the fast corner, worst -0.98 ps. `syn/config.mk` now sets a hold repair margin of 20 ps for them, which no finished run has yet shown to work. The other units and the full design have not been laid out. |
 | Units past the layout size | `spt_tse` (154,718 cells after synthesis), `spt_rts` (70,231) and the array build's `spt_ingress` (66,167) have no parameter of their own that reduces contexts, lanes or buffers, because those sizes are package constants, so `make pnr` fails them. Laying them out needs reduced sizes of their own or a layout of each of their parts. `spt_qrd` and `spt_rot` have not been synthesized alone, so their size is not known. |
-| Full-size synthesis | `spt_top_array` has no netlist. Its first run was killed by the out-of-memory killer at 4.9 GB after 12 minutes in the coarse optimization passes, and two later runs were stopped to free memory for other work on the shared machine, the last one in the coarse optimization passes after 23 minutes. The `spt_top_reduced` netlist around the engine black box is written (155,574 cells without its engines). The flow's database step after a top's netlist failed because OpenSTA could not parse the engine parameter on the black box. That parameter has since been removed from `spt_engine`, but `make synth` of a top still stops at the netlist, and the database step has not been tried again. Per-unit runs of `spt_rstore`, `spt_ingress`, `spt_qrd`, `spt_rot` and `spt_rts` were started for sizing and stopped or not made. |
-| Full-size timing | `make sta` of the stitched netlists has not been run for either build. The engine alone needs 1.1 GB in OpenSTA, so a stitched top needs roughly 16 GB, which the shared machine did not have free. |
-| `spt_rts` netlist | The engine netlist timed by `make sta DESIGN=spt_engine` (setup met in `spt_rts` by +300.3 ps, where the lambda RAM read address failed by 1170.5 ps before its read request was registered per group of 13 macros) predates the last change to `spt_rts`, which asks for the start read in the pick cycle. That change has not been synthesized. It adds one state to the condition of a registered read request whose inputs had +1908.8 ps of slack. |
-| `spt_tse` hold | Fails at the fast corner by 1.9 ps at the write port of a `fakeregfile_128x64` macro of the leaf list (`u_path_ram`), whose hold time is 50 ps. Hold buffering in the layout flow is expected to fix it. |
-| Netlist simulation | `make netsim-synth` and `make netsim` are written, but the netlist has not been run through the harness test or the reset from X in Icarus. The harness runs the netlist in Verilator because Verilator 5.052 accepts the platform's UDP cell models. |
+| Full-size synthesis | The `spt_engine` and `spt_top_reduced` netlists are written, the top around the engine black box (see Synthesis). `make synth` of a top stops at the netlist, and the flow's database step after it has not been tried. Per-unit runs of `spt_rstore`, `spt_ingress`, `spt_qrd`, `spt_rot` and `spt_rts` were started for sizing and stopped or not made. The `spt_top_array` run was still in technology mapping (ABC) 110 min after its start, at 4.7 GB, when these figures were written, so the array build has no netlist and no timing. |
+| Full-size timing | Setup fails at the slow corner in `spt_egress` of the reduced build, worst -1849.1 ps (total -625,511.7 ps over 385 endpoints). The failing endpoints are the read address pins (`raddr_in`) of the 64 `fakeregfile_128x64` macros of `u_data_ram` and one `u_out.rd_beat_q` flop. The worst path starts at `u_csr.flush_q[2]` and goes through the egress read selection (about 20 cells, 968 ps) to an AO21x1 that drives 33 pins (160 fF, 1045 ps), an OA211x2 (309 ps) and an AO21x1 that drives all 64 macros (320 fF, 2081 ps). Another path starts at the `llr_tenant_ready[0]` input and reaches the same macros through a NAND2x1 (2063 ps), and the `rd_beat_q` path starts at `u_out.fifo_count_q[1]` and passes a NOR2x1 that drives 65 pins (2049 ps). Most of each path is a net to the macro pins that no cell of the netlist buffers yet, so registering the read address per group of macros, as `spt_rts` does for its lambda RAM, is the expected fix. `spt_egress` was not changed here. The flat stitched analysis of a top with 16 engine netlists was not run because it needs about 16 GB. |
+| `spt_tse` hold | Fails at the fast corner by 1.9 ps at `waddr_in[5]` and 1.0 ps at `waddr_in[6]` of the `fakeregfile_128x64` macro of the leaf list (`u_path_ram`), whose hold time is 50 ps (total -2.9 ps, `make sta DESIGN=spt_engine`). The netlist has no wires, so this is left to the hold repair of the layout flow. |
+| Netlist simulation | The reset from X passes in Icarus (see Netlist simulation), but the harness test has not run on the netlist. `make netsim-harness` built the one-engine reduced netlist (about 382,000 cells with the engine) in Verilator 5.052, which spent 33 min in its passes at 4.0 GB without writing any C++ and was stopped when the shared machine ran short of memory. It read the platform's UDP cell models without an error. The run must be repeated when more memory is free. |
 | CI time | Not shown within half an hour. The last `.ci/run` ran in a fresh clone with an empty HOME on an 8-core machine whose load average stayed between 10 and 25 from other runs. Its phases, side by side from the start of lint: `make lint` 429 s, `make elab` 736 s, `make formal` 569 s, the array list 1,731 s and the reduced list 1,612 s (both harnesses built with coverage in about 16 minutes, 938 s for the array build), then the coverage merge. The mutants start once the build lines of both lists are done and had not finished 35 minutes after the start, so the run was over half an hour. That run predates the last two commits, so it counted the three newly listed known issues as failures and failed the coverage merge on three exclusions at moved lines; the merge report with the corrected exclusions passes on the same data (lines 99.6 %, branch arms 97.9 %, 42 of 42 cover points). |
 | Coverage | Only line and branch-arm coverage is collected, not toggle or expression coverage. The four-beat output element, the full output FIFO, a tenant's eight R slots in use and its 256 reorder entries in use are test-plan cover points (`c_output_four_beats`, `c_output_fifo_full`, `c_r_slots_full`, `c_reorder_full`) and were hit in the last `.ci/run`. |
 | New tests that fail | `top_isolation_budget` (array build): share and latency are met, but after the stalled hog's tenant reset one element of the hog (tag 0) leaves the output that the model does not predict, while the reduced build passes the same run. Until its cause is found this is treated as possible data corruption at a tenant reset. `top_tenant_reconfig` and `top_reduced_tenant_reconfig`: every LLR matches the model, but the reconfigured tenant got 0.924 and 0.878 of its new weighted share in the first 25,000-cycle window after its reset (needs 0.95). `top_reduced_limits_long`: the harness reports front-end ready bits high while the tenants are disabled, before the run starts. Each is in `dv/tests/known_issues.list`. |
