@@ -539,6 +539,21 @@ before that, even in the cycle before, is already in the output path and is sent
 taken while the flush bit is high raises no sent event, so that element is neither counted nor
 reported to the descriptor queue.
 
+The reorder data RAM is split by tenant into four RAMs of 1,024 x 128 bits (16 macros each). Each
+of them has its own read-request register, and the meta RAM has one, so the read selection ends at
+flops and no address bit drives more than 16 macros. Read data is returned two cycles after the
+request. To keep the beats of an element back to back, the first two beats of every complete head
+are read ahead into registers of its tenant. When an element is picked, its first beat is loaded
+into the output register and its second beat waits in the prefetch register, while beats 2 and 3
+are read in the pick cycle and the cycle after. The two-entry beat FIFO holds beats 2 and 3 while
+TREADY is low, so it needs no room check. The second beat of a tenant's next head is not read
+while the tenant's held second beat is still waiting.
+
+The read-ahead adds latency. A head can be picked at the earliest four cycles after its done flag
+is set, two cycles later than with one read, and every head takes two reads, even one of a single
+beat. With one tenant alone, the output takes an element at most every 5 cycles, or every 6 cycles
+for elements of four beats. The throughput target needs one element every 8 cycles.
+
 Timing contracts
 ----------------
 

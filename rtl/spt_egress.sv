@@ -39,33 +39,45 @@ module spt_egress
   localparam int unsigned IndexW = $clog2(RobEntries);
   localparam int unsigned ElemAddrW = TenantW + IndexW;
   localparam int unsigned BeatAddrW = ElemAddrW + BeatW;
+  localparam int unsigned GroupAddrW = IndexW + BeatW;
 
-  logic                                          grant_valid;
-  spt_tenant_t                                   grant_tenant;
-  logic                                          wr_valid;
-  spt_result_beat_t                              wr_beat;
-  logic                                          wr_live;
-  logic             [    IndexW-1:0]             wr_index;
-  egr_meta_t                                     wr_meta;
+  logic                                              grant_valid;
+  spt_tenant_t                                       grant_tenant;
+  logic                                              wr_valid;
+  spt_result_beat_t                                  wr_beat;
+  logic                                              wr_live;
+  logic             [    IndexW-1:0]                 wr_index;
+  egr_meta_t                                         wr_meta;
 
-  logic             [NumTenants-1:0][IndexW-1:0] head;
-  logic             [NumTenants-1:0]             head_done;
-  logic                                          retire;
-  spt_tenant_t                                   retire_tenant;
+  logic             [NumTenants-1:0][    IndexW-1:0] head;
+  logic             [NumTenants-1:0]                 head_done;
+  logic                                              retire;
+  spt_tenant_t                                       retire_tenant;
 
-  logic                                          data_rd_en;
-  logic             [ BeatAddrW-1:0]             data_rd_addr;
-  logic             [  LlrDataW-1:0]             data_rd_data;
-  logic                                          meta_rd_en;
-  logic             [ ElemAddrW-1:0]             meta_rd_addr;
-  egr_meta_t                                     meta_rd_data;
+  logic                                              data_rd_en;
+  logic             [ BeatAddrW-1:0]                 data_rd_addr;
+  spt_tenant_t                                       data_rd_group;
+  logic             [  LlrDataW-1:0]                 data_rd_data;
+  logic                                              meta_rd_en;
+  logic             [ ElemAddrW-1:0]                 meta_rd_addr;
+  egr_meta_t                                         meta_rd_data;
 
-  logic                                          sent_valid;
-  spt_tenant_t                                   sent_tenant;
-  spt_tag_t                                      sent_tag;
-  logic                                          sent_exhausted;
-  logic             [NumTenants-1:0]             out_busy;
-  logic             [NumTenants-1:0]             flush_done_q;
+  // registered read requests
+  logic             [NumTenants-1:0]                 data_ren_b;
+  logic             [NumTenants-1:0][GroupAddrW-1:0] data_raddr_b;
+  logic             [NumTenants-1:0]                 data_wen;
+  logic             [NumTenants-1:0][  LlrDataW-1:0] data_group_rdata;
+  spt_tenant_t                                       data_rd_group_b;
+  spt_tenant_t                                       data_rd_group_c;
+  logic                                              meta_ren_b;
+  logic             [ ElemAddrW-1:0]                 meta_raddr_b;
+
+  logic                                              sent_valid;
+  spt_tenant_t                                       sent_tenant;
+  spt_tag_t                                          sent_tag;
+  logic                                              sent_exhausted;
+  logic             [NumTenants-1:0]                 out_busy;
+  logic             [NumTenants-1:0]                 flush_done_q;
 
   // result arbiter
   spt_egress_arb #(
@@ -94,18 +106,61 @@ module spt_egress
     wr_meta.exhausted   = wr_beat.exhausted;
   end
 
-  spt_ram_1r1w #(
-      .Depth(NumTenants * RobEntries * RobBeats),
-      .Width(LlrDataW)
-  ) u_data_ram (
-      .clk    (clk),
-      .wen_i  (wr_live),
-      .waddr_i({wr_beat.tenant, wr_index, wr_beat.beat}),
-      .wdata_i(wr_beat.data),
-      .ren_i  (data_rd_en),
-      .raddr_i(data_rd_addr),
-      .rdata_o(data_rd_data)
-  );
+  // The read request is registered once per tenant group of 16 data macros and once for the meta
+  // macros, so that the egress read selection ends at flops. The group copies carry keep so that
+  // synthesis does not merge them. Read data returns two cycles after the request.
+  for (genvar group = 0; group < NumTenants; group++) begin : gen_data_group
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        data_ren_b[group]   <= 1'b0;
+        data_raddr_b[group] <= '0;
+      end else begin
+        data_ren_b[group] <= data_rd_en && data_rd_group == spt_tenant_t'(group);
+        if (data_rd_en && data_rd_group == spt_tenant_t'(group)) begin
+          data_raddr_b[group] <= data_rd_addr[GroupAddrW-1:0];
+        end
+      end
+    end
+
+    assign data_wen[group] = wr_live && wr_beat.tenant == spt_tenant_t'(group);
+
+    spt_ram_1r1w #(
+        .Depth(RobEntries * RobBeats),
+        .Width(LlrDataW)
+    ) u_data_ram (
+        .clk    (clk),
+        .wen_i  (data_wen[group]),
+        .waddr_i({wr_index, wr_beat.beat}),
+        .wdata_i(wr_beat.data),
+        .ren_i  (data_ren_b[group]),
+        .raddr_i(data_raddr_b[group]),
+        .rdata_o(data_group_rdata[group])
+    );
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      data_rd_group_b <= '0;
+      data_rd_group_c <= '0;
+      meta_ren_b      <= 1'b0;
+      meta_raddr_b    <= '0;
+    end else begin
+      if (data_rd_en) begin
+        data_rd_group_b <= data_rd_group;
+      end
+      if (|data_ren_b) begin
+        data_rd_group_c <= data_rd_group_b;
+      end
+      meta_ren_b <= meta_rd_en;
+      if (meta_rd_en) begin
+        meta_raddr_b <= meta_rd_addr;
+      end
+    end
+  end
+
+  assign data_rd_group = data_rd_addr[BeatAddrW-1-:TenantW];
+  assign data_rd_data  = data_group_rdata[data_rd_group_c];
 
   spt_ram_1r1w #(
       .Depth(NumTenants * RobEntries),
@@ -115,8 +170,8 @@ module spt_egress
       .wen_i  (wr_live && wr_beat.last),
       .waddr_i({wr_beat.tenant, wr_index}),
       .wdata_i(wr_meta),
-      .ren_i  (meta_rd_en),
-      .raddr_i(meta_rd_addr),
+      .ren_i  (meta_ren_b),
+      .raddr_i(meta_raddr_b),
       .rdata_o(meta_rd_data)
   );
 

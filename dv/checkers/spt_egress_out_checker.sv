@@ -18,7 +18,13 @@ module spt_egress_out_checker
     input logic                                          fifo_push,
     input logic                                          fifo_pop,
     input logic        [$clog2(OutFifoDepth+1)-1:0]      fifo_count,
-    input logic        [                 BeatW-1:0]      reads_left
+    input logic        [                 BeatW-1:0]      reads_left,
+    input logic                                          second_held,
+    input spt_tenant_t                                   cur_tenant,
+    input logic                                          rd_valid_c,
+    input logic                                          rd_stream_c,
+    input spt_tenant_t                                   rd_tenant_c,
+    input logic        [                 BeatW-1:0]      rd_beat_c
 );
 
   localparam int unsigned ProgressBound = 48;
@@ -33,7 +39,7 @@ module spt_egress_out_checker
   a_select_idle :
   assert property (select |-> !pending);
   a_select_full :
-  assert property (select |-> pf_state[sel] == 2'd2);
+  assert property (select |-> pf_state[sel] == 2'd3);
 
   // one read a cycle
   a_read_onehot :
@@ -47,7 +53,14 @@ module spt_egress_out_checker
   a_fifo_underflow :
   assert property (fifo_pop |-> fifo_count != '0);
   a_reads_range :
-  assert property (reads_left <= 2'd2);
+  assert property (reads_left <= 2'd1);
+
+  // the held second beat is never overwritten by the next head of its tenant
+  a_second_kept :
+  assert property (second_held && rd_valid_c && !rd_stream_c && rd_tenant_c == cur_tenant |->
+                   rd_beat_c == '0);
+  a_stream_owner :
+  assert property (rd_valid_c && rd_stream_c |-> rd_tenant_c == cur_tenant && rd_beat_c >= 2'd2);
 
   // a complete head with a ready consumer leaves within a bounded number of cycles
   for (genvar t = 0; t < NumTenants; t++) begin : g_tenant
@@ -87,5 +100,11 @@ bind spt_egress_out spt_egress_out_checker u_spt_egress_out_checker (
     .fifo_push       (fifo_push),
     .fifo_pop        (fifo_pop),
     .fifo_count      (fifo_count_q),
-    .reads_left      (reads_left_q)
+    .reads_left      (reads_left_q),
+    .second_held     (second_held_q),
+    .cur_tenant      (cur_tenant_q),
+    .rd_valid_c      (rd_valid_c),
+    .rd_stream_c     (rd_stream_c),
+    .rd_tenant_c     (rd_tenant_c),
+    .rd_beat_c       (rd_beat_c)
 );
