@@ -129,7 +129,7 @@ accuracy:
 	set -o pipefail; python3 dv/float/accuracy.py compare --cases $(ACC)/default_budget.cases \
 	  --results $(ACC)/default_budget.res --ml-bound 0.995 | tee $(ACC)/default_budget.txt
 
-# share bound, deficit accounting and reorder flags unbounded, the whole egress to depth 16
+# share bound, deficit accounting and reorder flags unbounded, the whole egress to depth 18
 formal:
 	@mkdir -p build/formal
 	cd formal && sby -f --prefix ../build/formal/spt_sched_drr spt_sched_drr.sby

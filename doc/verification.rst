@@ -695,7 +695,7 @@ undecided result all fail the target, and every task fails after 30 minutes.
    * - ``spt_egress_fv``, two engines and two tenants with two reorder entries each
      - elements leave in allocation order, once each and uncorrupted, none before it completes, and
        a completed oldest element leaves within 24 ready cycles
-     - abc bmc3 to 16 cycles
+     - abc bmc3 to 18 cycles
 
 In the scheduler wrapper an element's overhead is at most 15 and a tenant has at most 12 node
 expansions pending after an issue, so the deepest overdraft V is 26 and the share bounds are 90 and
@@ -706,7 +706,7 @@ every harness test. There V is taken from the most contexts the tenant has held 
 effective budget at the head of its queue since reset.
 
 The whole egress wrapper, with its RAMs and output pipeline, does not close under abc pdr in 17
-minutes (two of its nine properties are proved), so it is proved to 16 cycles only. Every wrapper
+minutes (two of its nine properties are proved), so it is proved to 18 cycles only. Every wrapper
 also has cover statements that must be reached within 16 or 20 cycles.
 
 Elaboration

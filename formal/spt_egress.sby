@@ -4,7 +4,7 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 16
+bmc: depth 18
 cover: mode cover
 cover: depth 16
 timeout 1800

@@ -178,7 +178,7 @@ checked cycles it reads the ID register and compares it with the specification's
 `make formal` proves at two tenants and without a bound that the scheduler keeps the share bound of
 the interface specification, with its deficit accounting and one-quantum cap (k-induction, smtbmc
 with yices). The reorder flags and heads are proved in order and complete without a bound (abc pdr),
-and the whole egress with its RAMs and output pipeline to a depth of 16 cycles (abc bmc3), because
+and the whole egress with its RAMs and output pipeline to a depth of 18 cycles (abc bmc3), because
 abc pdr does not close on it. An undecided proof fails the target. `make elab` checks each build
 flattened at full size, with all 16 engines.
 The bit-exact model itself passes its self-tests (`make model`), and the floating-point model's
