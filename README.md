@@ -235,14 +235,16 @@ still passes, while the copy in the table below fails.
 | The same on a copy of the netlist in which the `tenant_en_q[0]` flop of `spt_csr` has its reset tied off | fails, X on `fe_tenant_ready[0]` in all 256 cycles after reset | 3.1 min | 4.3 GB | `make netsim-reset NETSIM=<folder> NETSIM_TOP=<copy>` |
 | Harness test on the netlist | not finished, Verilator stopped after 33 min in its passes | over 33 min | over 4.0 GB | `make netsim-harness` |
 
+### Formal and elaboration
+
 `make formal` proves at two tenants and without a bound that the scheduler keeps the share bound of
 the interface specification, with its deficit accounting and one-quantum cap (k-induction, smtbmc
 with yices). The reorder flags and heads are proved in order and complete without a bound (abc pdr),
 and the whole egress with its RAMs and output pipeline to a depth of 18 cycles (abc bmc3), because
 abc pdr does not close on it. An undecided proof fails the target. `make elab` checks each build
-flattened at full size, with all 16 engines.
-The bit-exact model itself passes its self-tests (`make model`), and the floating-point model's
-sorted QR agrees with scipy.linalg (`python3 dv/float/test_float.py`).
+flattened at full size, with all 16 engines. The bit-exact model itself passes its self-tests
+(`make model`), and the floating-point model's sorted QR agrees with scipy.linalg
+(`python3 dv/float/test_float.py`).
 
 ### Layout
 
