@@ -122,7 +122,7 @@ issues), so its closing counts are not given here.
 | QR share by compute cycles, 4-layer and 8-layer tenant, weights 1:1 and 1:3 | within 5 % of the weighted share | 0.503 and 0.251 for the 4-layer tenant | `unit_spt_qrd_share` in `make test VARIANT=array` |
 | Engine expansions a cycle with all eight contexts held | none stated | 0.83 | `make unit UNIT=spt_engine` |
 | `spt_engine` timing, synthesized netlist without wires, setup at the slow corner (ASAP7 RVT SS) and hold at the fast corner (RVT FF) | no negative slack at 384 MHz | setup met, worst slack +219.6 ps; hold fails by 1.9 ps at one macro write pin (see known issues) | `make synth DESIGN=spt_engine` then `make sta DESIGN=spt_engine` |
-| `spt_top_reduced` timing, the same, with liberty models of its 16 engines | no negative slack at 384 MHz | setup fails by 1849.1 ps in `spt_egress` (see known issues); hold met, worst slack +19.2 ps | `make sta DESIGN=spt_top_reduced` |
+| `spt_top_reduced` timing, the same, with liberty models of its 16 engines | no negative slack at 384 MHz | setup met, worst slack +101.7 ps; hold met, worst slack +19.2 ps | `make sta DESIGN=spt_top_reduced` |
 | `spt_top_array` timing, the same | no negative slack at 384 MHz | not measured, no netlist (see known issues) | `make sta DESIGN=spt_top_array` |
 | Synthesized `spt_top_reduced` at one engine, started from X in Icarus | every control output known after reset | known in all 256 cycles after reset, low in reset, ID read correct | `make netsim-reset` |
 | Line and branch-arm coverage of `rtl/` over both builds' top-level tests | at least 90 %, every test-plan cover point hit | lines 99.6 %, branch arms 97.9 %, 42 of 42 cover points | `make coverage-merge` after the lists in `.ci/run` |
@@ -139,15 +139,17 @@ from `SYN_WORK`, for example
 
 Cells and area are from the synthesis statistics of each run and include the register-file macros
 at their liberty area. A top's figures leave out its sixteen engines. Run times were taken on a
-shared 8-core machine under a load average between 12 and 28, so they are far above those of an
-idle machine.
+shared 8-core machine, under a load average between 12 and 28 for the engine and the array top and
+near 5 for the two `spt_top_reduced` runs, so most are far above those of an idle machine. The
+engine netlist is from the RTL before the last changes to the egress and the array build's front
+end, which it does not contain, and the two `spt_top_reduced` netlists are from the current RTL.
 
 | Run | Cells | Area (um^2) | Macros | Run time | Peak memory | Command |
 | --- | --- | --- | --- | --- | --- | --- |
 | `spt_engine` (one of 16) | 235,431 | 36,544 | 79 | 54 min | 1.11 GB | `make synth DESIGN=spt_engine` |
-| `spt_top_reduced` without its engines | 156,289 | 56,919 | 304 | 28 min | 0.97 GB | `make synth DESIGN=spt_top_reduced` |
+| `spt_top_reduced` without its engines | 157,630 | 57,204 | 304 | 7.8 min | 0.96 GB | `make synth DESIGN=spt_top_reduced` |
 | `spt_top_array` without its engines | not finished | | | over 110 min | over 4.7 GB | `make synth DESIGN=spt_top_array` |
-| `spt_top_reduced` at one engine, without it | 146,365 | 55,917 | 304 | 26 min | 0.88 GB | `make netsim-synth` |
+| `spt_top_reduced` at one engine, without it | 149,467 | 56,355 | 304 | 6.8 min | 0.95 GB | `make netsim-synth` |
 | `spt_egress` | 27,589 | 23,373 | 96 | 28 min | 0.21 GB | `make synth DESIGN=spt_egress` |
 | `spt_desc` | 14,583 | 6,298 | 56 | 2.3 min | 0.19 GB | `make synth DESIGN=spt_desc` |
 | `spt_csr` | 13,797 | 1,913 | 0 | 3.5 min | 0.19 GB | `make synth DESIGN=spt_csr` |
@@ -200,18 +202,21 @@ check passed at all 672 ports with a largest difference of 0.00 ps at both corne
 
 | Unit in `spt_top_reduced` | Registers and macros | Their area (um^2) | Setup WC | Hold BC |
 | --- | --- | --- | --- | --- |
-| `spt_csr` | 2,192 | 826 | +1297.8 ps | +36.9 ps |
-| `spt_desc` | 1,302 | 5,080 | +832.8 ps | +19.2 ps |
-| `spt_ingress` | 7,916 | 4,049 | +249.8 ps | +30.0 ps |
-| `spt_rstore` | 3,259 | 12,512 | +155.0 ps | +19.3 ps |
-| `spt_sched` | 1,035 | 391 | +951.6 ps | +30.9 ps |
-| `spt_egress` | 2,399 | 21,105 | -1849.1 ps | +49.0 ps |
-| 16 engine models, at their ports | 16 | 585,035 | +1129.9 ps | +76.7 ps |
-| whole top | | | -1849.1 ps (total -625,511.7 ps) | +19.2 ps |
+| `spt_csr` | 2,192 | 826 | +1257.8 ps | +36.9 ps |
+| `spt_desc` | 1,302 | 5,080 | +691.3 ps | +19.2 ps |
+| `spt_ingress` | 7,916 | 4,049 | +260.5 ps | +26.6 ps |
+| `spt_rstore` | 3,259 | 12,512 | +101.7 ps | +19.2 ps |
+| `spt_sched` | 1,035 | 391 | +817.8 ps | +30.9 ps |
+| `spt_egress` | 2,984 | 21,319 | +1097.8 ps | +25.1 ps |
+| 16 engine models, at their ports | 16 | 585,035 | +1110.1 ps | +76.5 ps |
+| whole top | | | +101.7 ps | +19.2 ps |
 
-These figures are from `make sta DESIGN=spt_top_reduced`, which took 41 s and 0.87 GB. Every
-failing endpoint is in `spt_egress` (see known issues). The array build has no netlist yet, so
-`spt_qrd` and `spt_rot` have not been timed.
+These figures are from `make sta DESIGN=spt_top_reduced`, which took under a minute and under
+1 GB. The worst setup endpoint is a slot counter of `spt_rstore`. The egress failed setup by
+1849.1 ps (total -625,511.7 ps over 385 endpoints) before its data RAM read address was registered
+once per tenant group of 16 macros: the read selection drove the address pins of all 64
+`fakeregfile_128x64` macros through about 20 cells and two unbuffered nets of 33 and 64 pins. The
+array build has no netlist yet, so `spt_qrd` and `spt_rot` have not been timed.
 
 ### Netlist simulation
 
@@ -281,7 +286,7 @@ runner reads. Targets missed and checks not run are listed here.
 | Layout | No unit has finished `make pnr`. `spt_csr` reached detailed routing and was stopped in its repair iterations to free the machine for CI, `spt_sched` was stopped in detailed routing for the same reason, and `spt_llr` (whole, with `CORE_UTILIZATION=18` because its 5,122 pins did not fit the perimeter at 40 %) was in detailed routing with no violations at 20 % when this was written. `spt_desc` was stopped in macro placement. An earlier run of `spt_desc` routed every net with no router DRC violation and met setup at the slow corner (worst slack +553 ps), but two hold endpoints failed at the fast corner, worst -0.98 ps. `syn/config.mk` now sets a hold repair margin of 20 ps for them, which no finished run has yet shown to work. The other units and the full design have not been laid out. |
 | Units past the layout size | `spt_tse` (154,718 cells after synthesis), `spt_rts` (70,231) and the array build's `spt_ingress` (66,167) have no parameter of their own that reduces contexts, lanes or buffers, because those sizes are package constants, so `make pnr` fails them. Laying them out needs reduced sizes of their own or a layout of each of their parts. `spt_qrd` and `spt_rot` have not been synthesized alone, so their size is not known. |
 | Full-size synthesis | The `spt_engine` and `spt_top_reduced` netlists are written, the top around the engine black box (see Synthesis). `make synth` of a top stops at the netlist, and the flow's database step after it has not been tried. Per-unit runs of `spt_rstore`, `spt_ingress`, `spt_qrd`, `spt_rot` and `spt_rts` were started for sizing and stopped or not made. The `spt_top_array` run was still in technology mapping (ABC) 110 min after its start, at 4.7 GB, when these figures were written, so the array build has no netlist and no timing. |
-| Full-size timing | Setup fails at the slow corner in `spt_egress` of the reduced build, worst -1849.1 ps (total -625,511.7 ps over 385 endpoints). The failing endpoints are the read address pins (`raddr_in`) of the 64 `fakeregfile_128x64` macros of `u_data_ram` and one `u_out.rd_beat_q` flop. The worst path starts at `u_csr.flush_q[2]` and goes through the egress read selection (about 20 cells, 968 ps) to an AO21x1 that drives 33 pins (160 fF, 1045 ps), an OA211x2 (309 ps) and an AO21x1 that drives all 64 macros (320 fF, 2081 ps). Another path starts at the `llr_tenant_ready[0]` input and reaches the same macros through a NAND2x1 (2063 ps), and the `rd_beat_q` path starts at `u_out.fifo_count_q[1]` and passes a NOR2x1 that drives 65 pins (2049 ps). Most of each path is a net to the macro pins that no cell of the netlist buffers yet, so registering the read address per group of macros, as `spt_rts` does for its lambda RAM, is the expected fix. `spt_egress` was not changed here. The flat stitched analysis of a top with 16 engine netlists was not run because it needs about 16 GB. |
+| Full-size timing | The array build has no netlist, so it is not timed, and `spt_qrd` and `spt_rot` have no timing figure. The reduced build meets setup and hold on its netlist without wires. Its timing links the sixteen engines as liberty models checked against the flat engine netlist at its ports; the flat stitched analysis (`STA_ENGINE=netlist`) was not run because it needs about 16 GB. Fast-corner setup is not reported. |
 | `spt_tse` hold | Fails at the fast corner by 1.9 ps at `waddr_in[5]` and 1.0 ps at `waddr_in[6]` of the `fakeregfile_128x64` macro of the leaf list (`u_path_ram`), whose hold time is 50 ps (total -2.9 ps, `make sta DESIGN=spt_engine`). The netlist has no wires, so this is left to the hold repair of the layout flow. |
 | Netlist simulation | The reset from X passes in Icarus (see Netlist simulation), but the harness test has not run on the netlist. `make netsim-harness` built the one-engine reduced netlist (about 382,000 cells with the engine) in Verilator 5.052, which spent 33 min in its passes at 4.0 GB without writing any C++ and was stopped when the shared machine ran short of memory. It read the platform's UDP cell models without an error. The run must be repeated when more memory is free. |
 | CI time | Not shown within half an hour. The last `.ci/run` ran in a fresh clone with an empty HOME on an 8-core machine whose load average stayed between 10 and 25 from other runs. Its phases, side by side from the start of lint: `make lint` 429 s, `make elab` 736 s, `make formal` 569 s, the array list 1,731 s and the reduced list 1,612 s (both harnesses built with coverage in about 16 minutes, 938 s for the array build), then the coverage merge. The mutants start once the build lines of both lists are done and had not finished 35 minutes after the start, so the run was over half an hour. That run predates the last two commits, so it counted the three newly listed known issues as failures and failed the coverage merge on three exclusions at moved lines; the merge report with the corrected exclusions passes on the same data (lines 99.6 %, branch arms 97.9 %, 42 of 42 cover points). |
