@@ -190,7 +190,7 @@ its own parameters, and where it has none `make pnr` fails it. Cells after synth
 
 | Unit | Size laid out | Cells after synthesis | Cells after layout | Area (um^2) | Setup WNS, WC | Hold WNS, BC | DRC | Unrouted |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `spt_csr` | whole | 13,797 | not finished | | | | | |
+| `spt_csr` | whole | 13,797 | 15,350 | 2,035 | +900.6 ps | +37.0 ps | 0 | 0 |
 | `spt_desc` | whole | 14,583, of them 56 `fakeregfile_32x46` macros | not finished | | | | | |
 | `spt_sched` | whole | 13,455 | not run | | | | | |
 | `spt_tse` | none, past the size limit | 154,718 | fails, no parameter reduces it | | | | | |
@@ -209,7 +209,7 @@ runner reads. Targets missed and checks not run are listed here.
 | Item | Status |
 | --- | --- |
 | `top_frontend_share` | Fails (0.83 of half the front-end cycles for the 8-layer tenant, needs 0.95). At its load the load bus, not the front end, limits the rate, so the run cannot show the front-end share. `unit_spt_qrd_share` and `unit_spt_rot` show it at each unit. |
-| Layout | No unit has finished `make pnr`. `spt_csr` reached detailed routing and was stopped in its repair iterations to free the machine for CI, `spt_sched` was stopped in detailed routing for the same reason, and `spt_llr` (whole, with `CORE_UTILIZATION=18` because its 5,122 pins did not fit the perimeter at 40 %) was in detailed routing with no violations at 20 % when this was written. `spt_desc` was stopped in macro placement. An earlier run of `spt_desc` routed every net with no router DRC violation and met setup at the slow corner (worst slack +553 ps), but two hold endpoints failed at the fast corner, worst -0.98 ps. `syn/config.mk` now sets a hold repair margin of 20 ps for them, which no finished run has yet shown to work. The other units and the full design have not been laid out. |
+| Layout | `spt_csr` passes `make pnr`. `spt_desc` and `spt_sched` are in the flow, and `spt_llr`, `spt_egress` and `spt_rstore` have not finished a layout. An earlier run of `spt_desc` routed every net with no router DRC violation and met setup at the slow corner (worst slack +553 ps), but two hold endpoints failed at the fast corner, worst -0.98 ps. `syn/config.mk` now sets a hold repair margin of 20 ps for them. The full design has not been laid out. |
 | Units past the layout size | `spt_tse` (154,718 cells after synthesis), `spt_rts` (70,231) and the array build's `spt_ingress` (66,167) have no parameter of their own that reduces contexts, lanes or buffers, because those sizes are package constants, so `make pnr` fails them. Laying them out needs reduced sizes of their own or a layout of each of their parts. `spt_qrd` and `spt_rot` have not been synthesized alone, so their size is not known. |
 | Full-size synthesis | `spt_top_array` has no netlist. Its first run was killed by the out-of-memory killer at 4.9 GB after 12 minutes in the coarse optimization passes, and two later runs were stopped to free memory for other work on the shared machine, the last one in the coarse optimization passes after 23 minutes. The `spt_top_reduced` netlist around the engine black box is written (155,574 cells without its engines). The flow's database step after a top's netlist failed because OpenSTA could not parse the engine parameter on the black box. That parameter has since been removed from `spt_engine`, but `make synth` of a top still stops at the netlist, and the database step has not been tried again. Per-unit runs of `spt_rstore`, `spt_ingress`, `spt_qrd`, `spt_rot` and `spt_rts` were started for sizing and stopped or not made. |
 | Full-size timing | `make sta` of the stitched netlists has not been run for either build. The engine alone needs 1.1 GB in OpenSTA, so a stitched top needs roughly 16 GB, which the shared machine did not have free. |
