@@ -68,8 +68,8 @@ def main():
     try:
         figures = read_signoff(reports / "6_signoff.rpt")
         violations = read_route_violations(logs / "5_2_route.log", reports / "5_route_drc.rpt")
-        required = ["slack WC max", "slack BC min", "cells", "cell_area", "macros",
-                    "macro_area", "unrouted"]
+        required = ["slack WC max", "slack BC min", "slack BC max", "slack WC min", "cells",
+                    "cell_area", "macros", "macro_area", "unrouted"]
         missing = [key for key in required if key not in figures]
         if missing:
             raise ReportError(f"6_signoff.rpt has no {', '.join(missing)}")
@@ -77,16 +77,19 @@ def main():
         print(f"pnr {design}: FAIL ({error})")
         return 1
 
-    setup = figures["slack WC max"]
-    hold = figures["slack BC min"]
+    def slack_row(name, key):
+        slack = figures[key]
+        figure = "no path" if slack is None else f"{slack:+.2f}"
+        return (name, figure, slack is not None and slack >= 0)
+
     area = figures["cell_area"] + figures["macro_area"]
     rows = [
         ("unrouted nets", str(figures["unrouted"]), figures["unrouted"] == 0),
         ("router DRC violations", str(violations), violations == 0),
-        ("setup WNS at WC (ps)", "no path" if setup is None else f"{setup:+.2f}",
-         setup is not None and setup >= 0),
-        ("hold WNS at BC (ps)", "no path" if hold is None else f"{hold:+.2f}",
-         hold is not None and hold >= 0),
+        slack_row("setup WNS at WC (ps)", "slack WC max"),
+        slack_row("hold WNS at BC (ps)", "slack BC min"),
+        slack_row("setup WNS at BC (ps)", "slack BC max"),
+        slack_row("hold WNS at WC (ps)", "slack WC min"),
         ("standard cells", f"{figures['cells']} (+{figures['macros']} macros)",
          figures["cells"] > 0),
         ("area (um^2)", f"{area:.1f} (macros {figures['macro_area']:.1f})", area > 0),

@@ -183,7 +183,9 @@ sorted QR agrees with scipy.linalg (`python3 dv/float/test_float.py`).
 `syn/constraint.sdc`, at 384 MHz (2,604 ps) with separate minimum and maximum delays on every data
 port, and `make pnr DESIGN=<unit>` runs one unit in `build/pnr/<unit>`. Each run ends with
 `scripts/pnr_report.py`, which passes the unit only with every net routed, no router DRC violation,
-no negative setup slack at the slow corner (WC) and no negative hold slack at the fast corner (BC).
+and no negative setup or hold slack at the slow corner (WC) or the fast corner (BC), timed on the
+parasitics extracted from the routes. The table gives setup at WC and hold at BC, and the script
+prints all four.
 Units under about 40,000 cells are laid out whole. A larger unit is laid out at reduced sizes set by
 its own parameters, and where it has none `make pnr` fails it. Cells after synthesis are from
 `make synth DESIGN=<unit>`, the other figures from `make pnr DESIGN=<unit>`.
