@@ -197,11 +197,14 @@ its own parameters, and where it has none `make pnr` fails it. Cells after synth
 | `spt_sched` | whole | 13,455 | 13,938 | 1,681 | +390.7 ps | +41.2 ps | 0 | 0 |
 | `spt_tse` | none, past the size limit | 154,718 | fails, no parameter reduces it | | | | | |
 | `spt_egress` | whole | 27,589, of them 96 `fakeregfile` macros | not run | | | | | |
-| `spt_llr` | whole | 23,384 | not run | | | | | |
+| `spt_llr` | whole | 23,384 | not finished | | | | | |
 | `spt_rstore` | whole | 29,611, of them 138 `fakeregfile_32x46` macros | not run | | | | | |
 | `spt_ingress` | none, past the size limit | 66,167, of them 64 `fakeregfile` macros | fails, no parameter reduces it | | | | | |
 | `spt_rts` | none, past the size limit | 70,231, of them 52 `fakeregfile_32x46` macros | fails, no parameter reduces it | | | | | |
 | `spt_qrd`, `spt_rot` | not chosen | not measured | not run | | | | | |
+
+Each run used two threads on the shared machine. `spt_csr` took 67 minutes with a peak of 5.2 GB and
+`spt_sched` 36 minutes with 4.3 GB, most of both in detailed routing.
 
 ## Known issues
 
@@ -211,7 +214,7 @@ runner reads. Targets missed and checks not run are listed here.
 | Item | Status |
 | --- | --- |
 | `top_frontend_share` | Fails (0.83 of half the front-end cycles for the 8-layer tenant, needs 0.95). At its load the load bus, not the front end, limits the rate, so the run cannot show the front-end share. `unit_spt_qrd_share` and `unit_spt_rot` show it at each unit. |
-| Layout | `spt_csr` and `spt_sched` pass `make pnr`. `spt_desc` and `spt_llr` are in the flow, and `spt_egress` and `spt_rstore` have not finished a layout. An earlier run of `spt_desc` routed every net with no router DRC violation and met setup at the slow corner (worst slack +553 ps), but two hold endpoints failed at the fast corner, worst -0.98 ps. `syn/config.mk` now sets a hold repair margin of 20 ps for them. The full design has not been laid out. |
+| Layout | `spt_csr` and `spt_sched` pass `make pnr`. `spt_desc` was in detailed routing when this was written, after its hold endpoints at the fast corner had been repaired to +20 ps once the clock tree was built and again on the global-route parasitics. An earlier run of `spt_desc` routed every net with no router DRC violation and met setup at the slow corner (worst slack +553 ps), but two hold endpoints failed at the fast corner, worst -0.98 ps. `spt_llr` (whole, with `CORE_UTILIZATION=18` because its 5,122 pins need a longer perimeter than its cells give at 40 %) had no setup or hold violation on the global-route parasitics and was stopped at the start of detailed routing because the machine was short of memory. `spt_egress` and `spt_rstore` have not been run, and the full design has not been laid out. |
 | Units past the layout size | `spt_tse` (154,718 cells after synthesis), `spt_rts` (70,231) and the array build's `spt_ingress` (66,167) have no parameter of their own that reduces contexts, lanes or buffers, because those sizes are package constants, so `make pnr` fails them. Laying them out needs reduced sizes of their own or a layout of each of their parts. `spt_qrd` and `spt_rot` have not been synthesized alone, so their size is not known. |
 | Full-size synthesis | `spt_top_array` has no netlist. Its first run was killed by the out-of-memory killer at 4.9 GB after 12 minutes in the coarse optimization passes, and two later runs were stopped to free memory for other work on the shared machine, the last one in the coarse optimization passes after 23 minutes. The `spt_top_reduced` netlist around the engine black box is written (155,574 cells without its engines). The flow's database step after a top's netlist failed because OpenSTA could not parse the engine parameter on the black box. That parameter has since been removed from `spt_engine`, but `make synth` of a top still stops at the netlist, and the database step has not been tried again. Per-unit runs of `spt_rstore`, `spt_ingress`, `spt_qrd`, `spt_rot` and `spt_rts` were started for sizing and stopped or not made. |
 | Full-size timing | `make sta` of the stitched netlists has not been run for either build. The engine alone needs 1.1 GB in OpenSTA, so a stitched top needs roughly 16 GB, which the shared machine did not have free. |
