@@ -257,23 +257,28 @@ flattened at full size, with all 16 engines. The bit-exact model itself passes i
 `syn/constraint.sdc`, at 384 MHz (2,604 ps) with separate minimum and maximum delays on every data
 port, and `make pnr DESIGN=<unit>` runs one unit in `build/pnr/<unit>`. Each run ends with
 `scripts/pnr_report.py`, which passes the unit only with every net routed, no router DRC violation,
-no negative setup slack at the slow corner (WC) and no negative hold slack at the fast corner (BC).
+and no negative setup or hold slack at the slow corner (WC) or the fast corner (BC), timed on the
+parasitics extracted from the routes. The table gives setup at WC and hold at BC, and the script
+prints all four.
 Units under about 40,000 cells are laid out whole. A larger unit is laid out at reduced sizes set by
 its own parameters, and where it has none `make pnr` fails it. Cells after synthesis are from
 `make synth DESIGN=<unit>`, the other figures from `make pnr DESIGN=<unit>`.
 
 | Unit | Size laid out | Cells after synthesis | Cells after layout | Area (um^2) | Setup WNS, WC | Hold WNS, BC | DRC | Unrouted |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `spt_csr` | whole | 13,797 | not finished | | | | | |
+| `spt_csr` | whole | 13,797 | 15,350 | 2,035 | +900.6 ps | +37.0 ps | 0 | 0 |
 | `spt_desc` | whole | 14,583, of them 56 `fakeregfile_32x46` macros | not finished | | | | | |
-| `spt_sched` | whole | 13,455 | not run | | | | | |
+| `spt_sched` | whole | 13,455 | 13,938 | 1,681 | +390.7 ps | +41.2 ps | 0 | 0 |
 | `spt_tse` | none, past the size limit | 154,718 | fails, no parameter reduces it | | | | | |
 | `spt_egress` | whole | 27,589, of them 96 `fakeregfile` macros | not run | | | | | |
-| `spt_llr` | whole | 23,384 | not run | | | | | |
+| `spt_llr` | whole | 23,384 | not finished | | | | | |
 | `spt_rstore` | whole | 29,611, of them 138 `fakeregfile_32x46` macros | not run | | | | | |
 | `spt_ingress` | none, past the size limit | 66,167, of them 64 `fakeregfile` macros | fails, no parameter reduces it | | | | | |
 | `spt_rts` | none, past the size limit | 70,231, of them 52 `fakeregfile_32x46` macros | fails, no parameter reduces it | | | | | |
 | `spt_qrd`, `spt_rot` | not chosen | not measured | not run | | | | | |
+
+Each run used two threads on the shared machine. `spt_csr` took 67 minutes with a peak of 5.2 GB and
+`spt_sched` 36 minutes with 4.3 GB, most of both in detailed routing.
 
 ## Known issues
 
@@ -283,7 +288,7 @@ runner reads. Targets missed and checks not run are listed here.
 | Item | Status |
 | --- | --- |
 | `top_frontend_share` | Fails (0.83 of half the front-end cycles for the 8-layer tenant, needs 0.95). At its load the load bus, not the front end, limits the rate, so the run cannot show the front-end share. `unit_spt_qrd_share` and `unit_spt_rot` show it at each unit. |
-| Layout | No unit has finished `make pnr`. `spt_csr` reached detailed routing and was stopped in its repair iterations to free the machine for CI, `spt_sched` was stopped in detailed routing for the same reason, and `spt_llr` (whole, with `CORE_UTILIZATION=18` because its 5,122 pins did not fit the perimeter at 40 %) was in detailed routing with no violations at 20 % when this was written. `spt_desc` was stopped in macro placement. An earlier run of `spt_desc` routed every net with no router DRC violation and met setup at the slow corner (worst slack +553 ps), but two hold endpoints failed at the fast corner, worst -0.98 ps. `syn/config.mk` now sets a hold repair margin of 20 ps for them, which no finished run has yet shown to work. The other units and the full design have not been laid out. |
+| Layout | `spt_csr` and `spt_sched` pass `make pnr`. `spt_desc` was in detailed routing when this was written, after its hold endpoints at the fast corner had been repaired to +20 ps once the clock tree was built and again on the global-route parasitics. An earlier run of `spt_desc` routed every net with no router DRC violation and met setup at the slow corner (worst slack +553 ps), but two hold endpoints failed at the fast corner, worst -0.98 ps. `spt_llr` (whole, with `CORE_UTILIZATION=18` because its 5,122 pins need a longer perimeter than its cells give at 40 %) had no setup or hold violation on the global-route parasitics and was stopped at the start of detailed routing because the machine was short of memory. `spt_egress` and `spt_rstore` have not been run, and the full design has not been laid out. |
 | Units past the layout size | `spt_tse` (154,718 cells after synthesis), `spt_rts` (70,231) and the array build's `spt_ingress` (66,167) have no parameter of their own that reduces contexts, lanes or buffers, because those sizes are package constants, so `make pnr` fails them. Laying them out needs reduced sizes of their own or a layout of each of their parts. `spt_qrd` and `spt_rot` have not been synthesized alone, so their size is not known. |
 | Full-size synthesis | The `spt_engine` and `spt_top_reduced` netlists are written, the top around the engine black box (see Synthesis). `make synth` of a top stops at the netlist, and the flow's database step after it has not been tried. Per-unit runs of `spt_rstore`, `spt_ingress`, `spt_qrd`, `spt_rot` and `spt_rts` were started for sizing and stopped or not made. The `spt_top_array` run was still in technology mapping (ABC) 110 min after its start, at 4.7 GB, when these figures were written, so the array build has no netlist and no timing. |
 | Full-size timing | The array build has no netlist, so it is not timed, and `spt_qrd` and `spt_rot` have no timing figure. The reduced build meets setup and hold on its netlist without wires. Its timing links the sixteen engines as liberty models checked against the flat engine netlist at its ports; the flat stitched analysis (`STA_ENGINE=netlist`) was not run because it needs about 16 GB. Fast-corner setup is not reported. |
