@@ -89,8 +89,8 @@ make harness VARIANT=array
 
 Each figure names the command that measured it. Clock figures assume 384 MHz. Figures from the
 test lists come from the last `.ci/run`, on harnesses built with coverage, unless the row says
-otherwise. That run did not finish before these figures were written (see CI time under known
-issues), so its closing counts are not given here.
+otherwise. That run ended with `144 passed, 0 failed`, with `top_frontend_share` reported as a
+known issue.
 
 | Figure | Target | Measured | Command |
 | --- | --- | --- | --- |
@@ -99,23 +99,23 @@ issues), so its closing counts are not given here.
 | One tenant alone, budget-exhausting elements (budget 128 at 0 dB) | none stated | 48.0 M elements/s at 99.9 % utilization | the same (`top_lone_tenant`) |
 | Worst share of a tenant beside a stalled hog (large hog budget), 100,000-cycle windows | at least 0.95 of its weighted share | 1.001 (7 windows) | the same (`top_isolation`) |
 | Job latency beside the stalled hog against the hog idle | at most 1.10 | 1.008 to 1.015 | the same (`top_isolation`) |
-| The requirements' hog run at the run's budget (`--budget=128 --hog=0`), hog stalled with its 256 reorder entries taken | share at least 0.95, latency at most 1.10 | reorder buffer full in 26 of 26 windows, worst share 1.333, latency 0.992 to 0.996; reduced build 27 of 27, 1.333, 1.002 to 1.004 | `make test` (`top_requirements_hog_isolation`, `top_reduced_requirements_hog_isolation`) |
+| The requirements' hog run at the run's budget (`--budget=128 --hog=0`), hog stalled with its 256 reorder entries taken | share at least 0.95, latency at most 1.10 | reorder buffer full in 26 of 26 windows, worst share 1.333, latency 0.992 to 0.993; reduced build 27 of 27, 1.333, 1.002 to 1.003 | `make test` (`top_requirements_hog_isolation`, `top_reduced_requirements_hog_isolation`) |
 | Reduced build at the throughput condition | at least 48 M elements/s, 85 % | 59.5 M elements/s, 88.2 % | `make test VARIANT=reduced` (`top_reduced_throughput`) |
 | Reduced build beside a stalled hog | share at least 0.95, latency at most 1.10 | share 1.000, latency 1.020 to 1.025 | the same (`top_reduced_isolation`) |
 | Job latency of a newly active tenant while another holds its full context quota with budget-512 elements | at most 1.10 | 1.014 | `make test VARIANT=array` (`top_no_lending`) |
 | Engine contexts held (CTX_HELD, read every 256 cycles) by a tenant of quota 16 within the lending limit beside a tenant of quota 48 above it, two tenants disabled | no more than quota plus the disabled tenants' 64 contexts, and no lending above the limit | peak 80 and 48 | the same (`top_lending`) |
 | Worst share with one tenant at budget 65,536, then 128 | at least 0.95 | 1.000 (202 windows) | the same (`top_charge_spent`) |
-| Worst share of a tenant reset and given weight 3 of 6 and quota 64, 25,000-cycle windows from the completion of its first new job (run alone on the harness without coverage) | at least 0.95 | 0.957 (22 windows); reduced build 0.951 (22 windows) | `make test VARIANT=array` (`top_tenant_reconfig`), `make test VARIANT=reduced` (`top_reduced_tenant_reconfig`) |
+| Worst share of a tenant reset and given weight 3 of 6 and quota 64, 25,000-cycle windows from the completion of its first new job | at least 0.95 | 0.953 (23 windows); reduced build 0.958 (22 windows) | `make test VARIANT=array` (`top_tenant_reconfig`), `make test VARIANT=reduced` (`top_reduced_tenant_reconfig`) |
 | LLRs within 1 LSB of exhaustive max-log, unlimited budget, L = K = 16 (20,000 elements each of 4-layer 16-QAM and 2-layer 256-QAM, at 10, 15 and 20 dB, and 0 and 5 dB with clip 127) | at least 99 % of bits | 100 % of bits in every run | `make accuracy` (bit-exact model) |
 | Hard decision equal to exhaustive ML, 4-layer 16-QAM, 15 dB, budget 128 | at least 99.5 % | 100 % | `make accuracy` (bit-exact model) |
 | Both accuracy targets on the first 4,000 elements of each of those conditions | the same | 100 % of bits and 100 % of hard decisions | `make test VARIANT=array` (`accuracy_model`, bit-exact model) |
 | LLRs of the array build within 1 LSB of exhaustive max-log, unlimited budget, L = K = 16 (1,024 elements each of 4-layer 16-QAM at 0 dB and 2-layer 256-QAM at 5 dB, clip 127) | at least 99 % of bits | 100 % of bits in both runs, none exhausted | `make test VARIANT=array` (`top_accuracy_16qam`, `top_accuracy_256qam`) |
-| LLRs of the reduced build within 1 LSB of exhaustive max-log, unlimited budget, L = K = 16 (1,024 elements each of 4-layer 16-QAM at 0 dB and 2-layer 256-QAM at 5 dB, clip 127) | at least 99 % of bits | 100 % of bits in both runs, none exhausted (harness without coverage) | `make test VARIANT=reduced` (`top_reduced_accuracy_16qam`, `top_reduced_accuracy_256qam`) |
+| LLRs of the reduced build within 1 LSB of exhaustive max-log, unlimited budget, L = K = 16 (1,024 elements each of 4-layer 16-QAM at 0 dB and 2-layer 256-QAM at 5 dB, clip 127) | at least 99 % of bits | 100 % of bits in both runs, none exhausted | `make test VARIANT=reduced` (`top_reduced_accuracy_16qam`, `top_reduced_accuracy_256qam`) |
 | LLRs of the reduced build within 1 LSB of exhaustive max-log, 20,000 elements at each unlimited-budget condition of the target | at least 99 % of bits | 100 % of bits at all eight conditions, none exhausted | the line of `top_reduced_accuracy_16qam` with `--elems=1000 --jobs=5` and each condition's layers, QAM order, SNR and clip, run by hand |
-| Hard decision equal to exhaustive ML at the default budget (4-layer 16-QAM, 15 dB, budget 128), read from the LLR signs | at least 99.5 % | 100 % of 2,048 elements in each build (harness without coverage); 100 % of 20,000 elements in the reduced build | `make test` (`top_accuracy_default_budget`, `top_reduced_accuracy_default_budget`); the reduced line with `--elems=1000 --jobs=5`, run by hand |
-| Reduced build, one tenant alone | none stated | 47.95 M elements/s at 99.9 % utilization with budget-exhausting elements, 59.6 M elements/s at 88.3 % at the throughput condition (harness without coverage) | `make test VARIANT=reduced` (`top_reduced_lone_tenant`) |
-| Reduced build, worst share with one tenant at budget 65,536, then 128 | at least 0.95 | 1.000 (202 windows, harness without coverage) | the same (`top_reduced_charge_spent`) |
-| Reduced build, worst engine-cycle share of an 8-layer and a 4-layer tenant | at least 0.95 | 1.000 (60 windows, harness without coverage) | the same (`top_reduced_mixed_layers`) |
+| Hard decision equal to exhaustive ML at the default budget (4-layer 16-QAM, 15 dB, budget 128), read from the LLR signs | at least 99.5 % | 100 % of 2,048 elements in each build; 100 % of 20,000 elements in the reduced build | `make test` (`top_accuracy_default_budget`, `top_reduced_accuracy_default_budget`); the reduced line with `--elems=1000 --jobs=5`, run by hand |
+| Reduced build, one tenant alone | none stated | 47.95 M elements/s at 99.9 % utilization with budget-exhausting elements, 59.6 M elements/s at 88.3 % at the throughput condition | `make test VARIANT=reduced` (`top_reduced_lone_tenant`) |
+| Reduced build, worst share with one tenant at budget 65,536, then 128 | at least 0.95 | 1.000 (202 windows) | the same (`top_reduced_charge_spent`) |
+| Reduced build, worst engine-cycle share of an 8-layer and a 4-layer tenant | at least 0.95 | 1.000 (60 windows) | the same (`top_reduced_mixed_layers`) |
 | QR, 64 x 4 from group start to last write | at most 200 cycles | 187 cycles | `make unit UNIT=spt_qrd` |
 | QR, 64 x 8 from group start to last write | at most 640 cycles | 472 cycles | `make unit UNIT=spt_qrd` |
 | Rotation interval, n = 1 to 8 layers | one element every 4 cycles at 4 layers, every 8 at 8 | max(4, n) cycles at every n | `make unit UNIT=spt_rot` |
@@ -125,9 +125,9 @@ issues), so its closing counts are not given here.
 | `spt_top_reduced` timing, the same, with liberty models of its 16 engines | no negative slack at 384 MHz | setup met, worst slack +101.7 ps; hold met, worst slack +19.2 ps | `make sta DESIGN=spt_top_reduced` |
 | `spt_top_array` timing, the same | no negative slack at 384 MHz | not measured, no netlist (see known issues) | `make sta DESIGN=spt_top_array` |
 | Synthesized `spt_top_reduced` at one engine, started from X in Icarus | every control output known after reset | known in all 256 cycles after reset, low in reset, ID read correct | `make netsim-reset` |
-| Line and branch-arm coverage of `rtl/` over both builds' top-level tests | at least 90 %, every test-plan cover point hit | lines 99.6 %, branch arms 97.9 %, 42 of 42 cover points | `make coverage-merge` after the lists in `.ci/run` |
+| Line and branch-arm coverage of `rtl/` over both builds' top-level tests | at least 90 %, every test-plan cover point hit | lines 99.8 %, branch arms 98.5 %, 42 of 42 cover points | `make coverage-merge` after the lists in `.ci/run` |
 | Full-size elaboration, flattened with 16 engines | no latch, loop, undriven or multiply driven net | passes; `spt_top_array` 136 s of CPU time and 4.3 GB peak, `spt_top_reduced` 106 s and 4.0 GB | `make elab` |
-| Mutants (30 one-line faults) | every one killed, proved equivalent or waived (at most two) | 29 killed, 1 proved equivalent by eqy, none waived | `make mutants` |
+| Mutants (30 one-line faults) | every one killed, proved equivalent or waived (at most two) | 29 killed, 1 proved equivalent by eqy, none waived | `make mutants` in `.ci/run` |
 
 ### Synthesis
 
@@ -148,7 +148,7 @@ end, which it does not contain, and the two `spt_top_reduced` netlists are from 
 | --- | --- | --- | --- | --- | --- | --- |
 | `spt_engine` (one of 16) | 235,431 | 36,544 | 79 | 54 min | 1.11 GB | `make synth DESIGN=spt_engine` |
 | `spt_top_reduced` without its engines | 157,630 | 57,204 | 304 | 7.8 min | 0.96 GB | `make synth DESIGN=spt_top_reduced` |
-| `spt_top_array` without its engines | not finished | | | over 110 min | over 4.7 GB | `make synth DESIGN=spt_top_array` |
+| `spt_top_array` without its engines | not finished, stopped in ABC | | | over 171 min | over 4.7 GB | `make synth DESIGN=spt_top_array` |
 | `spt_top_reduced` at one engine, without it | 149,467 | 56,355 | 304 | 6.8 min | 0.95 GB | `make netsim-synth` |
 | `spt_egress` | 27,589 | 23,373 | 96 | 28 min | 0.21 GB | `make synth DESIGN=spt_egress` |
 | `spt_desc` | 14,583 | 6,298 | 56 | 2.3 min | 0.19 GB | `make synth DESIGN=spt_desc` |
@@ -290,10 +290,11 @@ runner reads. Targets missed and checks not run are listed here.
 | `top_frontend_share` | Fails (0.83 of half the front-end cycles for the 8-layer tenant, needs 0.95). At its load the load bus, not the front end, limits the rate, so the run cannot show the front-end share. `unit_spt_qrd_share` and `unit_spt_rot` show it at each unit. |
 | Layout | `spt_csr` and `spt_sched` pass `make pnr`. `spt_desc` was in detailed routing when this was written, after its hold endpoints at the fast corner had been repaired to +20 ps once the clock tree was built and again on the global-route parasitics. An earlier run of `spt_desc` routed every net with no router DRC violation and met setup at the slow corner (worst slack +553 ps), but two hold endpoints failed at the fast corner, worst -0.98 ps. `spt_llr` (whole, with `CORE_UTILIZATION=18` because its 5,122 pins need a longer perimeter than its cells give at 40 %) had no setup or hold violation on the global-route parasitics and was stopped at the start of detailed routing because the machine was short of memory. `spt_egress` and `spt_rstore` have not been run, and the full design has not been laid out. |
 | Units past the layout size | `spt_tse` (154,718 cells after synthesis), `spt_rts` (70,231) and the array build's `spt_ingress` (66,167) have no parameter of their own that reduces contexts, lanes or buffers, because those sizes are package constants, so `make pnr` fails them. Laying them out needs reduced sizes of their own or a layout of each of their parts. `spt_qrd` and `spt_rot` have not been synthesized alone, so their size is not known. |
-| Full-size synthesis | The `spt_engine` and `spt_top_reduced` netlists are written, the top around the engine black box (see Synthesis). `make synth` of a top stops at the netlist, and the flow's database step after it has not been tried. Per-unit runs of `spt_rstore`, `spt_ingress`, `spt_qrd`, `spt_rot` and `spt_rts` were started for sizing and stopped or not made. The `spt_top_array` run was still in technology mapping (ABC) 110 min after its start, at 4.7 GB, when these figures were written, so the array build has no netlist and no timing. |
+| Full-size synthesis | Missed for the array build, after four runs. The `spt_engine` and `spt_top_reduced` netlists are written, each top around the engine black box (see Synthesis). The last `spt_top_array` run, on the RTL before the last changes to the QR load, the rotation and the ingress, was still in technology mapping (ABC) after 2 h 51 min, 2 h 05 min of it in ABC, at 4.7 GB, and was stopped to free the machine for the CI run; the three runs before it were stopped or killed for memory in their coarse optimization passes. The array build therefore has no netlist and no timing, and `spt_qrd` and `spt_rot` have never been synthesized alone. The engine netlist is from the RTL before the egress and front-end changes, none of which is in the engine. `make synth` of a top stops at the netlist, and the flow's database step after it has not been tried. |
 | Full-size timing | The array build has no netlist, so it is not timed, and `spt_qrd` and `spt_rot` have no timing figure. The reduced build meets setup and hold on its netlist without wires. Its timing links the sixteen engines as liberty models checked against the flat engine netlist at its ports; the flat stitched analysis (`STA_ENGINE=netlist`) was not run because it needs about 16 GB. Fast-corner setup is not reported. |
 | `spt_tse` hold | Fails at the fast corner by 1.9 ps at `waddr_in[5]` and 1.0 ps at `waddr_in[6]` of the `fakeregfile_128x64` macro of the leaf list (`u_path_ram`), whose hold time is 50 ps (total -2.9 ps, `make sta DESIGN=spt_engine`). The netlist has no wires, so this is left to the hold repair of the layout flow. |
 | Netlist simulation | The reset from X passes in Icarus (see Netlist simulation), but the harness test has not run on the netlist. `make netsim-harness` built the one-engine reduced netlist (about 382,000 cells with the engine) in Verilator 5.052, which spent 33 min in its passes at 4.0 GB without writing any C++ and was stopped when the shared machine ran short of memory. It read the platform's UDP cell models without an error. The run must be repeated when more memory is free. |
-| CI time | Not shown within half an hour. The last `.ci/run` ran in a fresh clone with an empty HOME on an 8-core machine whose load average stayed between 10 and 25 from other runs. Its phases, side by side from the start of lint: `make lint` 429 s, `make elab` 736 s, `make formal` 569 s, the array list 1,731 s and the reduced list 1,612 s (both harnesses built with coverage in about 16 minutes, 938 s for the array build), then the coverage merge. The mutants start once the build lines of both lists are done and had not finished 35 minutes after the start, so the run was over half an hour. That run predates the last two commits, so it counted the three newly listed known issues as failures and failed the coverage merge on three exclusions at moved lines; the merge report with the corrected exclusions passes on the same data (lines 99.6 %, branch arms 97.9 %, 42 of 42 cover points). |
+| CI time | Over the half-hour aim. The last `.ci/run` ran in a fresh clone with an empty HOME and a cold compiler cache on this 8-core, 23 GB machine and took 2,051 s from the start of lint (34.2 min). A layout run on two threads (for the first 22 minutes) and two Icarus netlist simulations ran beside it, and the load average stayed between 10 and 16. Its phases, side by side: `make lint` 89 s, `make elab` 427 s and `make formal` 161 s; both harnesses, built with coverage, were done after 642 s; the array list took 1,873 s and the reduced list 1,994 s; the mutants started at 642 s and took 1,409 s, of which three ingress mutants (m02, m09 and m16) each spent 500 to 640 s rebuilding the harness, because their changes alter most of the files that Verilator writes; the coverage merge took 4 s. The reduced list and the mutants are the longest paths. The CI run at the previous landing, with fewer tests, took 1,771 s. |
 | Coverage | Only line and branch-arm coverage is collected, not toggle or expression coverage. The four-beat output element, the full output FIFO, a tenant's eight R slots in use and its 256 reorder entries in use are test-plan cover points (`c_output_four_beats`, `c_output_fifo_full`, `c_r_slots_full`, `c_reorder_full`) and were hit in the last `.ci/run`. |
+| Verification gaps | Found while writing and running the tests, and not closed: no test reads ELEMS_OUT or EXHAUSTED during a tenant reset; the harness checks the ready bits of a tenant in reset from the second cycle after the reset starts, not from the first, and accepts `llr_tenant_ready` high in the cycle before or the cycle of a pick, where the rule needs the cycle before (the assertion `a_select_ready` checks the RTL exactly); the bit-exact model clears a tenant's counters when its reset starts, where the specification clears them when it ends, which no test observes; the isolation runs release the hog's stall just before its reset write, so a few hog elements leave before the reset; one AXI4-Lite access is issued at a time, so a write served ahead of a pending read is not tested; same-cycle collisions (an event with a clearing write, a fault with a pop of a full log, the end of a tenant reset with a register write) are covered by checker assertions where they occur but not aimed at; `spt_egress` has no unit testbench, and its read pipeline, rewritten to register the RAM read address, is tested at the top level and by its bounded proof only. |
 | Share after a reconfiguration | `top_tenant_reconfig` and `top_reduced_tenant_reconfig` pass at 0.957 and 0.951 of the weighted share, but the margin depends on the seed. The same run of the array build with `--seed=3` gives 0.945 in the window from cycle 23,117, and seeds 1 and 2 give 0.956 to 0.961 in both builds. The enabled quotas add up to 160 contexts, and the reconfigured tenant (weight 3 of 6, quota 64) holds its whole quota at most refills, so a refill caps its saved credit and its contexts rather than its weight limit its share. |
