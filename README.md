@@ -13,6 +13,10 @@ descriptor queue, buffers, engine-context quota and interrupt. Everything runs o
  s_axil -> spt_csr <-> spt_desc                               spt_sched (DRR, reorder entries, engine choice)
 ```
 
+Release 1.0 is not declared. Both builds are feature complete and pass their test lists, but
+`make pnr` has passed only two units, the array build has no netlist, and the last `.ci/run` took
+34 minutes, over its half-hour aim (see Known issues).
+
 ## Builds
 
 | Top | Inputs | Front end |
@@ -270,7 +274,7 @@ its own parameters, and where it has none `make pnr` fails it. Cells after synth
 | `spt_desc` | whole | 14,583, of them 56 `fakeregfile_32x46` macros | not finished | | | | | |
 | `spt_sched` | whole | 13,455 | 13,938 | 1,681 | +390.7 ps | +41.2 ps | 0 | 0 |
 | `spt_tse` | none, past the size limit | 154,718 | fails, no parameter reduces it | | | | | |
-| `spt_egress` | whole | 27,589, of them 96 `fakeregfile` macros | not run | | | | | |
+| `spt_egress` | whole | 27,589, of them 96 `fakeregfile` macros, before its read address was registered | not run | | | | | |
 | `spt_llr` | whole | 23,384 | not finished | | | | | |
 | `spt_rstore` | whole | 29,611, of them 138 `fakeregfile_32x46` macros | not run | | | | | |
 | `spt_ingress` | none, past the size limit | 66,167, of them 64 `fakeregfile` macros | fails, no parameter reduces it | | | | | |
