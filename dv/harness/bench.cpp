@@ -96,6 +96,10 @@ Bench::Bench(const Options& options)
       sources_[size_t(stream)][size_t(tenant)].tenant = tenant;
     }
   }
+  if (!options.record.empty()) {
+    recorder_ = std::make_unique<Recorder>(options.record);
+    if (!kReducedBuild || !recorder_->open()) fail("--record needs the reduced build and a writable " + options.record);
+  }
   auto* top = dut_->top.get();
   // power up with the reset released, then assert it, so the reset edge is seen
   top->clk = 0;
@@ -199,6 +203,9 @@ void Bench::step() {
   drive_streams();
   drive_sink();
   top->eval();
+#if defined(SPT_VARIANT_reduced)
+  if (recorder_ && recorder_->open()) recorder_->cycle(*top);
+#endif
 
   // a cycle of grace after the reset edge for outputs driven by synchronously reset flops
   if (in_reset_ && reset_cycles_ > 1) check_reset_outputs();
@@ -1091,6 +1098,7 @@ void Bench::packet_done(Packet& packet) {
       bad = true;
     }
   }
+  if (recorder_ && recorder_->open()) recorder_->element(tenant, user, expected.bytes);
   if (packet.user != user) {
     fail(where + "TUSER " + hex(packet.user) + ", expected " + hex(user));
     bad = true;

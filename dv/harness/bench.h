@@ -12,6 +12,7 @@
 
 #include "model_port.h"
 #include "options.h"
+#include "record.h"
 #include "stimulus.h"
 
 namespace tb {
@@ -298,6 +299,7 @@ class Bench {
 
   Options opt_;
   std::unique_ptr<Dut> dut_;
+  std::unique_ptr<Recorder> recorder_;
   ModelPort model_;
   Generator gen_;
   uint64_t cycle_ = 0;

@@ -59,7 +59,8 @@ std::string usage() {
          "  [--stall=T:PERIOD:LOW] [--max-cycles=N] [--watchdog=N] [--sample-period=N] [--window=N]\n"
          "  [--require-rate=X] [--require-util=X] [--require-share=X] [--require-latency=X]\n"
          "  [--require-rob-full=X]\n"
-         "  [--expect-exhausted=0|1] [--sweep=layers,qam,list,sparse] [--dump=PREFIX] [--verbose]\n";
+         "  [--expect-exhausted=0|1] [--sweep=layers,qam,list,sparse] [--dump=PREFIX] [--record=PREFIX]\n"
+         "  [--verbose]\n";
 }
 
 bool parse_options(int argc, char** argv, Options& options, std::string& error) {
@@ -118,6 +119,7 @@ bool parse_options(int argc, char** argv, Options& options, std::string& error) 
       else if (key == "require-rob-full") options.require_rob_full = std::stod(value);
       else if (key == "sweep") options.sweeps = word_list(value);
       else if (key == "dump") options.dump = value;
+      else if (key == "record") options.record = value;
       else if (key == "expect-exhausted") options.expect_exhausted = std::stoi(value) != 0;
       else if (key == "stall") {
         StallPattern stall;

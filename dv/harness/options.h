@@ -51,6 +51,7 @@ struct Options {
   bool expect_exhausted = false;
   std::vector<std::string> sweeps;
   std::string dump;
+  std::string record;
   bool verbose = false;
 };
 
