@@ -272,18 +272,22 @@ NETSIM_ENGINES ?= 1
 NETSIM_JOBS ?= 2
 NETSIM_VARIANT := engines$(NETSIM_ENGINES)
 NETSIM := build/netsim
-NETSIM_TEST ?= --test=random --tenants=1 --layers=4 --qam=16 --elems=64 --group=32 --jobs=2 \
-  --snr-db=12 --seed=netsim
+NETSIM_TEST ?= --test=random --tenants=1 --layers=4 --qam=16 --elems=32 --group=32 --jobs=2 \
+  --list=4 --sparse=4 --snr-db=12 --seed=netsim
 CELL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 CELL_MODELS = $(wildcard $(CELL_DIR)/*RVT*.v) $(CELL_DIR)/empty.v
 MACRO_MODELS := $(wildcard dv/netlist/fakeregfile_*.v)
-# NETSIM_TOP can name a changed copy of the top netlist, to show that the reset check fails on it
+# NETSIM_TOP and NETSIM_ENGINE can name changed copies of the netlists, to show that the checks fail on them
 NETSIM_TOP ?= $(call syn_netlist,$(SYN_WORK),spt_top_reduced,$(NETSIM_VARIANT))
-NETSIM_NETLISTS = $(NETSIM)/spt_top_reduced.v $(call syn_netlist,$(ENGINE_WORK),spt_engine,base)
+NETSIM_ENGINE ?= $(call syn_netlist,$(ENGINE_WORK),spt_engine,base)
+NETSIM_NETLISTS = $(NETSIM)/spt_top_reduced.v $(NETSIM_ENGINE)
 
-.PHONY: netsim netsim-synth netsim-macros netsim-harness netsim-reset
+NETSIM_RTL := $(NETSIM)/rtl
+NETSIM_RECORD := $(NETSIM)/replay
 
-netsim: netsim-harness netsim-reset
+.PHONY: netsim netsim-synth netsim-macros netsim-harness netsim-reset netsim-record netsim-replay
+
+netsim: netsim-reset netsim-replay
 
 netsim-synth:
 	$(MAKE) synth DESIGN=spt_top_reduced SYN_VARIANT=$(NETSIM_VARIANT) SYN_TOP_PARAMS="EngineCount $(NETSIM_ENGINES)"
@@ -291,6 +295,7 @@ netsim-synth:
 netsim-macros:
 	@mkdir -p $(NETSIM)
 	cp $(NETSIM_TOP) $(NETSIM)/spt_top_reduced.v
+	@test -f $(NETSIM_ENGINE) || { echo "netsim: no engine netlist $(NETSIM_ENGINE)"; exit 1; }
 	python3 dv/netlist/check_macros.py --platform $(FLOW_HOME)/platforms/asap7 $(MACRO_MODELS)
 
 # one top-level test of the harness against the model
@@ -306,6 +311,27 @@ netsim-harness: netsim-macros
 	$(NETSIM)/obj/spt_harness --variant=reduced $(NETSIM_TEST) | tee $(NETSIM)/harness.log; \
 	  test $${PIPESTATUS[0]} -eq 0
 	@grep -q '^PASS' $(NETSIM)/harness.log || { echo "netsim: no PASS line"; exit 1; }
+
+# the test on the RTL at NETSIM_ENGINES engines, recording every port each cycle and the model's beats
+netsim-record:
+	@mkdir -p $(NETSIM)
+	rm -f $(NETSIM_RECORD).cycles $(NETSIM_RECORD).beats $(NETSIM)/record.log
+	$(MAKE) harness VARIANT=reduced HARNESS_DIR_reduced=$(NETSIM_RTL) HARNESS_JOBS=$(NETSIM_JOBS) \
+	  HARNESS_FLAGS="-GEngineCount=$(NETSIM_ENGINES)"
+	$(NETSIM_RTL)/spt_harness --variant=reduced $(NETSIM_TEST) --record=$(NETSIM_RECORD) \
+	  | tee $(NETSIM)/record.log; test $${PIPESTATUS[0]} -eq 0
+	@grep -q '^PASS' $(NETSIM)/record.log || { echo "netsim: the RTL run did not pass"; exit 1; }
+
+# the recorded inputs on the netlist in Icarus, every output and every model beat compared
+netsim-replay: netsim-macros netsim-record
+	rm -f $(NETSIM)/replay.vvp $(NETSIM)/replay.log
+	iverilog -g2012 -o $(NETSIM)/replay.vvp -s tb_netlist_replay rtl/spt_pkg.sv dv/netlist/tb_netlist_replay.sv \
+	  $(NETSIM_NETLISTS) $(CELL_MODELS) $(MACRO_MODELS) 2>&1 | grep -v 'sorry: ifnone' || true
+	@test -f $(NETSIM)/replay.vvp || { echo "netsim: Icarus build failed"; exit 1; }
+	vvp -n $(NETSIM)/replay.vvp +cycles=$(NETSIM_RECORD).cycles +beats=$(NETSIM_RECORD).beats \
+	  | tee $(NETSIM)/replay.log
+	@grep -q '^PASS' $(NETSIM)/replay.log && ! grep -q '^FAIL' $(NETSIM)/replay.log \
+	  || { echo "netsim: replay on the netlist failed"; exit 1; }
 
 # from X in Icarus, every control output known once reset is released
 netsim-reset: netsim-macros
