@@ -284,6 +284,7 @@ NETSIM_NETLISTS = $(NETSIM)/spt_top_reduced.v $(NETSIM_ENGINE)
 
 NETSIM_RTL := $(NETSIM)/rtl
 NETSIM_RECORD := $(NETSIM)/replay
+NETSIM_CELLS := $(NETSIM)/cells
 
 .PHONY: netsim netsim-synth netsim-macros netsim-harness netsim-reset netsim-record netsim-replay
 
@@ -323,10 +324,13 @@ netsim-record:
 	@grep -q '^PASS' $(NETSIM)/record.log || { echo "netsim: the RTL run did not pass"; exit 1; }
 
 # the recorded inputs on the netlist in Icarus, every output and every model beat compared
+# flops and macro words start at 0 here, because the RTL run starts from random values, not X
 netsim-replay: netsim-macros netsim-record
-	rm -f $(NETSIM)/replay.vvp $(NETSIM)/replay.log
-	iverilog -g2012 -o $(NETSIM)/replay.vvp -s tb_netlist_replay rtl/spt_pkg.sv dv/netlist/tb_netlist_replay.sv \
-	  $(NETSIM_NETLISTS) $(CELL_MODELS) $(MACRO_MODELS) 2>&1 | grep -v 'sorry: ifnone' || true
+	rm -rf $(NETSIM)/replay.vvp $(NETSIM)/replay.log $(NETSIM_CELLS)
+	python3 dv/netlist/zero_init.py --out $(NETSIM_CELLS) $(CELL_MODELS)
+	iverilog -g2012 -DSPT_NETSIM_ZERO_INIT -o $(NETSIM)/replay.vvp -s tb_netlist_replay rtl/spt_pkg.sv \
+	  dv/netlist/tb_netlist_replay.sv $(NETSIM_NETLISTS) $(addprefix $(NETSIM_CELLS)/,$(notdir $(CELL_MODELS))) \
+	  $(MACRO_MODELS) 2>&1 | grep -v 'sorry: ifnone' || true
 	@test -f $(NETSIM)/replay.vvp || { echo "netsim: Icarus build failed"; exit 1; }
 	vvp -n $(NETSIM)/replay.vvp +cycles=$(NETSIM_RECORD).cycles +beats=$(NETSIM_RECORD).beats \
 	  | tee $(NETSIM)/replay.log

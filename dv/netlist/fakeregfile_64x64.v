@@ -12,6 +12,14 @@ module fakeregfile_64x64 (
 
   reg [63:0] mem[64];
 
+  // the replay starts every word at 0, because the RTL run it follows starts at values, not X
+`ifdef SPT_NETSIM_ZERO_INIT
+  initial begin
+    rdata_out = '0;
+    for (int i = 0; i < 64; i++) mem[i] = '0;
+  end
+`endif
+
   // a read in the cycle of a write to its address returns the old word
   always @(posedge rclk) begin
     if (ren_in) begin
