@@ -61,7 +61,7 @@ make synth DESIGN=spt_top_array  # spt_engine once, then the top around it as a 
 make sta-model             # liberty models of the engine netlist, checked at its ports
 make sta DESIGN=spt_top_array    # timing of the top netlist with the engine models
 make netsim-synth          # the reduced build at NETSIM_ENGINES engines (default 1)
-make netsim                # one harness test and a reset from X on that netlist, outside CI
+make netsim                # a reset from X and a replayed harness test on that netlist, outside CI
 make pnr DESIGN=spt_desc   # OpenROAD flow through routing of one unit, outside CI
 make pnr                   # the same for every unit
 .ci/run                    # what CI runs
@@ -125,6 +125,7 @@ issues), so its closing counts are not given here.
 | `spt_top_reduced` timing, the same, with liberty models of its 16 engines | no negative slack at 384 MHz | setup fails by 1849.1 ps in `spt_egress` (see known issues); hold met, worst slack +19.2 ps | `make sta DESIGN=spt_top_reduced` |
 | `spt_top_array` timing, the same | no negative slack at 384 MHz | not measured, no netlist (see known issues) | `make sta DESIGN=spt_top_array` |
 | Synthesized `spt_top_reduced` at one engine, started from X in Icarus | every control output known after reset | known in all 256 cycles after reset, low in reset, ID read correct | `make netsim-reset` |
+| Synthesized `spt_top_reduced` at one engine, `NETSIM_TEST` replayed cycle by cycle from the RTL run, flops and macro words started at 0 | passes one top-level test against the model | every output as in the RTL in all 2,641 cycles, 64 of 64 LLR beats as in the model | `make netsim-replay` |
 | Line and branch-arm coverage of `rtl/` over both builds' top-level tests | at least 90 %, every test-plan cover point hit | lines 99.6 %, branch arms 97.9 %, 42 of 42 cover points | `make coverage-merge` after the lists in `.ci/run` |
 | Full-size elaboration, flattened with 16 engines | no latch, loop, undriven or multiply driven net | passes; `spt_top_array` 136 s of CPU time and 4.3 GB peak, `spt_top_reduced` 106 s and 4.0 GB | `make elab` |
 | Mutants (30 one-line faults) | every one killed, proved equivalent or waived (at most two) | 29 killed, 1 proved equivalent by eqy, none waived | `make mutants` |
@@ -216,24 +217,63 @@ failing endpoint is in `spt_egress` (see known issues). The array build has no n
 ### Netlist simulation
 
 `make netsim-synth` synthesizes `spt_top_reduced` at `NETSIM_ENGINES` engines around the engine
-netlist. `make netsim` first checks that the behavioural models of the `fakeregfile` macros in
-`dv/netlist` have the ports of the platform's LEF and liberty views. It then builds the harness on
-the stitched netlist and the platform's RVT cell models (`*RVT*.v` and `empty.v`) and runs one
-top-level test against the model (`NETSIM_TEST`), and runs `dv/netlist/tb_netlist_reset.sv` in
-Icarus. That bench starts every flop at X, holds `rst_n` low for 16 cycles, and fails on any X or Z
-on a ready, valid, `irq` or tenant-ready output, or on one that is not low in reset. Response and
-stream fields are payload and are checked only while their valid is high. After 256 checked cycles
-the bench reads the ID register and compares it with the specification's value. The bench sees only
-the outputs, so a flop without reset that loads a known value at the first clock edge in reset is not
-caught. A copy with the reset of the register-port state flop `state_q[1]` of `spt_csr` tied off
-still passes, while the copy in the table below fails.
+netlist. The full-size reduced build (about 3.9 million cells) is too large to simulate on this
+machine, so the netlist is checked at one engine, about 382,000 cells with the engine. The netlists
+in the table below were synthesized from the RTL of commit 277503c. The RTL has changed since only
+in the array build's front end, so the reduced build's logic is the same. `make netsim` must be run
+again after `make netsim-synth` whenever the RTL of the reduced build changes. Both checks simulate
+the netlists in Icarus with the platform's RVT cell models (`*RVT*.v` and `empty.v`) and the
+behavioural `fakeregfile` models in `dv/netlist`, whose ports `make netsim-macros` first compares
+with the platform's LEF and liberty views. `make netsim` runs the reset check and then the replay,
+and fails if either does not print PASS.
+
+The replay runs one top-level test (`NETSIM_TEST`, one tenant, 4 layers, 16-QAM, two jobs of 32
+elements, L = 4 and K = 4) on the RTL harness built with `EngineCount` set to `NETSIM_ENGINES`. That
+run must pass against the model as every harness run does. With `--record=PREFIX` the harness also
+writes every port of `spt_top_reduced` in each cycle to `PREFIX.cycles`, sampled after the inputs
+have settled and before the rising edge, and every LLR beat that the model predicts to
+`PREFIX.beats`. `dv/netlist/tb_netlist_replay.sv` drives the recorded inputs into the netlist one
+cycle at a time and checks the following:
+
+- every valid, ready, `irq` and tenant-ready output in every cycle against the RTL
+- response and stream payload against the RTL while its valid is high
+- every LLR beat handed over by the netlist (TVALID and TREADY high) against the model's next beat
+  for its tenant, in TUSER, TKEEP, TLAST and the kept bytes of TDATA
+
+An unknown bit from the netlist counts as a mismatch. The first cycle of a reset is not compared,
+as in the harness, because the RTL starts from random values. The bench fails on any mismatch, a
+file that cannot be opened, an unparsed line, a model beat that the netlist never sends, or a run
+without cycles or beats, and it stops after 20 mismatches.
+
+In the replay every flop and every macro word starts at 0 rather than X. `dv/netlist/zero_init.py`
+writes copies of the cell models whose sequential primitives start at 0, and the macro models clear
+their words when `SPT_NETSIM_ZERO_INIT` is defined. This is needed because the netlist started from
+X diverges from the RTL once the first element is searched. A flop without reset of the partial
+distance pipeline (`u_tse.u_pd.out_child_o`) is still X when a writeback loads the remaining-point
+mask `u_tse.remaining_q`, which is reset, and the X then reaches `tse_phase_o`, the state of
+`spt_llr` and `m_axis_llr_tvalid` about 30 cycles later. Whether this is only X pessimism of the
+gate models has not been settled. The reset check still starts from X.
+
+The reset check (`dv/netlist/tb_netlist_reset.sv`) starts every flop at X, holds `rst_n` low for 16
+cycles, and fails on any X or Z on a ready, valid, `irq` or tenant-ready output, or on one that is
+not low in reset. Response and stream fields are payload and are checked only while their valid is
+high. After 256 checked cycles the bench reads the ID register and compares it with the
+specification's value. The bench sees only the outputs, so a flop without reset that loads a known
+value at the first clock edge in reset is not caught. A copy with the reset of the register-port
+state flop `state_q[1]` of `spt_csr` tied off still passes, while the copy in the table below fails.
+
+The faulted copies in the table are scratch files in the build folder and never enter the project.
 
 | Check | Result | Run time | Peak memory | Command |
 | --- | --- | --- | --- | --- |
 | Macro models against the LEF and liberty views | 3 of 3 match | | | `make netsim-macros` |
 | Reset from X in Icarus, one engine | passes, 275 cycles checked | 2.9 min | 4.3 GB | `make netsim-reset` |
 | The same on a copy of the netlist in which the `tenant_en_q[0]` flop of `spt_csr` has its reset tied off | fails, X on `fe_tenant_ready[0]` in all 256 cycles after reset | 3.1 min | 4.3 GB | `make netsim-reset NETSIM=<folder> NETSIM_TOP=<copy>` |
-| Harness test on the netlist | not finished, Verilator stopped after 33 min in its passes | over 33 min | over 4.0 GB | `make netsim-harness` |
+| `NETSIM_TEST` on the RTL at one engine, recorded | passes against the model, 64 elements in 2,641 cycles, none exhausted | | | `make netsim-record` |
+| Replay of that run on the netlist, one engine | passes, 2,641 cycles with every output as in the RTL, 64 beats as in the model | 13.2 min (simulation alone) | 1.5 GB (4.3 GB while Icarus compiles) | `make netsim-replay` |
+| The same on a copy of the engine netlist in which the AND2 that feeds the new value of bit 5 of `u_llr.eng_egr_res_o` is an OR2 (cell `_335804_`) | fails from the first beat at cycle 529, bit 5 of every LLR byte 0 set (0x40 read as 0x60) against both the RTL and the model, stopped after 20 mismatches | 4.8 min | 4.3 GB | `make netsim-replay NETSIM=<folder> NETSIM_ENGINE=<copy>` |
+| Replay with flops and macro words starting at X | fails, `m_axis_llr_tvalid` X from cycle 237 where the RTL has 0 | | 4.3 GB | the replay bench with the platform's cell models as they are |
+| Harness test on the netlist in Verilator | not finished, Verilator stopped after 33 min in its passes | over 33 min | over 4.0 GB | `make netsim-harness` (not part of `make netsim`) |
 
 `make formal` proves at two tenants and without a bound that the scheduler keeps the share bound of
 the interface specification, with its deficit accounting and one-quantum cap (k-induction, smtbmc
@@ -281,7 +321,7 @@ runner reads. Targets missed and checks not run are listed here.
 | Full-size synthesis | The `spt_engine` and `spt_top_reduced` netlists are written, the top around the engine black box (see Synthesis). `make synth` of a top stops at the netlist, and the flow's database step after it has not been tried. Per-unit runs of `spt_rstore`, `spt_ingress`, `spt_qrd`, `spt_rot` and `spt_rts` were started for sizing and stopped or not made. The `spt_top_array` run was still in technology mapping (ABC) 110 min after its start, at 4.7 GB, when these figures were written, so the array build has no netlist and no timing. |
 | Full-size timing | Setup fails at the slow corner in `spt_egress` of the reduced build, worst -1849.1 ps (total -625,511.7 ps over 385 endpoints). The failing endpoints are the read address pins (`raddr_in`) of the 64 `fakeregfile_128x64` macros of `u_data_ram` and one `u_out.rd_beat_q` flop. The worst path starts at `u_csr.flush_q[2]` and goes through the egress read selection (about 20 cells, 968 ps) to an AO21x1 that drives 33 pins (160 fF, 1045 ps), an OA211x2 (309 ps) and an AO21x1 that drives all 64 macros (320 fF, 2081 ps). Another path starts at the `llr_tenant_ready[0]` input and reaches the same macros through a NAND2x1 (2063 ps), and the `rd_beat_q` path starts at `u_out.fifo_count_q[1]` and passes a NOR2x1 that drives 65 pins (2049 ps). Most of each path is a net to the macro pins that no cell of the netlist buffers yet, so registering the read address per group of macros, as `spt_rts` does for its lambda RAM, is the expected fix. `spt_egress` was not changed here. The flat stitched analysis of a top with 16 engine netlists was not run because it needs about 16 GB. |
 | `spt_tse` hold | Fails at the fast corner by 1.9 ps at `waddr_in[5]` and 1.0 ps at `waddr_in[6]` of the `fakeregfile_128x64` macro of the leaf list (`u_path_ram`), whose hold time is 50 ps (total -2.9 ps, `make sta DESIGN=spt_engine`). The netlist has no wires, so this is left to the hold repair of the layout flow. |
-| Netlist simulation | The reset from X passes in Icarus (see Netlist simulation), but the harness test has not run on the netlist. `make netsim-harness` built the one-engine reduced netlist (about 382,000 cells with the engine) in Verilator 5.052, which spent 33 min in its passes at 4.0 GB without writing any C++ and was stopped when the shared machine ran short of memory. It read the platform's UDP cell models without an error. The run must be repeated when more memory is free. |
+| Netlist simulation | One top-level test passes on the synthesized reduced build at one engine (see Netlist simulation), not at full size, and only with every flop and macro word of the netlist started at 0. Started from X, the replay fails at cycle 237 because an X from the non-reset flop `u_tse.u_pd.out_child_o` is loaded into `u_tse.remaining_q` and reaches `m_axis_llr_tvalid`. Whether the RTL depends on that value or the gate models are only pessimistic has not been settled. The netlists were synthesized from the RTL of commit 277503c, and `make netsim-synth` must be repeated once the reduced build's RTL changes. |
 | CI time | Not shown within half an hour. The last `.ci/run` ran in a fresh clone with an empty HOME on an 8-core machine whose load average stayed between 10 and 25 from other runs. Its phases, side by side from the start of lint: `make lint` 429 s, `make elab` 736 s, `make formal` 569 s, the array list 1,731 s and the reduced list 1,612 s (both harnesses built with coverage in about 16 minutes, 938 s for the array build), then the coverage merge. The mutants start once the build lines of both lists are done and had not finished 35 minutes after the start, so the run was over half an hour. That run predates the last two commits, so it counted the three newly listed known issues as failures and failed the coverage merge on three exclusions at moved lines; the merge report with the corrected exclusions passes on the same data (lines 99.6 %, branch arms 97.9 %, 42 of 42 cover points). |
 | Coverage | Only line and branch-arm coverage is collected, not toggle or expression coverage. The four-beat output element, the full output FIFO, a tenant's eight R slots in use and its 256 reorder entries in use are test-plan cover points (`c_output_four_beats`, `c_output_fifo_full`, `c_r_slots_full`, `c_reorder_full`) and were hit in the last `.ci/run`. |
 | Share after a reconfiguration | `top_tenant_reconfig` and `top_reduced_tenant_reconfig` pass at 0.957 and 0.951 of the weighted share, but the margin depends on the seed. The same run of the array build with `--seed=3` gives 0.945 in the window from cycle 23,117, and seeds 1 and 2 give 0.956 to 0.961 in both builds. The enabled quotas add up to 160 contexts, and the reconfigured tenant (weight 3 of 6, quota 64) holds its whole quota at most refills, so a refill caps its saved credit and its contexts rather than its weight limit its share. |
