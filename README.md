@@ -221,7 +221,8 @@ netlist. The full-size reduced build (about 3.9 million cells) is too large to s
 machine, so the netlist is checked at one engine, about 382,000 cells with the engine. The netlists
 in the table below were synthesized from the RTL of commit 277503c. The RTL has changed since only
 in the array build's front end, so the reduced build's logic is the same. `make netsim` must be run
-again after `make netsim-synth` whenever the RTL of the reduced build changes. Both checks simulate
+again after `make netsim-synth` whenever the RTL of the reduced build changes. `SYN_WORK` and
+`ENGINE_WORK` name the synthesis folders when they are not `build/syn`. Both checks simulate
 the netlists in Icarus with the platform's RVT cell models (`*RVT*.v` and `empty.v`) and the
 behavioural `fakeregfile` models in `dv/netlist`, whose ports `make netsim-macros` first compares
 with the platform's LEF and liberty views. `make netsim` runs the reset check and then the replay,
@@ -271,7 +272,7 @@ The faulted copies in the table are scratch files in the build folder and never 
 | The same on a copy of the netlist in which the `tenant_en_q[0]` flop of `spt_csr` has its reset tied off | fails, X on `fe_tenant_ready[0]` in all 256 cycles after reset | 3.1 min | 4.3 GB | `make netsim-reset NETSIM=<folder> NETSIM_TOP=<copy>` |
 | `NETSIM_TEST` on the RTL at one engine, recorded | passes against the model, 64 elements in 2,641 cycles, none exhausted | | | `make netsim-record` |
 | Replay of that run on the netlist, one engine | passes, 2,641 cycles with every output as in the RTL, 64 beats as in the model | 13.2 min (simulation alone) | 1.5 GB (4.3 GB while Icarus compiles) | `make netsim-replay` |
-| The same on a copy of the engine netlist in which the AND2 that feeds the new value of bit 5 of `u_llr.eng_egr_res_o` is an OR2 (cell `_335804_`) | fails from the first beat at cycle 529, bit 5 of every LLR byte 0 set (0x40 read as 0x60) against both the RTL and the model, stopped after 20 mismatches | 4.8 min | 4.3 GB | `make netsim-replay NETSIM=<folder> NETSIM_ENGINE=<copy>` |
+| The same on a copy of the engine netlist in which the AND2 that feeds the new value of bit 5 of `u_llr.eng_egr_res_o` is an OR2 (cell `_335804_`) | fails from the first beat at cycle 529, with bit 5 of LLR byte 0 set in every beat (0x40 read as 0x60) against both the RTL and the model, stopped after 20 mismatches | 4.8 min | 4.3 GB | `make netsim-replay NETSIM=<folder> NETSIM_ENGINE=<copy>` |
 | Replay with flops and macro words starting at X | fails, `m_axis_llr_tvalid` X from cycle 237 where the RTL has 0 | | 4.3 GB | the replay bench with the platform's cell models as they are |
 | Harness test on the netlist in Verilator | not finished, Verilator stopped after 33 min in its passes | over 33 min | over 4.0 GB | `make netsim-harness` (not part of `make netsim`) |
 
