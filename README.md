@@ -273,6 +273,7 @@ The faulted copies in the table are scratch files in the build folder and never 
 | `NETSIM_TEST` on the RTL at one engine, recorded | passes against the model, 64 elements in 2,641 cycles, none exhausted | | | `make netsim-record` |
 | Replay of that run on the netlist, one engine | passes, 2,641 cycles with every output as in the RTL, 64 beats as in the model | 13.2 min (simulation alone) | 1.5 GB (4.3 GB while Icarus compiles) | `make netsim-replay` |
 | The same on a copy of the engine netlist in which the AND2 that feeds the new value of bit 5 of `u_llr.eng_egr_res_o` is an OR2 (cell `_335804_`) | fails from the first beat at cycle 529, with bit 5 of LLR byte 0 set in every beat (0x40 read as 0x60) against both the RTL and the model, stopped after 20 mismatches | 4.8 min | 4.3 GB | `make netsim-replay NETSIM=<folder> NETSIM_ENGINE=<copy>` |
+| Both checks with the macro check and the RTL run, one engine | passes, reset and replay both print PASS | 17.2 min | 4.3 GB | `make netsim` |
 | Replay with flops and macro words starting at X | fails, `m_axis_llr_tvalid` X from cycle 237 where the RTL has 0 | | 4.3 GB | the replay bench with the platform's cell models as they are |
 | Harness test on the netlist in Verilator | not finished, Verilator stopped after 33 min in its passes | over 33 min | over 4.0 GB | `make netsim-harness` (not part of `make netsim`) |
 
