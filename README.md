@@ -65,7 +65,7 @@ make synth DESIGN=spt_top_array  # spt_engine once, then the top around it as a 
 make sta-model             # liberty models of the engine netlist, checked at its ports
 make sta DESIGN=spt_top_array    # timing of the top netlist with the engine models
 make netsim-synth          # the reduced build at NETSIM_ENGINES engines (default 1)
-make netsim                # one harness test and a reset from X on that netlist, outside CI
+make netsim                # a reset from X and a replayed harness test on that netlist, outside CI
 make pnr DESIGN=spt_desc   # OpenROAD flow through routing of one unit, outside CI
 make pnr                   # the same for every unit
 .ci/run                    # what CI runs
@@ -129,6 +129,7 @@ known issue.
 | `spt_top_reduced` timing, the same, with liberty models of its 16 engines | no negative slack at 384 MHz | setup met, worst slack +101.7 ps; hold met, worst slack +19.2 ps | `make sta DESIGN=spt_top_reduced` |
 | `spt_top_array` timing, the same | no negative slack at 384 MHz | not measured, no netlist (see known issues) | `make sta DESIGN=spt_top_array` |
 | Synthesized `spt_top_reduced` at one engine, started from X in Icarus | every control output known after reset | known in all 256 cycles after reset, low in reset, ID read correct | `make netsim-reset` |
+| Synthesized `spt_top_reduced` at one engine, `NETSIM_TEST` replayed cycle by cycle from the RTL run, flops and macro words started at 0 | passes one top-level test against the model | every output as in the RTL in all 2,641 cycles, 64 of 64 LLR beats as in the model | `make netsim-replay` |
 | Line and branch-arm coverage of `rtl/` over both builds' top-level tests | at least 90 %, every test-plan cover point hit | lines 99.8 %, branch arms 98.5 %, 42 of 42 cover points | `make coverage-merge` after the lists in `.ci/run` |
 | Full-size elaboration, flattened with 16 engines | no latch, loop, undriven or multiply driven net | passes; `spt_top_array` 136 s of CPU time and 4.3 GB peak, `spt_top_reduced` 106 s and 4.0 GB | `make elab` |
 | Mutants (30 one-line faults) | every one killed, proved equivalent or waived (at most two) | 29 killed, 1 proved equivalent by eqy, none waived | `make mutants` in `.ci/run` |
@@ -225,24 +226,65 @@ array build has no netlist yet, so `spt_qrd` and `spt_rot` have not been timed.
 ### Netlist simulation
 
 `make netsim-synth` synthesizes `spt_top_reduced` at `NETSIM_ENGINES` engines around the engine
-netlist. `make netsim` first checks that the behavioural models of the `fakeregfile` macros in
-`dv/netlist` have the ports of the platform's LEF and liberty views. It then builds the harness on
-the stitched netlist and the platform's RVT cell models (`*RVT*.v` and `empty.v`) and runs one
-top-level test against the model (`NETSIM_TEST`), and runs `dv/netlist/tb_netlist_reset.sv` in
-Icarus. That bench starts every flop at X, holds `rst_n` low for 16 cycles, and fails on any X or Z
-on a ready, valid, `irq` or tenant-ready output, or on one that is not low in reset. Response and
-stream fields are payload and are checked only while their valid is high. After 256 checked cycles
-the bench reads the ID register and compares it with the specification's value. The bench sees only
-the outputs, so a flop without reset that loads a known value at the first clock edge in reset is not
-caught. A copy with the reset of the register-port state flop `state_q[1]` of `spt_csr` tied off
-still passes, while the copy in the table below fails.
+netlist. The full-size reduced build (about 3.9 million cells) is too large to simulate on this
+machine, so the netlist is checked at one engine, about 382,000 cells with the engine. The netlists
+in the table below were synthesized from the RTL of commit 277503c. The RTL has changed since only
+in the array build's front end, so the reduced build's logic is the same. `make netsim` must be run
+again after `make netsim-synth` whenever the RTL of the reduced build changes. `SYN_WORK` and
+`ENGINE_WORK` name the synthesis folders when they are not `build/syn`. Both checks simulate
+the netlists in Icarus with the platform's RVT cell models (`*RVT*.v` and `empty.v`) and the
+behavioural `fakeregfile` models in `dv/netlist`, whose ports `make netsim-macros` first compares
+with the platform's LEF and liberty views. `make netsim` runs the reset check and then the replay,
+and fails if either does not print PASS.
+
+The replay runs one top-level test (`NETSIM_TEST`, one tenant, 4 layers, 16-QAM, two jobs of 32
+elements, L = 4 and K = 4) on the RTL harness built with `EngineCount` set to `NETSIM_ENGINES`. That
+run must pass against the model as every harness run does. With `--record=PREFIX` the harness also
+writes every port of `spt_top_reduced` in each cycle to `PREFIX.cycles`, sampled after the inputs
+have settled and before the rising edge, and every LLR beat that the model predicts to
+`PREFIX.beats`. `dv/netlist/tb_netlist_replay.sv` drives the recorded inputs into the netlist one
+cycle at a time and checks the following:
+
+- every valid, ready, `irq` and tenant-ready output in every cycle against the RTL
+- response and stream payload against the RTL while its valid is high
+- every LLR beat handed over by the netlist (TVALID and TREADY high) against the model's next beat
+  for its tenant, in TUSER, TKEEP, TLAST and the kept bytes of TDATA
+
+An unknown bit from the netlist counts as a mismatch. The first cycle of a reset is not compared,
+as in the harness, because the RTL starts from random values. The bench fails on any mismatch, a
+file that cannot be opened, an unparsed line, a model beat that the netlist never sends, or a run
+without cycles or beats, and it stops after 20 mismatches.
+
+In the replay every flop and every macro word starts at 0 rather than X. `dv/netlist/zero_init.py`
+writes copies of the cell models whose sequential primitives start at 0, and the macro models clear
+their words when `SPT_NETSIM_ZERO_INIT` is defined. This is needed because the netlist started from
+X diverges from the RTL once the first element is searched. A flop without reset of the partial
+distance pipeline (`u_tse.u_pd.out_child_o`) is still X when a writeback loads the remaining-point
+mask `u_tse.remaining_q`, which is reset, and the X then reaches `tse_phase_o`, the state of
+`spt_llr` and `m_axis_llr_tvalid` about 30 cycles later. Whether this is only X pessimism of the
+gate models has not been settled. The reset check still starts from X.
+
+The reset check (`dv/netlist/tb_netlist_reset.sv`) starts every flop at X, holds `rst_n` low for 16
+cycles, and fails on any X or Z on a ready, valid, `irq` or tenant-ready output, or on one that is
+not low in reset. Response and stream fields are payload and are checked only while their valid is
+high. After 256 checked cycles the bench reads the ID register and compares it with the
+specification's value. The bench sees only the outputs, so a flop without reset that loads a known
+value at the first clock edge in reset is not caught. A copy with the reset of the register-port
+state flop `state_q[1]` of `spt_csr` tied off still passes, while the copy in the table below fails.
+
+The faulted copies in the table are scratch files in the build folder and never enter the project.
 
 | Check | Result | Run time | Peak memory | Command |
 | --- | --- | --- | --- | --- |
 | Macro models against the LEF and liberty views | 3 of 3 match | | | `make netsim-macros` |
 | Reset from X in Icarus, one engine | passes, 275 cycles checked | 2.9 min | 4.3 GB | `make netsim-reset` |
 | The same on a copy of the netlist in which the `tenant_en_q[0]` flop of `spt_csr` has its reset tied off | fails, X on `fe_tenant_ready[0]` in all 256 cycles after reset | 3.1 min | 4.3 GB | `make netsim-reset NETSIM=<folder> NETSIM_TOP=<copy>` |
-| Harness test on the netlist | not finished, Verilator stopped after 33 min in its passes | over 33 min | over 4.0 GB | `make netsim-harness` |
+| `NETSIM_TEST` on the RTL at one engine, recorded | passes against the model, 64 elements in 2,641 cycles, none exhausted | | | `make netsim-record` |
+| Replay of that run on the netlist, one engine | passes, 2,641 cycles with every output as in the RTL, 64 beats as in the model | 13.2 min (simulation alone) | 1.5 GB (4.3 GB while Icarus compiles) | `make netsim-replay` |
+| The same on a copy of the engine netlist in which the AND2 that feeds the new value of bit 5 of `u_llr.eng_egr_res_o` is an OR2 (cell `_335804_`) | fails from the first beat at cycle 529, with bit 5 of LLR byte 0 set in every beat (0x40 read as 0x60) against both the RTL and the model, stopped after 20 mismatches | 4.8 min | 4.3 GB | `make netsim-replay NETSIM=<folder> NETSIM_ENGINE=<copy>` |
+| Both checks with the macro check and the RTL run, one engine | passes, reset and replay both print PASS | 17.2 min | 4.3 GB | `make netsim` |
+| Replay with flops and macro words starting at X | fails, `m_axis_llr_tvalid` X from cycle 237 where the RTL has 0 | | 4.3 GB | the replay bench with the platform's cell models as they are |
+| Harness test on the netlist in Verilator | not finished, Verilator stopped after 33 min in its passes | over 33 min | over 4.0 GB | `make netsim-harness` (not part of `make netsim`) |
 
 ### Formal and elaboration
 
@@ -297,8 +339,8 @@ runner reads. Targets missed and checks not run are listed here.
 | Full-size synthesis | Missed for the array build, after four runs. The `spt_engine` and `spt_top_reduced` netlists are written, each top around the engine black box (see Synthesis). The last `spt_top_array` run, on the RTL before the last changes to the QR load, the rotation and the ingress, was still in technology mapping (ABC) after 2 h 51 min, 2 h 05 min of it in ABC, at 4.7 GB, and was stopped to free the machine for the CI run; the three runs before it were stopped or killed for memory in their coarse optimization passes. The array build therefore has no netlist and no timing, and `spt_qrd` and `spt_rot` have never been synthesized alone. The engine netlist is from the RTL before the egress and front-end changes, none of which is in the engine. `make synth` of a top stops at the netlist, and the flow's database step after it has not been tried. |
 | Full-size timing | The array build has no netlist, so it is not timed, and `spt_qrd` and `spt_rot` have no timing figure. The reduced build meets setup and hold on its netlist without wires. Its timing links the sixteen engines as liberty models checked against the flat engine netlist at its ports; the flat stitched analysis (`STA_ENGINE=netlist`) was not run because it needs about 16 GB. Fast-corner setup is not reported. |
 | `spt_tse` hold | Fails at the fast corner by 1.9 ps at `waddr_in[5]` and 1.0 ps at `waddr_in[6]` of the `fakeregfile_128x64` macro of the leaf list (`u_path_ram`), whose hold time is 50 ps (total -2.9 ps, `make sta DESIGN=spt_engine`). The netlist has no wires, so this is left to the hold repair of the layout flow. |
-| Netlist simulation | The reset from X passes in Icarus (see Netlist simulation), but the harness test has not run on the netlist. `make netsim-harness` built the one-engine reduced netlist (about 382,000 cells with the engine) in Verilator 5.052, which spent 33 min in its passes at 4.0 GB without writing any C++ and was stopped when the shared machine ran short of memory. It read the platform's UDP cell models without an error. The run must be repeated when more memory is free. |
 | CI time | Over the half-hour aim. The last `.ci/run` ran in a fresh clone with an empty HOME and a cold compiler cache on this 8-core, 23 GB machine and took 2,051 s from the start of lint (34.2 min). A layout run on two threads (for the first 22 minutes) and two Icarus netlist simulations ran beside it, and the load average stayed between 10 and 16. Its phases, side by side: `make lint` 89 s, `make elab` 427 s and `make formal` 161 s; both harnesses, built with coverage, were done after 642 s; the array list took 1,873 s and the reduced list 1,994 s; the mutants started at 642 s and took 1,409 s, of which three ingress mutants (m02, m09 and m16) each spent 500 to 640 s rebuilding the harness, because their changes alter most of the files that Verilator writes; the coverage merge took 4 s. The reduced list and the mutants are the longest paths. The CI run at the previous landing, with fewer tests, took 1,771 s. |
+| Netlist simulation | One top-level test passes on the synthesized reduced build at one engine (see Netlist simulation), not at full size, and only with every flop and macro word of the netlist started at 0. Started from X, the replay fails at cycle 237 because an X from the non-reset flop `u_tse.u_pd.out_child_o` is loaded into `u_tse.remaining_q` and reaches `m_axis_llr_tvalid`. Whether the RTL depends on that value or the gate models are only pessimistic has not been settled. The netlists were synthesized from the RTL of commit 277503c, and `make netsim-synth` must be repeated once the reduced build's RTL changes. |
 | Coverage | Only line and branch-arm coverage is collected, not toggle or expression coverage. The four-beat output element, the full output FIFO, a tenant's eight R slots in use and its 256 reorder entries in use are test-plan cover points (`c_output_four_beats`, `c_output_fifo_full`, `c_r_slots_full`, `c_reorder_full`) and were hit in the last `.ci/run`. |
 | Verification gaps | Found while writing and running the tests, and not closed: no test reads ELEMS_OUT or EXHAUSTED during a tenant reset; the harness checks the ready bits of a tenant in reset from the second cycle after the reset starts, not from the first, and accepts `llr_tenant_ready` high in the cycle before or the cycle of a pick, where the rule needs the cycle before (the assertion `a_select_ready` checks the RTL exactly); the bit-exact model clears a tenant's counters when its reset starts, where the specification clears them when it ends, which no test observes; the isolation runs release the hog's stall just before its reset write, so a few hog elements leave before the reset; one AXI4-Lite access is issued at a time, so a write served ahead of a pending read is not tested; same-cycle collisions (an event with a clearing write, a fault with a pop of a full log, the end of a tenant reset with a register write) are covered by checker assertions where they occur but not aimed at; `spt_egress` has no unit testbench, and its read pipeline, rewritten to register the RAM read address, is tested at the top level and by its bounded proof only. |
 | Share after a reconfiguration | `top_tenant_reconfig` and `top_reduced_tenant_reconfig` pass at 0.957 and 0.951 of the weighted share, but the margin depends on the seed. The same run of the array build with `--seed=3` gives 0.945 in the window from cycle 23,117, and seeds 1 and 2 give 0.956 to 0.961 in both builds. The enabled quotas add up to 160 contexts, and the reconfigured tenant (weight 3 of 6, quota 64) holds its whole quota at most refills, so a refill caps its saved credit and its contexts rather than its weight limit its share. |
