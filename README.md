@@ -14,7 +14,7 @@ descriptor queue, buffers, engine-context quota and interrupt. Everything runs o
 ```
 
 Release 1.0 is not declared. Both builds are feature complete and pass their test lists, but
-`make pnr` has passed only two units, the array build has no netlist, and the last `.ci/run` took
+`make pnr` has passed only three units, the array build has no netlist, and the last `.ci/run` took
 34 minutes, over its half-hour aim (see Known issues).
 
 ## Builds
@@ -313,7 +313,7 @@ its own parameters, and where it has none `make pnr` fails it. Cells after synth
 | Unit | Size laid out | Cells after synthesis | Cells after layout | Area (um^2) | Setup WNS, WC | Hold WNS, BC | DRC | Unrouted |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `spt_csr` | whole | 13,797 | 15,350 | 2,035 | +900.6 ps | +37.0 ps | 0 | 0 |
-| `spt_desc` | whole | 14,583, of them 56 `fakeregfile_32x46` macros | not finished | | | | | |
+| `spt_desc` | whole | 14,583, of them 56 `fakeregfile_32x46` macros | 24,093 and 56 macros | 8,142 | +580.1 ps | +23.5 ps | 0 | 0 |
 | `spt_sched` | whole | 13,455 | 13,938 | 1,681 | +390.7 ps | +41.2 ps | 0 | 0 |
 | `spt_tse` | none, past the size limit | 154,718 | fails, no parameter reduces it | | | | | |
 | `spt_egress` | whole | 27,589, of them 96 `fakeregfile` macros, before its read address was registered | not run | | | | | |
@@ -323,8 +323,10 @@ its own parameters, and where it has none `make pnr` fails it. Cells after synth
 | `spt_rts` | none, past the size limit | 70,231, of them 52 `fakeregfile_32x46` macros | fails, no parameter reduces it | | | | | |
 | `spt_qrd`, `spt_rot` | not chosen | not measured | not run | | | | | |
 
-Each run used two threads on the shared machine. `spt_csr` took 67 minutes with a peak of 5.2 GB and
-`spt_sched` 36 minutes with 4.3 GB, most of both in detailed routing.
+Each run used two threads on the shared machine. `spt_csr` took 67 minutes with a peak of 5.2 GB,
+`spt_sched` 36 minutes with 4.3 GB and `spt_desc` 3 h 49 min with 9.5 GB, most of each in detailed
+routing. The hold margin of 20 ps in `syn/config.mk` repaired the two hold endpoints of `spt_desc` at
+the fast corner, which an earlier run left at -0.98 ps, to +23.5 ps after routing.
 
 ## Known issues
 
@@ -334,7 +336,7 @@ runner reads. Targets missed and checks not run are listed here.
 | Item | Status |
 | --- | --- |
 | `top_frontend_share` | Fails (0.83 of half the front-end cycles for the 8-layer tenant, needs 0.95). At its load the load bus, not the front end, limits the rate, so the run cannot show the front-end share. `unit_spt_qrd_share` and `unit_spt_rot` show it at each unit. |
-| Layout | `spt_csr` and `spt_sched` pass `make pnr`. `spt_desc` was in detailed routing when this was written, after its hold endpoints at the fast corner had been repaired to +20 ps once the clock tree was built and again on the global-route parasitics. An earlier run of `spt_desc` routed every net with no router DRC violation and met setup at the slow corner (worst slack +553 ps), but two hold endpoints failed at the fast corner, worst -0.98 ps. `spt_llr` (whole, with `CORE_UTILIZATION=18` because its 5,122 pins need a longer perimeter than its cells give at 40 %) had no setup or hold violation on the global-route parasitics and was stopped at the start of detailed routing because the machine was short of memory. `spt_egress` and `spt_rstore` have not been run, and the full design has not been laid out. |
+| Layout | `spt_csr`, `spt_sched` and `spt_desc` pass `make pnr`. `spt_llr` (whole, with `CORE_UTILIZATION=18` because its 5,122 pins need a longer perimeter than its cells give at 40 %) had no setup or hold violation on the global-route parasitics and was stopped at the start of detailed routing because the machine was short of memory; its results up to global routing are kept, and the run has not been resumed. `spt_egress` and `spt_rstore` have not been run, `spt_qrd` and `spt_rot` have not been sized, and the full design has not been laid out. |
 | Units past the layout size | `spt_tse` (154,718 cells after synthesis), `spt_rts` (70,231) and the array build's `spt_ingress` (66,167) have no parameter of their own that reduces contexts, lanes or buffers, because those sizes are package constants, so `make pnr` fails them. Laying them out needs reduced sizes of their own or a layout of each of their parts. `spt_qrd` and `spt_rot` have not been synthesized alone, so their size is not known. |
 | Full-size synthesis | Missed for the array build, after four runs. The `spt_engine` and `spt_top_reduced` netlists are written, each top around the engine black box (see Synthesis). The last `spt_top_array` run, on the RTL before the last changes to the QR load, the rotation and the ingress, was still in technology mapping (ABC) after 2 h 51 min, 2 h 05 min of it in ABC, at 4.7 GB, and was stopped to free the machine for the CI run; the three runs before it were stopped or killed for memory in their coarse optimization passes. The array build therefore has no netlist and no timing, and `spt_qrd` and `spt_rot` have never been synthesized alone. The engine netlist is from the RTL before the egress and front-end changes, none of which is in the engine. `make synth` of a top stops at the netlist, and the flow's database step after it has not been tried. |
 | Full-size timing | The array build has no netlist, so it is not timed, and `spt_qrd` and `spt_rot` have no timing figure. The reduced build meets setup and hold on its netlist without wires. Its timing links the sixteen engines as liberty models checked against the flat engine netlist at its ports; the flat stitched analysis (`STA_ENGINE=netlist`) was not run because it needs about 16 GB. Fast-corner setup is not reported. |
