@@ -129,7 +129,7 @@ known issue.
 | `spt_top_reduced` timing, the same, with liberty models of its 16 engines | no negative slack at 384 MHz | setup met, worst slack +101.7 ps; hold met, worst slack +19.2 ps | `make sta DESIGN=spt_top_reduced` |
 | `spt_top_array` timing, the same | no negative slack at 384 MHz | not measured, no netlist (see known issues) | `make sta DESIGN=spt_top_array` |
 | Synthesized `spt_top_reduced` at one engine, started from X in Icarus | every control output known after reset | known in all 256 cycles after reset, low in reset, ID read correct | `make netsim-reset` |
-| Synthesized `spt_top_reduced` at one engine, `NETSIM_TEST` replayed cycle by cycle from the RTL run, flops and macro words started at 0 | passes one top-level test against the model | every output as in the RTL in all 2,641 cycles, 64 of 64 LLR beats as in the model | `make netsim-replay` |
+| Synthesized `spt_top_reduced` at one engine, `NETSIM_TEST` replayed cycle by cycle from the RTL run, flops and macro words started at 0 | passes one top-level test against the model | every output as in the RTL in all 2,645 cycles, 64 of 64 LLR beats as in the model (netlist of the current RTL) | `make netsim-replay` |
 | Line and branch-arm coverage of `rtl/` over both builds' top-level tests | at least 90 %, every test-plan cover point hit | lines 99.8 %, branch arms 98.5 %, 42 of 42 cover points | `make coverage-merge` after the lists in `.ci/run` |
 | Full-size elaboration, flattened with 16 engines | no latch, loop, undriven or multiply driven net | passes; `spt_top_array` 136 s of CPU time and 4.3 GB peak, `spt_top_reduced` 106 s and 4.0 GB | `make elab` |
 | Mutants (30 one-line faults) | every one killed, proved equivalent or waived (at most two) | 29 killed, 1 proved equivalent by eqy, none waived | `make mutants` in `.ci/run` |
@@ -228,8 +228,9 @@ array build has no netlist yet, so `spt_qrd` and `spt_rot` have not been timed.
 `make netsim-synth` synthesizes `spt_top_reduced` at `NETSIM_ENGINES` engines around the engine
 netlist. The full-size reduced build (about 3.9 million cells) is too large to simulate on this
 machine, so the netlist is checked at one engine, about 382,000 cells with the engine. The netlists
-in the table below were synthesized from the RTL of commit 277503c. The RTL has changed since only
-in the array build's front end, so the reduced build's logic is the same. `make netsim` must be run
+in the table below were synthesized from the RTL of commit 277503c, before the egress read pipeline
+was changed, except for the row that names the current RTL, which was run on a one-engine netlist
+of the current RTL (the engine's RTL has not changed since that commit). `make netsim` must be run
 again after `make netsim-synth` whenever the RTL of the reduced build changes. `SYN_WORK` and
 `ENGINE_WORK` name the synthesis folders when they are not `build/syn`. Both checks simulate
 the netlists in Icarus with the platform's RVT cell models (`*RVT*.v` and `empty.v`) and the
@@ -283,6 +284,7 @@ The faulted copies in the table are scratch files in the build folder and never 
 | Replay of that run on the netlist, one engine | passes, 2,641 cycles with every output as in the RTL, 64 beats as in the model | 13.2 min (simulation alone) | 1.5 GB (4.3 GB while Icarus compiles) | `make netsim-replay` |
 | The same on a copy of the engine netlist in which the AND2 that feeds the new value of bit 5 of `u_llr.eng_egr_res_o` is an OR2 (cell `_335804_`) | fails from the first beat at cycle 529, with bit 5 of LLR byte 0 set in every beat (0x40 read as 0x60) against both the RTL and the model, stopped after 20 mismatches | 4.8 min | 4.3 GB | `make netsim-replay NETSIM=<folder> NETSIM_ENGINE=<copy>` |
 | Both checks with the macro check and the RTL run, one engine | passes, reset and replay both print PASS | 17.2 min | 4.3 GB | `make netsim` |
+| The same on the one-engine netlist of the current RTL (149,467 cells without the engine) | passes; reset 275 cycles, replay 2,645 cycles with every output as in the RTL and 64 beats as in the model | 25 min beside a CI run | | `make netsim` |
 | Replay with flops and macro words starting at X | fails, `m_axis_llr_tvalid` X from cycle 237 where the RTL has 0 | | 4.3 GB | the replay bench with the platform's cell models as they are |
 | Harness test on the netlist in Verilator | not finished, Verilator stopped after 33 min in its passes | over 33 min | over 4.0 GB | `make netsim-harness` (not part of `make netsim`) |
 
