@@ -742,6 +742,35 @@ module tb_spt_qrd;
     cfg.weight[ShareLarge] = 4'd1;
   endtask
 
+  // flush of tenant 2, its expected work forgotten
+  task automatic flush_tenant_two();
+    longint start;
+    #1;
+    cfg.tenant_flush[2] = 1'b1;
+    flush_quiet = 1'b1;
+    @(posedge clk);
+    #1;
+    ing_q[2].delete();
+    exp_q[2].delete();
+    qfree_time[2].delete();
+    sfree_time[2].delete();
+    qbuf_wptr[2] = 0;
+    qbuf_used[2] = 0;
+    slot_wptr[2] = 0;
+    slot_used[2] = 0;
+    start = cycle;
+    @(posedge clk);
+    while (!flush_done[2] && cycle - start < 2048) @(posedge clk);
+    if (!flush_done[2]) begin
+      $display("ERROR flush of tenant 2 not done after 2048 cycles");
+      errors++;
+    end
+    $display("flush of tenant 2 done after %0d cycles", cycle - start);
+    repeat (3) @(posedge clk);
+    cfg.tenant_flush[2] = 1'b0;
+    @(posedge clk);
+  endtask
+
   task automatic finish_run();
     $display("model and local reference: %0d groups disagree", ref_disagree);
     errors += ref_disagree;
@@ -863,30 +892,7 @@ module tb_spt_qrd;
       while (!(dut.comp_active_q && dut.comp_tenant_q == 2'd2) && cycle - start < 20000)
       @(posedge clk);
       repeat (40) @(posedge clk);
-      #1;
-      cfg.tenant_flush[2] = 1'b1;
-      flush_quiet = 1'b1;
-      @(posedge clk);
-      #1;
-      ing_q[2].delete();
-      exp_q[2].delete();
-      qfree_time[2].delete();
-      sfree_time[2].delete();
-      qbuf_wptr[2] = 0;
-      qbuf_used[2] = 0;
-      slot_wptr[2] = 0;
-      slot_used[2] = 0;
-      start = cycle;
-      @(posedge clk);
-      while (!flush_done[2] && cycle - start < 2048) @(posedge clk);
-      if (!flush_done[2]) begin
-        $display("ERROR flush of tenant 2 not done after 2048 cycles");
-        errors++;
-      end
-      $display("flush of tenant 2 done after %0d cycles", cycle - start);
-      repeat (3) @(posedge clk);
-      cfg.tenant_flush[2] = 1'b0;
-      @(posedge clk);
+      flush_tenant_two();
       add_job(2, 2, 4, random_qam(4), nvar_for_snr(20), 0, 1.0);
     end
     wait_idle(50000);
@@ -905,28 +911,7 @@ module tb_spt_qrd;
         $display("ERROR tenant 2 never read its second column");
         errors++;
       end
-      #1;
-      cfg.tenant_flush[2] = 1'b1;
-      flush_quiet = 1'b1;
-      @(posedge clk);
-      #1;
-      ing_q[2].delete();
-      exp_q[2].delete();
-      qfree_time[2].delete();
-      sfree_time[2].delete();
-      qbuf_wptr[2] = 0;
-      qbuf_used[2] = 0;
-      slot_wptr[2] = 0;
-      slot_used[2] = 0;
-      start = cycle;
-      @(posedge clk);
-      while (!flush_done[2] && cycle - start < 2048) @(posedge clk);
-      if (!flush_done[2]) begin
-        $display("ERROR flush of tenant 2 not done after 2048 cycles");
-        errors++;
-      end
-      repeat (3) @(posedge clk);
-      cfg.tenant_flush[2] = 1'b0;
+      flush_tenant_two();
       add_job(0, 2, 8, random_qam(8), nvar_for_snr(15), 0, 1.0);
     end
     wait_idle(50000);
