@@ -14,8 +14,7 @@ descriptor queue, buffers, engine-context quota and interrupt. Everything runs o
 ```
 
 Release 1.0 is not declared. Both builds are feature complete and pass their test lists, but
-`make pnr` has passed only three units, the array build has no netlist, and the last `.ci/run` took
-34 minutes, over its half-hour aim (see Known issues).
+`make pnr` has passed only three units and the array build has no netlist (see Known issues).
 
 ## Builds
 
@@ -81,6 +80,14 @@ because every copy builds against the compiler cache of those builds and recompi
 generated files that its change touches. Within a list the builds start first and then the tests
 with the most elements. Tests listed in `dv/tests/known_issues.list` are reported as KNOWN and do
 not fail the run, and one that passes while listed fails it.
+
+The last `.ci/run` took 1,500 s (25.0 min) from the start of lint, in a fresh clone with an empty HOME
+and a cold compiler cache, on this machine's 8 cores and 23 GB, with one Icarus netlist simulation
+beside it for its first 15 minutes. It ended with `144 passed, 0 failed`. Its phases ran side by side:
+`make lint` 81 s, `make elab` 315 s and `make formal` 124 s; both harnesses, built with coverage,
+were done after 491 s; the array list took 1,188 s and the reduced list 1,277 s; the mutants started
+at 491 s and took 1,008 s; the coverage merge took 4 s. An earlier run of the same tests, with a
+layout and two netlist simulations beside it (load average 10 to 16), took 2,051 s.
 
 The harness runs the requirements' scenario directly:
 
@@ -343,7 +350,6 @@ runner reads. Targets missed and checks not run are listed here.
 | Full-size synthesis | Missed for the array build, after four runs. The `spt_engine` and `spt_top_reduced` netlists are written, each top around the engine black box (see Synthesis). The last `spt_top_array` run, on the RTL before the last changes to the QR load, the rotation and the ingress, was still in technology mapping (ABC) after 2 h 51 min, 2 h 05 min of it in ABC, at 4.7 GB, and was stopped to free the machine for the CI run; the three runs before it were stopped or killed for memory in their coarse optimization passes. The array build therefore has no netlist and no timing, and `spt_qrd` and `spt_rot` have never been synthesized alone. The engine netlist is from the RTL before the egress and front-end changes, none of which is in the engine. `make synth` of a top stops at the netlist, and the flow's database step after it has not been tried. |
 | Full-size timing | The array build has no netlist, so it is not timed, and `spt_qrd` and `spt_rot` have no timing figure. The reduced build meets setup and hold on its netlist without wires. Its timing links the sixteen engines as liberty models checked against the flat engine netlist at its ports; the flat stitched analysis (`STA_ENGINE=netlist`) was not run because it needs about 16 GB. Fast-corner setup is not reported. |
 | `spt_tse` hold | Fails at the fast corner by 1.9 ps at `waddr_in[5]` and 1.0 ps at `waddr_in[6]` of the `fakeregfile_128x64` macro of the leaf list (`u_path_ram`), whose hold time is 50 ps (total -2.9 ps, `make sta DESIGN=spt_engine`). The netlist has no wires, so this is left to the hold repair of the layout flow. |
-| CI time | Over the half-hour aim. The last `.ci/run` ran in a fresh clone with an empty HOME and a cold compiler cache on this 8-core, 23 GB machine and took 2,051 s from the start of lint (34.2 min). A layout run on two threads (for the first 22 minutes) and two Icarus netlist simulations ran beside it, and the load average stayed between 10 and 16. Its phases, side by side: `make lint` 89 s, `make elab` 427 s and `make formal` 161 s; both harnesses, built with coverage, were done after 642 s; the array list took 1,873 s and the reduced list 1,994 s; the mutants started at 642 s and took 1,409 s, of which three ingress mutants (m02, m09 and m16) each spent 500 to 640 s rebuilding the harness, because their changes alter most of the files that Verilator writes; the coverage merge took 4 s. The reduced list and the mutants are the longest paths. The CI run at the previous landing, with fewer tests, took 1,771 s. |
 | Netlist simulation | One top-level test passes on the synthesized reduced build at one engine (see Netlist simulation), not at full size, and only with every flop and macro word of the netlist started at 0. Started from X, the replay fails at cycle 237 because an X from the non-reset flop `u_tse.u_pd.out_child_o` is loaded into `u_tse.remaining_q` and reaches `m_axis_llr_tvalid`. Whether the RTL depends on that value or the gate models are only pessimistic has not been settled: three runs of the recorded test on the RTL from random initial values (`+verilator+rand+reset+2`, seeds 1 to 3) give port traces identical to each other and to the recorded run, which points at the gate models but covers this one test only. `make netsim-synth` must be repeated whenever the reduced build's RTL changes. |
 | Coverage | Only line and branch-arm coverage is collected, not toggle or expression coverage. The four-beat output element, the full output FIFO, a tenant's eight R slots in use and its 256 reorder entries in use are test-plan cover points (`c_output_four_beats`, `c_output_fifo_full`, `c_r_slots_full`, `c_reorder_full`) and were hit in the last `.ci/run`. |
 | Verification gaps | Found while writing and running the tests, and not closed: no test reads ELEMS_OUT or EXHAUSTED during a tenant reset; the harness checks the ready bits of a tenant in reset from the second cycle after the reset starts, not from the first, and accepts `llr_tenant_ready` high in the cycle before or the cycle of a pick, where the rule needs the cycle before (the assertion `a_select_ready` checks the RTL exactly); the bit-exact model clears a tenant's counters when its reset starts, where the specification clears them when it ends, which no test observes; the isolation runs release the hog's stall just before its reset write, so a few hog elements leave before the reset; one AXI4-Lite access is issued at a time, so a write served ahead of a pending read is not tested; same-cycle collisions (an event with a clearing write, a fault with a pop of a full log, the end of a tenant reset with a register write) are covered by checker assertions where they occur but not aimed at; `spt_egress` has no unit testbench, and its read pipeline, rewritten to register the RAM read address, is tested at the top level and by its bounded proof only. |
