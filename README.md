@@ -353,4 +353,4 @@ runner reads. Targets missed and checks not run are listed here.
 | Netlist simulation | One top-level test passes on the synthesized reduced build at one engine (see Netlist simulation), not at full size, and only with every flop and macro word of the netlist started at 0. Started from X, the replay fails at cycle 237 because an X from the non-reset flop `u_tse.u_pd.out_child_o` is loaded into `u_tse.remaining_q` and reaches `m_axis_llr_tvalid`. Whether the RTL depends on that value or the gate models are only pessimistic has not been settled: three runs of the recorded test on the RTL from random initial values (`+verilator+rand+reset+2`, seeds 1 to 3) give port traces identical to each other and to the recorded run, which points at the gate models but covers this one test only. `make netsim-synth` must be repeated whenever the reduced build's RTL changes. |
 | Coverage | Only line and branch-arm coverage is collected, not toggle or expression coverage. The four-beat output element, the full output FIFO, a tenant's eight R slots in use and its 256 reorder entries in use are test-plan cover points (`c_output_four_beats`, `c_output_fifo_full`, `c_r_slots_full`, `c_reorder_full`) and were hit in the last `.ci/run`. |
 | Verification gaps | Found while writing and running the tests, and not closed: no test reads ELEMS_OUT or EXHAUSTED during a tenant reset; the harness checks the ready bits of a tenant in reset from the second cycle after the reset starts, not from the first, and accepts `llr_tenant_ready` high in the cycle before or the cycle of a pick, where the rule needs the cycle before (the assertion `a_select_ready` checks the RTL exactly); the bit-exact model clears a tenant's counters when its reset starts, where the specification clears them when it ends, which no test observes; the isolation runs release the hog's stall just before its reset write, so a few hog elements leave before the reset; one AXI4-Lite access is issued at a time, so a write served ahead of a pending read is not tested; same-cycle collisions (an event with a clearing write, a fault with a pop of a full log, the end of a tenant reset with a register write) are covered by checker assertions where they occur but not aimed at; `spt_egress` has no unit testbench, and its read pipeline, rewritten to register the RAM read address, is tested at the top level and by its bounded proof only. |
-| Share after a reconfiguration | `top_tenant_reconfig` and `top_reduced_tenant_reconfig` pass at 0.957 and 0.951 of the weighted share, but the margin depends on the seed. The same run of the array build with `--seed=3` gives 0.945 in the window from cycle 23,117, and seeds 1 and 2 give 0.956 to 0.961 in both builds. The enabled quotas add up to 160 contexts, and the reconfigured tenant (weight 3 of 6, quota 64) holds its whole quota at most refills, so a refill caps its saved credit and its contexts rather than its weight limit its share. |
+| Share after a reconfiguration | `top_tenant_reconfig` and `top_reduced_tenant_reconfig` pass at 0.953 and 0.958 of the weighted share in the last `.ci/run`, but the margin depends on the seed. The same run of the array build with `--seed=3` gave 0.945 in the window from cycle 23,117, and seeds 1 and 2 gave 0.956 to 0.961 in both builds, on the RTL before the egress read pipeline was changed. The enabled quotas add up to 160 contexts, and the reconfigured tenant (weight 3 of 6, quota 64) holds its whole quota at most refills, so a refill caps its saved credit and its contexts rather than its weight limit its share. |
