@@ -122,6 +122,8 @@ struct Job {
   std::vector<ElementOut> outputs;
 };
 
+// index of the record header of a group in the job's front-end beats
+size_t record_header_beat(const Job& job, uint32_t group);
 
 struct TenantStats {
   uint64_t elements = 0;

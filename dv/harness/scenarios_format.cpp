@@ -8,6 +8,16 @@
 
 namespace tb {
 
+// index of the record header of a group in the job's front-end beats
+size_t record_header_beat(const Job& job, uint32_t group) {
+  const Descriptor& desc = job.spec.desc;
+  size_t index = 0;
+  for (uint32_t before = 0; before < group; ++before) {
+    index += 1 + desc.layers + std::min(desc.group, desc.elems - before * desc.group);
+  }
+  return index;
+}
+
 namespace {
 
 constexpr int kFormatFault = 12;
@@ -31,12 +41,8 @@ std::string flaw_name(Flaw flaw) {
 
 // index of the front-end beat that carries the flaw
 size_t spoil_record(Job& job, const FormatCase& item) {
-  const Descriptor& desc = job.spec.desc;
-  const uint32_t n = desc.layers;
-  size_t header = 0;
-  for (uint32_t group = 0; group < item.group; ++group) {
-    header += 1 + n + std::min(desc.group, desc.elems - group * desc.group);
-  }
+  const uint32_t n = job.spec.desc.layers;
+  size_t header = record_header_beat(job, item.group);
 
   auto& order = job.frontend_beats[header][0];
   auto entry = [&](uint32_t k) { return (order >> (3 * k)) & 7u; };

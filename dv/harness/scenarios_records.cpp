@@ -24,16 +24,6 @@ struct RecordCase {
   int code;
 };
 
-// index of the record header of a group in the job's front-end beats
-size_t header_beat(const Job& job, uint32_t group) {
-  const Descriptor& desc = job.spec.desc;
-  size_t index = 0;
-  for (uint32_t before = 0; before < group; ++before) {
-    index += 1 + desc.layers + std::min(desc.group, desc.elems - before * desc.group);
-  }
-  return index;
-}
-
 }  // namespace
 
 // TLAST inside a group record: on its last R row alone, and on a beat that also carries a format fault
@@ -62,7 +52,7 @@ int test_record_last(Bench& bench) {
   for (const auto& item : cases) {
     std::string what = item.name;
     Job& bad = bench.add_job(tenant, spec);
-    size_t header = header_beat(bad, item.group);
+    size_t header = record_header_beat(bad, item.group);
     size_t last = item.header ? header : header + n;
     if (item.spoil == Spoil::zero_diagonal) {
       bad.frontend_beats[last][n - 1] &= 0xFFFF0000u;
