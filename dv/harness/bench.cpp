@@ -487,14 +487,14 @@ void Bench::reset_started() {
     start.inside += inside;
     start.none += !valid || dest != tenant;
 
-    if (first_beat || inside || waiting) {
-      Expected head;
-      if (expected_[t].empty() && model_.pop_expected(tenant, head)) expected_[t].push_back(head);
+    // the model keeps the started element and pops it uncounted when it leaves during the reset
+    bool started = first_beat || inside || waiting;
+    if (started) {
       while (expected_[t].size() > 1) expected_[t].pop_back();
     } else {
       expected_[t].clear();
     }
-    model_.begin_reset(tenant);
+    model_.begin_reset(tenant, started && expected_[t].empty());
     model_.set_enabled(tenant, false);
     take_model_events();
     completions_[t].clear();

@@ -40,7 +40,7 @@ ModelPort::~ModelPort() = default;
 
 void ModelPort::reset() { impl_ = std::make_unique<Impl>(reduced_); }
 
-void ModelPort::begin_reset(int tenant) { impl_->model.begin_reset(tenant); }
+void ModelPort::begin_reset(int tenant, bool keep_head) { impl_->model.begin_reset(tenant, keep_head); }
 
 void ModelPort::end_reset(int tenant) { impl_->model.end_reset(tenant); }
 

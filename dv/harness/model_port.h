@@ -63,7 +63,7 @@ class ModelPort {
   ~ModelPort();
 
   void reset();
-  void begin_reset(int tenant);
+  void begin_reset(int tenant, bool keep_head);
   void end_reset(int tenant);
   void set_enabled(int tenant, bool enabled);
   SubmitOutcome submit(int tenant, const Descriptor& desc, const Snapshot& snapshot);

@@ -31,15 +31,22 @@ JobModel::JobModel(bool reduced) : reduced_(reduced) {}
 
 void JobModel::set_enabled(int tenant, bool enabled) { tenants_[tenant].enabled = enabled; }
 
-void JobModel::begin_reset(int tenant) {
+// counters keep counting through the reset and are cleared at its end
+void JobModel::begin_reset(int tenant, bool keep_head) {
   Tenant& state = tenants_[tenant];
-  const int tag = state.next_tag;
-  state = Tenant{};
-  state.next_tag = tag;
-  state.in_reset = true;
+  Tenant fresh;
+  fresh.next_tag = state.next_tag;
+  fresh.counters = state.counters;
+  if (keep_head && !state.expected.empty()) fresh.expected.push_back(state.expected.front());
+  fresh.in_reset = true;
+  state = fresh;
 }
 
-void JobModel::end_reset(int tenant) { tenants_[tenant].in_reset = false; }
+void JobModel::end_reset(int tenant) {
+  Tenant& state = tenants_[tenant];
+  state.in_reset = false;
+  state.counters = TenantCounters{};
+}
 
 SubmitResult JobModel::submit(int tenant, const Descriptor& desc, int clip, int threshold, uint32_t budget_cap) {
   Tenant& state = tenants_[tenant];
@@ -304,9 +311,12 @@ ExpectedElement JobModel::pop_expected(int tenant) {
       break;
     }
   }
-  ++state.counters.elems_out;
+  // an element sent during the reset was started before it and is not counted
+  if (!state.in_reset) {
+    ++state.counters.elems_out;
+    state.counters.exhausted += element.exhausted ? 1 : 0;
+  }
   state.counters.nodes += element.nodes;
-  state.counters.exhausted += element.exhausted ? 1 : 0;
   advance(tenant);
   return element;
 }

@@ -20,9 +20,10 @@ namespace spt {
 // Calls that the model cannot time are the harness's duty: a job's beats must be sent at least
 // 8 cycles after its SUBMIT write was answered, and a tenant reset is reported by begin_reset()
 // in the first cycle of BVALID of the TENANT_RST write and by end_reset() when it reads 0 again.
-// begin_reset() drops every expected element of the tenant. The block still sends an element whose
-// first beat is on the output in that cycle or earlier, so the harness must pop that element before
-// the call.
+// begin_reset() drops every expected element of the tenant except, with keep_head, the oldest one,
+// which the block still sends when its first beat is on the output in that cycle or earlier. That
+// element is popped during the reset and is not counted in elems_out or exhausted. The counters
+// keep counting during the reset and are cleared by end_reset().
 //
 // Elements are expected in order per tenant. pop_expected() must be called as each output element
 // is checked, because a job completes only when its accepted elements have left.
@@ -71,7 +72,7 @@ class JobModel {
   explicit JobModel(bool reduced = false);
 
   void set_enabled(int tenant, bool enabled);
-  void begin_reset(int tenant);
+  void begin_reset(int tenant, bool keep_head = false);
   void end_reset(int tenant);
 
   SubmitResult submit(int tenant, const Descriptor& desc, int clip, int threshold, uint32_t budget_cap);

@@ -1163,15 +1163,42 @@ void test_job_model() {
     for (int i = 0; i < 64; ++i) g.expect(model.submit(t, job.desc, 64, 8, 0xfffff).ok, "fill the queue");
     g.expect(!model.submit(t, job.desc, 64, 8, 0xfffff).ok && model.queue_count(t) == 64, "full queue refuses");
     g.expect(model.next_tag(t) == 65, "next tag");
+    g.expect(model.counters(t).elems_out == 8 && model.counters(t).refused == 1, "counters before the reset");
     model.begin_reset(t);
+    g.expect(model.counters(t).elems_out == 8 && model.counters(t).refused == 1, "counters kept as the reset starts");
     g.expect(!model.submit(t, job.desc, 64, 8, 0xfffff).ok, "refused in reset");
     model.ant_beat(t, 65, false, a[0].data());
+    g.expect(model.counters(t).refused == 2 && model.counters(t).dropped == 1, "counting during the reset");
     model.end_reset(t);
     g.expect(model.queue_count(t) == 0 && model.expected(t).empty() && model.next_tag(t) == 65, "reset keeps the tag");
+    g.expect(model.counters(t).elems_out == 0 && model.counters(t).refused == 0 && model.counters(t).dropped == 0,
+             "counters cleared as the reset ends");
     g.expect(!model.submit(t, job.desc, 64, 8, 0xfffff).ok, "disabled after reset");
     model.set_enabled(t, true);
     for (int i = 0; i < 200; ++i) model.submit(t, job.desc, 64, 8, 0xfffff);
     g.expect(model.next_tag(t) == 129, "tags continue");
+  }
+  {
+    Group g("job model: element sent during a tenant reset");
+    JobModel model;
+    const int t = 2;
+    model.set_enabled(t, true);
+    const ArrayJob job = array_job(rng, 1, 8, 8, 20);
+    const SubmitResult s = model.submit(t, job.desc, 64, 8, 0xfffff);
+    const auto c = chan_beats(job);
+    const auto a = ant_beats(job);
+    send(model, t, false, s.tag, c, 0, c.size(), true);
+    send(model, t, true, s.tag, a, 0, a.size(), true);
+    model.pop_expected(t);
+    const uint32_t exhausted = model.counters(t).exhausted;
+    model.begin_reset(t, true);
+    g.expect(model.expected(t).size() == 1, "the started element is kept");
+    model.pop_expected(t);
+    g.expect(model.counters(t).elems_out == 1 && model.counters(t).exhausted == exhausted,
+             "an element sent during the reset is not counted");
+    g.expect(model.completions(t).empty(), "no completion during the reset");
+    model.end_reset(t);
+    g.expect(model.counters(t).elems_out == 0 && model.counters(t).elems_in == 0, "counters cleared at the end");
   }
   {
     Group g("job model: reduced build records and vectors");
