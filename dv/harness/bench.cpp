@@ -955,7 +955,7 @@ void Bench::sample_streams() {
   for (int tenant = 0; tenant < kTenants; ++tenant) {
     size_t t = size_t(tenant);
     bool disabled = !((enables >> tenant) & 1u);
-    bool quiet = resetting_[t] && reset_cycle_[t] != ~uint64_t(0) && cycle_ > reset_cycle_[t] + 1;
+    bool quiet = resetting_[t] && reset_cycle_[t] != ~uint64_t(0) && cycle_ >= reset_cycle_[t];
     if (quiet || (disabled && !resetting_[t] && cycle_ > enable_change_cycle_ + 2)) {
       for (int stream = 0; stream < kStreams; ++stream) {
         if ((ready_now_[size_t(stream)] >> tenant) & 1u) {
