@@ -347,6 +347,18 @@ void Bench::drive_axil() {
     top->s_axil_rready = 0;
     return;
   }
+  if (axil_driver_ && !axil_active_) {
+    axil_driver_(axil_pins_, false);
+    top->s_axil_awvalid = axil_pins_.awvalid;
+    top->s_axil_awaddr = axil_pins_.awaddr & 0xFFFF;
+    top->s_axil_wvalid = axil_pins_.wvalid;
+    top->s_axil_wdata = axil_pins_.wdata;
+    top->s_axil_arvalid = axil_pins_.arvalid;
+    top->s_axil_araddr = axil_pins_.araddr & 0xFFFF;
+    top->s_axil_bready = axil_pins_.bready;
+    top->s_axil_rready = axil_pins_.rready;
+    return;
+  }
   if (!axil_active_ && !axil_queue_.empty()) {
     axil_op_ = std::move(axil_queue_.front());
     axil_queue_.pop_front();
@@ -381,6 +393,18 @@ void Bench::sample_axil() {
   }
   if (first_cycle_probe_ && top->s_axil_awvalid && !top->s_axil_awready) {
     fail("first cycle after reset: AWREADY low");
+  }
+  if (axil_driver_ && !axil_active_) {
+    axil_pins_.awready = top->s_axil_awready;
+    axil_pins_.wready = top->s_axil_wready;
+    axil_pins_.arready = top->s_axil_arready;
+    axil_pins_.bvalid = top->s_axil_bvalid;
+    axil_pins_.bresp = top->s_axil_bresp;
+    axil_pins_.rvalid = top->s_axil_rvalid;
+    axil_pins_.rresp = top->s_axil_rresp;
+    axil_pins_.rdata = top->s_axil_rdata;
+    axil_driver_(axil_pins_, true);
+    return;
   }
   if (top->s_axil_bvalid && !axil_active_) fail("BVALID without an access");
   if (top->s_axil_rvalid && !axil_active_) fail("RVALID without an access");

@@ -90,6 +90,26 @@ struct JobSpec {
 uint32_t qam_field(const std::vector<int>& orders, int layers, int empty_order = 4);
 JobSpec base_spec(const Options& opt, int empty_order = 4);
 
+// control port pins, for a scenario that drives the port cycle by cycle
+struct AxilPins {
+  bool awvalid = false;
+  uint32_t awaddr = 0;
+  bool wvalid = false;
+  uint32_t wdata = 0;
+  bool arvalid = false;
+  uint32_t araddr = 0;
+  bool bready = false;
+  bool rready = false;
+  bool awready = false;
+  bool wready = false;
+  bool arready = false;
+  bool bvalid = false;
+  uint32_t bresp = 0;
+  bool rvalid = false;
+  uint32_t rresp = 0;
+  uint32_t rdata = 0;
+};
+
 // an element as it left the block, kept only for --dump
 struct ElementOut {
   uint32_t user = 0;
@@ -176,6 +196,9 @@ class Bench {
   void expect_write(uint32_t addr, uint32_t data, uint32_t resp, const std::string& what);
   bool axil_idle() const;
   bool axil_settle(uint64_t limit = 200000);
+  // the driver is called to drive the pins and again with the responses sampled; queued accesses
+  // wait until it is removed
+  void drive_axil_directly(std::function<void(AxilPins&, bool)> driver) { axil_driver_ = std::move(driver); }
 
   // tenants
   void configure(int tenant, int weight, int quota, int clip, int threshold, uint32_t cap);
@@ -321,6 +344,8 @@ class Bench {
   uint64_t pending_start_cycle_ = 0;
 
   std::deque<AxilOp> axil_queue_;
+  std::function<void(AxilPins&, bool)> axil_driver_;
+  AxilPins axil_pins_;
   bool axil_active_ = false;
   AxilOp axil_op_;
   bool aw_done_ = false;

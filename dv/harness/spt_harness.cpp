@@ -711,6 +711,7 @@ int test_vector_credit(Bench& bench);
 void add_feature_tests(std::map<std::string, std::function<int(Bench&)>>& tests);
 int test_reset_random(Bench& bench);
 int test_reset_window(Bench& bench);
+int test_axil_overlap(Bench& bench);
 
 }  // namespace tb
 
@@ -757,6 +758,7 @@ int main(int argc, char** argv) {
       {"vector_credit", test_vector_credit},
       {"reset_random", test_reset_random},
       {"reset_window", test_reset_window},
+      {"axil_overlap", test_axil_overlap},
   };
   for (const char* kind : {"early_last", "early_last_boundary", "late_last", "cut", "wrong_tag", "overrun"}) {
     std::string name = kind;
