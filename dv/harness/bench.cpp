@@ -770,7 +770,7 @@ bool Bench::pick_beat(Source& source, Beat& beat) {
   beat = Beat();
   beat.source = &source;
   beat.ready_bit = ready;
-  if (resetting_[t]) return false;
+  if (resetting_[t] && source.raw.empty()) return false;
 
   if (!source.raw.empty()) {
     if (!ready && enabled_[t]) return false;

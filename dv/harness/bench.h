@@ -223,6 +223,8 @@ class Bench {
   uint32_t tenant_ready(Stream stream) const;
   uint64_t sources_done_cycle(int tenant) const { return sources_done_[size_t(tenant)]; }
   const ResetStart& reset_start(int tenant) const { return reset_starts_[size_t(tenant)]; }
+  uint64_t reset_cycle(int tenant) const { return reset_cycle_[size_t(tenant)]; }
+  Counters model_counters(int tenant) const { return model_.counters(tenant); }
   int errors() const { return errors_; }
   int assertion_failures() const { return assertion_failures_; }
   uint32_t next_tag(int tenant) const { return expected_tag_[size_t(tenant)]; }

@@ -712,6 +712,8 @@ void add_feature_tests(std::map<std::string, std::function<int(Bench&)>>& tests)
 int test_reset_random(Bench& bench);
 int test_reset_window(Bench& bench);
 int test_axil_overlap(Bench& bench);
+int test_reset_counters(Bench& bench);
+int test_reset_counters_inflight(Bench& bench);
 
 }  // namespace tb
 
@@ -759,6 +761,8 @@ int main(int argc, char** argv) {
       {"reset_random", test_reset_random},
       {"reset_window", test_reset_window},
       {"axil_overlap", test_axil_overlap},
+      {"reset_counters", test_reset_counters},
+      {"reset_counters_inflight", test_reset_counters_inflight},
   };
   for (const char* kind : {"early_last", "early_last_boundary", "late_last", "cut", "wrong_tag", "overrun"}) {
     std::string name = kind;
