@@ -714,6 +714,7 @@ int test_reset_window(Bench& bench);
 int test_axil_overlap(Bench& bench);
 int test_reset_counters(Bench& bench);
 int test_reset_counters_inflight(Bench& bench);
+int test_collisions(Bench& bench);
 
 }  // namespace tb
 
@@ -763,6 +764,7 @@ int main(int argc, char** argv) {
       {"axil_overlap", test_axil_overlap},
       {"reset_counters", test_reset_counters},
       {"reset_counters_inflight", test_reset_counters_inflight},
+      {"collisions", test_collisions},
   };
   for (const char* kind : {"early_last", "early_last_boundary", "late_last", "cut", "wrong_tag", "overrun"}) {
     std::string name = kind;
