@@ -3,7 +3,6 @@
 #include <cstdio>
 #include <functional>
 #include <string>
-#include <utility>
 #include <vector>
 
 #include "bench.h"
@@ -123,18 +122,31 @@ void steps(Bench& bench, int cycles) {
 
 // the outcome of each trial against the event's cycle less the cycle of the response: the old
 // outcome while the event comes first, the new one from some offset on, and never back
-void check_step(Bench& bench, std::vector<std::pair<int64_t, bool>> trials, const std::string& what) {
+// A trial in which the checker saw both in one cycle, marked with *, must end as the specification
+// says for that cycle.
+struct Trial {
+  int64_t offset = 0;
+  bool outcome = false;
+  bool collided = false;
+  bool operator<(const Trial& other) const { return offset < other.offset; }
+};
+
+void check_step(Bench& bench, std::vector<Trial> trials, const std::string& what, bool same_cycle_outcome) {
   std::sort(trials.begin(), trials.end());
   std::string line;
   bool seen_new = false;
   bool seen_old = false;
   bool back = false;
   for (const auto& trial : trials) {
-    line += " " + std::to_string(trial.first) + (trial.second ? ":new" : ":old");
-    if (trial.second) seen_new = true;
-    if (!trial.second) {
+    line += " " + std::to_string(trial.offset) + (trial.outcome ? ":new" : ":old") + (trial.collided ? "*" : "");
+    if (trial.outcome) seen_new = true;
+    if (!trial.outcome) {
       seen_old = true;
       if (seen_new) back = true;
+    }
+    if (trial.collided && trial.outcome != same_cycle_outcome) {
+      bench.fail(what + ": the trial at offset " + std::to_string(trial.offset) + " met in one cycle and ended " +
+                 (trial.outcome ? "new" : "old") + ", the specification says " + (same_cycle_outcome ? "new" : "old"));
     }
   }
   std::printf("%s, event cycle less response cycle:%s\n", what.c_str(), line.c_str());
@@ -173,8 +185,9 @@ void dropped_against_clear(Bench& bench) {
   const int tenant = 2;
   const uint32_t addr = reg::page(tenant) + reg::dropped;
   auto start = collisions_seen;
-  std::vector<std::pair<int64_t, bool>> trials;
+  std::vector<Trial> trials;
   for (int offset = kOffsetLow; offset <= kOffsetHigh; ++offset) {
+    long seen = collisions_seen[dropped_kind];
     Access clear;
     clear.write = true;
     clear.addr = addr;
@@ -188,9 +201,9 @@ void dropped_against_clear(Bench& bench) {
     steps(bench, 40);
     uint32_t value = read_now(bench, addr);
     if (value > 1) bench.fail("DROPPED reads " + std::to_string(value) + " after its clear and one beat");
-    trials.push_back({int64_t(beat_at) - clear.response, value == 1});
+    trials.push_back({int64_t(beat_at) - clear.response, value == 1, collisions_seen[dropped_kind] != seen});
   }
-  check_step(bench, trials, "DROPPED clear and a dropped beat (new: the beat counted)");
+  check_step(bench, trials, "DROPPED clear and a dropped beat (new: the beat counted)", true);
   require_seen(bench, start, dropped_kind);
 }
 
@@ -200,12 +213,13 @@ void element_against_write(Bench& bench, uint32_t offset_register, int kind) {
   const int tenant = 1;
   const uint32_t addr = reg::page(tenant) + offset_register;
   auto start = collisions_seen;
-  std::vector<std::pair<int64_t, bool>> trials;
+  std::vector<Trial> trials;
   bool counter = offset_register == reg::elems_out;
   for (int offset = kOffsetLow; offset <= kOffsetHigh; ++offset) {
     bench.hold_output(true);
     bench.add_job(tenant, tiny_spec(opt));
     bench.run_until([&] { return bench.output_waiting(tenant); }, 20000, "the element on the port");
+    long seen = collisions_seen[size_t(kind)];
     Access write;
     write.write = true;
     write.addr = addr;
@@ -223,11 +237,13 @@ void element_against_write(Bench& bench, uint32_t offset_register, int kind) {
     if (counter && value > 1) {
       bench.fail("ELEMS_OUT reads " + std::to_string(value) + " after its clear and one element");
     }
-    trials.push_back({int64_t(release_at) - write.response, counter ? value == 1 : (value & 1u) == 1});
+    trials.push_back({int64_t(release_at) - write.response, counter ? value == 1 : (value & 1u) == 1,
+                      collisions_seen[size_t(kind)] != seen});
   }
   check_step(bench, trials,
              counter ? "ELEMS_OUT clear and an element sent (new: the element counted)"
-                     : "IRQ_STATUS[0] written with 1 and a job completed (new: the bit set)");
+                     : "IRQ_STATUS[0] written with 1 and a job completed (new: the bit set)",
+             true);
   require_seen(bench, start, kind);
 }
 
@@ -235,8 +251,9 @@ void element_against_write(Bench& bench, uint32_t offset_register, int kind) {
 void write_against_reset_end(Bench& bench, uint32_t addr, uint32_t data, uint32_t reset_value, bool witness) {
   const int tenant = 3;
   auto start = collisions_seen;
-  std::vector<std::pair<int64_t, bool>> trials;
+  std::vector<Trial> trials;
   for (int gap = 0; gap <= 12; ++gap) {
+    long seen = collisions_seen[reset_end_kind];
     Access reset;
     reset.write = true;
     reset.addr = reg::tenant_rst;
@@ -257,14 +274,15 @@ void write_against_reset_end(Bench& bench, uint32_t addr, uint32_t data, uint32_
       bench.fail("register " + hex(addr) + " reads " + hex(value) + " after a write of " + hex(data) +
                  " at the end of a tenant reset");
     }
-    trials.push_back({write.response - reset.response, value == data});
+    trials.push_back({write.response - reset.response, value == data, witness && collisions_seen[reset_end_kind] != seen});
     Access restore;
     restore.write = true;
     restore.addr = addr;
     restore.data = reset_value;
     run_access(bench, restore);
   }
-  check_step(bench, trials, "write of " + hex(addr) + " and the end of a tenant reset, against the start (new: the write kept)");
+  check_step(bench, trials, "write of " + hex(addr) + " and the end of a tenant reset, against the start (new: the write kept)",
+             false);
   if (witness) require_seen(bench, start, reset_end_kind);
 }
 
@@ -273,7 +291,7 @@ void fault_against_pop(Bench& bench) {
   const Options& opt = bench.options();
   const int tenant = 0;
   auto start = collisions_seen;
-  std::vector<std::pair<int64_t, bool>> trials;
+  std::vector<Trial> trials;
   for (int offset = kOffsetLow; offset <= kOffsetHigh + 6; ++offset) {
     bench.hold_reset(4);
     bench.run_until([&bench] { return !bench.in_reset(); }, 100, "reset release");
@@ -299,6 +317,7 @@ void fault_against_pop(Bench& bench) {
     bench.run_until([&] { return job.submitted; }, 20000, "the job with an early TLAST");
     steps(bench, 40);
 
+    long seen = collisions_seen[fault_pop_kind];
     Access pop;
     pop.addr = reg::fault_log;
     pop.not_before = bench.now() + 24;
@@ -318,9 +337,9 @@ void fault_against_pop(Bench& bench) {
     if (!(pop.rdata >> 31) || ((pop.rdata >> 24) & 0xF) != 5 || (pop.rdata & 0xFF) != 0) {
       bench.fail("the pop of the full log returned " + hex(pop.rdata) + ", not the first fault");
     }
-    trials.push_back({int64_t(beat_at) - pop.response, logged});
+    trials.push_back({int64_t(beat_at) - pop.response, logged, collisions_seen[fault_pop_kind] != seen});
   }
-  check_step(bench, trials, "pop of the full fault log and a fault (new: the fault logged)");
+  check_step(bench, trials, "pop of the full fault log and a fault (new: the fault logged)", true);
   require_seen(bench, start, fault_pop_kind);
   bench.hold_reset(4);
   bench.run_until([&bench] { return !bench.in_reset(); }, 100, "reset release");
