@@ -178,9 +178,12 @@ Register map
 All registers are 32 bits wide. Unused bits read as zero and ignore writes. Address bits 1:0 are
 ignored. A write to a read-only register is answered OKAY and changes nothing. CTX_QUOTA values
 above 128 are stored as written and act as 128. An access to an address not listed is answered with SLVERR, as is
-a refused submit. AW and W may arrive in either order, and the block takes one access at a time; a
-read and a write that are both pending are served write first. A write takes effect at the clock
-edge that raises BVALID, so the block acts on the new value from the first cycle in which BVALID is
+a refused submit. AW and W may arrive in either order. The block serves one access at a time, so
+BVALID and RVALID are never high in the same cycle. A read is served ahead of a write when its AR
+handshake comes before the first cycle in which AWVALID and WVALID have both been asserted for that
+write. Otherwise the write is served first, which includes a read and a write that are both pending
+in one cycle. A read returns the register as it stands after every write served before it. A write
+takes effect at the clock edge that raises BVALID, so the block acts on the new value from the first cycle in which BVALID is
 high, however long BREADY stays low. The tenant-ready bits follow a TENANT_EN write from that cycle.
 
 The global page is at 0x0000. Tenant t's page is at 0x1000 * (t+1).
@@ -760,9 +763,13 @@ write is taken starts in the first cycle of the reset and is sent.
 
 The reset ends when every unit holds nothing of the tenant, at most 2,048 cycles after it starts plus
 the cycles in which the output stream is stalled by TREADY while an element of the tenant is on it.
-TENANT_RST[t] then reads 0. The end of the reset wins over a register write of the tenant in the same cycle. The tenant's
+TENANT_RST[t] then reads 0. The end of the reset wins over a write in the same cycle to a register
+that the reset returns to its reset value, in the tenant's page or in the global page. The tenant's
 counters keep counting during the reset and are cleared when it ends, but an element sent during the
-reset is not counted in ELEMS_OUT or EXHAUSTED. The tenant's staging registers,
+reset is not counted in ELEMS_OUT or EXHAUSTED. An element counts as sent in the cycle in which its
+last beat is taken, so one whose last beat is taken in the first cycle of the reset or later is not
+counted. ELEMS_IN counts an element when it is accepted, so until the reset ends it includes the
+accepted elements that the reset drops. The tenant's staging registers,
 queue, IRQ_STATUS, IRQ_ENABLE, counters,
 LAST_DONE, LAST_FAULT, WEIGHT, CTX_QUOTA, BUDGET_CAP, CLIP and RTS_THR return to their reset values,
 its TENANT_EN bit is cleared, and NEXT_TAG keeps its value, so beats of old jobs cannot match a new
