@@ -196,14 +196,18 @@ checker assertion ``a_share_bound`` is on in all of them, so a row that rests on
    * - every counter cleared by a write after traffic has set it
      - ``top_register_rules``
      - ``top_reduced_register_rules``
-   * - a write served ahead of a read pending in the same cycle
-     - none, because the harness issues one access at a time
-     - none, for the same reason
+   * - overlapping reads and writes in every order of AW, W and AR, with BREADY and RREADY held, and
+       the order in which they are served
+     - ``top_axil_overlap``
+     - ``top_reduced_axil_overlap``
    * - collisions within one cycle (an event and a clearing write of its counter or IRQ_STATUS bit, a
        fault and a pop of a full log, the end of a tenant reset and a write of its registers)
-     - none, because the harness cannot place two events in one cycle (checker assertions cover the
-       first whenever it occurs)
-     - none, for the same reasons
+     - ``top_collisions``
+     - ``top_reduced_collisions``
+   * - counters during a tenant reset and right after it, with the tenant's input settled and in
+       flight
+     - ``top_reset_counters``, ``top_reset_counters_inflight`` (known issue)
+     - ``top_reduced_reset_counters``, ``top_reduced_reset_counters_inflight``
    * - fault log order, its 16 entries, popping, and the lost flag kept over a tenant reset and
        cleared by a global reset
      - ``top_fault_log``
@@ -505,11 +509,53 @@ Tenant-ready bits
 -----------------
 
 In every cycle the harness checks that the tenant-ready bits of a disabled tenant, and of a tenant
-from the second cycle of its reset, are low. A TENANT_EN write acts from the first cycle in which
+from the first cycle of its reset (the cycle in which BVALID of the TENANT_RST write is first high),
+are low. ``top_reset_counters`` also requires the bit to be high in the cycle before, so that the
+check of the first cycle is not empty. A TENANT_EN write acts from the first cycle in which
 its BVALID is high, so while BREADY holds that response back the harness takes the written mask as
 the enables. Taking them from the B handshake instead would flag ready bits that the block raised
 correctly, as in ``top_reduced_limits_long``, whose random BREADY holds the first TENANT_EN response
 for two cycles.
+
+Register port
+-------------
+
+The harness normally issues one AXI4-Lite access at a time. ``top_axil_overlap`` drives the port
+from a master with separate read and write channels, each of which offers its next access as soon
+as the previous one has been taken, with AW and W in either order or together, and BREADY and RREADY
+held low for up to eight cycles. It first offers 400 pairs of a read and a write, mostly of the same
+register, at offsets of up to four cycles, then lets both channels run free for 1,600 accesses. Every
+tenant is idle, so a register model predicts every register except CYCLES, which must rise from read
+to read. The test fails on a response that differs from the model applied in the order the port
+served the accesses, on BVALID and RVALID high together, and on an order that the interface
+specification does not allow. It also fails when one of its cover counts (a read served while a
+write waited and the reverse, AR, AW and W offered in one cycle, a held response with the other
+channel waiting, an access in the cycle after a response, a read that shows the order in its data)
+stays at zero.
+
+Counters during a tenant reset
+------------------------------
+
+``top_reset_counters`` sets every counter of a tenant, holds one of its elements on the port with
+TREADY low, and resets it. The counters are read during the reset against the model, which keeps
+them through the reset and clears them when it ends. A submit and two input beats during the reset
+must be counted, the held element must leave without being counted, and every counter must read 0
+once TENANT_RST reads 0. Before the reset the test waits until ELEMS_IN equals the model.
+``top_reset_counters_inflight`` resets the tenant while accepted elements still wait in the front end.
+
+Same-cycle collisions
+---------------------
+
+``top_collisions`` sweeps an event over 21 or more cycles around the response of a register access:
+a dropped beat against a clearing write of DROPPED, an element sent against a clearing write of
+ELEMS_OUT and against a 1 written to IRQ_STATUS[0] as its job completes, a fault against a read that
+pops the full fault log, and the end of a tenant reset against a write of DESC_ELEMS and of CLIP of
+that tenant. The outcome must change once as the event moves later, and never back. The checkers
+``spt_csr_collision_checker`` and ``spt_csr_fault_log_checker`` report each collision that falls into
+one cycle to the harness. The test fails unless every pair but the CLIP write met in one cycle at
+least once, and the trial in which they met must end as the interface specification says for that
+cycle (the increment kept, the status bit set, the fault logged, the write undone by the end of the
+reset).
 
 Isolation runs
 --------------
