@@ -31,7 +31,8 @@ module spt_csr_fault_log_checker
 
   // logged without the lost flag rising, so a pop made room in that cycle
   always_ff @(posedge clk) begin
-    if (rst_n && fault_at_full_q && !lost_before_q && !fault_log_lost_q) spt_collision_seen(KindFaultPop);
+    if (rst_n && fault_at_full_q && !lost_before_q && !fault_log_lost_q)
+      spt_collision_seen(KindFaultPop);
   end
 
 endmodule
