@@ -29,7 +29,6 @@ class RegisterModel {
     uint32_t reset = 0;
     bool floor_one = false;
     uint32_t value = 0;
-    bool writable = true;
   };
 
   explicit RegisterModel(bool reduced) {
@@ -183,7 +182,7 @@ const char* const kCoverNames[cover_count] = {
 // as soon as the previous one has been taken, so reads and writes overlap and queue at the port.
 class Master {
  public:
-  Master(Bench& bench, RegisterModel& model) : bench_(bench), model_(model), gen_(bench.gen()) {}
+  Master(Bench& bench, RegisterModel& model) : bench_(bench), model_(model) {}
 
   void queue(const Access& access) {
     Access copy = access;
@@ -199,7 +198,7 @@ class Master {
   void drive(AxilPins& pins) {
     uint64_t now = bench_.now();
     pins = AxilPins();
-    Access* write = offered(writes_, true);
+    Access* write = offered(writes_);
     if (write) {
       bool aw = write->aw_taken < 0 && now >= write->start + uint64_t(write->aw_delay);
       bool w = write->w_taken < 0 && now >= write->start + uint64_t(write->w_delay);
@@ -210,7 +209,7 @@ class Master {
       pins.wvalid = w;
       pins.wdata = write->data;
     }
-    Access* read = offered(reads_, false);
+    Access* read = offered(reads_);
     if (read && now >= read->start) {
       if (read->ar_valid < 0) read->ar_valid = int64_t(now);
       pins.arvalid = true;
@@ -224,10 +223,10 @@ class Master {
 
   void sample(const AxilPins& pins) {
     uint64_t now = bench_.now();
-    Access* write = offered(writes_, true);
+    Access* write = offered(writes_);
     if (write && pins.awvalid && pins.awready) write->aw_taken = int64_t(now);
     if (write && pins.wvalid && pins.wready) write->w_taken = int64_t(now);
-    Access* read = offered(reads_, false);
+    Access* read = offered(reads_);
     if (read && pins.arvalid && pins.arready) read->ar_taken = int64_t(now);
 
     if (pins.bvalid && pins.rvalid) bench_.fail("BVALID and RVALID high in one cycle");
@@ -246,11 +245,10 @@ class Master {
 
  private:
   // the access of a channel that is offering its address or data, once every older one is taken
-  Access* offered(std::deque<Access>& list, bool write) {
+  Access* offered(std::deque<Access>& list) {
     for (auto& access : list) {
       if (!access.taken()) return &access;
     }
-    (void)write;
     return nullptr;
   }
 
@@ -356,7 +354,6 @@ class Master {
 
   Bench& bench_;
   RegisterModel& model_;
-  Generator& gen_;
   std::deque<Access> writes_;
   std::deque<Access> reads_;
   std::array<int, cover_count> cover_{};
