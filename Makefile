@@ -51,7 +51,7 @@ LATCH_CELLS := t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$sr
 elab_script = read_slang --top $(1) $(call check_sources,$(1)); hierarchy -check -top $(1); proc; \
   flatten; select -assert-none $(LATCH_CELLS); check -assert
 
-.PHONY: lint lint-format elab test unit harness model accuracy formal synth sta pnr flow-home coverage
+.PHONY: lint lint-format elab test unit harness model accuracy formal synth synth-glue sta pnr flow-home coverage
 .PHONY: $(addprefix lint-,$(CHECK_TARGETS)) $(addprefix elab-,$(CHECK_TARGETS))
 
 lint: lint-format $(addprefix lint-,$(CHECK_TARGETS))
@@ -171,7 +171,7 @@ coverage-merge:
 ORFS := $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
   SPT_ROOT=$(CURDIR) SPT_DESIGN=$(DESIGN) WORK_HOME=$(SYN_WORK)
 
-synth sta pnr: flow-home
+synth synth-glue sta pnr: flow-home
 
 flow-home:
 	@test -f "$(FLOW_HOME)/Makefile" || { echo "set FLOW_HOME to the OpenROAD flow folder"; exit 1; }
@@ -182,16 +182,30 @@ PNR_UNITS ?= spt_csr spt_desc spt_ingress spt_qrd spt_rot spt_rstore spt_sched s
 PNR_CORES ?= 3
 PNR_WORK = $(CURDIR)/build/pnr
 
-# units past about 40,000 cells with no parameter of their own that brings them under
-PNR_OVERSIZE ?= spt_ingress spt_tse spt_rts
+# units past about 40,000 cells laid out by their parts, each part as its own design in
+# build/pnr/<part>, so the unit's own logic outside its parts is not laid out
+PNR_PARTS_spt_tse ?= spt_tse_pd spt_tse_list spt_tse_load
+PNR_PARTS_spt_ingress ?= spt_ingress_ant spt_ingress_chan spt_ingress_jobs spt_ingress_track
+
+# units and parts past about 40,000 cells that neither a parameter nor parts bring under
+PNR_OVERSIZE ?= spt_rts spt_tse_pd spt_tse_list
 
 ifeq ($(origin DESIGN),command line)
+ifneq ($(PNR_PARTS_$(DESIGN)),)
+pnr:
+	failed=; for part in $(PNR_PARTS_$(DESIGN)); do \
+	  $(MAKE) pnr DESIGN=$$part || failed="$$failed $$part"; \
+	done; \
+	test -z "$$failed" || { echo "pnr $(DESIGN): FAIL (parts failed:$$failed)"; exit 1; }; \
+	echo "pnr $(DESIGN): PASS (parts $(PNR_PARTS_$(DESIGN)))"
+else
 pnr:
 	@test -z "$(filter $(DESIGN),$(PNR_OVERSIZE))" || \
 	  { echo "pnr $(DESIGN): FAIL (past the layout size and no parameter of its own reduces it)"; exit 1; }
 	$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk SPT_ROOT=$(CURDIR) \
 	  SPT_DESIGN=$(DESIGN) WORK_HOME=$(PNR_WORK)/$(DESIGN) NUM_CORES=$(PNR_CORES) finish
 	python3 scripts/pnr_report.py $(PNR_WORK)/$(DESIGN) $(DESIGN)
+endif
 else
 pnr:
 	failed=; for unit in $(PNR_UNITS); do \
@@ -216,6 +230,12 @@ ORFS_TOP = $(ORFS) FLOW_VARIANT=$(SYN_VARIANT) $(if $(IS_TOP),SYNTH_BLACKBOXES=s
 synth:
 	$(if $(IS_TOP),$(MAKE) synth DESIGN=spt_engine SYN_WORK=$(ENGINE_WORK) SYN_VARIANT=base SYN_TOP_PARAMS=)
 	$(ORFS_TOP) $(if $(IS_TOP),$(call syn_netlist,$(SYN_WORK),$(DESIGN),$(SYN_VARIANT)),synth)
+
+# the logic of a unit outside its layout parts, with the parts as black boxes
+synth-glue:
+	@test -n "$(PNR_PARTS_$(DESIGN))" || { echo "synth-glue: $(DESIGN) has no layout parts"; exit 1; }
+	$(ORFS) FLOW_VARIANT=glue SYNTH_BLACKBOXES="$(PNR_PARTS_$(DESIGN))" \
+	  $(call syn_netlist,$(SYN_WORK),$(DESIGN),glue)
 
 # A top is timed against liberty models of the engine (STA_ENGINE=model), because sixteen flat
 # engine netlists need about 16 GB in OpenSTA. STA_ENGINE=netlist links the flat netlists.
