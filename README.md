@@ -65,7 +65,9 @@ make sta-model             # liberty models of the engine netlist, checked at it
 make sta DESIGN=spt_top_array    # timing of the top netlist with the engine models
 make netsim-synth          # the reduced build at NETSIM_ENGINES engines (default 1)
 make netsim                # a reset from X and a replayed harness test on that netlist, outside CI
+make synth-glue DESIGN=spt_tse  # a unit's own logic, with its layout parts as black boxes
 make pnr DESIGN=spt_desc   # OpenROAD flow through routing of one unit, outside CI
+make pnr DESIGN=spt_ingress      # the same for each layout part of a unit
 make pnr                   # the same for every unit
 .ci/run                    # what CI runs
 ```
@@ -149,12 +151,13 @@ top's run stops at its netlist. `ENGINE_WORK` names the folder of the engine net
 from `SYN_WORK`, for example
 `make synth DESIGN=spt_top_array SYN_WORK=build/syn_array ENGINE_WORK=build/syn_engine`.
 
-Cells and area are from the synthesis statistics of each run and include the register-file macros
-at their liberty area. A top's figures leave out its sixteen engines. Run times were taken on a
-shared 8-core machine, under a load average between 12 and 28 for the engine and the array top and
-near 5 for the two `spt_top_reduced` runs, so most are far above those of an idle machine. The
-engine netlist is from the RTL before the last changes to the egress and the array build's front
-end, which it does not contain, and the two `spt_top_reduced` netlists are from the current RTL.
+Cells and area are from the synthesis statistics of each run and include the register-file macros at
+their liberty area. A top's figures leave out its sixteen engines. Run times were taken on a shared
+8-core machine, under a load average between 12 and 28 for the engine and the array top and near 5
+for the two `spt_top_reduced` runs and near 15 for `spt_rot`, so most are far above those of an idle
+machine. The engine netlist is from the RTL before the last changes to the egress and the array
+build's front end, which it does not contain, and the two `spt_top_reduced` netlists are from the
+current RTL.
 
 | Run | Cells | Area (um^2) | Macros | Run time | Peak memory | Command |
 | --- | --- | --- | --- | --- | --- | --- |
@@ -166,6 +169,8 @@ end, which it does not contain, and the two `spt_top_reduced` netlists are from 
 | `spt_desc` | 14,583 | 6,298 | 56 | 2.3 min | 0.19 GB | `make synth DESIGN=spt_desc` |
 | `spt_csr` | 13,797 | 1,913 | 0 | 3.5 min | 0.19 GB | `make synth DESIGN=spt_csr` |
 | `spt_sched` | 13,455 | 1,665 | 0 | 2.8 min | 0.24 GB | `make synth DESIGN=spt_sched` |
+| `spt_rot` | 527,197 | 72,321 | 32 | 66 min | 2.17 GB | `make synth DESIGN=spt_rot` |
+| `spt_qrd` | not finished, stopped in ABC | | | over 60 min | over 2.0 GB | `make synth DESIGN=spt_qrd` |
 
 Sixteen engines come to about 3.77 million cells and 585,000 um^2, so the reduced build is about
 3.92 million cells and 642,000 um^2 in all.
@@ -315,27 +320,132 @@ port, and `make pnr DESIGN=<unit>` runs one unit in `build/pnr/<unit>`. Each run
 and no negative setup or hold slack at the slow corner (WC) or the fast corner (BC), timed on the
 parasitics extracted from the routes. The table gives setup at WC and hold at BC, and the script
 prints all four.
-Units under about 40,000 cells are laid out whole. A larger unit is laid out at reduced sizes set by
-its own parameters, and where it has none `make pnr` fails it. Cells after synthesis are from
-`make synth DESIGN=<unit>`, the other figures from `make pnr DESIGN=<unit>`.
+Units under about 40,000 cells after synthesis are laid out whole. A larger unit is laid out by its
+parts where each part is under that size. Its parts are listed in the Makefile (`PNR_PARTS_<unit>`),
+and `make pnr DESIGN=<unit>` then lays out every part as a design of its own in `build/pnr/<part>`,
+checks each with `scripts/pnr_report.py` and fails the unit if any part fails. The unit's own logic
+outside its parts is not laid out. `make synth-glue DESIGN=<unit>` synthesizes the unit with its
+parts as black boxes and gives the size of that logic. A unit or part past the size that neither a
+parameter nor a list of parts brings under it is listed in `PNR_OVERSIZE`, and `make pnr` fails it
+at once, without running the flow.
 
-| Unit | Size laid out | Cells after synthesis | Cells after layout | Area (um^2) | Setup WNS, WC | Hold WNS, BC | DRC | Unrouted |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `spt_csr` | whole | 13,797 | 15,350 | 2,035 | +900.6 ps | +37.0 ps | 0 | 0 |
-| `spt_desc` | whole | 14,583, of them 56 `fakeregfile_32x46` macros | 24,093 and 56 macros | 8,142 | +580.1 ps | +23.5 ps | 0 | 0 |
-| `spt_sched` | whole | 13,455 | 13,938 | 1,681 | +390.7 ps | +41.2 ps | 0 | 0 |
-| `spt_tse` | none, past the size limit | 154,718 | fails, no parameter reduces it | | | | | |
-| `spt_egress` | whole | 27,589, of them 96 `fakeregfile` macros, before its read address was registered | not run | | | | | |
-| `spt_llr` | whole | 23,384 | not finished | | | | | |
-| `spt_rstore` | whole | 29,611, of them 138 `fakeregfile_32x46` macros | not run | | | | | |
-| `spt_ingress` | none, past the size limit | 66,167, of them 64 `fakeregfile` macros | fails, no parameter reduces it | | | | | |
-| `spt_rts` | none, past the size limit | 70,231, of them 52 `fakeregfile_32x46` macros | fails, no parameter reduces it | | | | | |
-| `spt_qrd`, `spt_rot` | not chosen | not measured | not run | | | | | |
+| Unit | Laid out | Own logic not laid out |
+| --- | --- | --- |
+| `spt_csr`, `spt_desc`, `spt_sched`, `spt_llr`, `spt_egress`, `spt_rstore` | whole | none |
+| `spt_ingress` | by parts: `spt_ingress_ant`, `spt_ingress_chan`, `spt_ingress_jobs` and `spt_ingress_track` | 800 cells |
+| `spt_tse` | by parts, and fails: `spt_tse_load` is laid out, while `spt_tse_pd` (with `spt_tse_order`) and `spt_tse_list` are past the size | 36,721 cells, of them 26 `fakeregfile_32x46` macros |
+| `spt_qrd`, `spt_rot` | not laid out, fail, past the size with parts past it too | |
+| `spt_rts` | not laid out, fails, past the size and without parts | |
+
+Cells after synthesis include the macros and are from the command in the last column, the other
+figures from `make pnr DESIGN=<unit or part>`. A part synthesized alone keeps every port, so it is
+larger than inside its unit. The parts and own logic of `spt_ingress`, with `spt_ingress_track`
+counted twice, come to 82,367 cells against 66,167 for the whole unit. The array build has one
+`spt_ingress_track` for each input stream, with the same ports and no parameters, so one layout
+covers both. `spt_ingress_fe` and `spt_ingress_rec` belong to the reduced build's ingress only, and
+`make pnr` lays out every unit from the array build's file list.
+
+| Unit or part | Size laid out | Cells after synthesis | Cells after layout | Area (um^2) | Setup WNS, WC | Hold WNS, BC | DRC | Unrouted | Synthesis |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `spt_csr` | whole | 13,797 | 15,350 | 2,035 | +900.6 ps | +37.0 ps | 0 | 0 | `make synth DESIGN=spt_csr` |
+| `spt_desc` | whole | 14,583, of them 56 `fakeregfile_32x46` macros | 24,093 and 56 macros | 8,142 | +580.1 ps | +23.5 ps | 0 | 0 | `make synth DESIGN=spt_desc` |
+| `spt_sched` | whole | 13,455 | 13,938 | 1,681 | +390.7 ps | +41.2 ps | 0 | 0 | `make synth DESIGN=spt_sched` |
+| `spt_egress` | whole | 27,589, of them 96 `fakeregfile` macros, before its read address was registered | not run | | | | | | `make synth DESIGN=spt_egress` |
+| `spt_llr` | whole | 23,384 | not finished | | | | | | `make synth DESIGN=spt_llr` |
+| `spt_rstore` | whole | 29,611, of them 138 `fakeregfile_32x46` macros | not run | | | | | | `make synth DESIGN=spt_rstore` |
+| `spt_qrd` | none, past the size limit | not finished, 628,158 generic gates when stopped in technology mapping | fails | | | | | | `make synth DESIGN=spt_qrd` |
+| `spt_rot` | none, past the size limit | 527,197, of them 32 `fakeregfile_64x64` macros | fails | | | | | | `make synth DESIGN=spt_rot` |
+| `spt_ingress` | by parts | 66,167, of them 64 `fakeregfile` macros | | | | | | | `make synth DESIGN=spt_ingress` |
+| `spt_ingress_ant` | whole | 26,818, of them 32 `fakeregfile_128x64` macros | not run | | | | | | `make synth DESIGN=spt_ingress_ant` |
+| `spt_ingress_track` | whole, one of two | 18,638 | not run | | | | | | `make synth DESIGN=spt_ingress_track` |
+| `spt_ingress_jobs` | whole | 11,448, of them 16 `fakeregfile_32x46` macros | not run | | | | | | `make synth DESIGN=spt_ingress_jobs` |
+| `spt_ingress_chan` | whole | 6,025, of them 16 `fakeregfile_128x64` macros | not run | | | | | | `make synth DESIGN=spt_ingress_chan` |
+| `spt_ingress`, own logic | not laid out | 800 | | | | | | | `make synth-glue DESIGN=spt_ingress` |
+| `spt_tse` | by parts, fails | 154,718 | | | | | | | `make synth DESIGN=spt_tse` |
+| `spt_tse_pd`, with `spt_tse_order` | none, past the size limit | 61,346 | fails | | | | | | `make synth DESIGN=spt_tse_pd` |
+| `spt_tse_list` | none, past the size limit | 43,339, of them one `fakeregfile_128x64` macro | fails | | | | | | `make synth DESIGN=spt_tse_list` |
+| `spt_tse_load` | whole | 15,933 | not run | | | | | | `make synth DESIGN=spt_tse_load` |
+| `spt_tse`, own logic | not laid out | 36,721, of them 26 `fakeregfile_32x46` macros | | | | | | | `make synth-glue DESIGN=spt_tse` |
+| `spt_rts` | none, past the size limit | 70,231, of them 52 `fakeregfile_32x46` macros | fails | | | | | | `make synth DESIGN=spt_rts` |
 
 Each run used two threads on the shared machine. `spt_csr` took 67 minutes with a peak of 5.2 GB,
 `spt_sched` 36 minutes with 4.3 GB and `spt_desc` 3 h 49 min with 9.5 GB, most of each in detailed
 routing. The hold margin of 20 ps in `syn/config.mk` repaired the two hold endpoints of `spt_desc` at
 the fast corner, which an earlier run left at -0.98 ps, to +23.5 ps after routing.
+
+Every part of `spt_ingress` and `spt_tse` synthesized in under 6 minutes with a peak under 0.35 GB,
+and each one's netlist was read into the flow's database by the same `make synth`. The parts keep the default utilization of
+40 %. The part with the most pins for its area, `spt_ingress_track` (2,819 pins on 2,502 um^2), then
+has about 10 % fewer pins per um of core perimeter than `spt_llr` has at 18 %, where its 5,122 pins
+were placed.
+
+`spt_rts` has no sub-modules. Its cells were located with a generic Yosys synthesis of the unit
+(`read_slang` of the array file list with `SPT_ASAP7_MACROS`, then `synth -flatten -noabc`), which
+gives 80,517 gates, flops and macros, each counted by the source line that it came from. The
+estimate in the table scales each share to the 70,231 cells of `make synth DESIGN=spt_rts`.
+
+| Logic of `spt_rts` | Share of the generic cells | Estimated cells |
+| --- | --- | --- |
+| candidate classes, a 37-bit subtraction and a threshold comparison for each of the 64 bit positions | 35.3 % | 24,800 |
+| leaf update of the lambda row, a comparison and a selection for each position and the RAM write data | 22.7 % | 15,900 |
+| list scan, the same for the working row | 16.9 % | 11,900 |
+| label functions, context selection and RAM ports | 9.9 % | 7,000 |
+| sequencer and per-context class and label state | 6.4 % | 4,500 |
+| constrained search setup | 5.8 % | 4,100 |
+| working row (`acc_q`) | 2.9 % | 2,100 |
+
+Two sub-modules would bring `spt_rts` under the size: one for the candidate classes (about 24,800
+cells) and one for the list scan with its working row (about 14,000), which leaves about 31,500
+cells in `spt_rts`. Both in one sub-module would come to about 38,800 cells, too close to the limit
+to rely on. The class test can also be written as one comparison per position, the metric against
+`lambda_ml` plus `thr_radius` formed once per context, in place of a subtraction and a comparison.
+The two tests are equal because the 37-bit sum cannot overflow, and the change should remove about
+half of the class logic. No parameter of the unit reduces it, because the 64 positions and the
+eight contexts are package constants.
+
+The two parts of `spt_tse` past the size were located in the same way. In `spt_tse_pd` most cells
+come from multiplier and adder mapping, which keeps no source line, so each such cell was given the
+pipeline stage of the nearest cell that has one. Stages 1 and 2 (the products of the R row and the
+fixed symbols, their partial sums and the residual) then hold about 45 % of its 67,436 generic cells
+and stages 3 to 5 with `spt_tse_order` about 55 %. Cutting the pipeline into two sub-modules between
+stages 2 and 3 would give parts of roughly 28,000 and 34,000 cells and costs no cycle. In
+`spt_tse_list` (22,324 generic cells) the metric flops take 23 %, the context selection ahead of the
+worst search 24 %, the worst search itself 20 %, the 128-to-1 selection of the metric read port 21 %
+and the counts and best metrics 12 %. Moving the three-stage worst search into a sub-module, or
+keeping each leaf's metric beside its path in `u_path_ram` so that the read port needs no
+selection, would each take about a fifth of the list out, leaving about 35,000 cells. These figures
+are estimates scaled from shares of generic cells, whose ratio to the flow's cells differs between
+kinds of logic (0.87 flow cells per generic cell in `spt_rts`, 0.91 in `spt_tse_pd` and 1.94 in
+the mux-heavy `spt_tse_list`), so any new part must be measured with `make synth` before it is laid
+out.
+
+`spt_rot` comes to 527,197 cells, 72,321 um^2 with 32 `fakeregfile_64x64` macros, about thirteen
+times the size. Nearly all of it is `spt_rot_mac`, about 502,000 cells once the unit's own logic
+and `spt_rot_arb` below are taken away. Its 64 lanes form the 256 products of 16 bits a cycle that
+the rotation rate needs at 64 ports. `spt_qrd` is of the same order. `make synth DESIGN=spt_qrd` was
+stopped in technology mapping (ABC) for lack of time, with 628,158 generic gates in its netlist,
+against 625,778 for `spt_rot` and 67,436 for `spt_tse_pd`, which maps to 61,346 cells. Its parts do
+not bring it under the size either, as the table shows.
+
+| Part | Cells after synthesis | Synthesis |
+| --- | --- | --- |
+| `spt_rot`, own logic outside `spt_rot_mac` and `spt_rot_arb` | 24,455, of them 32 `fakeregfile_64x64` macros | `make synth-glue DESIGN=spt_rot PNR_PARTS_spt_rot="spt_rot_arb spt_rot_mac"` |
+| `spt_rot_arb` | 793 | `make synth DESIGN=spt_rot_arb` |
+| `spt_qrd_pivot` | stopped in ABC with 223,272 generic gates | `make synth DESIGN=spt_qrd_pivot` |
+| `spt_qrd_lanes` | not run | |
+| `spt_qrd_out` | 44,451 | `make synth DESIGN=spt_qrd_out` |
+| `spt_qrd_load` | 36,696 | `make synth DESIGN=spt_qrd_load` |
+| `spt_lvlconst` | 31,782 | `make synth DESIGN=spt_lvlconst` |
+| `spt_qrd_seq` | 15,722 | `make synth DESIGN=spt_qrd_seq` |
+| `spt_qrd_sqrt` | 9,832 | `make synth DESIGN=spt_qrd_sqrt` |
+| `spt_qrd_arb` | 3,275 | `make synth DESIGN=spt_qrd_arb` |
+| `spt_qrd`, own logic outside those eight parts | 6,710, of them 24 `fakeregfile_64x64` macros | `make synth-glue DESIGN=spt_qrd` with `PNR_PARTS_spt_qrd` naming the eight parts |
+
+Neither unit has a parameter that reduces it, because the lane and port counts are package
+constants. A module parameter for the lane count of `spt_rot_mac`, `spt_qrd_lanes` and
+`spt_qrd_pivot`, with the package value as its default, would let each be laid out at a reduced
+size. The rest of each unit could then be laid out by parts as `spt_ingress` is, except
+`spt_qrd_out`, which is a little past the size and would need a split of its own.
 
 ## Known issues
 
@@ -345,9 +455,9 @@ runner reads. Targets missed and checks not run are listed here.
 | Item | Status |
 | --- | --- |
 | `top_frontend_share` | Fails (0.83 of half the front-end cycles for the 8-layer tenant, needs 0.95). At its load the load bus, not the front end, limits the rate, so the run cannot show the front-end share. `unit_spt_qrd_share` and `unit_spt_rot` show it at each unit. |
-| Layout | `spt_csr`, `spt_sched` and `spt_desc` pass `make pnr`. `spt_llr` (whole, with `CORE_UTILIZATION=18` because its 5,122 pins need a longer perimeter than its cells give at 40 %) had no setup or hold violation on the global-route parasitics and was stopped at the start of detailed routing because the machine was short of memory; its results up to global routing are kept, and the run has not been resumed. `spt_egress` and `spt_rstore` have not been run, `spt_qrd` and `spt_rot` have not been sized, and the full design has not been laid out. |
-| Units past the layout size | `spt_tse` (154,718 cells after synthesis), `spt_rts` (70,231) and the array build's `spt_ingress` (66,167) have no parameter of their own that reduces contexts, lanes or buffers, because those sizes are package constants, so `make pnr` fails them. Laying them out needs reduced sizes of their own or a layout of each of their parts. `spt_qrd` and `spt_rot` have not been synthesized alone, so their size is not known. |
-| Full-size synthesis | Missed for the array build, after four runs. The `spt_engine` and `spt_top_reduced` netlists are written, each top around the engine black box (see Synthesis). The last `spt_top_array` run, on the RTL before the last changes to the QR load, the rotation and the ingress, was still in technology mapping (ABC) after 2 h 51 min, 2 h 05 min of it in ABC, at 4.7 GB, and was stopped to free the machine for the CI run; the three runs before it were stopped or killed for memory in their coarse optimization passes. The array build therefore has no netlist and no timing, and `spt_qrd` and `spt_rot` have never been synthesized alone. The engine netlist is from the RTL before the egress and front-end changes, none of which is in the engine. `make synth` of a top stops at the netlist, and the flow's database step after it has not been tried. |
+| Layout | `spt_csr`, `spt_sched` and `spt_desc` pass `make pnr`. `spt_llr` (whole, with `CORE_UTILIZATION=18` because its 5,122 pins need a longer perimeter than its cells give at 40 %) had no setup or hold violation on the global-route parasitics and was stopped at the start of detailed routing because the machine was short of memory; its results up to global routing are kept, and the run has not been resumed. `spt_egress` and `spt_rstore` have not been run, the four parts of `spt_ingress` and the part `spt_tse_load` are ready and have not been run, and the full design has not been laid out. |
+| Units past the layout size | `spt_qrd` (stopped in technology mapping with 628,158 generic gates, as many as `spt_rot`), `spt_rot` (527,197 cells after synthesis) and `spt_rts` (70,231) have no parameter of their own that reduces lanes, ports, bit positions or contexts, because those sizes are package constants, and no set of parts under the size, so `make pnr` fails them. `spt_tse` (154,718) fails too, because two of its parts, `spt_tse_pd` (61,346) and `spt_tse_list` (43,339), are past the size. `spt_ingress` (66,167) is laid out by its parts, and its own logic (800 cells) and that of `spt_tse` (36,721) are not laid out. The Layout section gives the splits and parameters that would bring each under the size. |
+| Full-size synthesis | Missed for the array build, after four runs. The `spt_engine` and `spt_top_reduced` netlists are written, each top around the engine black box (see Synthesis). The last `spt_top_array` run, on the RTL before the last changes to the QR load, the rotation and the ingress, was still in technology mapping (ABC) after 2 h 51 min, 2 h 05 min of it in ABC, at 4.7 GB, and was stopped to free the machine for the CI run; the three runs before it were stopped or killed for memory in their coarse optimization passes. The array build therefore has no netlist and no timing. `spt_rot` alone took 66 min, most of it in ABC, for 527,197 cells, and `spt_qrd` alone was stopped in ABC with 628,158 generic gates, as many as `spt_rot` had there. The engine netlist is from the RTL before the egress and front-end changes, none of which is in the engine. `make synth` of a top stops at the netlist, and the flow's database step after it has not been tried. |
 | Full-size timing | The array build has no netlist, so it is not timed, and `spt_qrd` and `spt_rot` have no timing figure. The reduced build meets setup and hold on its netlist without wires. Its timing links the sixteen engines as liberty models checked against the flat engine netlist at its ports; the flat stitched analysis (`STA_ENGINE=netlist`) was not run because it needs about 16 GB. Fast-corner setup is not reported. |
 | `spt_tse` hold | Fails at the fast corner by 1.9 ps at `waddr_in[5]` and 1.0 ps at `waddr_in[6]` of the `fakeregfile_128x64` macro of the leaf list (`u_path_ram`), whose hold time is 50 ps (total -2.9 ps, `make sta DESIGN=spt_engine`). The netlist has no wires, so this is left to the hold repair of the layout flow. |
 | Netlist simulation | One top-level test passes on the synthesized reduced build at one engine (see Netlist simulation), not at full size, and only with every flop and macro word of the netlist started at 0. Started from X, the replay fails at cycle 237 because an X from the non-reset flop `u_tse.u_pd.out_child_o` is loaded into `u_tse.remaining_q` and reaches `m_axis_llr_tvalid`. Whether the RTL depends on that value or the gate models are only pessimistic has not been settled: three runs of the recorded test on the RTL from random initial values (`+verilator+rand+reset+2`, seeds 1 to 3) give port traces identical to each other and to the recorded run, which points at the gate models but covers this one test only. `make netsim-synth` must be repeated whenever the reduced build's RTL changes. |
