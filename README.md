@@ -445,7 +445,9 @@ Neither unit has a parameter that reduces it, because the lane and port counts a
 constants. A module parameter for the lane count of `spt_rot_mac`, `spt_qrd_lanes` and
 `spt_qrd_pivot`, with the package value as its default, would let each be laid out at a reduced
 size. The rest of each unit could then be laid out by parts as `spt_ingress` is, except
-`spt_qrd_out`, which is a little past the size and would need a split of its own.
+`spt_qrd_out`, which is a little past the size. In a generic synthesis of it, about 15,000 of its
+21,811 cells are the multiplexers that pick the five R entries of each output beat from the 8 x 8
+array `rs_q` through the permutation, so a sub-module for that selection would be its split.
 
 ## Known issues
 
