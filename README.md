@@ -154,7 +154,7 @@ from `SYN_WORK`, for example
 Cells and area are from the synthesis statistics of each run and include the register-file macros at
 their liberty area. A top's figures leave out its sixteen engines. Run times were taken on a shared
 8-core machine, under a load average between 12 and 28 for the engine and the array top and near 5
-for the two `spt_top_reduced` runs and near 15 for `spt_rot`, so most are far above those of an idle
+for the two `spt_top_reduced` runs and near 15 for `spt_qrd` and `spt_rot`, so most are far above those of an idle
 machine. The engine netlist is from the RTL before the last changes to the egress and the array
 build's front end, which it does not contain, and the two `spt_top_reduced` netlists are from the
 current RTL.
@@ -170,7 +170,7 @@ current RTL.
 | `spt_csr` | 13,797 | 1,913 | 0 | 3.5 min | 0.19 GB | `make synth DESIGN=spt_csr` |
 | `spt_sched` | 13,455 | 1,665 | 0 | 2.8 min | 0.24 GB | `make synth DESIGN=spt_sched` |
 | `spt_rot` | 527,197 | 72,321 | 32 | 66 min | 2.17 GB | `make synth DESIGN=spt_rot` |
-| `spt_qrd` | not finished, stopped in ABC | | | over 60 min | over 2.0 GB | `make synth DESIGN=spt_qrd` |
+| `spt_qrd` | 530,739 | 71,641 | 24 | 49 min | 2.16 GB | `make synth DESIGN=spt_qrd` |
 
 Sixteen engines come to about 3.77 million cells and 585,000 um^2, so the reduced build is about
 3.92 million cells and 642,000 um^2 in all.
@@ -353,7 +353,7 @@ covers both. `spt_ingress_fe` and `spt_ingress_rec` belong to the reduced build'
 | `spt_egress` | whole | 27,589, of them 96 `fakeregfile` macros, before its read address was registered | not run | | | | | | `make synth DESIGN=spt_egress` |
 | `spt_llr` | whole | 23,384 | not finished | | | | | | `make synth DESIGN=spt_llr` |
 | `spt_rstore` | whole | 29,611, of them 138 `fakeregfile_32x46` macros | not run | | | | | | `make synth DESIGN=spt_rstore` |
-| `spt_qrd` | none, past the size limit | not finished, stopped in ABC with 628,158 gates handed to it | fails | | | | | | `make synth DESIGN=spt_qrd` |
+| `spt_qrd` | none, past the size limit | 530,739, of them 24 `fakeregfile_64x64` macros | fails | | | | | | `make synth DESIGN=spt_qrd` |
 | `spt_rot` | none, past the size limit | 527,197, of them 32 `fakeregfile_64x64` macros | fails | | | | | | `make synth DESIGN=spt_rot` |
 | `spt_ingress` | by parts | 66,167, of them 64 `fakeregfile` macros | | | | | | | `make synth DESIGN=spt_ingress` |
 | `spt_ingress_ant` | whole | 26,818, of them 32 `fakeregfile_128x64` macros | not run | | | | | | `make synth DESIGN=spt_ingress_ant` |
@@ -420,18 +420,16 @@ the mux-heavy `spt_tse_list`), so any new part must be measured with `make synth
 out.
 
 `spt_rot` comes to 527,197 cells, 72,321 um^2 with 32 `fakeregfile_64x64` macros, about thirteen
-times the size. Nearly all of it is `spt_rot_mac`, about 502,000 cells once the unit's own logic
-and `spt_rot_arb` below are taken away. Its 64 lanes form the 256 products of 16 bits a cycle that
-the rotation rate needs at 64 ports. `spt_qrd` is of the same order. `make synth DESIGN=spt_qrd` was
-stopped in technology mapping (ABC) for lack of time, with 628,158 gates in the netlist handed to
-ABC, against 625,778 for `spt_rot`, which maps to 527,197 cells. Its parts do not bring it under
-the size either, as the table shows.
+times the size. Nearly all of it is `spt_rot_mac`, about 502,000 cells once the unit's own logic and
+`spt_rot_arb` below are taken away. Its 64 lanes form the 256 products of 16 bits a cycle that the
+rotation rate needs at 64 ports. `spt_qrd` is as large, 530,739 cells and 71,641 um^2 with 24
+`fakeregfile_64x64` macros, and its parts do not bring it under the size either, as the table shows.
 
 | Part | Cells after synthesis | Synthesis |
 | --- | --- | --- |
 | `spt_rot`, own logic outside `spt_rot_mac` and `spt_rot_arb` | 24,455, of them 32 `fakeregfile_64x64` macros | `make synth-glue DESIGN=spt_rot PNR_PARTS_spt_rot="spt_rot_arb spt_rot_mac"` |
 | `spt_rot_arb` | 793 | `make synth DESIGN=spt_rot_arb` |
-| `spt_qrd_pivot` | stopped in ABC, with 223,272 gates handed to it | `make synth DESIGN=spt_qrd_pivot` |
+| `spt_qrd_pivot` | stopped in ABC, with 223,272 gates handed to it against 628,158 for the whole unit | `make synth DESIGN=spt_qrd_pivot` |
 | `spt_qrd_lanes` | not run | |
 | `spt_qrd_out` | 44,451 | `make synth DESIGN=spt_qrd_out` |
 | `spt_qrd_load` | 36,696 | `make synth DESIGN=spt_qrd_load` |
@@ -458,8 +456,8 @@ runner reads. Targets missed and checks not run are listed here.
 | --- | --- |
 | `top_frontend_share` | Fails (0.83 of half the front-end cycles for the 8-layer tenant, needs 0.95). At its load the load bus, not the front end, limits the rate, so the run cannot show the front-end share. `unit_spt_qrd_share` and `unit_spt_rot` show it at each unit. |
 | Layout | `spt_csr`, `spt_sched` and `spt_desc` pass `make pnr`. `spt_llr` (whole, with `CORE_UTILIZATION=18` because its 5,122 pins need a longer perimeter than its cells give at 40 %) had no setup or hold violation on the global-route parasitics and was stopped at the start of detailed routing because the machine was short of memory; its results up to global routing are kept, and the run has not been resumed. `spt_egress` and `spt_rstore` have not been run, the four parts of `spt_ingress` and the part `spt_tse_load` are ready and have not been run, and the full design has not been laid out. |
-| Units past the layout size | `spt_qrd` (stopped in ABC with 628,158 gates handed to it, as many as for `spt_rot`), `spt_rot` (527,197 cells after synthesis) and `spt_rts` (70,231) have no parameter of their own that reduces lanes, ports, bit positions or contexts, because those sizes are package constants, and no set of parts under the size, so `make pnr` fails them. `spt_tse` (154,718) fails too, because two of its parts, `spt_tse_pd` (61,346) and `spt_tse_list` (43,339), are past the size. `spt_ingress` (66,167) is laid out by its parts, and its own logic (800 cells) and that of `spt_tse` (36,721) are not laid out. The Layout section gives the splits and parameters that would bring each under the size. |
-| Full-size synthesis | Missed for the array build, after four runs. The `spt_engine` and `spt_top_reduced` netlists are written, each top around the engine black box (see Synthesis). The last `spt_top_array` run, on the RTL before the last changes to the QR load, the rotation and the ingress, was still in technology mapping (ABC) after 2 h 51 min, 2 h 05 min of it in ABC, at 4.7 GB, and was stopped to free the machine for the CI run; the three runs before it were stopped or killed for memory in their coarse optimization passes. The array build therefore has no netlist and no timing. `spt_rot` alone took 66 min, most of it in ABC, for 527,197 cells, and `spt_qrd` alone was stopped in ABC with 628,158 gates handed to it, as many as for `spt_rot`. The engine netlist is from the RTL before the egress and front-end changes, none of which is in the engine. `make synth` of a top stops at the netlist, and the flow's database step after it has not been tried. |
+| Units past the layout size | `spt_qrd` (530,739 cells after synthesis), `spt_rot` (527,197) and `spt_rts` (70,231) have no parameter of their own that reduces lanes, ports, bit positions or contexts, because those sizes are package constants, and no set of parts under the size, so `make pnr` fails them. `spt_tse` (154,718) fails too, because two of its parts, `spt_tse_pd` (61,346) and `spt_tse_list` (43,339), are past the size. `spt_ingress` (66,167) is laid out by its parts, and its own logic (800 cells) and that of `spt_tse` (36,721) are not laid out. The Layout section gives the splits and parameters that would bring each under the size. |
+| Full-size synthesis | Missed for the array build, after four runs. The `spt_engine` and `spt_top_reduced` netlists are written, each top around the engine black box (see Synthesis). The last `spt_top_array` run, on the RTL before the last changes to the QR load, the rotation and the ingress, was still in technology mapping (ABC) after 2 h 51 min, 2 h 05 min of it in ABC, at 4.7 GB, and was stopped to free the machine for the CI run; the three runs before it were stopped or killed for memory in their coarse optimization passes. The array build therefore has no netlist and no timing. `spt_qrd` and `spt_rot` alone took 49 and 66 min, most of it in ABC, for 530,739 and 527,197 cells. The engine netlist is from the RTL before the egress and front-end changes, none of which is in the engine. `make synth` of a top stops at the netlist, and the flow's database step after it has not been tried. |
 | Full-size timing | The array build has no netlist, so it is not timed, and `spt_qrd` and `spt_rot` have no timing figure. The reduced build meets setup and hold on its netlist without wires. Its timing links the sixteen engines as liberty models checked against the flat engine netlist at its ports; the flat stitched analysis (`STA_ENGINE=netlist`) was not run because it needs about 16 GB. Fast-corner setup is not reported. |
 | `spt_tse` hold | Fails at the fast corner by 1.9 ps at `waddr_in[5]` and 1.0 ps at `waddr_in[6]` of the `fakeregfile_128x64` macro of the leaf list (`u_path_ram`), whose hold time is 50 ps (total -2.9 ps, `make sta DESIGN=spt_engine`). The netlist has no wires, so this is left to the hold repair of the layout flow. |
 | Netlist simulation | One top-level test passes on the synthesized reduced build at one engine (see Netlist simulation), not at full size, and only with every flop and macro word of the netlist started at 0. Started from X, the replay fails at cycle 237 because an X from the non-reset flop `u_tse.u_pd.out_child_o` is loaded into `u_tse.remaining_q` and reaches `m_axis_llr_tvalid`. Whether the RTL depends on that value or the gate models are only pessimistic has not been settled: three runs of the recorded test on the RTL from random initial values (`+verilator+rand+reset+2`, seeds 1 to 3) give port traces identical to each other and to the recorded run, which points at the gate models but covers this one test only. `make netsim-synth` must be repeated whenever the reduced build's RTL changes. |
