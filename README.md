@@ -320,6 +320,7 @@ port, and `make pnr DESIGN=<unit>` runs one unit in `build/pnr/<unit>`. Each run
 and no negative setup or hold slack at the slow corner (WC) or the fast corner (BC), timed on the
 parasitics extracted from the routes. The table gives setup at WC and hold at BC, and the script
 prints all four.
+
 Units under about 40,000 cells after synthesis are laid out whole. A larger unit is laid out by its
 parts where each part is under that size. Its parts are listed in the Makefile (`PNR_PARTS_<unit>`),
 and `make pnr DESIGN=<unit>` then lays out every part as a design of its own in `build/pnr/<part>`,
@@ -374,10 +375,10 @@ routing. The hold margin of 20 ps in `syn/config.mk` repaired the two hold endpo
 the fast corner, which an earlier run left at -0.98 ps, to +23.5 ps after routing.
 
 Every part of `spt_ingress` and `spt_tse` synthesized in under 6 minutes with a peak under 0.35 GB,
-and each one's netlist was read into the flow's database by the same `make synth`. The parts keep the default utilization of
-40 %. The part with the most pins for its area, `spt_ingress_track` (2,819 pins on 2,502 um^2), then
-has about 10 % fewer pins per um of core perimeter than `spt_llr` has at 18 %, where its 5,122 pins
-were placed.
+and each one's netlist was read into the flow's database by the same `make synth`. The parts keep
+the default utilization of 40 %. The part with the most pins for its area, `spt_ingress_track`
+(2,819 pins on 2,502 um^2), then has about 10 % fewer pins per um of core perimeter than `spt_llr`
+has at 18 %, where its 5,122 pins were placed.
 
 `spt_rts` has no sub-modules. Its cells were located with a generic Yosys synthesis of the unit
 (`read_slang` of the array file list with `SPT_ASAP7_MACROS`, then `synth -flatten -noabc`), which
