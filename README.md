@@ -352,7 +352,7 @@ covers both. `spt_ingress_fe` and `spt_ingress_rec` belong to the reduced build'
 | `spt_desc` | whole | 14,583, of them 56 `fakeregfile_32x46` macros | 24,093 and 56 macros | 8,142 | +580.1 ps | +23.5 ps | 0 | 0 | `make synth DESIGN=spt_desc` |
 | `spt_sched` | whole | 13,455 | 13,938 | 1,681 | +390.7 ps | +41.2 ps | 0 | 0 | `make synth DESIGN=spt_sched` |
 | `spt_egress` | whole | 27,589, of them 96 `fakeregfile` macros, before its read address was registered | not run | | | | | | `make synth DESIGN=spt_egress` |
-| `spt_llr` | whole | 23,384 | not finished | | | | | | `make synth DESIGN=spt_llr` |
+| `spt_llr` | whole, `CORE_UTILIZATION=18` | 23,384 | 30,554 | 3,653 | +384.2 ps | +43.5 ps | 0 | 0 | `make synth DESIGN=spt_llr` |
 | `spt_rstore` | whole | 29,611, of them 138 `fakeregfile_32x46` macros | not run | | | | | | `make synth DESIGN=spt_rstore` |
 | `spt_qrd` | none, past the size limit | 530,739, of them 24 `fakeregfile_64x64` macros | fails | | | | | | `make synth DESIGN=spt_qrd` |
 | `spt_rot` | none, past the size limit | 527,197, of them 32 `fakeregfile_64x64` macros | fails | | | | | | `make synth DESIGN=spt_rot` |
@@ -370,8 +370,10 @@ covers both. `spt_ingress_fe` and `spt_ingress_rec` belong to the reduced build'
 | `spt_rts` | none, past the size limit | 70,231, of them 52 `fakeregfile_32x46` macros | fails | | | | | | `make synth DESIGN=spt_rts` |
 
 Each run used two threads on the shared machine. `spt_csr` took 67 minutes with a peak of 5.2 GB,
-`spt_sched` 36 minutes with 4.3 GB and `spt_desc` 3 h 49 min with 9.5 GB, most of each in detailed
-routing. The hold margin of 20 ps in `syn/config.mk` repaired the two hold endpoints of `spt_desc` at
+`spt_sched` 36 minutes with 4.3 GB, `spt_desc` 3 h 49 min with 9.5 GB and `spt_llr` about 2 h 40 min
+with 12.1 GB (its detailed routing alone 1 h 55 min), most of each in detailed routing. The `spt_llr`
+run was resumed at detailed routing from the results of an earlier run of the same RTL and flow
+settings, which had been stopped there for memory. The hold margin of 20 ps in `syn/config.mk` repaired the two hold endpoints of `spt_desc` at
 the fast corner, which an earlier run left at -0.98 ps, to +23.5 ps after routing.
 
 Every part of `spt_ingress` and `spt_tse` synthesized in under 6 minutes with a peak under 0.35 GB,
