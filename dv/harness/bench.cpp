@@ -273,9 +273,10 @@ bool Bench::run_until(const std::function<bool()>& done, uint64_t limit, const s
       fail("watchdog: " + what + " not reached after " + std::to_string(limit) + " cycles");
       return false;
     }
-    if (!all_idle() && cycle_ - last_progress_ > opt_.watchdog) {
-      fail("watchdog: no stream or output progress for " + std::to_string(opt_.watchdog) +
-           " cycles while waiting for " + what);
+    uint64_t quiet = cycle_ - last_progress_;
+    if (quiet > opt_.watchdog && quiet % 1024 == 0 && !all_idle() && quiet > opt_.watchdog + search_allowance()) {
+      fail("watchdog: no stream or output progress for " + std::to_string(quiet) + " cycles while waiting for " +
+           what);
       return false;
     }
     if (errors_ - assertion_failures_ > 200) return false;
@@ -1146,6 +1147,18 @@ void Bench::packet_done(Packet& packet) {
     }
     break;
   }
+}
+
+// An element with a large budget can run past the watchdog on its own, at one expansion in eight
+// cycles when its engine's eight contexts all search, so the oldest element of each tenant gets
+// eight cycles for every node that the model gives it.
+uint64_t Bench::search_allowance() const {
+  uint64_t longest = 0;
+  for (int tenant = 0; tenant < kTenants; ++tenant) {
+    std::vector<uint32_t> nodes = pending_nodes(tenant);
+    if (!nodes.empty()) longest = std::max<uint64_t>(longest, nodes.front());
+  }
+  return kContextsPerEngine * longest;
 }
 
 std::vector<uint32_t> Bench::pending_nodes(int tenant) const {

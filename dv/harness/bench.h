@@ -19,6 +19,7 @@ namespace tb {
 
 constexpr int kTenants = 4;
 constexpr int kEngines = 16;
+constexpr int kContextsPerEngine = 8;
 constexpr double kClockHz = 384e6;
 
 // register map
@@ -204,6 +205,7 @@ class Bench {
   int assertion_failures() const { return assertion_failures_; }
   uint32_t next_tag(int tenant) const { return expected_tag_[size_t(tenant)]; }
   std::vector<uint32_t> pending_nodes(int tenant) const;
+  uint64_t search_allowance() const;
   void fail(const std::string& message);
   void note(const std::string& message);
   bool reduced() const;
