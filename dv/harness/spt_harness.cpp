@@ -368,8 +368,10 @@ int test_stream_error(Bench& bench, const std::string& kind) {
     if (stream == Stream::channel) bad.chan = inject;
     if (stream == Stream::frontend) bad.frontend = inject;
     if (kind == "overrun") {
-      // make the ready bit fall: hold the other stream or stall the output
-      bad.desc.elems = stream == Stream::channel ? 6 * bad.desc.group : bad.desc.elems;
+      // Make the ready bit fall by holding the other stream or stalling the output. The antenna
+      // job must be larger than the tenant's antenna buffer of 32 elements.
+      if (stream == Stream::antenna) bad.desc.elems = std::max<uint32_t>(bad.desc.elems, 64);
+      if (stream == Stream::channel) bad.desc.elems = 6 * bad.desc.group;
       if (stream == Stream::frontend) {
         bad.desc.elems = 512;
         bench.set_stall(0, true);
