@@ -4,7 +4,8 @@ Design review
 The architecture plan was reviewed before any design work against the requirements alone. The
 reviewers worked concrete cases through the plan and reported only faults they could show. A second
 reading of the plan added cases 12 to 14. Case 15 was found later by a top-level test. Cases 16 and
-17 are faults of the RTL, found by the random reset runs and by a test of the close rules. The
+17 are faults of the RTL, found by the random reset runs and by a test of the close rules, and case 18
+was found by a seed sweep. The
 flush, abort and close paths of the ingress, QR, rotation and store were then read for further state
 that a tenant reset or an early close leaves half-updated, and that reading found no other fault.
 Each fault below is fixed in the specification or the RTL, and the last column names the test or
@@ -167,3 +168,11 @@ run that covers it, or says that none exists yet.
        entry.
      - ``top_cut_close``, ``top_cut_close_48``, ``unit_spt_rot`` (a cut job and a job without
        elements with nothing after them)
+   * - 18
+     - In the reduced build a job is cut after the header of a group record and before its last R
+       row (one layer, G = 8, 17 elements, cut at beat 11). The tenant-ready bit falls after the
+       header and never rises again, so the beat of the next job that would close the cut job
+       (code 11) cannot be sent without an overrun, and the tenant stops until it is reset.
+     - high
+     - None yet. The RTL is not changed.
+     - ``top_reduced_cut_record`` (known issue)
