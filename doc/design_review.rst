@@ -170,8 +170,8 @@ run that covers it, or says that none exists yet.
        elements with nothing after them)
    * - 18
      - In the reduced build a job is cut after the header of a group record and before its last R
-       row (one layer, G = 8, 17 elements, cut at beat 11). The tenant-ready bit falls after the
-       header and never rises again, so the beat of the next job that would close the cut job
+       row (one layer, G = 8, one element, cut after the header). The tenant-ready bit falls after
+       the header and never rises again, so the beat of the next job that would close the cut job
        (code 11) cannot be sent without an overrun, and the tenant stops until it is reset.
      - high
      - None yet. The RTL is not changed.
