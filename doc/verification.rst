@@ -12,11 +12,13 @@ assertion failure fails the test that caused it.
 Tests are listed in ``dv/tests/array.list`` and ``dv/tests/reduced.list``, one per line. Each uses
 its own name as the seed, except the two runs of the command given in the requirements, which keep
 its seed of 11, and the reset runs ``top_reset_random_qr_flush``, ``top_reduced_reset_random_row_request``
-and the two ``_own_job`` runs, whose seeds are named after what they showed. ``make test VARIANT=array`` and ``make test VARIANT=reduced`` run them.
+and the two ``_own_job`` runs, whose seeds are named after what they showed, and the two
+``_long_search`` runs, which keep the seed of the sweep run that found the case (see Seed sweeps).
+``make test VARIANT=array`` and ``make test VARIANT=reduced`` run them.
 Every top-level test in the array list has a counterpart in the reduced list with the prefix
 ``top_reduced_``, except ``top_chan_ahead`` and ``top_frontend_share``, which need the channel stream
-and the QR and rotation of the array build. ``top_reduced_format`` and ``top_reduced_record_last`` have
-no array counterpart, because the array build has no front-end stream.
+and the QR and rotation of the array build. ``top_reduced_format``, ``top_reduced_record_last`` and
+``top_reduced_cut_record`` have no array counterpart, because the array build has no front-end stream.
 
 Features
 --------
@@ -134,6 +136,9 @@ Corner cases
      - ``top_corner``
    * - mixed QAM orders within one tree
      - ``top_qam_mixed``, ``top_corner_mixed``
+   * - an element with an unlimited budget that searches for more than 50,000 cycles while nothing
+       moves on any stream
+     - ``top_corner_mixed_long_search``
    * - budget exhausted in the list phase
      - ``top_budget_list``
    * - budget exhausted mid counter-hypothesis search
@@ -156,8 +161,8 @@ Errors
      - ``top_early_last``, ``top_early_last_boundary``
    * - missing TLAST (code 9)
      - ``top_late_last``
-   * - overrun (code 10)
-     - ``top_overrun``
+   * - overrun (code 10), also with a job no larger than the antenna buffer
+     - ``top_overrun``, ``top_overrun_small_job``
    * - beat of the next job (code 11)
      - ``top_cut``
    * - front-end record with a bad order or diagonal (code 12)
@@ -334,15 +339,20 @@ checker assertion ``a_share_bound`` is on in all of them, so a row that rests on
    * - mixed QAM orders within one tree
      - ``top_qam_mixed``, ``top_corner_mixed``
      - ``top_reduced_qam_mixed``, ``top_reduced_corner_mixed``
+   * - an element with an unlimited budget that searches for more than 50,000 cycles while nothing
+       moves on any stream
+     - ``top_corner_mixed_long_search``
+     - ``top_reduced_corner_mixed_long_search``
    * - one tenant reset and reconfigured mid-job while three others run
      - ``top_tenant_reconfig`` (known issue)
      - ``top_reduced_tenant_reconfig`` (known issue)
    * - early TLAST, missing TLAST and a beat of the next job (codes 8, 9 and 11)
      - ``top_early_last``, ``top_early_last_boundary``, ``top_late_last``, ``top_cut``
-     - the same with ``top_reduced_``
+     - the same with ``top_reduced_``, and ``top_reduced_cut_record`` (known issue), which cuts a job
+       inside a group record
    * - overrun (code 10) and a beat with an unknown tag
-     - ``top_overrun``, ``top_wrong_tag``
-     - ``top_reduced_overrun``, ``top_reduced_wrong_tag``
+     - ``top_overrun``, ``top_overrun_small_job``, ``top_wrong_tag``
+     - ``top_reduced_overrun``, ``top_reduced_overrun_small_job``, ``top_reduced_wrong_tag``
    * - both streams faulting one job, the first fault giving the code
      - ``top_fault_order``
      - none, because the reduced build has one input stream
@@ -648,6 +658,33 @@ The others have a counterpart in the reduced list with the prefix ``top_reduced_
 ``top_reset_random_qr_flush`` the reduced list has ``top_reduced_reset_random_row_request`` (seed
 ``row_request_9``), a run in which a killed context drops the LLR unit's row request before its grant,
 which the search checker once did not allow. Each line takes about 25 s on a loaded 8-core machine.
+
+Seed sweeps
+-----------
+
+``dv/tests/seed_sweep.sh`` runs the harness lines of a list whose names match a pattern with new
+seeds, two at a time. The seed of each run is the line name and an index (``top_qam_16_3``), so a
+failing run is repeated from its name, and options after the index range are added to every line:
+
+.. code-block:: text
+
+   dv/tests/seed_sweep.sh dv/tests/reduced.list '^top_reduced_cut$' 201 3 --layers=8 --group=96 --qam=4 --elems=200
+
+The last sweep made 537 runs of the array build and 415 of the reduced build. The short random,
+QAM, tenant, back-pressure, reset, corner and stream-error lines ran with indices 1 to 9 (array) and
+1 to 7 (reduced), the reset-window, limit, lending, credit and reconfiguration lines with 1 to 4 and
+1 to 2 (reconfiguration to 8 and 5), the random reset runs with 1 to 24 and 1 to 20, and the
+isolation, throughput, charge and mixed-layer lines once. Indices 101 to 104 added jobs, elements,
+resets and back-pressure, and indices from 201 ran the stream errors at 1, 3 and 8 layers. The sweep
+found case 18 of the design review (``top_reduced_cut_record``) and two faults of the harness, both
+fixed: an overrun test whose antenna job fitted in the 32-element antenna buffer, so that its ready
+bit never fell (``top_overrun_small_job``), and the watchdog below. One run timed out while the
+machine was short of memory and passed in 17 s when repeated.
+
+A run fails after 50,000 cycles (``--watchdog``) without a beat on any stream, plus eight cycles for
+each node that the model gives the oldest element still to leave, taking the largest over the
+tenants. One element with an unlimited budget can search longer than the fixed limit
+(``top_corner_mixed_long_search``).
 
 Code coverage
 -------------
