@@ -4,8 +4,8 @@ Spinetail-MIMO test plan
 Both builds are verified at the top level by a C++ Verilator harness that drives the ports the way a
 driver and its sources would, and checks every LLR byte, TUSER flag, register read and interrupt
 against the bit-exact transaction-level model in ``dv/model``. The model and the tests are written
-from the interface specification. The engine, the QR and the register block also have testbenches of
-their own, and a floating-point model with exhaustive max-log search sets the accuracy bounds.
+from the interface specification. The engine, the QR, the egress and the register block also have
+testbenches of their own, and a floating-point model with exhaustive max-log search sets the accuracy bounds.
 Assertions sit in checker modules bound to the units and are on in every harness build, so an
 assertion failure fails the test that caused it.
 
@@ -648,6 +648,34 @@ The others have a counterpart in the reduced list with the prefix ``top_reduced_
 ``top_reset_random_qr_flush`` the reduced list has ``top_reduced_reset_random_row_request`` (seed
 ``row_request_9``), a run in which a killed context drops the LLR unit's row request before its grant,
 which the search checker once did not allow. Each line takes about 25 s on a loaded 8-core machine.
+
+Egress testbench
+----------------
+
+``unit_spt_egress`` drives ``spt_egress`` alone from sixteen modelled engines of eight contexts.
+Reorder entries are allocated per tenant in order, as the scheduler allocates them, with at most 256
+outstanding, and elements of 1 to 4 beats finish out of order after 0 to 5,000 cycles. A reference
+written from the Output stream and Tenant reset sections of the interface specification predicts
+every beat: TDATA under TKEEP, TKEEP, TLAST, TUSER and TDEST, the order within each tenant, no
+element lost or sent twice, a stalled beat held, and an element started only in the cycle after its
+tenant's ready bit was high. The sent, counter and reorder-free events are checked against the
+elements that left. The run also holds the egress to the microarchitecture's back-to-back beats and
+to one element every 5 cycles (6 for elements of four beats) for a lone tenant.
+
+Tenant resets come at random and at set places: a first beat in the first cycle of the reset, a
+ready bit high only in that cycle, an element held by TREADY, an element half sent, complete
+elements behind a low ready bit, results reaching the egress in the first two cycles of the reset,
+and a full reorder buffer. No element of the tenant may start after the first cycle of its reset,
+the element on the port must finish, and the reset must end within 2,048 cycles plus the cycles in
+which TREADY stalls that element. Global resets come in mid-traffic, each followed by a result beat
+in the first cycle after it. A pick is checked against round robin whenever another tenant has had a
+complete head and its ready bit high for 12 cycles, and a complete head left waiting for 8 cycles on
+an idle output fails the run. The run fails when one of its scenarios was never reached.
+
+``unit_spt_egress_rotation`` runs the same testbench with ``+rotation``. Two to four tenants are
+backlogged with complete elements of each size, their ready bits are high and TREADY is high or
+random, and the picks must then follow strict round-robin order. They do not (known issue), because
+a tenant is sometimes passed over although its next element has long been complete.
 
 Code coverage
 -------------

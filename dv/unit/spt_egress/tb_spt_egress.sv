@@ -3,7 +3,8 @@ module tb_spt_egress;
   import spt_pkg::*;
   import spt_egress_pkg::*;
 
-  localparam int MaxElements = 80000;
+  // a ring of element records, far more than the 1,024 reorder entries and 128 contexts in use
+  localparam int MaxElements = 16384;
   localparam int FlushLimit = 2048;
   localparam int SettleCycles = 12;
   localparam int IdleLimit = 8;
@@ -90,9 +91,7 @@ module tb_spt_egress;
   bit element_last_of_job[MaxElements];
   bit element_exhausted[MaxElements];
   logic [LlrDataW-1:0] element_data[MaxElements][RobBeats];
-  int element_engine[MaxElements];
   longint element_finish[MaxElements];
-  int element_accepted[MaxElements];
   longint element_complete[MaxElements];
   int element_count;
 
@@ -147,15 +146,12 @@ module tb_spt_egress;
   bit flush_request[NumTenants];
   bit flush_live[NumTenants];
   int flush_timing[NumTenants];
-  int flush_kind[NumTenants];
   longint reset_end[NumTenants];
   bit issue_at_end[NumTenants];
 
   // stimulus knobs
   bit issue_enable;
   int issue_percent;
-  bit tenant_allowed[NumTenants];
-  int issue_quota[NumTenants];
   int size_fixed;
   int latency_fixed;
   bit latency_short;
@@ -171,6 +167,7 @@ module tb_spt_egress;
   bit pulse_pending;
   int pulse_tenant;
   int pulse_state;
+  bit pulse_late;
   bit global_reset_request;
   int global_reset_length;
   int global_reset_left;
@@ -195,12 +192,19 @@ module tb_spt_egress;
   int global_resets;
   int first_cycle_beats;
   int pick_checks;
+  int stale_cases;
   int contested_picks;
   int tready_stalls_long;
   int max_event_latency;
   int max_flush_cycles;
   int max_port_wait;
   bit trace;
+  bit rotation_on;
+  int rotation_tenants[$];
+  longint rotation_cycles[$];
+  int rotation_breaks;
+  longint trace_from;
+  longint trace_to;
 
   task automatic fail(string text);
     errors++;
@@ -243,9 +247,10 @@ module tb_spt_egress;
     for (int e = 0; e < NumEngines; e++) begin
       if (contexts_held(e) < NumContexts) choices.push_back(e);
     end
-    if (choices.size() == 0 || element_count >= MaxElements) return -1;
-    engine = choices[$urandom_range(choices.size() - 1)];
-    id = element_count++;
+    if (choices.size() == 0) return -1;
+    engine = choices[$urandom_range(choices.size()-1)];
+    id = element_count % MaxElements;
+    element_count++;
     if (job_left[tenant] == 0) begin
       tag_next[tenant] = (tag_next[tenant] + 1) % 256;
       job_left[tenant] = $urandom_range(24, 1);
@@ -260,9 +265,7 @@ module tb_spt_egress;
     for (int b = 0; b < RobBeats; b++) begin
       element_data[id][b] = {$urandom(), $urandom(), $urandom(), $urandom()};
     end
-    element_engine[id] = engine;
-    element_finish[id] = now + latency;
-    element_accepted[id] = 0;
+    element_finish[id]   = now + latency;
     element_complete[id] = Never;
     job_left[tenant]--;
     if (rob_next[tenant] == RobDepth - 1) rob_wraps++;
@@ -339,6 +342,7 @@ module tb_spt_egress;
   // engine result beats taken in this cycle
   task automatic sample_engines();
     for (int e = 0; e < NumEngines; e++) begin
+      if (!res_valid[e]) port_wait[e] = 0;
       if (res_valid[e] && !res_ready[e]) begin
         port_wait[e]++;
         if (port_wait[e] > max_port_wait) max_port_wait = int'(port_wait[e]);
@@ -356,7 +360,6 @@ module tb_spt_egress;
                    res[e].last, res[e].bytes);
         end
         if (flushing(element_tenant[id])) flush_beats_taken++;
-        element_accepted[id]++;
         port_beat[e]++;
         if (port_beat[e] == element_beats[id]) begin
           element_complete[id] = cycle;
@@ -370,6 +373,12 @@ module tb_spt_egress;
 
   // output port against the reference
   task automatic sample_output();
+    if (cycle >= trace_from && cycle <= trace_to) begin
+      $display(
+          "%0d out valid %0b ready %0b dest %0d last %0b tenant ready %4b waiting %0d %0d %0d %0d",
+          cycle, tvalid, tready, tdest, tlast, tenant_ready, waiting_since[0] != Never,
+          waiting_since[1] != Never, waiting_since[2] != Never, waiting_since[3] != Never);
+    end
     if (out_hold) begin
       if (!tvalid) fail("TVALID dropped while TREADY was low");
       else if (tdata != hold_data || tkeep != hold_keep || tdest != hold_dest ||
@@ -377,7 +386,7 @@ module tb_spt_egress;
         fail("output beat changed while TREADY was low");
       end
     end
-    out_hold = tvalid && !tready;
+    out_hold  = tvalid && !tready;
     hold_data = tdata;
     hold_keep = tkeep;
     hold_dest = tdest;
@@ -403,25 +412,33 @@ module tb_spt_egress;
       out_element = -1;
       check_pick(t, cycle - 1);
       if (!ready_before[t]) begin
-        fail($sformatf("element of tenant %0d started without llr_tenant_ready the cycle before", t));
+        fail($sformatf("element of tenant %0d started without llr_tenant_ready the cycle before", t
+             ));
       end
       if (flushing(t) && cycle > flush_start[t]) begin
-        fail($sformatf("element of tenant %0d started %0d cycles into its reset", t,
-                       cycle - flush_start[t]));
+        fail($sformatf(
+             "element of tenant %0d started %0d cycles into its reset", t, cycle - flush_start[t]));
       end
       if (flushing(t) && cycle == flush_start[t]) resets_first_beat++;
       if (expected[t].size() == 0) begin
-        fail($sformatf("element of tenant %0d (tag %0d) that was never sent to the egress", t,
-                       tuser[7:0]));
+        fail($sformatf(
+             "element of tenant %0d (tag %0d) that was never sent to the egress", t, tuser[7:0]));
       end else begin
         out_element = expected[t].pop_front();
         if (element_complete[out_element] > cycle) begin
-          fail($sformatf("tenant %0d entry %0d started before its last beat arrived", t,
-                         element_rob[out_element]));
+          fail($sformatf(
+               "tenant %0d entry %0d started before its last beat arrived",
+               t,
+               element_rob[out_element]
+               ));
         end
       end
-      last_pick[t] = cycle - 1;
+      last_pick[t]  = cycle - 1;
       last_start[t] = cycle;
+      if (rotation_on) begin
+        rotation_tenants.push_back(t);
+        rotation_cycles.push_back(cycle - 1);
+      end
       started[t]++;
       if (perf_tenant == t) begin
         if (perf_previous >= 0) begin
@@ -436,29 +453,54 @@ module tb_spt_egress;
     if (out_element >= 0) begin
       int id;
       logic [LlrKeepW-1:0] keep;
-      id = out_element;
+      id   = out_element;
       keep = keep_of(id, out_beat);
       if (int'(tdest) != element_tenant[id]) begin
         fail($sformatf("TDEST %0d inside an element of tenant %0d", tdest, element_tenant[id]));
       end
       if (tkeep != keep) begin
-        fail($sformatf("tenant %0d entry %0d beat %0d TKEEP %04x, expected %04x",
-                       element_tenant[id], element_rob[id], out_beat, tkeep, keep));
+        fail($sformatf(
+             "tenant %0d entry %0d beat %0d TKEEP %04x, expected %04x",
+             element_tenant[id],
+             element_rob[id],
+             out_beat,
+             tkeep,
+             keep
+             ));
       end
       if (tlast != (out_beat == element_beats[id] - 1)) begin
-        fail($sformatf("tenant %0d entry %0d beat %0d TLAST %0b of %0d beats",
-                       element_tenant[id], element_rob[id], out_beat, tlast,
-                       element_beats[id]));
+        fail($sformatf(
+             "tenant %0d entry %0d beat %0d TLAST %0b of %0d beats",
+             element_tenant[id],
+             element_rob[id],
+             out_beat,
+             tlast,
+             element_beats[id]
+             ));
       end
       if (tuser != user_of(id)) begin
-        fail($sformatf("tenant %0d entry %0d beat %0d TUSER %03x, expected %03x",
-                       element_tenant[id], element_rob[id], out_beat, tuser, user_of(id)));
+        fail($sformatf(
+             "tenant %0d entry %0d beat %0d TUSER %03x, expected %03x",
+             element_tenant[id],
+             element_rob[id],
+             out_beat,
+             tuser,
+             user_of(
+                 id
+             )
+             ));
       end
       for (int i = 0; i < LlrKeepW; i++) begin
         if (keep[i] && tdata[8*i+:8] != element_data[id][out_beat][8*i+:8]) begin
-          fail($sformatf("tenant %0d entry %0d beat %0d byte %0d: %02x, expected %02x",
-                         element_tenant[id], element_rob[id], out_beat, i, tdata[8*i+:8],
-                         element_data[id][out_beat][8*i+:8]));
+          fail($sformatf(
+               "tenant %0d entry %0d beat %0d byte %0d: %02x, expected %02x",
+               element_tenant[id],
+               element_rob[id],
+               out_beat,
+               i,
+               tdata[8*i+:8],
+               element_data[id][out_beat][8*i+:8]
+               ));
           break;
         end
       end
@@ -485,7 +527,7 @@ module tb_spt_egress;
         end
       end
       last_end[t] = cycle;
-      out_active = 1'b0;
+      out_active  = 1'b0;
       out_element = -1;
     end else begin
       out_beat++;
@@ -516,7 +558,16 @@ module tb_spt_egress;
       if (u != t && waiting_since[u] <= last_pick[t]) begin
         fail($sformatf(
              "tenant %0d picked at %0d and %0d while tenant %0d waited with a complete head since %0d",
-             t, last_pick[t], pick, u, waiting_since[u]));
+             t,
+             last_pick[t],
+             pick,
+             u,
+             waiting_since[u]
+             ));
+        $display(
+            "  tenant %0d: head entry %0d complete at %0d, last element ended at %0d, ready since %0d",
+            u, element_rob[expected[u][0]], element_complete[expected[u][0]], last_end[u],
+            ready_since[u]);
       end
     end
   endtask
@@ -527,8 +578,11 @@ module tb_spt_egress;
       else if (waiting_since[t] == Never) waiting_since[t] = cycle;
       if (!out_active && waiting_since[t] != Never && cycle - waiting_since[t] >= IdleLimit &&
           cycle - idle_since >= IdleLimit) begin
-        fail($sformatf("tenant %0d has waited %0d cycles with a complete head on an idle output", t,
-                       cycle - waiting_since[t]));
+        fail($sformatf(
+             "tenant %0d has waited %0d cycles with a complete head on an idle output",
+             t,
+             cycle - waiting_since[t]
+             ));
         waiting_since[t] = Never;
       end
     end
@@ -538,14 +592,19 @@ module tb_spt_egress;
   task automatic sample_events();
     if (sent_valid) begin
       if (sent_queue_tenant.size() == 0) begin
-        fail($sformatf("sent event of tenant %0d tag %0d without an element", sent_tenant,
-                       sent_tag));
+        fail($sformatf("sent event of tenant %0d tag %0d without an element", sent_tenant, sent_tag
+             ));
       end else begin
         int latency;
         latency = int'(cycle - sent_queue_cycle[0]);
         if (int'(sent_tenant) != sent_queue_tenant[0] || int'(sent_tag) != sent_queue_tag[0]) begin
-          fail($sformatf("sent event of tenant %0d tag %0d, expected tenant %0d tag %0d",
-                         sent_tenant, sent_tag, sent_queue_tenant[0], sent_queue_tag[0]));
+          fail($sformatf(
+               "sent event of tenant %0d tag %0d, expected tenant %0d tag %0d",
+               sent_tenant,
+               sent_tag,
+               sent_queue_tenant[0],
+               sent_queue_tag[0]
+               ));
         end
         if (latency > max_event_latency) max_event_latency = latency;
         void'(sent_queue_tenant.pop_front());
@@ -554,8 +613,8 @@ module tb_spt_egress;
       end
     end
     if (sent_queue_cycle.size() > 0 && cycle - sent_queue_cycle[0] >= EventLatency) begin
-      fail($sformatf("no sent event for tenant %0d tag %0d", sent_queue_tenant[0],
-                     sent_queue_tag[0]));
+      fail($sformatf("no sent event for tenant %0d tag %0d", sent_queue_tenant[0], sent_queue_tag[0]
+           ));
       void'(sent_queue_tenant.pop_front());
       void'(sent_queue_tag.pop_front());
       void'(sent_queue_cycle.pop_front());
@@ -585,8 +644,8 @@ module tb_spt_egress;
       // retired entries
       // a free may come in the pick cycle, one cycle ahead of the first beat
       if (freed[t] > started[t]) begin
-        fail($sformatf("tenant %0d freed %0d entries with %0d elements started", t, freed[t],
-                       started[t]));
+        fail($sformatf(
+             "tenant %0d freed %0d entries with %0d elements started", t, freed[t], started[t]));
         freed[t] = started[t];
       end
       if (rob_free[t] && !flushing(t)) begin
@@ -600,7 +659,9 @@ module tb_spt_egress;
   // tenant reset as the register block runs it
   task automatic sample_flush();
     for (int t = 0; t < NumTenants; t++) begin
-      if (flush_done[t] && !flushing(t) && !(flush_start[t] >= 0 && reset_end[t] == cycle - 1)) begin
+      if (flush_done[t] && !flushing(
+              t
+          ) && !(flush_start[t] >= 0 && reset_end[t] == cycle - 1)) begin
         fail($sformatf("flush done of tenant %0d outside its reset", t));
       end
       if (!flushing(t)) continue;
@@ -608,20 +669,24 @@ module tb_spt_egress;
         fail($sformatf("flush done of tenant %0d while its element is on the output", t));
       end
       if (cycle - flush_start[t] + 1 > FlushLimit + flush_stalls[t] && cycle % 1024 == 0) begin
-        fail($sformatf("reset of tenant %0d has lasted %0d cycles with %0d stalled", t,
-                       cycle - flush_start[t] + 1, flush_stalls[t]));
+        fail($sformatf(
+             "reset of tenant %0d has lasted %0d cycles with %0d stalled",
+             t,
+             cycle - flush_start[t] + 1,
+             flush_stalls[t]
+             ));
       end
       if (flush_done[t] && cycle - flush_start[t] >= 2) begin
         int length;
         length = int'(cycle - flush_start[t] + 1);
         if (length > max_flush_cycles) max_flush_cycles = length;
         if (length > FlushLimit + flush_stalls[t]) begin
-          fail($sformatf("reset of tenant %0d took %0d cycles with %0d stalled", t, length,
-                         flush_stalls[t]));
+          fail($sformatf(
+               "reset of tenant %0d took %0d cycles with %0d stalled", t, length, flush_stalls[t]));
         end
         flush_bits[t] <= 1'b0;
         flush_live[t] = 1'b0;
-        reset_end[t] = cycle;
+        reset_end[t]  = cycle;
         clear_tenant(t);
       end
     end
@@ -634,7 +699,7 @@ module tb_spt_egress;
       level = tenant_ready[t];
       unique case (consumer_mode)
         ReadyAlways: level = 1'b1;
-        ReadyCoin: level = 1'($urandom_range(1));
+        ReadyCoin:   level = 1'($urandom_range(1));
         default: begin
           if (ready_left[t] > 0) ready_left[t]--;
           else begin
@@ -655,7 +720,7 @@ module tb_spt_egress;
       level = tready;
       unique case (tready_mode)
         ReadyAlways: level = 1'b1;
-        ReadyCoin: level = $urandom_range(3) != 0;
+        ReadyCoin:   level = $urandom_range(3) != 0;
         default: begin
           if (tready_left > 0) tready_left--;
           else begin
@@ -675,8 +740,8 @@ module tb_spt_egress;
 
   task automatic start_flush(int t);
     flush_bits[t] <= 1'b1;
-    flush_live[t] = 1'b1;
-    flush_start[t] = cycle + 1;
+    flush_live[t]   = 1'b1;
+    flush_start[t]  = cycle + 1;
     flush_stalls[t] = 0;
     resets_total++;
     if (out_active && int'(hold_dest) == t) begin
@@ -695,20 +760,20 @@ module tb_spt_egress;
       start = flush_request[t];
       if (!start && reset_per_million > 0 && $urandom_range(999999) < reset_per_million) begin
         flush_request[t] = 1'b1;
-        flush_timing[t] = $urandom_range(2);
+        flush_timing[t]  = $urandom_range(2);
       end
       if (flush_request[t]) begin
         unique case (flush_timing[t])
           ResetHeld: start = out_active && int'(hold_dest) == t && !tready;
           ResetHalf: start = out_active && int'(hold_dest) == t && out_beat > 0;
-          default: start = 1'b1;
+          default:   start = 1'b1;
         endcase
         // a timed reset that finds no element of its tenant on the output goes ahead anyway
         if (!start && $urandom_range(3000) == 0) start = 1'b1;
       end
       if (start) begin
         flush_request[t] = 1'b0;
-        issue_at_end[t] = $urandom_range(1);
+        issue_at_end[t]  = $urandom_range(1);
         start_flush(t);
       end
     end
@@ -718,19 +783,16 @@ module tb_spt_egress;
     if (issue_enable && $urandom_range(99) < issue_percent) begin
       int choices[$];
       for (int t = 0; t < NumTenants; t++) begin
-        if (tenant_allowed[t] && issue_quota[t] != 0 && !flush_live[t] &&
-            outstanding(t) < RobDepth) begin
+        if (!flush_live[t] && outstanding(t) < RobDepth) begin
           choices.push_back(t);
         end
       end
       if (choices.size() > 0) begin
         int t;
         int beats;
-        t = choices[$urandom_range(choices.size() - 1)];
+        t = choices[$urandom_range(choices.size()-1)];
         beats = size_fixed > 0 ? size_fixed : $urandom_range(RobBeats, 1);
-        if (issue(t, beats, random_latency(), cycle + 1) >= 0 && issue_quota[t] > 0) begin
-          issue_quota[t]--;
-        end
+        void'(issue(t, beats, random_latency(), cycle + 1));
       end
     end
   endtask
@@ -747,12 +809,12 @@ module tb_spt_egress;
       if (port_active[e] < 0 && port_gap[e] == 0) begin
         longint best;
         int index;
-        best = Never;
+        best  = Never;
         index = -1;
         for (int i = 0; i < port_pending[e].size(); i++) begin
           if (element_finish[port_pending[e][i]] <= cycle + 1 &&
               element_finish[port_pending[e][i]] < best) begin
-            best = element_finish[port_pending[e][i]];
+            best  = element_finish[port_pending[e][i]];
             index = i;
           end
         end
@@ -813,7 +875,7 @@ module tb_spt_egress;
     end else if (global_reset_request) begin
       global_reset_request = 1'b0;
       global_resets++;
-      run_rst_n <= 1'b0;
+      run_rst_n  <= 1'b0;
       flush_bits <= '0;
       global_reset_left = global_reset_length;
       clear_all();
@@ -839,12 +901,21 @@ module tb_spt_egress;
           forced_ready = '0;
           forced_ready[pulse_tenant] = 1'b1;
           pulse_state = 1;
+          if (pulse_late) begin
+            start_flush(pulse_tenant);
+            pulse_state = 2;
+          end
+        end
+        2: begin
+          forced_ready  = '0;
+          pulse_pending = 1'b0;
+          pulse_state   = 0;
         end
         1: begin
           forced_ready = '0;
           start_flush(pulse_tenant);
           pulse_pending = 1'b0;
-          pulse_state = 0;
+          pulse_state   = 0;
         end
         default: pulse_pending = 1'b0;
       endcase
@@ -896,12 +967,12 @@ module tb_spt_egress;
 
   task automatic drain(string phase, int limit);
     longint begin_cycle;
-    issue_enable = 1'b0;
-    force_ready = 1'b0;
-    force_tready = 1'b0;
+    issue_enable  = 1'b0;
+    force_ready   = 1'b0;
+    force_tready  = 1'b0;
     consumer_mode = ReadyAlways;
-    tready_mode = ReadyCoin;
-    begin_cycle = cycle;
+    tready_mode   = ReadyCoin;
+    begin_cycle   = cycle;
     while (!drained() && cycle - begin_cycle < limit) step();
     if (!drained()) begin
       fail($sformatf("%s: not drained after %0d cycles", phase, limit));
@@ -916,10 +987,6 @@ module tb_spt_egress;
   task automatic defaults();
     issue_enable = 1'b1;
     issue_percent = 60;
-    for (int t = 0; t < NumTenants; t++) begin
-      tenant_allowed[t] = 1'b1;
-      issue_quota[t] = -1;
-    end
     size_fixed = 0;
     latency_fixed = -1;
     latency_short = 1'b0;
@@ -947,6 +1014,31 @@ module tb_spt_egress;
     run(SettleCycles);
   endtask
 
+  // results that reach the egress in the first two cycles of a reset carry entry numbers that the
+  // tenant reuses right after it
+  task automatic stale_beats(int t);
+    int lead;
+    force_ready = 1'b1;
+    forced_ready = '0;
+    force_tready = 1'b1;
+    forced_tready = 1'b1;
+    issue_enable = 1'b0;
+    lead = 20;
+    for (int i = 0; i < 6; i++)
+      void'(issue(t, i < 3 ? 1 : $urandom_range(RobBeats, 1), lead + i % 2, cycle + 1));
+    run(lead - 1 + $urandom_range(2));
+    flush_request[t] = 1'b1;
+    flush_timing[t]  = ResetAny;
+    issue_at_end[t]  = 1'b1;
+    run(2);
+    while (flush_live[t]) step();
+    for (int i = 0; i < 6; i++)
+      void'(issue(t, $urandom_range(RobBeats, 1), 40 + 30 * i, cycle + 1));
+    forced_ready[t] = 1'b1;
+    run(400);
+    stale_cases++;
+  endtask
+
   // reset of a tenant timed against its output
   task automatic directed_resets();
     for (int t = 0; t < NumTenants; t++) begin
@@ -954,18 +1046,32 @@ module tb_spt_egress;
       quiet_output(t, $urandom_range(RobBeats, 1));
       pulse_tenant = t;
       pulse_state = 0;
+      pulse_late = 1'b0;
       pulse_pending = 1'b1;
       while (pulse_pending || flush_live[t]) step();
       run(30);
 
+      // ready only in the first cycle of the reset, too late for a pick
+      quiet_output(t, $urandom_range(RobBeats, 1));
+      pulse_tenant = t;
+      pulse_state = 0;
+      pulse_late = 1'b1;
+      pulse_pending = 1'b1;
+      while (pulse_pending || flush_live[t]) step();
+      pulse_late = 1'b0;
+      run(30);
+
+      // beats of the old entries taken in the first two cycles of the reset, then new entries
+      stale_beats(t);
+
       // element held by TREADY
       quiet_output(t, 3);
-      forced_tready = 1'b0;
+      forced_tready   = 1'b0;
       forced_ready[t] = 1'b1;
       while (!(out_active && int'(hold_dest) == t)) step();
       run(5);
       flush_request[t] = 1'b1;
-      flush_timing[t] = ResetAny;
+      flush_timing[t]  = ResetAny;
       run(2);
       issue_at_end[t] = 1'b1;
       forced_ready = '1;
@@ -976,7 +1082,7 @@ module tb_spt_egress;
 
       // element half sent
       quiet_output(t, 4);
-      forced_tready = 1'b1;
+      forced_tready   = 1'b1;
       forced_ready[t] = 1'b1;
       while (!(out_active && int'(hold_dest) == t && out_beat == 2)) step();
       forced_tready = 1'b0;
@@ -990,7 +1096,7 @@ module tb_spt_egress;
       // complete elements waiting behind a low ready bit
       quiet_output(t, 2);
       flush_request[t] = 1'b1;
-      flush_timing[t] = ResetAny;
+      flush_timing[t]  = ResetAny;
       run(3);
       while (flush_live[t]) step();
       defaults();
@@ -1002,12 +1108,11 @@ module tb_spt_egress;
   task automatic rob_full(int t, bit reset_when_full);
     int hits_before;
     int others_before;
-    int head;
     defaults();
     issue_percent = 80;
     latency_fixed = -1;
-    hits_before = rob_full_hits;
-    head = issue(t, $urandom_range(RobBeats, 1), 9000, cycle + 1);
+    hits_before   = rob_full_hits;
+    void'(issue(t, $urandom_range(RobBeats, 1), 9000, cycle + 1));
     others_before = 0;
     for (int u = 0; u < NumTenants; u++) if (u != t) others_before += started[u];
     while (outstanding(t) < RobDepth && cycle < WatchdogCycles) step();
@@ -1017,11 +1122,12 @@ module tb_spt_egress;
       int others;
       others = 0;
       for (int u = 0; u < NumTenants; u++) if (u != t) others += started[u];
-      if (others == others_before) fail("no other tenant was sent while one reorder buffer was full");
+      if (others == others_before)
+        fail("no other tenant was sent while one reorder buffer was full");
     end
     if (reset_when_full) begin
       flush_request[t] = 1'b1;
-      flush_timing[t] = ResetAny;
+      flush_timing[t]  = ResetAny;
       run(3);
       while (flush_live[t]) step();
       issue_at_end[t] = 1'b0;
@@ -1029,18 +1135,83 @@ module tb_spt_egress;
     drain("reorder full", 40000);
   endtask
 
-  // one tenant alone, every element complete, the output never stalled
-  task automatic rate(int beats);
-    int t;
-    int head;
-    t = 2;
+  // every tenant of the mask backlogged with complete elements and its ready bit high, so each one
+  // must be picked once between two picks of any other
+  task automatic rotation(logic [NumTenants-1:0] mask, int beats, bit stall);
+    int members;
+    int seen[NumTenants];
     defaults();
     issue_enable = 1'b0;
     force_ready = 1'b1;
     forced_ready = '1;
-    force_tready = 1'b1;
+    force_tready = !stall;
     forced_tready = 1'b1;
-    head = issue(t, beats, 300, cycle + 1);
+    tready_mode = ReadyCoin;
+    members = 0;
+    for (int t = 0; t < NumTenants; t++) begin
+      if (!mask[t]) continue;
+      members++;
+      // 31 elements a tenant keep within the 128 contexts
+      void'(issue(t, beats > 0 ? beats : $urandom_range(RobBeats, 1), 1000, cycle + 1));
+      for (int i = 0; i < 30; i++) begin
+        void'(issue(t, beats > 0 ? beats : $urandom_range(RobBeats, 1), 2 + i, cycle + 1));
+      end
+    end
+    // the heads finish last, after the engines have delivered every other element
+    for (int t = 0; t < NumTenants; t++) begin
+      for (int i = 0; i < expected[t].size(); i++) begin
+        while (element_complete[expected[t][i]] == Never) step();
+      end
+    end
+    run(SettleCycles);
+    rotation_tenants.delete();
+    rotation_cycles.delete();
+    rotation_on = 1'b1;
+    run(200);
+    rotation_on = 1'b0;
+    for (int t = 0; t < NumTenants; t++) seen[t] = 0;
+    for (int i = 0; i < rotation_tenants.size(); i++) begin
+      int t;
+      t = rotation_tenants[i];
+      if (seen[t] > 0) begin
+        for (int u = 0; u < NumTenants; u++) begin
+          if (mask[u] && u != t && seen[u] == 0) begin
+            rotation_breaks++;
+            fail($sformatf(
+                 "tenants %b backlogged with %0d-beat elements: tenant %0d picked again at %0d before tenant %0d",
+                 mask,
+                 beats,
+                 t,
+                 rotation_cycles[i],
+                 u
+                 ));
+            if (rotation_breaks <= 3) begin
+              for (int j = (i > 8 ? i - 8 : 0); j <= i; j++) begin
+                $display("  pick of tenant %0d at %0d", rotation_tenants[j], rotation_cycles[j]);
+              end
+            end
+          end
+        end
+        for (int u = 0; u < NumTenants; u++) seen[u] = 0;
+      end
+      seen[t]++;
+    end
+    $display("rotation of tenants %b, %0d-beat elements%s: %0d picks", mask, beats,
+             stall ? ", TREADY random" : "", rotation_tenants.size());
+    drain("rotation", 20000);
+  endtask
+
+  // one tenant alone, every element complete, the output never stalled
+  task automatic rate(int beats);
+    int t;
+    t = 2;
+    defaults();
+    issue_enable  = 1'b0;
+    force_ready   = 1'b1;
+    forced_ready  = '1;
+    force_tready  = 1'b1;
+    forced_tready = 1'b1;
+    void'(issue(t, beats, 300, cycle + 1));
     for (int i = 0; i < 60; i++) void'(issue(t, beats, 2 + i, cycle + 1));
     while (expected[t].size() > 0 && element_complete[expected[t][0]] == Never) step();
     perf_tenant = t;
@@ -1055,8 +1226,8 @@ module tb_spt_egress;
              perf_intervals, real'(perf_interval_sum) / real'(perf_intervals), perf_interval_max);
     if (perf_intervals < 55) fail("rate run saw too few elements");
     if (perf_interval_max > (beats == RobBeats ? 6 : 5)) begin
-      fail($sformatf("one tenant alone took %0d cycles between %0d-beat elements", perf_interval_max,
-                     beats));
+      fail($sformatf(
+           "one tenant alone took %0d cycles between %0d-beat elements", perf_interval_max, beats));
     end
     drain("rate", 20000);
   endtask
@@ -1066,7 +1237,9 @@ module tb_spt_egress;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     $display("seed %0d", seed);
-    trace = $test$plusargs("trace");
+    trace = $test$plusargs("trace_engines");
+    if (!$value$plusargs("trace_from=%d", trace_from)) trace_from = Never;
+    if (!$value$plusargs("trace_to=%d", trace_to)) trace_to = 0;
 
     cycle = 0;
     errors = 0;
@@ -1091,6 +1264,7 @@ module tb_spt_egress;
     global_resets = 0;
     first_cycle_beats = 0;
     pick_checks = 0;
+    stale_cases = 0;
     contested_picks = 0;
     tready_stalls_long = 0;
     max_event_latency = 0;
@@ -1098,24 +1272,40 @@ module tb_spt_egress;
     max_port_wait = 0;
     pulse_pending = 1'b0;
     pulse_state = 0;
+    pulse_late = 1'b0;
     global_reset_request = 1'b0;
     global_reset_left = 0;
     first_cycle_issue = 1'b0;
     perf_tenant = -1;
     perf_previous = -1;
+    rotation_on = 1'b0;
     ready_before = '0;
     tready_left = 0;
     clear_all();
     defaults();
-    issue_enable = 1'b0;
-    forced_ready = '0;
+    issue_enable  = 1'b0;
+    forced_ready  = '0;
     forced_tready = 1'b0;
-    tick_enable = 1'b1;
+    tick_enable   = 1'b1;
 
     run(10);
     boot_n = 1'b1;
     run(1);
     for (int t = 0; t < NumTenants; t++) settle_from[t] = cycle;
+
+    // strict pick order among backlogged tenants, run on its own
+    if ($test$plusargs("rotation")) begin
+      rotation_breaks = 0;
+      for (int beats = 0; beats <= RobBeats; beats++) begin
+        rotation(4'b1111, beats, 1'b0);
+        rotation(4'b0101, beats, 1'b0);
+        rotation(4'b1110, beats, 1'b1);
+      end
+      $display("picks out of round-robin order %0d", rotation_breaks);
+      if (errors == 0) $display("PASS");
+      else $display("FAIL %0d errors", errors);
+      $finish;
+    end
 
     // every tenant and size, random back pressure and stalls
     defaults();
@@ -1140,6 +1330,15 @@ module tb_spt_egress;
       size_fixed = sizes[$urandom_range(2)];
       latency_short = $urandom_range(1);
       reset_per_million = $urandom_range(1) ? 0 : 300;
+      if ($urandom_range(3) == 0) begin
+        // a global reset, at times inside a tenant reset
+        run($urandom_range(5000, 100));
+        global_reset_length = $urandom_range(6, 1);
+        first_cycle_issue = $urandom_range(1);
+        global_reset_request = 1'b1;
+        run(global_reset_length + 2);
+        first_cycle_issue = 1'b0;
+      end
       run(6000);
     end
     reset_per_million = 0;
@@ -1166,12 +1365,15 @@ module tb_spt_egress;
 
     for (int beats = 1; beats <= RobBeats; beats++) rate(beats);
 
-    $display("elements %0d, sent by size 1:%0d 2:%0d 3:%0d 4:%0d, reorder wraps %0d", element_count,
-             sizes_sent[1], sizes_sent[2], sizes_sent[3], sizes_sent[4], rob_wraps);
-    $display("tenant resets %0d: held %0d, half sent %0d, first beat in first cycle %0d, idle %0d, full %0d",
-             resets_total, resets_held, resets_half, resets_first_beat, resets_idle, resets_full);
+
+    $display("elements %0d, sent by size 1:%0d 2:%0d 3:%0d 4:%0d, reorder wraps %0d",
+             element_count, sizes_sent[1], sizes_sent[2], sizes_sent[3], sizes_sent[4], rob_wraps);
+    $display(
+        "tenant resets %0d: held %0d, half sent %0d, first beat in first cycle %0d, idle %0d, full %0d",
+        resets_total, resets_held, resets_half, resets_first_beat, resets_idle, resets_full);
     $display("result beats taken during a reset %0d, longest reset %0d cycles", flush_beats_taken,
              max_flush_cycles);
+    $display("resets with old results in their first two cycles %0d", stale_cases);
     $display("cycles with 256 entries held %0d, global resets %0d, beats in the first cycle %0d",
              rob_full_hits, global_resets, first_cycle_beats);
     $display("long TREADY stalls %0d, longest result wait %0d cycles, longest event latency %0d",
