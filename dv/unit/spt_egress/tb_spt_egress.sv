@@ -211,7 +211,7 @@ module tb_spt_egress;
     if (errors <= 30) $display("ERROR cycle %0d: %s", cycle, text);
   endtask
 
-  // bytes on the last beat; every coded bit count is even
+  // bytes on the last beat, always even
   function automatic int last_beat_bytes();
     return 2 * $urandom_range(8, 1);
   endfunction
