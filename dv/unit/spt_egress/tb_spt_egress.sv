@@ -1321,8 +1321,8 @@ module tb_spt_egress;
 
     // short segments of every consumer, issue rate and latency mix
     for (int i = 0; i < 24; i++) begin
-      int sizes[3] = '{0, 1, RobBeats};
-      int rates[4] = '{3, 10, 25, 60};
+      automatic int sizes[3] = '{0, 1, RobBeats};
+      automatic int rates[4] = '{3, 10, 25, 60};
       defaults();
       issue_percent = rates[$urandom_range(3)];
       consumer_mode = $urandom_range(2);
