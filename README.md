@@ -460,6 +460,7 @@ runner reads. Targets missed and checks not run are listed here.
 | `top_frontend_share` | Fails (0.83 of half the front-end cycles for the 8-layer tenant, needs 0.95). At its load the load bus, not the front end, limits the rate, so the run cannot show the front-end share. `unit_spt_qrd_share` and `unit_spt_rot` show it at each unit. |
 | `top_reset_counters_inflight` | Fails in the array build only. Read during a tenant reset, ELEMS_IN misses the accepted elements that were still in the input buffers when the reset started (96 for 128). |
 | `top_reduced_cut_record` | Fails, a hang of the reduced build. A job cut inside a front-end group record, after its header and before its last R row, leaves the tenant-ready bit low for good, so the beat of the next job cannot close the cut job and the tenant stops until it is reset. The RTL is not fixed. |
+| `unit_spt_egress_rotation` | Fails. With two to four tenants backlogged with complete elements and every ready bit high, the output does not always pick in strict round-robin order: a tenant is sometimes passed over for a few picks although its next element has long been complete (6 of 8 seeds, 10 breaks in 40 runs), because a head counts for the pick only once its first two beats have been read ahead into the output stage, and the read-ahead has its own round robin behind the element reads. No tenant waited more than 12 cycles with a complete head in 41 random runs of `unit_spt_egress`. The RTL is not changed. |
 | Layout | `spt_csr`, `spt_sched` and `spt_desc` pass `make pnr`. `spt_llr` (whole, with `CORE_UTILIZATION=18` because its 5,122 pins need a longer perimeter than its cells give at 40 %) had no setup or hold violation on the global-route parasitics and was stopped at the start of detailed routing because the machine was short of memory; its results up to global routing are kept, and the run has not been resumed. `spt_egress` and `spt_rstore` have not been run, the four parts of `spt_ingress` and the part `spt_tse_load` are ready and have not been run, and the full design has not been laid out. |
 | Units past the layout size | `spt_qrd` (530,739 cells after synthesis), `spt_rot` (527,197) and `spt_rts` (70,231) have no parameter of their own that reduces lanes, ports, bit positions or contexts, because those sizes are package constants, and no set of parts under the size, so `make pnr` fails them. `spt_tse` (154,718) fails too, because two of its parts, `spt_tse_pd` (61,346) and `spt_tse_list` (43,339), are past the size. `spt_ingress` (66,167) is laid out by its parts, and its own logic (800 cells) and that of `spt_tse` (36,721) are not laid out. The Layout section gives the splits and parameters that would bring each under the size. |
 | Full-size synthesis | Missed for the array build, after four runs. The `spt_engine` and `spt_top_reduced` netlists are written, each top around the engine black box (see Synthesis). The last `spt_top_array` run, on the RTL before the last changes to the QR load, the rotation and the ingress, was still in technology mapping (ABC) after 2 h 51 min, 2 h 05 min of it in ABC, at 4.7 GB, and was stopped to free the machine for the CI run; the three runs before it were stopped or killed for memory in their coarse optimization passes. The array build therefore has no netlist and no timing. `spt_qrd` and `spt_rot` alone took 49 and 66 min, most of it in ABC, for 530,739 and 527,197 cells. The engine netlist is from the RTL before the egress and front-end changes, none of which is in the engine. `make synth` of a top stops at the netlist, and the flow's database step after it has not been tried. |
@@ -467,5 +468,5 @@ runner reads. Targets missed and checks not run are listed here.
 | `spt_tse` hold | Fails at the fast corner by 1.9 ps at `waddr_in[5]` and 1.0 ps at `waddr_in[6]` of the `fakeregfile_128x64` macro of the leaf list (`u_path_ram`), whose hold time is 50 ps (total -2.9 ps, `make sta DESIGN=spt_engine`). The netlist has no wires, so this is left to the hold repair of the layout flow. |
 | Netlist simulation | One top-level test passes on the synthesized reduced build at one engine (see Netlist simulation), not at full size, and only with every flop and macro word of the netlist started at 0. Started from X, the replay fails at cycle 237 because an X from the non-reset flop `u_tse.u_pd.out_child_o` is loaded into `u_tse.remaining_q` and reaches `m_axis_llr_tvalid`. Whether the RTL depends on that value or the gate models are only pessimistic has not been settled: three runs of the recorded test on the RTL from random initial values (`+verilator+rand+reset+2`, seeds 1 to 3) give port traces identical to each other and to the recorded run, which points at the gate models but covers this one test only. `make netsim-synth` must be repeated whenever the reduced build's RTL changes. |
 | Coverage | Only line and branch-arm coverage is collected, not toggle or expression coverage. The four-beat output element, the full output FIFO, a tenant's eight R slots in use and its 256 reorder entries in use are test-plan cover points (`c_output_four_beats`, `c_output_fifo_full`, `c_r_slots_full`, `c_reorder_full`) and were hit in the last `.ci/run`. |
-| Verification gaps | Found while writing and running the tests, and not closed: the harness accepts `llr_tenant_ready` high in the cycle before or the cycle of a pick, where the rule needs the cycle before (the assertion `a_select_ready` checks the RTL exactly); the isolation runs release the hog's stall just before its reset write, so a few hog elements leave before the reset; `spt_egress` has no unit testbench, and its read pipeline, rewritten to register the RAM read address, is tested at the top level and by its bounded proof only. Overlapping AXI4-Lite accesses, counters read during a tenant reset, the ready bits from the first cycle of a reset and same-cycle collisions are tested (`top_axil_overlap`, `top_reset_counters`, `top_collisions` and their reduced counterparts). |
+| Verification gaps | Found while writing and running the tests, and not closed: the harness accepts `llr_tenant_ready` high in the cycle before or the cycle of a pick, where the rule needs the cycle before (the assertion `a_select_ready` checks the RTL exactly); the isolation runs release the hog's stall just before its reset write, so a few hog elements leave before the reset. Overlapping AXI4-Lite accesses, counters read during a tenant reset, the ready bits from the first cycle of a reset and same-cycle collisions are tested (`top_axil_overlap`, `top_reset_counters`, `top_collisions` and their reduced counterparts). |
 | Share after a reconfiguration | `top_tenant_reconfig` and `top_reduced_tenant_reconfig` pass at 0.953 and 0.958 of the weighted share in the last `.ci/run`, but the margin depends on the seed. The same run of the array build with `--seed=3` gave 0.945 in the window from cycle 23,117, and seeds 1 and 2 gave 0.956 to 0.961 in both builds, on the RTL before the egress read pipeline was changed. The enabled quotas add up to 160 contexts, and the reconfigured tenant (weight 3 of 6, quota 64) holds its whole quota at most refills, so a refill caps its saved credit and its contexts rather than its weight limit its share. |
