@@ -90,11 +90,13 @@ module spt_tse_load
   logic             [   ContextW-1:0] copy_ctx_q;
   logic             [      PairW-1:0] copy_pair_q;
   logic             [      PairW-1:0] copy_last_pair_q;
+  logic             [LayerCountW-1:0] copy_layers_q;
   logic                               copy_done_q;
   logic             [   ContextW-1:0] copy_done_ctx_q;
   logic                               pending_q;
   logic             [   ContextW-1:0] pending_ctx_q;
   logic             [      PairW-1:0] pending_last_pair_q;
+  logic             [LayerCountW-1:0] pending_layers_q;
   logic             [      PairW-1:0] last_pair;
   logic                               copy_finish;
   logic                               start_now;
@@ -180,9 +182,11 @@ module spt_tse_load
       copy_ctx_q          <= '0;
       copy_pair_q         <= '0;
       copy_last_pair_q    <= '0;
+      copy_layers_q       <= '0;
       pending_q           <= 1'b0;
       pending_ctx_q       <= '0;
       pending_last_pair_q <= '0;
+      pending_layers_q    <= '0;
       copy_done_q         <= 1'b0;
       copy_done_ctx_q     <= '0;
     end else begin
@@ -194,11 +198,13 @@ module spt_tse_load
         copy_ctx_q       <= load_tse_last_ctx_o;
         copy_pair_q      <= '0;
         copy_last_pair_q <= last_pair;
+        copy_layers_q    <= layers_q;
       end else if (copy_finish && pending_q) begin
         copy_active_q    <= 1'b1;
         copy_ctx_q       <= pending_ctx_q;
         copy_pair_q      <= '0;
         copy_last_pair_q <= pending_last_pair_q;
+        copy_layers_q    <= pending_layers_q;
       end else if (copy_finish) begin
         copy_active_q <= 1'b0;
       end else if (copy_active_q) begin
@@ -210,6 +216,7 @@ module spt_tse_load
         pending_q           <= 1'b1;
         pending_ctx_q       <= load_tse_last_ctx_o;
         pending_last_pair_q <= last_pair;
+        pending_layers_q    <= layers_q;
       end else if (copy_finish) begin
         pending_q <= 1'b0;
       end
@@ -229,9 +236,15 @@ module spt_tse_load
         ybar: stage_ybar_q[{copy_pair_q, 1'b1}],
         lc: stage_lc_q[{copy_pair_q, 1'b1}]
     };
+
+    // Entries at and past the element's layer count meet zero symbols in the search, and their
+    // staging flops hold an older tree's values or were never written. They are written as zero
+    // so that a netlist simulation started from X does not spread them through the multipliers.
     for (int j = 0; j < RowSlots; j++) begin
-      load_row_even_o.rs[j] = stage_rs[{copy_pair_q, 1'b0}][j];
-      load_row_odd_o.rs[j]  = stage_rs[{copy_pair_q, 1'b1}][j];
+      if (LayerCountW'(j + 1) < copy_layers_q) begin
+        load_row_even_o.rs[j] = stage_rs[{copy_pair_q, 1'b0}][j];
+        load_row_odd_o.rs[j]  = stage_rs[{copy_pair_q, 1'b1}][j];
+      end
     end
   end
 

@@ -29,6 +29,10 @@ module spt_tse_checker
     input logic           [   ContextW-1:0] last_ctx,
     input logic                             copy_done,
     input logic           [   ContextW-1:0] copy_ctx,
+    input logic                             row_wen,
+    input logic           [   RowAddrW-1:0] row_waddr,
+    input spt_tse_row_t                     row_even_wdata,
+    input spt_tse_row_t                     row_odd_wdata,
     input logic                             issue_valid,
     input logic           [   ContextW-1:0] issue_ctx,
     input logic                             wb_valid,
@@ -70,6 +74,18 @@ module spt_tse_checker
 
   assert property (@(posedge clk) disable iff (!rst_n) copy_done |-> phase_q[copy_ctx] == CtxCopy)
   else $error("row copy done for context %0d in phase %0d", copy_ctx, phase_q[copy_ctx]);
+
+  // row words carry zero Rs entries at and past their element's layer count
+  logic [ContextW-1:0] row_ctx;
+
+  assign row_ctx = row_waddr[RowAddrW-1-:ContextW];
+
+  for (genvar j = 0; j < RowSlots; j++) begin : gen_row_slot
+    assert property (@(posedge clk) disable iff (!rst_n)
+        row_wen && LayerCountW'(j + 1) >= hdr_q[row_ctx].job.layers |->
+        row_even_wdata.rs[j] == '0 && row_odd_wdata.rs[j] == '0)
+    else $error("row of context %0d carries Rs entry %0d past its layers", row_ctx, j);
+  end
 
   // one expansion in flight per context
   assert property (@(posedge clk) disable iff (!rst_n)
