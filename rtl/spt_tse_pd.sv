@@ -277,9 +277,19 @@ module spt_tse_pd
   assign value_index_s4 = child_s4.index + SymIndexW'((4'd15 - qam_amax(op_s4.qam)) >> 1);
 
   // stage 5
+  // The returning operation is reset although its valid masks it, because synthesis can merge its
+  // context and depth into the context phase logic in a form that a netlist started from X cannot
+  // resolve while the pipeline is empty.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      op_s5 <= '0;
+    end else if (valid_s4) begin
+      op_s5 <= op_s4;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (valid_s4) begin
-      op_s5        <= op_s4;
       child_s5     <= child_s4;
       increment_s5 <= candidate_s4[value_index_s4];
       pd_s5        <= pd_s4;
