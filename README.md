@@ -237,13 +237,14 @@ netlist. The full-size reduced build (about 3.9 million cells) is too large to s
 machine, so the netlist is checked at one engine, about 382,000 cells with the engine. The netlists
 in the table below were synthesized from the RTL of commit 277503c, before the egress read pipeline
 was changed, except for the row that names the current RTL, which was run on a one-engine netlist
-of the current RTL (the engine's RTL has not changed since that commit). `make netsim` must be run
-again after `make netsim-synth` whenever the RTL of the reduced build changes. `SYN_WORK` and
-`ENGINE_WORK` name the synthesis folders when they are not `build/syn`. Both checks simulate
-the netlists in Icarus with the platform's RVT cell models (`*RVT*.v` and `empty.v`) and the
-behavioural `fakeregfile` models in `dv/netlist`, whose ports `make netsim-macros` first compares
-with the platform's LEF and liberty views. `make netsim` runs the reset check and then the replay,
-and fails if either does not print PASS.
+of the current RTL. Every row used the engine netlist from before the two engine changes for
+netlist simulation described below, unless it says otherwise. `make netsim` must be run again after
+`make netsim-synth` whenever the RTL of the reduced build changes. `SYN_WORK` and `ENGINE_WORK` name
+the synthesis folders when they are not `build/syn`. Both checks simulate the netlists in Icarus
+with the platform's RVT cell models (`*RVT*.v` and `empty.v`) and the behavioural `fakeregfile`
+models in `dv/netlist`, whose ports `make netsim-macros` first compares with the platform's LEF and
+liberty views. `make netsim` runs the reset check and then the replay, and fails if either does not
+print PASS.
 
 The replay runs one top-level test (`NETSIM_TEST`, one tenant, 4 layers, 16-QAM, two jobs of 32
 elements, L = 4 and K = 4) on the RTL harness built with `EngineCount` set to `NETSIM_ENGINES`. That
@@ -265,12 +266,27 @@ without cycles or beats, and it stops after 20 mismatches.
 
 In the replay every flop and every macro word starts at 0 rather than X. `dv/netlist/zero_init.py`
 writes copies of the cell models whose sequential primitives start at 0, and the macro models clear
-their words when `SPT_NETSIM_ZERO_INIT` is defined. This is needed because the netlist started from
-X diverges from the RTL once the first element is searched. A flop without reset of the partial
-distance pipeline (`u_tse.u_pd.out_child_o`) is still X when a writeback loads the remaining-point
-mask `u_tse.remaining_q`, which is reset, and the X then reaches `tse_phase_o`, the state of
-`spt_llr` and `m_axis_llr_tvalid` about 30 cycles later. Whether this is only X pessimism of the
-gate models has not been settled. The reset check still starts from X.
+their words when `SPT_NETSIM_ZERO_INIT` is defined. The reset check still starts from X.
+
+Started from X, the replay on the engine netlist before those changes diverged from the RTL at cycle
+236, when the first element was searched. This was X pessimism of the gate models, not a dependence
+of the RTL on an unwritten value. The row copy of `spt_tse_load` left the Rs entries at and past an
+element's layer count unwritten, and the search multiplies them by symbols that `spt_tse` sets to 0
+for those columns. The synthesized multipliers combine such a bit with its own inverse, for example
+in the AO21 cell `_297233_` (A1 at 1, A2 the inverted bit 431 of the odd row word, B the NOR2
+`_297232_` of A2 and a 0), whose output is 1 for either value but X in the cell model. The X reached
+the stage-2 sums, the child (`u_tse.u_pd.out_child_o`), `u_tse.remaining_q` and then
+`m_axis_llr_tvalid`. With those row bits set to 4,096 random values, every input of the stage-2 sum
+registers of that expansion kept one value, and no other input of it was X. The loader now writes
+those entries as zero, and `spt_tse_checker` asserts it (the assertion fails in
+`make unit UNIT=spt_engine` without the change). The engine synthesized with that change showed a
+second case. Four bits of `u_tse.phase_q` turned X at the first edge after reset, because cells that
+merge the context and depth of the empty stage-5 operation (`op_s5` of `spt_tse_pd`, without reset)
+into the phase logic cannot resolve them, although its valid is low. That register now has a reset.
+Both changes were made for netlist simulation and change no result. The engine netlist of the
+current RTL meets setup at WC with +174.6 ps and hold at BC with +14.1 ps
+(`make sta DESIGN=spt_engine`), and the Synthesis and Timing tables above still give the earlier
+engine netlist.
 
 The reset check (`dv/netlist/tb_netlist_reset.sv`) starts every flop at X, holds `rst_n` low for 16
 cycles, and fails on any X or Z on a ready, valid, `irq` or tenant-ready output, or on one that is
@@ -292,7 +308,9 @@ The faulted copies in the table are scratch files in the build folder and never 
 | The same on a copy of the engine netlist in which the AND2 that feeds the new value of bit 5 of `u_llr.eng_egr_res_o` is an OR2 (cell `_335804_`) | fails from the first beat at cycle 529, with bit 5 of LLR byte 0 set in every beat (0x40 read as 0x60) against both the RTL and the model, stopped after 20 mismatches | 4.8 min | 4.3 GB | `make netsim-replay NETSIM=<folder> NETSIM_ENGINE=<copy>` |
 | Both checks with the macro check and the RTL run, one engine | passes, reset and replay both print PASS | 17.2 min | 4.3 GB | `make netsim` |
 | The same on the one-engine netlist of the current RTL (149,467 cells without the engine) | passes; reset 275 cycles, replay 2,645 cycles with every output as in the RTL and 64 beats as in the model | 25 min beside a CI run | | `make netsim` |
-| Replay with flops and macro words starting at X | fails, `m_axis_llr_tvalid` X from cycle 237 where the RTL has 0 | | 4.3 GB | the replay bench with the platform's cell models as they are |
+| Replay with flops and macro words starting at X | fails, `m_axis_llr_tvalid` X from cycle 236 where the RTL has 0 | 1.5 min to the 20th mismatch | 4.3 GB | the replay bench with the platform's cell models as they are |
+| The same with only the 1,056 staging flops of the Rs entries of columns 4 to 7 in `spt_tse_load` loaded 0 in the first three cycles | passes, 2,645 cycles with every output as in the RTL, 64 beats as in the model | 17.8 min | 4.3 GB | the same, with those flops' D pins forced to 0 |
+| Replay from X on the engine netlist of the current RTL (234,676 cells, 36,495 um^2, 31 min and 1.11 GB to synthesize) | passes, 2,645 cycles with every output as in the RTL, 64 beats as in the model | 14.5 min | 4.3 GB | `make synth DESIGN=spt_engine`, then the replay bench with the platform's cell models as they are |
 | Harness test on the netlist in Verilator | not finished, Verilator stopped after 33 min in its passes | over 33 min | over 4.0 GB | `make netsim-harness` (not part of `make netsim`) |
 
 ### Formal and elaboration
@@ -350,7 +368,7 @@ runner reads. Targets missed and checks not run are listed here.
 | Full-size synthesis | Missed for the array build, after four runs. The `spt_engine` and `spt_top_reduced` netlists are written, each top around the engine black box (see Synthesis). The last `spt_top_array` run, on the RTL before the last changes to the QR load, the rotation and the ingress, was still in technology mapping (ABC) after 2 h 51 min, 2 h 05 min of it in ABC, at 4.7 GB, and was stopped to free the machine for the CI run; the three runs before it were stopped or killed for memory in their coarse optimization passes. The array build therefore has no netlist and no timing, and `spt_qrd` and `spt_rot` have never been synthesized alone. The engine netlist is from the RTL before the egress and front-end changes, none of which is in the engine. `make synth` of a top stops at the netlist, and the flow's database step after it has not been tried. |
 | Full-size timing | The array build has no netlist, so it is not timed, and `spt_qrd` and `spt_rot` have no timing figure. The reduced build meets setup and hold on its netlist without wires. Its timing links the sixteen engines as liberty models checked against the flat engine netlist at its ports; the flat stitched analysis (`STA_ENGINE=netlist`) was not run because it needs about 16 GB. Fast-corner setup is not reported. |
 | `spt_tse` hold | Fails at the fast corner by 1.9 ps at `waddr_in[5]` and 1.0 ps at `waddr_in[6]` of the `fakeregfile_128x64` macro of the leaf list (`u_path_ram`), whose hold time is 50 ps (total -2.9 ps, `make sta DESIGN=spt_engine`). The netlist has no wires, so this is left to the hold repair of the layout flow. |
-| Netlist simulation | One top-level test passes on the synthesized reduced build at one engine (see Netlist simulation), not at full size, and only with every flop and macro word of the netlist started at 0. Started from X, the replay fails at cycle 237 because an X from the non-reset flop `u_tse.u_pd.out_child_o` is loaded into `u_tse.remaining_q` and reaches `m_axis_llr_tvalid`. Whether the RTL depends on that value or the gate models are only pessimistic has not been settled: three runs of the recorded test on the RTL from random initial values (`+verilator+rand+reset+2`, seeds 1 to 3) give port traces identical to each other and to the recorded run, which points at the gate models but covers this one test only. `make netsim-synth` must be repeated whenever the reduced build's RTL changes. |
+| Netlist simulation | One top-level test passes on the synthesized reduced build at one engine (see Netlist simulation), not at full size. Its divergence from X was X pessimism of the gate models, and two engine changes made for netlist simulation remove it, so the replay from X passes on the engine netlist of the current RTL. `make netsim` still starts the replay from 0 and has not been run on that netlist, and the replay from X was run by hand against the recording of the RTL before those changes, which give the same ports. A later synthesis can form other cells that the models cannot resolve. `make netsim-synth` must be repeated whenever the reduced build's RTL changes. |
 | Coverage | Only line and branch-arm coverage is collected, not toggle or expression coverage. The four-beat output element, the full output FIFO, a tenant's eight R slots in use and its 256 reorder entries in use are test-plan cover points (`c_output_four_beats`, `c_output_fifo_full`, `c_r_slots_full`, `c_reorder_full`) and were hit in the last `.ci/run`. |
 | Verification gaps | Found while writing and running the tests, and not closed: no test reads ELEMS_OUT or EXHAUSTED during a tenant reset; the harness checks the ready bits of a tenant in reset from the second cycle after the reset starts, not from the first, and accepts `llr_tenant_ready` high in the cycle before or the cycle of a pick, where the rule needs the cycle before (the assertion `a_select_ready` checks the RTL exactly); the bit-exact model clears a tenant's counters when its reset starts, where the specification clears them when it ends, which no test observes; the isolation runs release the hog's stall just before its reset write, so a few hog elements leave before the reset; one AXI4-Lite access is issued at a time, so a write served ahead of a pending read is not tested; same-cycle collisions (an event with a clearing write, a fault with a pop of a full log, the end of a tenant reset with a register write) are covered by checker assertions where they occur but not aimed at; `spt_egress` has no unit testbench, and its read pipeline, rewritten to register the RAM read address, is tested at the top level and by its bounded proof only. |
 | Share after a reconfiguration | `top_tenant_reconfig` and `top_reduced_tenant_reconfig` pass at 0.953 and 0.958 of the weighted share in the last `.ci/run`, but the margin depends on the seed. The same run of the array build with `--seed=3` gave 0.945 in the window from cycle 23,117, and seeds 1 and 2 gave 0.956 to 0.961 in both builds, on the RTL before the egress read pipeline was changed. The enabled quotas add up to 160 contexts, and the reconfigured tenant (weight 3 of 6, quota 64) holds its whole quota at most refills, so a refill caps its saved credit and its contexts rather than its weight limit its share. |
