@@ -134,7 +134,7 @@ known issue.
 | Rotation interval, n = 1 to 8 layers | one element every 4 cycles at 4 layers, every 8 at 8 | max(4, n) cycles at every n | `make unit UNIT=spt_rot` |
 | QR share by compute cycles, 4-layer and 8-layer tenant, weights 1:1 and 1:3 | within 5 % of the weighted share | 0.503 and 0.251 for the 4-layer tenant | `unit_spt_qrd_share` in `make test VARIANT=array` |
 | Engine expansions a cycle with all eight contexts held | none stated | 0.83 | `make unit UNIT=spt_engine` |
-| `spt_engine` timing, synthesized netlist without wires, setup at the slow corner (ASAP7 RVT SS) and hold at the fast corner (RVT FF) | no negative slack at 384 MHz | setup met, worst slack +219.6 ps; hold fails by 1.9 ps at one macro write pin (see known issues) | `make synth DESIGN=spt_engine` then `make sta DESIGN=spt_engine` |
+| `spt_engine` timing, synthesized netlist without wires, setup at the slow corner (ASAP7 RVT SS) and hold at the fast corner (RVT FF) | no negative slack at 384 MHz | setup met, worst slack +174.6 ps; hold met, worst slack +14.1 ps | `make synth DESIGN=spt_engine` then `make sta DESIGN=spt_engine` |
 | `spt_top_reduced` timing, the same, with liberty models of its 16 engines | no negative slack at 384 MHz | setup met, worst slack +101.7 ps; hold met, worst slack +19.2 ps | `make sta DESIGN=spt_top_reduced` |
 | `spt_top_array` timing, the same | no negative slack at 384 MHz | not measured, no netlist (see known issues) | `make sta DESIGN=spt_top_array` |
 | Synthesized `spt_top_reduced` at one engine, started from X in Icarus | every control output known after reset | known in all 256 cycles after reset, low in reset, ID read correct | `make netsim-reset` |
@@ -155,13 +155,13 @@ Cells and area are from the synthesis statistics of each run and include the reg
 their liberty area. A top's figures leave out its sixteen engines. Run times were taken on a shared
 8-core machine, under a load average between 12 and 28 for the engine and the array top and near 5
 for the two `spt_top_reduced` runs and near 15 for `spt_qrd` and `spt_rot`, so most are far above those of an idle
-machine. The engine netlist is from the RTL before the last changes to the egress and the array
-build's front end, which it does not contain, and the two `spt_top_reduced` netlists are from the
-current RTL.
+machine. The engine netlist is from the current RTL of the engine. The two `spt_top_reduced`
+netlists are from the RTL before the register count of accepted elements was widened and before the
+last change to the front end's tenant-ready bit.
 
 | Run | Cells | Area (um^2) | Macros | Run time | Peak memory | Command |
 | --- | --- | --- | --- | --- | --- | --- |
-| `spt_engine` (one of 16) | 235,431 | 36,544 | 79 | 54 min | 1.11 GB | `make synth DESIGN=spt_engine` |
+| `spt_engine` (one of 16) | 234,676 | 36,495 | 79 | 31 min | 1.11 GB | `make synth DESIGN=spt_engine` |
 | `spt_top_reduced` without its engines | 157,630 | 57,204 | 304 | 7.8 min | 0.96 GB | `make synth DESIGN=spt_top_reduced` |
 | `spt_top_array` without its engines | not finished, stopped in ABC | | | over 171 min | over 4.7 GB | `make synth DESIGN=spt_top_array` |
 | `spt_top_reduced` at one engine, without it | 149,467 | 56,355 | 304 | 6.8 min | 0.95 GB | `make netsim-synth` |
@@ -208,13 +208,14 @@ macros only. Whole units are sized by the per-unit runs above and in the layout 
 
 | Unit in `spt_engine` | Registers and macros | Their area (um^2) | Setup WC | Hold BC |
 | --- | --- | --- | --- | --- |
-| `spt_tse` | 15,767 | 8,245 | +219.6 ps | -1.9 ps |
-| `spt_rts` | 4,322 | 5,867 | +273.4 ps | +18.4 ps |
-| `spt_llr` | 3,039 | 1,108 | +392.1 ps | +48.7 ps |
-| whole engine | 235,431 (all cells) | 36,544 | +219.6 ps | -1.9 ps (total -2.9 ps) |
+| `spt_tse` | 15,775 | 8,248 | +178.3 ps | +14.1 ps |
+| `spt_rts` | 4,322 | 5,867 | +174.6 ps | +18.7 ps |
+| `spt_llr` | 3,039 | 1,108 | +313.0 ps | +46.1 ps |
+| whole engine | 234,676 (all cells) | 36,495 | +174.6 ps | +14.1 ps |
 
-The engine figures are from `make sta DESIGN=spt_engine`, which took 1 min and 1.13 GB. The model
-check passed at all 672 ports with a largest difference of 0.00 ps at both corners
+The engine figures are from `make sta DESIGN=spt_engine` on the engine netlist of the current RTL,
+which took 1 min and 1.13 GB. The model check and the `spt_top_reduced` figures below are from the
+engine netlist before the two engine changes made for netlist simulation. The model check passed at all 672 ports with a largest difference of 0.00 ps at both corners
 (`make sta-model`, 2.4 min and 0.84 GB).
 
 | Unit in `spt_top_reduced` | Registers and macros | Their area (um^2) | Setup WC | Hold BC |
@@ -481,9 +482,8 @@ runner reads. Targets missed and checks not run are listed here.
 | `unit_spt_egress_rotation` | Fails. With two to four tenants backlogged with complete elements and every ready bit high, the output does not always pick in strict round-robin order: a tenant is sometimes passed over for a few picks although its next element has long been complete (6 of 8 seeds, 10 breaks in 40 runs), because a head counts for the pick only once its first two beats have been read ahead into the output stage, and the read-ahead has its own round robin behind the element reads. In 41 random runs of `unit_spt_egress` no pick passed over a tenant whose complete head and ready bit had waited 12 cycles. The RTL is not changed. |
 | Layout | `spt_csr`, `spt_sched` and `spt_desc` pass `make pnr`. `spt_llr` (whole, with `CORE_UTILIZATION=18` because its 5,122 pins need a longer perimeter than its cells give at 40 %) had no setup or hold violation on the global-route parasitics and was stopped at the start of detailed routing because the machine was short of memory; its results up to global routing are kept, and the run has not been resumed. `spt_egress` and `spt_rstore` have not been run, the four parts of `spt_ingress` and the part `spt_tse_load` are ready and have not been run, and the full design has not been laid out. |
 | Units past the layout size | `spt_qrd` (530,739 cells after synthesis), `spt_rot` (527,197) and `spt_rts` (70,231) have no parameter of their own that reduces lanes, ports, bit positions or contexts, because those sizes are package constants, and no set of parts under the size, so `make pnr` fails them. `spt_tse` (154,718) fails too, because two of its parts, `spt_tse_pd` (61,346) and `spt_tse_list` (43,339), are past the size. `spt_ingress` (66,167) is laid out by its parts, and its own logic (800 cells) and that of `spt_tse` (36,721) are not laid out. The Layout section gives the splits and parameters that would bring each under the size. |
-| Full-size synthesis | Missed for the array build, after four runs. The `spt_engine` and `spt_top_reduced` netlists are written, each top around the engine black box (see Synthesis). The last `spt_top_array` run, on the RTL before the last changes to the QR load, the rotation and the ingress, was still in technology mapping (ABC) after 2 h 51 min, 2 h 05 min of it in ABC, at 4.7 GB, and was stopped to free the machine for the CI run; the three runs before it were stopped or killed for memory in their coarse optimization passes. The array build therefore has no netlist and no timing. `spt_qrd` and `spt_rot` alone took 49 and 66 min, most of it in ABC, for 530,739 and 527,197 cells. The engine netlist is from the RTL before the egress and front-end changes, none of which is in the engine. `make synth` of a top stops at the netlist, and the flow's database step after it has not been tried. |
+| Full-size synthesis | Missed for the array build, after four runs. The `spt_engine` and `spt_top_reduced` netlists are written, each top around the engine black box (see Synthesis). The last `spt_top_array` run, on the RTL before the last changes to the QR load, the rotation and the ingress, was still in technology mapping (ABC) after 2 h 51 min, 2 h 05 min of it in ABC, at 4.7 GB, and was stopped to free the machine for the CI run; the three runs before it were stopped or killed for memory in their coarse optimization passes. The array build therefore has no netlist and no timing. `spt_qrd` and `spt_rot` alone took 49 and 66 min, most of it in ABC, for 530,739 and 527,197 cells. The engine netlist is of the current RTL, and the `spt_top_reduced` netlists predate the last register-count and front-end changes (see Synthesis). `make synth` of a top stops at the netlist, and the flow's database step after it has not been tried. |
 | Full-size timing | The array build has no netlist, so it is not timed, and `spt_qrd` and `spt_rot` have no timing figure. The reduced build meets setup and hold on its netlist without wires. Its timing links the sixteen engines as liberty models checked against the flat engine netlist at its ports; the flat stitched analysis (`STA_ENGINE=netlist`) was not run because it needs about 16 GB. Fast-corner setup is not reported. |
-| `spt_tse` hold | Fails at the fast corner by 1.9 ps at `waddr_in[5]` and 1.0 ps at `waddr_in[6]` of the `fakeregfile_128x64` macro of the leaf list (`u_path_ram`), whose hold time is 50 ps (total -2.9 ps, `make sta DESIGN=spt_engine`). The netlist has no wires, so this is left to the hold repair of the layout flow. |
 | Netlist simulation | One top-level test passes on the synthesized reduced build at one engine (see Netlist simulation), not at full size. Its divergence from X was X pessimism of the gate models, and two engine changes made for netlist simulation remove it, so the replay from X passes on the engine netlist of the current RTL. `make netsim` still starts the replay from 0 and has not been run on that netlist, and the replay from X was run by hand against the recording of the RTL before those changes, which give the same ports. A later synthesis can form other cells that the models cannot resolve. `make netsim-synth` must be repeated whenever the reduced build's RTL changes. |
 | Coverage | Only line and branch-arm coverage is collected, not toggle or expression coverage. The four-beat output element, the full output FIFO, a tenant's eight R slots in use and its 256 reorder entries in use are test-plan cover points (`c_output_four_beats`, `c_output_fifo_full`, `c_r_slots_full`, `c_reorder_full`) and were hit in the last `.ci/run`. |
 | Verification gaps | Found while writing and running the tests, and not closed: the harness accepts `llr_tenant_ready` high in the cycle before or the cycle of a pick, where the rule needs the cycle before (the assertion `a_select_ready` checks the RTL exactly); the isolation runs release the hog's stall just before its reset write, so a few hog elements leave before the reset. Overlapping AXI4-Lite accesses, counters read during a tenant reset, the ready bits from the first cycle of a reset and same-cycle collisions are tested (`top_axil_overlap`, `top_reset_counters`, `top_collisions` and their reduced counterparts). |
