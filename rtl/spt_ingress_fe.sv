@@ -41,21 +41,7 @@ module spt_ingress_fe
     output logic           [NumTenants-1:0]                            idle_o
 );
 
-  typedef enum logic [1:0] {
-    PhaseRecord = 2'd0,
-    PhaseRow    = 2'd1,
-    PhaseVector = 2'd2
-  } phase_e;
-
-  typedef struct packed {
-    phase_e                phase;
-    logic [LayerW-1:0]     row;
-    logic [ElemCountW-1:0] elem;
-    logic [ElemCountW-1:0] elem_p1;
-    logic [ElemCountW-1:0] group_p1;
-  } fe_state_t;
-
-  localparam fe_state_t Fresh = '{
+  localparam spt_fe_state_t Fresh = '{
       phase: PhaseRecord,
       row: '0,
       elem: '0,
@@ -64,16 +50,16 @@ module spt_ingress_fe
   };
   localparam logic [CreditW-1:0] CreditsAtReset = CreditW'(VecFifoDepth);
 
-  fe_state_t [NumTenants-1:0]                            state_q;
-  logic      [NumTenants-1:0]                            room_q;
-  logic      [NumTenants-1:0]                            record_pend_q;
-  logic      [NumTenants-1:0]                            cancel_q;
-  logic      [NumTenants-1:0][   RSlotW-1:0]             group_slot_q;
-  logic      [NumTenants-1:0]                            release_pend_q;
-  logic      [NumTenants-1:0][   RSlotW-1:0]             release_slot_q;
-  logic      [NumTenants-1:0][  CreditW-1:0]             credit_q;
-  logic      [NumTenants-1:0][MaxLayers-1:0][LayerW-1:0] perm_q;
-  logic      [NumTenants-1:0][    NvarW-1:0]             weight_q;
+  spt_fe_state_t [NumTenants-1:0]                            state_q;
+  logic          [NumTenants-1:0]                            room_q;
+  logic          [NumTenants-1:0]                            record_pend_q;
+  logic          [NumTenants-1:0]                            cancel_q;
+  logic          [NumTenants-1:0][   RSlotW-1:0]             group_slot_q;
+  logic          [NumTenants-1:0]                            release_pend_q;
+  logic          [NumTenants-1:0][   RSlotW-1:0]             release_slot_q;
+  logic          [NumTenants-1:0][  CreditW-1:0]             credit_q;
+  logic          [NumTenants-1:0][MaxLayers-1:0][LayerW-1:0] perm_q;
+  logic          [NumTenants-1:0][    NvarW-1:0]             weight_q;
 
   // record order must be a permutation of the layers
   function automatic logic perm_ok(logic [MaxLayers-1:0][LayerW-1:0] perm,
@@ -94,8 +80,8 @@ module spt_ingress_fe
   // beat classification
   spt_tenant_t beat_tenant;
   spt_tag_t beat_tag;
-  fe_state_t state;
-  fe_state_t state_next;
+  spt_fe_state_t state;
+  spt_fe_state_t state_next;
   // verilator lint_off UNUSEDSIGNAL
   // the stream reads only the counts of its job
   spt_job_t job;
@@ -161,7 +147,7 @@ module spt_ingress_fe
 
     // a record that cuts a group needs its own slot and a spare credit
     unit_start = state.phase != PhaseRow;
-    room_ok = cut ? sto_slot_avail_i[beat_tenant] && !record_pend_q[beat_tenant] &&
+    room_ok = cut && cut_open ? sto_slot_avail_i[beat_tenant] && !record_pend_q[beat_tenant] &&
         !release_pend_q[beat_tenant] && credit_q[beat_tenant] >= CreditW'(2) :
         room_q[beat_tenant];
     diagonal = s_axis_fe_tdata_i[32*state.row+:SampleW];
@@ -324,16 +310,16 @@ module spt_ingress_fe
 
   for (genvar t = 0; t < NumTenants; t++) begin : gen_tenant
 
-    logic                    here;
-    logic                    release_write;
-    logic                    release_set;
-    logic                    cancel_set;
-    fe_state_t               after;
-    logic                    record_pend_next;
-    logic                    release_pend_next;
-    logic      [CreditW-1:0] credit_next;
-    logic                    next_last;
-    logic                    room_next;
+    logic                        here;
+    logic                        release_write;
+    logic                        release_set;
+    logic                        cancel_set;
+    spt_fe_state_t               after;
+    logic                        record_pend_next;
+    logic                        release_pend_next;
+    logic          [CreditW-1:0] credit_next;
+    logic                        next_last;
+    logic                        room_next;
 
     assign here = beat_tenant == spt_tenant_t'(t);
     assign release_write = release_found && !vec_write && release_tenant == spt_tenant_t'(t);
@@ -355,8 +341,8 @@ module spt_ingress_fe
       if (!record_pend_next && !release_pend_next) begin
         unique case (after.phase)
           PhaseVector: room_next = credit_next >= (next_last ? CreditW'(1) : CreditW'(2));
-          PhaseRecord: room_next = sto_slot_avail_i[t] && credit_next != '0;
-          default:     room_next = 1'b0;
+          // in a record's rows only a beat of the next job can start a unit, and it drops the rows
+          default: room_next = sto_slot_avail_i[t] && credit_next != '0;
         endcase
       end
     end

@@ -36,6 +36,21 @@ package spt_ingress_pkg;
     logic                  last_of_job;
   } spt_ing_ant_meta_t;
 
+  // front-end parser position per tenant
+  typedef enum logic [1:0] {
+    PhaseRecord = 2'd0,
+    PhaseRow    = 2'd1,
+    PhaseVector = 2'd2
+  } spt_fe_phase_e;
+
+  typedef struct packed {
+    spt_fe_phase_e         phase;
+    logic [LayerW-1:0]     row;
+    logic [ElemCountW-1:0] elem;
+    logic [ElemCountW-1:0] elem_p1;
+    logic [ElemCountW-1:0] group_p1;
+  } spt_fe_state_t;
+
   // a is older than b within a window of 128 tags
   function automatic logic tag_older(spt_tag_t a, spt_tag_t b);
     spt_tag_t diff;

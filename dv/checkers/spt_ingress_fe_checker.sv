@@ -9,6 +9,8 @@ module spt_ingress_fe_checker
     input logic           [NumTenants-1:0]              record_pend_q,
     input logic           [NumTenants-1:0]              release_pend_q,
     input logic           [NumTenants-1:0]              room_q,
+    input spt_fe_state_t  [NumTenants-1:0]              state_q,
+    input logic           [NumTenants-1:0]              sto_slot_avail_i,
     input logic                                         vec_write,
     input logic                                         row_write,
     input spt_tenant_t                                  beat_tenant,
@@ -40,6 +42,20 @@ module spt_ingress_fe_checker
     end
   end
 
+  // inputs of the last ready-bit update
+  logic [NumTenants-1:0] slot_avail_q;
+  logic [NumTenants-1:0] settled_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_avail_q <= '0;
+      settled_q <= '0;
+    end else begin
+      slot_avail_q <= sto_slot_avail_i;
+      settled_q <= ~flush_i;
+    end
+  end
+
   // an entry is written only into a place that the store has given back
   assert property (@(posedge clk) disable iff (!rst_n)
       ing_sto_vec_valid_o |-> held_q[ing_sto_vec_tenant_o] < (VecFifoW + 1)'(VecFifoDepth));
@@ -54,6 +70,11 @@ module spt_ingress_fe_checker
     assert property (@(posedge clk) disable iff (!rst_n)
         record_pend_q[t] || release_pend_q[t] |=> !room_q[t] || flush_i[t] ||
         !(record_pend_q[t] || release_pend_q[t]));
+
+    // between vectors the bit offers exactly one group record
+    assert property (@(posedge clk) disable iff (!rst_n)
+        settled_q[t] && state_q[t].phase != PhaseVector |-> room_q[t] == (slot_avail_q[t] &&
+        !record_pend_q[t] && !release_pend_q[t] && credit_q[t] != '0));
   end
 
   // a vector is written only after its record was committed
