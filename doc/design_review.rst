@@ -174,5 +174,9 @@ run that covers it, or says that none exists yet.
        the header and never rises again, so the beat of the next job that would close the cut job
        (code 11) cannot be sent without an overrun, and the tenant stops until it is reset.
      - high
-     - None yet. The RTL is not changed.
-     - ``top_reduced_cut_record`` (known issue)
+     - While the rows of a record arrive, the bit follows the same room rule as between groups (a
+       free slot, no record commit or release outstanding, one vector credit), and a beat of the
+       next job outside an open group is taken exactly when the bit is high. The specification
+       states the rule for a record in progress.
+     - ``top_reduced_cut_record``, and the assertion of ``spt_ingress_fe_checker`` on the bit
+       between vectors

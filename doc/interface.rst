@@ -114,6 +114,11 @@ On the front-end stream a rotated vector holds its room in the buffer until the 
 load the element into an engine. The issue of the element does not free the room, so a load that
 waits behind another element also delays the tenant-ready bit.
 
+A group record takes its room in the buffer with its last R row. While its header and R rows
+arrive, the only unit that can start for the tenant is a group record of the next job, whose first
+beat drops the partial record (see Beat handling). The bit is then high exactly when the buffer has
+room for one group record, as between two groups.
+
 Antenna stream (array build). An element is four beats. Beat k carries receive ports 16k to 16k+15.
 Port 16k+m sits in bits [32m+31:32m], with I in the low half and Q in the high half, each a signed
 16-bit code whose value is code/2^11 in the units the harness uses. A job is 4N beats.

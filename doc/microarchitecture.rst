@@ -246,7 +246,9 @@ The ingress holds 64 vector credits per tenant and counts a credit back in the c
 ``sto_vec_pop`` pulse. The store gives the credit when its place can be written again, which is after
 the read, so the ingress needs no timing margin of its own (see spt_rstore). A vector that is not the
 last of its group is offered only while two credits are free, so that a close in mid-group always has
-a credit for its release entry.
+a credit for its release entry. Between groups and while the rows of a record arrive, the
+tenant-ready bit needs a free slot and one credit. A beat of the next job that cuts an open group
+needs a free slot and two credits whatever the bit.
 
 spt_qrd (array build)
 ---------------------

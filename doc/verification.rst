@@ -352,7 +352,7 @@ checker assertion ``a_share_bound`` is on in all of them, so a row that rests on
      - ``top_reduced_tenant_reconfig`` (known issue)
    * - early TLAST, missing TLAST and a beat of the next job (codes 8, 9 and 11)
      - ``top_early_last``, ``top_early_last_boundary``, ``top_late_last``, ``top_cut``
-     - the same with ``top_reduced_``, and ``top_reduced_cut_record`` (known issue), which cuts a job
+     - the same with ``top_reduced_``, and ``top_reduced_cut_record``, which cuts a job
        inside a group record
    * - overrun (code 10) and a beat with an unknown tag
      - ``top_overrun``, ``top_overrun_small_job``, ``top_wrong_tag``
