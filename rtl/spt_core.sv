@@ -91,7 +91,7 @@ module spt_core
   logic                                             ing_desc_close_valid;
   spt_close_t                                       ing_desc_close;
 
-  logic           [NumTenants-1:0]                  ing_csr_elem_in;
+  spt_elems_t     [NumTenants-1:0]                  ing_csr_elem_in;
   logic           [NumTenants-1:0][            1:0] ing_csr_drop;
   logic           [NumTenants-1:0][            4:0] sch_csr_nodes;
   logic           [NumTenants-1:0][  CtxQuotaW-1:0] sch_csr_ctx_held;

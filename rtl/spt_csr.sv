@@ -41,7 +41,7 @@ module spt_csr
     input  spt_tenant_t                                   desc_csr_fault_tenant_i,
     input  spt_tag_t                                      desc_csr_fault_tag_i,
     input  spt_fault_e                                    desc_csr_fault_code_i,
-    input  logic        [NumTenants-1:0]                  ing_csr_elem_in_i,
+    input  spt_elems_t  [NumTenants-1:0]                  ing_csr_elem_in_i,
     input  logic        [NumTenants-1:0][            1:0] ing_csr_drop_i,
     input  logic        [NumTenants-1:0][            4:0] sch_csr_nodes_i,
     input  logic        [NumTenants-1:0][  CtxQuotaW-1:0] sch_csr_ctx_held_i,

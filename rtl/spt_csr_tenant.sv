@@ -23,7 +23,7 @@ module spt_csr_tenant
     input  spt_tag_t                     fault_tag_i,
     input  spt_fault_e                   fault_code_i,
     input  logic                         refused_i,
-    input  logic                         elem_in_i,
+    input  spt_elems_t                   elem_in_i,
     input  logic       [            1:0] drop_i,
     input  logic       [            4:0] nodes_i,
     input  logic       [  CtxQuotaW-1:0] ctx_held_i,

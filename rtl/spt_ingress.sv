@@ -37,7 +37,7 @@ module spt_ingress
     input  logic           [NumTenants-1:0][QueueDepth-1:0] desc_ing_malformed_i,
     output logic                                            ing_desc_close_valid_o,
     output spt_close_t                                      ing_desc_close_o,
-    output logic           [NumTenants-1:0]                 ing_csr_elem_in_o,
+    output spt_elems_t     [NumTenants-1:0]                 ing_csr_elem_in_o,
     output logic           [NumTenants-1:0][           1:0] ing_csr_drop_o,
     output logic           [NumTenants-1:0]                 ing_qrd_matrix_valid_o,
     output spt_matrix_id_t [NumTenants-1:0]                 ing_qrd_matrix_id_o,
@@ -186,7 +186,7 @@ module spt_ingress
   end
 
   logic [NumTenants-1:0] stream_idle;
-  logic [NumTenants-1:0] elem_in;
+  spt_elems_t [NumTenants-1:0] elem_in;
   logic [NumTenants-1:0][1:0] drop;
 
   if (!Reduced) begin : gen_array
@@ -198,6 +198,8 @@ module spt_ingress
     logic [NumTenants-1:0] ant_idle;
     logic [NumTenants-1:0] chan_idle;
     logic [NumTenants-1:0][CountW-1:0] chan_live_count;
+    logic chan_cover_valid;
+    spt_ing_cover_t chan_cover;
 
     spt_ingress_ant u_ant (
         .clk                    (clk),
@@ -226,6 +228,10 @@ module spt_ingress
         .chan_live_tag_i        (cur_tag[1]),
         .chan_live_count_i      (chan_live_count),
         .chan_closed_pos_i      (closed_pos[1]),
+        .chan_rec_valid_i       (rec_valid[1][0]),
+        .chan_rec_i             (rec[1][0]),
+        .chan_cover_valid_i     (chan_cover_valid),
+        .chan_cover_i           (chan_cover),
         .lookup_req_o           (lookup_req),
         .lookup_tag_o           (lookup_tag),
         .lookup_take_i          (lookup_take),
@@ -268,6 +274,8 @@ module spt_ingress
         .rec_o                   (rec[1]),
         .drop_o                  (chan_drop),
         .live_count_o            (chan_live_count),
+        .cover_valid_o           (chan_cover_valid),
+        .cover_o                 (chan_cover),
         .ing_qrd_matrix_valid_o  (ing_qrd_matrix_valid_o),
         .ing_qrd_matrix_id_o     (ing_qrd_matrix_id_o),
         .qrd_ing_chan_rd_en_i    (qrd_ing_chan_rd_en_i),
@@ -307,6 +315,7 @@ module spt_ingress
     logic [NumTenants-1:0] fe_room;
     logic [NumTenants-1:0] fe_drop;
     logic [NumTenants-1:0] fe_idle;
+    logic [NumTenants-1:0] fe_elem_in;
     logic [NumTenants-1:0] rec_idle;
     logic row_wr_en;
     spt_tenant_t row_wr_tenant;
@@ -340,7 +349,7 @@ module spt_ingress
         .rec_valid_o         (rec_valid[0]),
         .rec_o               (rec[0]),
         .drop_o              (fe_drop),
-        .elem_in_o           (elem_in),
+        .elem_in_o           (fe_elem_in),
         .row_wr_en_o         (row_wr_en),
         .row_wr_tenant_o     (row_wr_tenant),
         .row_wr_row_o        (row_wr_row),
@@ -398,7 +407,8 @@ module spt_ingress
     assign chan_tenant_ready_o  = '0;
 
     for (genvar t = 0; t < NumTenants; t++) begin : gen_drop
-      assign drop[t] = 2'(fe_drop[t]);
+      assign drop[t]    = 2'(fe_drop[t]);
+      assign elem_in[t] = spt_elems_t'(fe_elem_in[t]);
     end
     assign stream_idle            = fe_idle & rec_idle;
 
@@ -414,7 +424,7 @@ module spt_ingress
 
   // counter events and flush completion
   logic [NumTenants-1:0] flush_done_q;
-  logic [NumTenants-1:0] elem_in_q;
+  spt_elems_t [NumTenants-1:0] elem_in_q;
   logic [NumTenants-1:0][1:0] drop_q;
 
   always_ff @(posedge clk or negedge rst_n) begin

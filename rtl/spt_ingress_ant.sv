@@ -2,49 +2,56 @@ module spt_ingress_ant
   import spt_pkg::*;
   import spt_ingress_pkg::*;
 (
-    input  logic                                       clk,
-    input  logic                                       rst_n,
-    input  logic          [NumTenants-1:0]             en_i,
-    input  logic          [NumTenants-1:0]             flush_i,
-    input  logic          [  AntDataW-1:0]             s_axis_ant_tdata_i,
-    input  logic          [   InUserW-1:0]             s_axis_ant_tuser_i,
-    input  logic                                       s_axis_ant_tlast_i,
-    input  logic                                       s_axis_ant_tvalid_i,
-    output logic          [NumTenants-1:0]             room_o,
-    input  logic          [NumTenants-1:0]             cur_valid_i,
-    input  spt_tag_t      [NumTenants-1:0]             cur_tag_i,
-    input  spt_job_t      [NumTenants-1:0]             cur_job_i,
-    input  logic          [NumTenants-1:0]             nxt_valid_i,
-    input  spt_tag_t      [NumTenants-1:0]             nxt_tag_i,
-    input  spt_job_t      [NumTenants-1:0]             nxt_job_i,
-    input  spt_tag_t      [NumTenants-1:0]             pos_i,
-    input  spt_tag_t      [NumTenants-1:0]             other_pos_i,
-    output logic          [NumTenants-1:0]             close_o,
-    output logic          [NumTenants-1:0]             close_next_o,
-    output logic          [           1:0]             rec_valid_o,
-    output spt_ing_rec_t  [           1:0]             rec_o,
-    output logic          [NumTenants-1:0]             drop_o,
-    input  logic          [NumTenants-1:0]             chan_live_valid_i,
-    input  spt_tag_t      [NumTenants-1:0]             chan_live_tag_i,
-    input  logic          [NumTenants-1:0][CountW-1:0] chan_live_count_i,
-    input  spt_tag_t      [NumTenants-1:0]             chan_closed_pos_i,
-    output logic          [NumTenants-1:0]             lookup_req_o,
-    output spt_tag_t      [NumTenants-1:0]             lookup_tag_o,
-    input  logic          [NumTenants-1:0]             lookup_take_i,
-    input  logic                                       lookup_valid_i,
-    input  spt_tenant_t                                lookup_tenant_i,
-    input  spt_tag_t                                   lookup_tag_i,
-    input  logic          [    CountW-1:0]             lookup_count_i,
-    output logic          [NumTenants-1:0]             ing_rot_elem_valid_o,
-    output spt_ing_elem_t [NumTenants-1:0]             ing_rot_elem_o,
-    input  logic                                       rot_ing_ant_rd_en_i,
-    input  spt_tenant_t                                rot_ing_ant_rd_tenant_i,
-    input  logic          [           1:0]             rot_ing_ant_rd_beat_i,
-    output logic          [  AntDataW-1:0]             ing_rot_ant_rd_data_o,
-    input  logic          [NumTenants-1:0]             rot_ing_elem_pop_i,
-    output spt_tag_t      [NumTenants-1:0]             ing_rot_done_tag_o,
-    output logic          [NumTenants-1:0]             elem_in_o,
-    output logic          [NumTenants-1:0]             idle_o
+    input  logic                                        clk,
+    input  logic                                        rst_n,
+    input  logic           [NumTenants-1:0]             en_i,
+    input  logic           [NumTenants-1:0]             flush_i,
+    input  logic           [  AntDataW-1:0]             s_axis_ant_tdata_i,
+    input  logic           [   InUserW-1:0]             s_axis_ant_tuser_i,
+    input  logic                                        s_axis_ant_tlast_i,
+    input  logic                                        s_axis_ant_tvalid_i,
+    output logic           [NumTenants-1:0]             room_o,
+    input  logic           [NumTenants-1:0]             cur_valid_i,
+    input  spt_tag_t       [NumTenants-1:0]             cur_tag_i,
+    input  spt_job_t       [NumTenants-1:0]             cur_job_i,
+    input  logic           [NumTenants-1:0]             nxt_valid_i,
+    input  spt_tag_t       [NumTenants-1:0]             nxt_tag_i,
+    input  spt_job_t       [NumTenants-1:0]             nxt_job_i,
+    input  spt_tag_t       [NumTenants-1:0]             pos_i,
+    input  spt_tag_t       [NumTenants-1:0]             other_pos_i,
+    output logic           [NumTenants-1:0]             close_o,
+    output logic           [NumTenants-1:0]             close_next_o,
+    output logic           [           1:0]             rec_valid_o,
+    output spt_ing_rec_t   [           1:0]             rec_o,
+    output logic           [NumTenants-1:0]             drop_o,
+    input  logic           [NumTenants-1:0]             chan_live_valid_i,
+    input  spt_tag_t       [NumTenants-1:0]             chan_live_tag_i,
+    input  logic           [NumTenants-1:0][CountW-1:0] chan_live_count_i,
+    input  spt_tag_t       [NumTenants-1:0]             chan_closed_pos_i,
+    input  logic                                        chan_rec_valid_i,
+    // verilator lint_off UNUSEDSIGNAL
+    // the table keeps only the tag and count of a channel close
+    input  spt_ing_rec_t                                chan_rec_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic                                        chan_cover_valid_i,
+    input  spt_ing_cover_t                              chan_cover_i,
+    output logic           [NumTenants-1:0]             lookup_req_o,
+    output spt_tag_t       [NumTenants-1:0]             lookup_tag_o,
+    input  logic           [NumTenants-1:0]             lookup_take_i,
+    input  logic                                        lookup_valid_i,
+    input  spt_tenant_t                                 lookup_tenant_i,
+    input  spt_tag_t                                    lookup_tag_i,
+    input  logic           [    CountW-1:0]             lookup_count_i,
+    output logic           [NumTenants-1:0]             ing_rot_elem_valid_o,
+    output spt_ing_elem_t  [NumTenants-1:0]             ing_rot_elem_o,
+    input  logic                                        rot_ing_ant_rd_en_i,
+    input  spt_tenant_t                                 rot_ing_ant_rd_tenant_i,
+    input  logic           [           1:0]             rot_ing_ant_rd_beat_i,
+    output logic           [  AntDataW-1:0]             ing_rot_ant_rd_data_o,
+    input  logic           [NumTenants-1:0]             rot_ing_elem_pop_i,
+    output spt_tag_t       [NumTenants-1:0]             ing_rot_done_tag_o,
+    output spt_elems_t     [NumTenants-1:0]             elem_in_o,
+    output logic           [NumTenants-1:0]             idle_o
 );
 
   typedef struct packed {
@@ -55,6 +62,13 @@ module spt_ingress_ant
   } ant_state_t;
 
   localparam ant_state_t Fresh = '{beat: '0, elem: '0, elem_p1: 1, group_p1: 1};
+  localparam int unsigned ClosedSlotW = $clog2(ClosedCoverDepth);
+
+  typedef struct packed {
+    logic              valid;
+    spt_tag_t          tag;
+    logic [CountW-1:0] count;
+  } closed_cover_t;
 
   ant_state_t [NumTenants-1:0] state_q;
   logic [NumTenants-1:0][AntSlotW-1:0] wr_slot_q;
@@ -62,6 +76,11 @@ module spt_ingress_ant
   logic [NumTenants-1:0][AntOccW-1:0] occ_q;
   logic [NumTenants-1:0] room_q;
   spt_ing_ant_meta_t [NumTenants-1:0][AntBufElems-1:0] meta_q;
+
+  // channel counts of jobs that the channel stream closed ahead of the antenna stream
+  closed_cover_t [NumTenants-1:0][ClosedCoverDepth-1:0] closed_q;
+  logic [NumTenants-1:0] closed_insert;
+  logic [NumTenants-1:0] closed_found;
 
   // beat classification
   spt_tenant_t beat_tenant;
@@ -176,6 +195,84 @@ module spt_ingress_ant
     };
   end
 
+  // channel coverage of the element that this beat completes
+  logic closed_hit;
+  logic [CountW-1:0] closed_count;
+  logic [CountW-1:0] cover_count;
+  logic accept;
+
+  always_comb begin
+    closed_hit   = 1'b0;
+    closed_count = '0;
+    for (int unsigned k = 0; k < ClosedCoverDepth; k++) begin
+      if (closed_q[beat_tenant][k].valid && closed_q[beat_tenant][k].tag == job_tag) begin
+        closed_hit   = 1'b1;
+        closed_count = closed_q[beat_tenant][k].count;
+      end
+    end
+    if (chan_live_valid_i[beat_tenant] && chan_live_tag_i[beat_tenant] == job_tag) begin
+      cover_count = chan_live_count_i[beat_tenant];
+    end else if (closed_hit) begin
+      cover_count = closed_count;
+    end else begin
+      cover_count = '0;
+    end
+    accept = complete && CountW'(state.elem) < cover_count;
+  end
+
+  // elements buffered before their group's matrix arrived
+  logic [NumTenants-1:0][AntBufElems-1:0] uncovered_q;
+  spt_elems_t [NumTenants-1:0] uncovered_count;
+  logic cover_cross;
+  logic [CountW-1:0] cover_span;
+  spt_elems_t cover_pending;
+  spt_elems_t cover_elems;
+
+  // a completed matrix accepts the waiting elements of its job, in index order, up to its count
+  always_comb begin
+    cover_cross = complete && !accept && beat_tenant == chan_cover_i.tenant &&
+        job_tag == chan_cover_i.tag;
+    cover_span = chan_cover_i.count_new - chan_cover_i.count_old;
+    cover_pending = uncovered_count[chan_cover_i.tenant] + spt_elems_t'(cover_cross);
+    if (!chan_cover_valid_i) begin
+      cover_elems = '0;
+    end else if (cover_span < CountW'(cover_pending)) begin
+      cover_elems = spt_elems_t'(cover_span);
+    end else begin
+      cover_elems = cover_pending;
+    end
+  end
+
+  // the accepted elements lose their flags in the next cycle, before the tenant's next matrix
+  logic clear_valid_q;
+  spt_tenant_t clear_tenant_q;
+  spt_tag_t clear_tag_q;
+  logic [CountW-1:0] clear_count_q;
+  logic [AntBufElems-1:0] clear_hit;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_valid_q <= 1'b0;
+    end else begin
+      clear_valid_q <= chan_cover_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (chan_cover_valid_i) begin
+      clear_tenant_q <= chan_cover_i.tenant;
+      clear_tag_q    <= chan_cover_i.tag;
+      clear_count_q  <= chan_cover_i.count_new;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned k = 0; k < AntBufElems; k++) begin
+      clear_hit[k] = clear_valid_q && meta_q[clear_tenant_q][k].tag == clear_tag_q &&
+          CountW'(meta_q[clear_tenant_q][k].index) < clear_count_q;
+    end
+  end
+
   always_comb begin
     close_o = '0;
     close_next_o = '0;
@@ -235,6 +332,8 @@ module spt_ingress_ant
     logic                                cand_disc;
     logic              [GroupCountW-1:0] group_base;
     logic                                partial_next;
+    logic              [ClosedSlotW-1:0] closed_slot;
+    logic              [AntBufElems-1:0] waiting;
 
     assign here = beat_tenant == spt_tenant_t'(t);
     assign pop = head_acc_q && rot_ing_elem_pop_i[t];
@@ -316,6 +415,65 @@ module spt_ingress_ant
       head_q <= cand;
     end
 
+    // waiting elements of the channel's ingest job
+    always_comb begin
+      for (int unsigned k = 0; k < AntBufElems; k++) begin
+        waiting[k] = uncovered_q[t][k] && meta_q[t][k].tag == chan_live_tag_i[t];
+      end
+    end
+
+    assign uncovered_count[t] = spt_elems_t'($countones(waiting));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        uncovered_q[t] <= '0;
+      end else begin
+        for (int unsigned k = 0; k < AntBufElems; k++) begin
+          if (flush_i[t]) begin
+            uncovered_q[t][k] <= 1'b0;
+          end else if (here && complete && wr_slot_q[t] == AntSlotW'(k)) begin
+            uncovered_q[t][k] <= !accept;
+          end else if (retire && rd_slot_q[t] == AntSlotW'(k)) begin
+            uncovered_q[t][k] <= 1'b0;
+          end else if (clear_tenant_q == spt_tenant_t'(t) && clear_hit[k]) begin
+            uncovered_q[t][k] <= 1'b0;
+          end
+        end
+      end
+    end
+
+    // count of each channel close until the antenna stream closes the same job
+    assign closed_insert[t] = chan_rec_valid_i && chan_rec_i.count != '0 &&
+        chan_rec_i.tenant == spt_tenant_t'(t) &&
+        !tag_older(
+        chan_rec_i.tag, pos_i[t]
+    ) && !flush_i[t];
+
+    always_comb begin
+      closed_found[t] = 1'b0;
+      closed_slot = '0;
+      for (int k = ClosedCoverDepth - 1; k >= 0; k--) begin
+        if (!closed_q[t][k].valid) begin
+          closed_found[t] = 1'b1;
+          closed_slot = ClosedSlotW'(k);
+        end
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        closed_q[t] <= '0;
+      end else begin
+        for (int unsigned k = 0; k < ClosedCoverDepth; k++) begin
+          if (flush_i[t] || (closed_q[t][k].valid && tag_older(closed_q[t][k].tag, pos_i[t]))) begin
+            closed_q[t][k].valid <= 1'b0;
+          end else if (closed_insert[t] && closed_found[t] && closed_slot == ClosedSlotW'(k)) begin
+            closed_q[t][k] <= '{valid: 1'b1, tag: chan_rec_i.tag, count: chan_rec_i.count};
+          end
+        end
+      end
+    end
+
     // every job older than this tag has handed its last element to the rotation
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -340,7 +498,8 @@ module spt_ingress_ant
             last_of_group: head_q.last_of_group
         };
     assign ing_rot_done_tag_o[t] = done_tag_q;
-    assign elem_in_o[t] = pop && !flush_i[t];
+    assign elem_in_o[t] = spt_elems_t'(here && accept) +
+        (chan_cover_i.tenant == spt_tenant_t'(t) ? cover_elems : '0);
     assign idle_o[t] = occ_q[t] == '0 && state_q[t].beat == '0 && !lookup_pend_q;
 
   end

@@ -24,6 +24,8 @@ module spt_ingress_chan
     output spt_ing_rec_t   [           1:0]             rec_o,
     output logic           [NumTenants-1:0]             drop_o,
     output logic           [NumTenants-1:0][CountW-1:0] live_count_o,
+    output logic                                        cover_valid_o,
+    output spt_ing_cover_t                              cover_o,
     output logic           [NumTenants-1:0]             ing_qrd_matrix_valid_o,
     output spt_matrix_id_t [NumTenants-1:0]             ing_qrd_matrix_id_o,
     input  logic                                        qrd_ing_chan_rd_en_i,
@@ -68,6 +70,7 @@ module spt_ingress_chan
   logic                                                 complete;
   logic                                                 last_matrix;
   logic           [    CountW-1:0]                      remain;
+  logic           [    CountW-1:0]                      count_next;
   logic                                                 closing;
   spt_fault_e                                           close_fault;
 
@@ -114,6 +117,7 @@ module spt_ingress_chan
     last_matrix = remain <= CountW'(job.desc.group);
     complete = state.beat[2:0] == 3'd7 &&
         {1'b0, state.beat[ChanBeatW-1:3]} + 1'b1 == job.desc.layers;
+    count_next = last_matrix ? CountW'(job.desc.elems) : state.count + CountW'(job.desc.group);
 
     take = 1'b0;
     closing = 1'b0;
@@ -129,10 +133,9 @@ module spt_ingress_chan
         state_next.beat = complete ? '0 : state.beat + 1'b1;
         if (complete) begin
           state_next.started = 1'b1;
-          state_next.remain = remain - CountW'(job.desc.group);
-          state_next.count = last_matrix ? CountW'(job.desc.elems) :
-              state.count + CountW'(job.desc.group);
-          state_next.group = state.group + 1'b1;
+          state_next.remain  = remain - CountW'(job.desc.group);
+          state_next.count   = count_next;
+          state_next.group   = state.group + 1'b1;
         end
         if (complete && last_matrix) begin
           closing = 1'b1;
@@ -143,6 +146,14 @@ module spt_ingress_chan
         end
       end
     end
+
+    cover_valid_o = take && complete;
+    cover_o = '{
+        tenant: beat_tenant,
+        tag: job_tag,
+        count_old: state.count,
+        count_new: count_next
+    };
 
     if (closing) begin
       rec_valid_o[cut] = 1'b1;

@@ -10,6 +10,7 @@ package spt_ingress_pkg;
   localparam int unsigned CountW = ElemCountW + 1;
   localparam int unsigned CloseFifoDepth = 4;
   localparam int unsigned CreditW = VecFifoW + 1;
+  localparam int unsigned ClosedCoverDepth = 8;
   // verilator lint_on UNUSEDPARAM
 
   // job closed on one stream, waiting for its record write
@@ -35,6 +36,14 @@ package spt_ingress_pkg;
     logic                  last_of_group;
     logic                  last_of_job;
   } spt_ing_ant_meta_t;
+
+  // channel matrix completed, covering elements count_old to count_new - 1 of its job
+  typedef struct packed {
+    spt_tenant_t       tenant;
+    spt_tag_t          tag;
+    logic [CountW-1:0] count_old;
+    logic [CountW-1:0] count_new;
+  } spt_ing_cover_t;
 
   // a is older than b within a window of 128 tags
   function automatic logic tag_older(spt_tag_t a, spt_tag_t b);

@@ -52,6 +52,7 @@ package spt_pkg;
   localparam int unsigned RobDepth = 256;
   localparam int unsigned RobW = 8;
   localparam int unsigned RobBeats = 4;
+  localparam int unsigned ElemInW = $clog2(AntBufElems + 1);
 
   // stream widths
   localparam int unsigned AxilAddrW = 16;
@@ -113,6 +114,9 @@ package spt_pkg;
 
   typedef logic [TenantW-1:0] spt_tenant_t;
   typedef logic [TagW-1:0] spt_tag_t;
+
+  // elements of one tenant accepted at the input in one cycle
+  typedef logic [ElemInW-1:0] spt_elems_t;
 
   typedef struct packed {
     logic signed [SampleW-1:0] im;

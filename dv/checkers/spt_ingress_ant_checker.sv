@@ -2,20 +2,56 @@ module spt_ingress_ant_checker
   import spt_pkg::*;
   import spt_ingress_pkg::*;
 (
-    input logic                                        clk,
-    input logic                                        rst_n,
-    input logic          [NumTenants-1:0]              flush_i,
-    input logic          [NumTenants-1:0][AntOccW-1:0] occ_q,
-    input logic          [NumTenants-1:0]              room_q,
-    input logic          [NumTenants-1:0]              ing_rot_elem_valid_o,
-    input spt_ing_elem_t [NumTenants-1:0]              ing_rot_elem_o,
-    input logic          [NumTenants-1:0]              rot_ing_elem_pop_i,
-    input logic          [NumTenants-1:0]              lookup_req_o,
-    input logic          [NumTenants-1:0]              lookup_take_i,
-    input spt_tag_t      [NumTenants-1:0]              ing_rot_done_tag_o
+    input logic                                            clk,
+    input logic                                            rst_n,
+    input logic          [NumTenants-1:0]                  flush_i,
+    input logic          [NumTenants-1:0][    AntOccW-1:0] occ_q,
+    input logic          [NumTenants-1:0][   AntSlotW-1:0] rd_slot_q,
+    input logic          [NumTenants-1:0][AntBufElems-1:0] uncovered_q,
+    input logic          [NumTenants-1:0]                  room_q,
+    input logic          [NumTenants-1:0]                  ing_rot_elem_valid_o,
+    input spt_ing_elem_t [NumTenants-1:0]                  ing_rot_elem_o,
+    input logic          [NumTenants-1:0]                  rot_ing_elem_pop_i,
+    input logic          [NumTenants-1:0]                  lookup_req_o,
+    input logic          [NumTenants-1:0]                  lookup_take_i,
+    input spt_tag_t      [NumTenants-1:0]                  ing_rot_done_tag_o,
+    input spt_elems_t    [NumTenants-1:0]                  elem_in_o,
+    input logic          [NumTenants-1:0]                  closed_insert,
+    input logic          [NumTenants-1:0]                  closed_found
 );
 
   for (genvar t = 0; t < NumTenants; t++) begin : gen_tenant
+    logic [AntOccW:0] counted_q;
+
+    // ELEMS_IN counts an element once, when it is accepted, so an element is counted before it
+    // leaves for the rotation, and one counted and not yet handed on is still in the buffer
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        counted_q <= '0;
+      end else if (flush_i[t]) begin
+        counted_q <= '0;
+      end else begin
+        counted_q <= counted_q + (AntOccW + 1)'(elem_in_o[t]) -
+            (AntOccW + 1)'(ing_rot_elem_valid_o[t] && rot_ing_elem_pop_i[t]);
+      end
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ing_rot_elem_valid_o[t] |-> counted_q != '0);
+    assert property (@(posedge clk) disable iff (!rst_n || flush_i[t])
+        counted_q <= (AntOccW + 1)'(occ_q[t]));
+
+    // only buffered elements wait for their matrix
+    for (genvar k = 0; k < AntBufElems; k++) begin : gen_slot
+      logic [AntSlotW-1:0] offset;
+      assign offset = AntSlotW'(k) - rd_slot_q[t];
+      assert property (@(posedge clk) disable iff (!rst_n)
+          uncovered_q[t][k] |-> AntOccW'(offset) < occ_q[t]);
+    end
+
+    // a channel count is never lost for want of a table entry
+    assert property (@(posedge clk) disable iff (!rst_n) closed_insert[t] |-> closed_found[t]);
+
     // buffer bounds
     assert property (@(posedge clk) disable iff (!rst_n) occ_q[t] <= AntOccW'(AntBufElems));
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -1,5 +1,6 @@
 module spt_ingress_chan_checker
   import spt_pkg::*;
+  import spt_ingress_pkg::*;
 (
     input logic                                 clk,
     input logic                                 rst_n,
@@ -8,8 +9,13 @@ module spt_ingress_chan_checker
     input logic           [NumTenants-1:0]      room_q,
     input logic           [NumTenants-1:0]      ing_qrd_matrix_valid_o,
     input spt_matrix_id_t [NumTenants-1:0]      ing_qrd_matrix_id_o,
-    input logic           [NumTenants-1:0]      qrd_ing_matrix_pop_i
+    input logic           [NumTenants-1:0]      qrd_ing_matrix_pop_i,
+    input logic           [           1:0]      rec_valid_o,
+    input spt_ing_rec_t   [           1:0]      rec_o
 );
+
+  // the second close of a beat ends a job on its first beat, so only the first carries a count
+  assert property (@(posedge clk) disable iff (!rst_n) rec_valid_o[1] |-> rec_o[1].count == '0);
 
   for (genvar t = 0; t < NumTenants; t++) begin : gen_tenant
     assert property (@(posedge clk) disable iff (!rst_n) occ_q[t] <= 2'(ChanBufMatrices));

@@ -103,7 +103,7 @@ module tb_spt_regs;
   spt_tenant_t                                   fault_tenant = '0;
   spt_tag_t                                      fault_tag = '0;
   spt_fault_e                                    fault_code = FaultNone;
-  logic        [NumTenants-1:0]                  elem_in = '0;
+  spt_elems_t  [NumTenants-1:0]                  elem_in = '0;
   logic        [NumTenants-1:0][            1:0] drop = '0;
   logic        [NumTenants-1:0][            4:0] nodes = '0;
   logic        [NumTenants-1:0][  CtxQuotaW-1:0] ctx_held = '0;
@@ -240,7 +240,7 @@ module tb_spt_regs;
   task automatic pulse_counter(int tenant, int index);
     @(posedge clk);
     unique case (index)
-      0: elem_in[tenant] <= 1'b1;
+      0: elem_in[tenant] <= spt_elems_t'(1);
       1: elem_out[tenant] <= 1'b1;
       2: nodes[tenant] <= 5'd1;
       3: exhausted[tenant] <= 1'b1;
@@ -326,6 +326,16 @@ module tb_spt_regs;
                      ), 0, RespOkay);
       end
     end
+
+    // a full antenna buffer accepted in one cycle
+    @(posedge clk);
+    elem_in[NumTenants-1] <= spt_elems_t'(AntBufElems);
+    @(posedge clk);
+    elem_in <= '0;
+    read_expect("elements accepted in one cycle", spt_regs_tenant_address(
+                NumTenants - 1, spt_regs_counter_offset(0)), int'(AntBufElems));
+    write_expect("counter clear", spt_regs_tenant_address(NumTenants - 1, spt_regs_counter_offset(0)
+                 ), 0, RespOkay);
     repeat (NumTenants) begin
       int data;
       logic [1:0] resp;
