@@ -4,7 +4,8 @@ Design review
 The architecture plan was reviewed before any design work against the requirements alone. The
 reviewers worked concrete cases through the plan and reported only faults they could show. A second
 reading of the plan added cases 12 to 14. Case 15 was found later by a top-level test. Cases 16 and
-17 are faults of the RTL, found by the random reset runs and by a test of the close rules. The
+17 are faults of the RTL, found by the random reset runs and by a test of the close rules, and case 18
+by a test of the counters read during a tenant reset. The
 flush, abort and close paths of the ingress, QR, rotation and store were then read for further state
 that a tenant reset or an early close leaves half-updated, and that reading found no other fault.
 Each fault below is fixed in the specification or the RTL, and the last column names the test or
@@ -167,3 +168,14 @@ run that covers it, or says that none exists yet.
        entry.
      - ``top_cut_close``, ``top_cut_close_48``, ``unit_spt_rot`` (a cut job and a job without
        elements with nothing after them)
+   * - 18
+     - In the array build ELEMS_IN counted an element when it left the antenna buffer for the
+       rotation, not when it was accepted. A tenant reset that finds the last group of a job in the
+       input buffers, with its antenna beats and channel matrix all received, drops those elements
+       uncounted, so ELEMS_IN reads 96 during the reset where 128 elements were accepted.
+     - medium
+     - The ingress counts an element in the cycle in which its last antenna beat or its group's
+       channel matrix completes it, whichever is later. A matrix can accept up to 32 buffered
+       elements at once, so the count to the registers is up to 32 a cycle per tenant.
+     - ``top_reset_counters_inflight``; the ingress checker requires every element to be counted
+       before it is handed to the rotation

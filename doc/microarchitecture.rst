@@ -75,8 +75,8 @@ AXI4-Lite slave, the registers of the interface specification, counters, fault l
      - job faulted
    * - ``ing_csr_elem_in_i``
      - in
-     - 4
-     - pulse per accepted element
+     - 4 x spt_elems_t
+     - elements accepted this cycle (0 to 32)
    * - ``ing_csr_drop_i``
      - in
      - 4 x 2
@@ -186,7 +186,7 @@ accepted elements on in order.
      - job closes
    * - ``ing_csr_elem_in_o``, ``ing_csr_drop_o``
      - out
-     - 4, 4 x 2
+     - 4 x spt_elems_t, 4 x 2
      - counter events
    * - ``ing_qrd_matrix_valid_o``, ``ing_qrd_matrix_id_o``
      - out
@@ -233,6 +233,22 @@ An element is handed to the rotation only when it is accepted (its group's matri
 buffer or already taken by the QR). ``last_of_group`` is set on element G-1 of a group and on element
 N-1 of the job. Elements of a group whose matrix will never arrive are discarded when the channel
 stream closes.
+
+ELEMS_IN counts an element in the cycle in which it becomes accepted, not when it is handed on, and
+the count reaches the register one cycle later through ``ing_csr_elem_in_o``, as in the reduced
+build. An antenna beat that completes an element counts it if the channel stream already covers its
+index. The coverage is the live count of the channel's ingest job or, when the channel stream has
+closed that job, an entry of a table of eight channel counts per tenant. An entry is written at each
+channel close with a nonzero count whose job the antenna stream has not closed, and it is cleared
+once the antenna ingest position passes it. Every job ahead of the antenna stream with a nonzero
+channel count holds a matrix in the channel buffer or a Q buffer, so at most five entries are in use.
+
+An element that is not yet covered keeps a flag in the antenna buffer. When a channel matrix
+completes, the elements it accepts are the flagged ones of its job, in index order, up to the number
+of elements the matrix covers, including one completed by an antenna beat in the same cycle. The flags
+of those elements are cleared in the next cycle, which is always before the tenant's next matrix.
+A flagged element of a job that the channel stream closes without covering it is never counted and
+is discarded when it reaches the head.
 
 The done tag is the tag of the oldest element in the antenna buffer, or the stream's ingest position
 when the buffer is empty. It lags the buffer by one cycle and never moves back between tenant resets.

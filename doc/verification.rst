@@ -206,7 +206,7 @@ checker assertion ``a_share_bound`` is on in all of them, so a row that rests on
      - ``top_reduced_collisions``
    * - counters during a tenant reset and right after it, with the tenant's input settled and in
        flight
-     - ``top_reset_counters``, ``top_reset_counters_inflight`` (known issue)
+     - ``top_reset_counters``, ``top_reset_counters_inflight``
      - ``top_reduced_reset_counters``, ``top_reduced_reset_counters_inflight``
    * - fault log order, its 16 entries, popping, and the lost flag kept over a tenant reset and
        cleared by a global reset

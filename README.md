@@ -345,7 +345,6 @@ runner reads. Targets missed and checks not run are listed here.
 | Item | Status |
 | --- | --- |
 | `top_frontend_share` | Fails (0.83 of half the front-end cycles for the 8-layer tenant, needs 0.95). At its load the load bus, not the front end, limits the rate, so the run cannot show the front-end share. `unit_spt_qrd_share` and `unit_spt_rot` show it at each unit. |
-| `top_reset_counters_inflight` | Fails in the array build only. Read during a tenant reset, ELEMS_IN misses the accepted elements that were still in the input buffers when the reset started (96 for 128). |
 | Layout | `spt_csr`, `spt_sched` and `spt_desc` pass `make pnr`. `spt_llr` (whole, with `CORE_UTILIZATION=18` because its 5,122 pins need a longer perimeter than its cells give at 40 %) had no setup or hold violation on the global-route parasitics and was stopped at the start of detailed routing because the machine was short of memory; its results up to global routing are kept, and the run has not been resumed. `spt_egress` and `spt_rstore` have not been run, `spt_qrd` and `spt_rot` have not been sized, and the full design has not been laid out. |
 | Units past the layout size | `spt_tse` (154,718 cells after synthesis), `spt_rts` (70,231) and the array build's `spt_ingress` (66,167) have no parameter of their own that reduces contexts, lanes or buffers, because those sizes are package constants, so `make pnr` fails them. Laying them out needs reduced sizes of their own or a layout of each of their parts. `spt_qrd` and `spt_rot` have not been synthesized alone, so their size is not known. |
 | Full-size synthesis | Missed for the array build, after four runs. The `spt_engine` and `spt_top_reduced` netlists are written, each top around the engine black box (see Synthesis). The last `spt_top_array` run, on the RTL before the last changes to the QR load, the rotation and the ingress, was still in technology mapping (ABC) after 2 h 51 min, 2 h 05 min of it in ABC, at 4.7 GB, and was stopped to free the machine for the CI run; the three runs before it were stopped or killed for memory in their coarse optimization passes. The array build therefore has no netlist and no timing, and `spt_qrd` and `spt_rot` have never been synthesized alone. The engine netlist is from the RTL before the egress and front-end changes, none of which is in the engine. `make synth` of a top stops at the netlist, and the flow's database step after it has not been tried. |
