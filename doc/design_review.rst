@@ -177,5 +177,5 @@ run that covers it, or says that none exists yet.
      - The ingress counts an element in the cycle in which its last antenna beat or its group's
        channel matrix completes it, whichever is later. A matrix can accept up to 32 buffered
        elements at once, so the count to the registers is up to 32 a cycle per tenant.
-     - ``top_reset_counters_inflight``; the ingress checker requires every element to be counted
-       before it is handed to the rotation
+     - ``top_reset_counters_inflight``; the antenna ingress checker, which requires the elements
+       handed to the rotation never to outnumber those counted before

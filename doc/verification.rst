@@ -541,7 +541,10 @@ TREADY low, and resets it. The counters are read during the reset against the mo
 them through the reset and clears them when it ends. A submit and two input beats during the reset
 must be counted, the held element must leave without being counted, and every counter must read 0
 once TENANT_RST reads 0. Before the reset the test waits until ELEMS_IN equals the model.
-``top_reset_counters_inflight`` resets the tenant while accepted elements still wait in the front end.
+``top_reset_counters_inflight`` resets the tenant while accepted elements still wait in the front
+end. In every array-build test the antenna ingress checker requires that the elements handed to
+the rotation never outnumber those counted in ELEMS_IN in earlier cycles, and that the elements
+counted and not yet handed on are still in the antenna buffer.
 
 Same-cycle collisions
 ---------------------
