@@ -3,11 +3,12 @@ Design review
 
 The architecture plan was reviewed before any design work against the requirements alone. The
 reviewers worked concrete cases through the plan and reported only faults they could show. A second
-reading of the plan added cases 12 to 14. Case 15 was found later by a top-level test. Cases 16 and
-17 are faults of the RTL, found by the random reset runs and by a test of the close rules, and case 18
-was found by a seed sweep. The
-flush, abort and close paths of the ingress, QR, rotation and store were then read for further state
-that a tenant reset or an early close leaves half-updated, and that reading found no other fault.
+reading of the plan added cases 12 to 14. Case 15 was found later by a top-level test. Cases 16 to 19
+are faults of the RTL. Cases 16 and 17 were found by the random reset runs and by a test of the
+close rules, case 18 by a seed sweep and case 19 by a test of the counters read during a tenant
+reset. After cases 16 and 17, the flush, abort and close paths of the ingress, QR, rotation and
+store were read for further state that a tenant reset or an early close leaves half-updated, and
+that reading found no other fault.
 Each fault below is fixed in the specification or the RTL, and the last column names the test or
 run that covers it, or says that none exists yet.
 
@@ -180,3 +181,14 @@ run that covers it, or says that none exists yet.
        states the rule for a record in progress.
      - ``top_reduced_cut_record``, and the assertion of ``spt_ingress_fe_checker`` on the bit
        between vectors
+   * - 19
+     - In the array build ELEMS_IN counted an element when it left the antenna buffer for the
+       rotation, not when it was accepted. A tenant reset that finds the last group of a job in the
+       input buffers, with its antenna beats and channel matrix all received, drops those elements
+       uncounted, so ELEMS_IN reads 96 during the reset where 128 elements were accepted.
+     - medium
+     - The ingress counts an element in the cycle in which its last antenna beat or its group's
+       channel matrix completes it, whichever is later. A matrix can accept up to 32 buffered
+       elements at once, so the count to the registers is up to 32 a cycle per tenant.
+     - ``top_reset_counters_inflight``; the antenna ingress checker, which requires the elements
+       handed to the rotation never to outnumber those counted before

@@ -211,7 +211,7 @@ checker assertion ``a_share_bound`` is on in all of them, so a row that rests on
      - ``top_reduced_collisions``
    * - counters during a tenant reset and right after it, with the tenant's input settled and in
        flight
-     - ``top_reset_counters``, ``top_reset_counters_inflight`` (known issue)
+     - ``top_reset_counters``, ``top_reset_counters_inflight``
      - ``top_reduced_reset_counters``, ``top_reduced_reset_counters_inflight``
    * - fault log order, its 16 entries, popping, and the lost flag kept over a tenant reset and
        cleared by a global reset
@@ -551,7 +551,10 @@ TREADY low, and resets it. The counters are read during the reset against the mo
 them through the reset and clears them when it ends. A submit and two input beats during the reset
 must be counted, the held element must leave without being counted, and every counter must read 0
 once TENANT_RST reads 0. Before the reset the test waits until ELEMS_IN equals the model.
-``top_reset_counters_inflight`` resets the tenant while accepted elements still wait in the front end.
+``top_reset_counters_inflight`` resets the tenant while accepted elements still wait in the front
+end. In every array-build test the antenna ingress checker requires that the elements handed to
+the rotation never outnumber those counted in ELEMS_IN in earlier cycles, and that the elements
+counted and not yet handed on are still in the antenna buffer.
 
 Same-cycle collisions
 ---------------------

@@ -477,7 +477,6 @@ runner reads. Targets missed and checks not run are listed here.
 | Item | Status |
 | --- | --- |
 | `top_frontend_share` | Fails (0.83 of half the front-end cycles for the 8-layer tenant, needs 0.95). At its load the load bus, not the front end, limits the rate, so the run cannot show the front-end share. `unit_spt_qrd_share` and `unit_spt_rot` show it at each unit. |
-| `top_reset_counters_inflight` | Fails in the array build only. Read during a tenant reset, ELEMS_IN misses the accepted elements that were still in the input buffers when the reset started (96 for 128). |
 | `unit_spt_egress_rotation` | Fails. With two to four tenants backlogged with complete elements and every ready bit high, the output does not always pick in strict round-robin order: a tenant is sometimes passed over for a few picks although its next element has long been complete (6 of 8 seeds, 10 breaks in 40 runs), because a head counts for the pick only once its first two beats have been read ahead into the output stage, and the read-ahead has its own round robin behind the element reads. In 41 random runs of `unit_spt_egress` no pick passed over a tenant whose complete head and ready bit had waited 12 cycles. The RTL is not changed. |
 | Cut of an open front-end group | Not tested. From the commit of a group record to the last vector of the group, the front-end ready bit offers one more vector, while a beat of the next job that cuts the group needs a free R slot and two vector credits. With every R slot of the tenant in use, or with one credit left before the last vector of a group, that beat is an overrun although the bit is high, where the specification expects a cut (code 11). Found by reading the RTL. No test reaches these states. |
 | Layout | `spt_csr`, `spt_sched` and `spt_desc` pass `make pnr`. `spt_llr` (whole, with `CORE_UTILIZATION=18` because its 5,122 pins need a longer perimeter than its cells give at 40 %) had no setup or hold violation on the global-route parasitics and was stopped at the start of detailed routing because the machine was short of memory; its results up to global routing are kept, and the run has not been resumed. `spt_egress` and `spt_rstore` have not been run, the four parts of `spt_ingress` and the part `spt_tse_load` are ready and have not been run, and the full design has not been laid out. |
