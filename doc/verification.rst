@@ -273,7 +273,7 @@ checker assertion ``a_share_bound`` is on in all of them, so a row that rests on
      - ``top_mixed_layers``
      - ``top_reduced_mixed_layers``
    * - a stalled tenant stops issuing once its 256 reorder entries are taken
-     - ``top_isolation_budget`` (known issue), ``top_requirements_hog_isolation``
+     - ``top_isolation_budget``, ``top_requirements_hog_isolation``
      - ``top_reduced_isolation_budget``, ``top_reduced_requirements_hog_isolation``
    * - context quotas, the lendable pool and LEND_LIMIT
      - ``top_lending``, ``top_no_lending``
@@ -302,7 +302,7 @@ checker assertion ``a_share_bound`` is on in all of them, so a row that rests on
      - ``top_reduced_backpressure``, ``top_reduced_isolation``
    * - elements of four output beats
      - ``top_limits_long``
-     - ``top_reduced_limits_long`` (known issue)
+     - ``top_reduced_limits_long``
    * - throughput target, 48 M elements/s at 85 % utilization
      - ``top_throughput``
      - ``top_reduced_throughput``
@@ -348,8 +348,8 @@ checker assertion ``a_share_bound`` is on in all of them, so a row that rests on
      - ``top_corner_mixed_long_search``
      - ``top_reduced_corner_mixed_long_search``
    * - one tenant reset and reconfigured mid-job while three others run
-     - ``top_tenant_reconfig`` (known issue)
-     - ``top_reduced_tenant_reconfig`` (known issue)
+     - ``top_tenant_reconfig``
+     - ``top_reduced_tenant_reconfig``
    * - early TLAST, missing TLAST and a beat of the next job (codes 8, 9 and 11)
      - ``top_early_last``, ``top_early_last_boundary``, ``top_late_last``, ``top_cut``
      - the same with ``top_reduced_``, and ``top_reduced_cut_record``, which cuts a job
