@@ -291,8 +291,7 @@ merge the context and depth of the empty stage-5 operation (`op_s5` of `spt_tse_
 into the phase logic cannot resolve them, although its valid is low. That register now has a reset.
 Both changes were made for netlist simulation and change no result. The engine netlist of the
 current RTL meets setup at WC with +174.6 ps and hold at BC with +14.1 ps
-(`make sta DESIGN=spt_engine`), and the Synthesis and Timing tables above still give the earlier
-engine netlist.
+(`make sta DESIGN=spt_engine`), the figures in the Synthesis and Timing tables above.
 
 The reset check (`dv/netlist/tb_netlist_reset.sv`) starts every flop at X, holds `rst_n` low for 16
 cycles, and fails on any X or Z on a ready, valid, `irq` or tenant-ready output, or on one that is
