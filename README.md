@@ -14,7 +14,9 @@ descriptor queue, buffers, engine-context quota and interrupt. Everything runs o
 ```
 
 Release 1.0 is not declared. Both builds are feature complete and pass their test lists, but
-`make pnr` has passed only three units and the array build has no netlist (see Known issues).
+`make pnr` passes four units only, `spt_qrd`, `spt_rot`, `spt_rts` and two parts of `spt_tse` are
+past the layout size with no parameter that reduces them, and the array build has no netlist (see
+Known issues).
 
 ## Builds
 
@@ -83,13 +85,14 @@ generated files that its change touches. Within a list the builds start first an
 with the most elements. Tests listed in `dv/tests/known_issues.list` are reported as KNOWN and do
 not fail the run, and one that passes while listed fails it.
 
-The last `.ci/run` took 1,500 s (25.0 min) from the start of lint, in a fresh clone with an empty HOME
-and a cold compiler cache, on this machine's 8 cores and 23 GB, with one Icarus netlist simulation
-beside it for its first 15 minutes. It ended with `144 passed, 0 failed`. Its phases ran side by side:
-`make lint` 81 s, `make elab` 315 s and `make formal` 124 s; both harnesses, built with coverage,
-were done after 491 s; the array list took 1,188 s and the reduced list 1,277 s; the mutants started
-at 491 s and took 1,008 s; the coverage merge took 4 s. An earlier run of the same tests, with a
-layout and two netlist simulations beside it (load average 10 to 16), took 2,051 s.
+The last `.ci/run` took 2,573 s (42.9 min), in a fresh clone with an empty HOME and a cold compiler
+cache, on this machine's 8 cores and 23 GB, with three layouts in detailed routing and a fourth in
+global routing beside it (load average 12 to 14). It ended with `158 passed, 0 failed`. Its phases
+ran side by side: `make lint` 116 s, `make elab` 524 s and `make formal` 191 s; the two harnesses,
+built with coverage, took 878 s and 797 s; the array list took 2,568 s and the reduced list 2,371 s;
+the mutants took 1,378 s; the coverage merge took 3 s. The run before it, on an earlier commit with
+one netlist simulation beside it for its first 15 minutes, took 1,500 s (25.0 min), within the
+half-hour aim, which the last run missed because of the layouts beside it.
 
 The harness runs the requirements' scenario directly:
 
@@ -102,8 +105,8 @@ make harness VARIANT=array
 
 Each figure names the command that measured it. Clock figures assume 384 MHz. Figures from the
 test lists come from the last `.ci/run`, on harnesses built with coverage, unless the row says
-otherwise. That run ended with `144 passed, 0 failed`, with `top_frontend_share` reported as a
-known issue.
+otherwise. That run ended with `158 passed, 0 failed`, with `top_frontend_share` and
+`unit_spt_egress_rotation` reported as known issues.
 
 | Figure | Target | Measured | Command |
 | --- | --- | --- | --- |
@@ -139,7 +142,7 @@ known issue.
 | `spt_top_array` timing, the same | no negative slack at 384 MHz | not measured, no netlist (see known issues) | `make sta DESIGN=spt_top_array` |
 | Synthesized `spt_top_reduced` at one engine, started from X in Icarus | every control output known after reset | known in all 256 cycles after reset, low in reset, ID read correct | `make netsim-reset` |
 | Synthesized `spt_top_reduced` at one engine, `NETSIM_TEST` replayed cycle by cycle from the RTL run, flops and macro words started at 0 | passes one top-level test against the model | every output as in the RTL in all 2,645 cycles, 64 of 64 LLR beats as in the model (netlist of the current RTL) | `make netsim-replay` |
-| Line and branch-arm coverage of `rtl/` over both builds' top-level tests | at least 90 %, every test-plan cover point hit | lines 99.8 %, branch arms 98.5 %, 42 of 42 cover points | `make coverage-merge` after the lists in `.ci/run` |
+| Line and branch-arm coverage of `rtl/` over both builds' top-level tests | at least 90 %, every test-plan cover point hit | lines 99.8 %, branch arms 98.6 %, 42 of 42 cover points | `make coverage-merge` after the lists in `.ci/run` |
 | Full-size elaboration, flattened with 16 engines | no latch, loop, undriven or multiply driven net | passes; `spt_top_array` 136 s of CPU time and 4.3 GB peak, `spt_top_reduced` 106 s and 4.0 GB | `make elab` |
 | Mutants (30 one-line faults) | every one killed, proved equivalent or waived (at most two) | 29 killed, 1 proved equivalent by eqy, none waived | `make mutants` in `.ci/run` |
 
@@ -366,19 +369,19 @@ covers both. `spt_ingress_fe` and `spt_ingress_rec` belong to the reduced build'
 
 | Unit or part | Size laid out | Cells after synthesis | Cells after layout | Area (um^2) | Setup WNS, WC | Hold WNS, BC | DRC | Unrouted | Synthesis |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `spt_csr` | whole | 13,797 | 15,350 | 2,035 | +900.6 ps | +37.0 ps | 0 | 0 | `make synth DESIGN=spt_csr` |
+| `spt_csr` | whole, before its count of accepted elements was widened | 13,797 | 15,350 | 2,035 | +900.6 ps | +37.0 ps | 0 | 0 | `make synth DESIGN=spt_csr` |
 | `spt_desc` | whole | 14,583, of them 56 `fakeregfile_32x46` macros | 24,093 and 56 macros | 8,142 | +580.1 ps | +23.5 ps | 0 | 0 | `make synth DESIGN=spt_desc` |
 | `spt_sched` | whole | 13,455 | 13,938 | 1,681 | +390.7 ps | +41.2 ps | 0 | 0 | `make synth DESIGN=spt_sched` |
-| `spt_egress` | whole | 27,589, of them 96 `fakeregfile` macros, before its read address was registered | not run | | | | | | `make synth DESIGN=spt_egress` |
+| `spt_egress` | whole | 30,841, of them 96 `fakeregfile` macros | not finished, stopped after 2 h 10 min in global routing, at the 19th of 30 overflow-removal passes | | | | | | `make synth DESIGN=spt_egress` |
 | `spt_llr` | whole, `CORE_UTILIZATION=18` | 23,384 | 30,554 | 3,653 | +384.2 ps | +43.5 ps | 0 | 0 | `make synth DESIGN=spt_llr` |
-| `spt_rstore` | whole | 29,611, of them 138 `fakeregfile_32x46` macros | not run | | | | | | `make synth DESIGN=spt_rstore` |
+| `spt_rstore` | whole | 29,476, of them 138 `fakeregfile_32x46` macros | not finished, paused in clock-tree synthesis for memory and then stopped | | | | | | `make synth DESIGN=spt_rstore` |
 | `spt_qrd` | none, past the size limit | 530,739, of them 24 `fakeregfile_64x64` macros | fails | | | | | | `make synth DESIGN=spt_qrd` |
 | `spt_rot` | none, past the size limit | 527,197, of them 32 `fakeregfile_64x64` macros | fails | | | | | | `make synth DESIGN=spt_rot` |
 | `spt_ingress` | by parts | 66,167, of them 64 `fakeregfile` macros | | | | | | | `make synth DESIGN=spt_ingress` |
-| `spt_ingress_ant` | whole | 26,818, of them 32 `fakeregfile_128x64` macros | not run | | | | | | `make synth DESIGN=spt_ingress_ant` |
-| `spt_ingress_track` | whole, one of two | 18,638 | not run | | | | | | `make synth DESIGN=spt_ingress_track` |
+| `spt_ingress_ant` | whole | 26,818, of them 32 `fakeregfile_128x64` macros, before its count of accepted elements | not run | | | | | | `make synth DESIGN=spt_ingress_ant` |
+| `spt_ingress_track` | whole, one of two | 18,638 | not finished, stopped in detailed routing (second pass, 6,888 violations) after 50 min of the run | | | | | | `make synth DESIGN=spt_ingress_track` |
 | `spt_ingress_jobs` | whole | 11,448, of them 16 `fakeregfile_32x46` macros | not run | | | | | | `make synth DESIGN=spt_ingress_jobs` |
-| `spt_ingress_chan` | whole | 6,025, of them 16 `fakeregfile_128x64` macros | not run | | | | | | `make synth DESIGN=spt_ingress_chan` |
+| `spt_ingress_chan` | whole | 6,025, of them 16 `fakeregfile_128x64` macros, before its count of accepted elements | not run | | | | | | `make synth DESIGN=spt_ingress_chan` |
 | `spt_ingress`, own logic | not laid out | 800 | | | | | | | `make synth-glue DESIGN=spt_ingress` |
 | `spt_tse` | by parts, fails | 154,718 | | | | | | | `make synth DESIGN=spt_tse` |
 | `spt_tse_pd`, with `spt_tse_order` | none, past the size limit | 61,346 | fails | | | | | | `make synth DESIGN=spt_tse_pd` |
@@ -478,7 +481,7 @@ runner reads. Targets missed and checks not run are listed here.
 | `top_frontend_share` | Fails (0.83 of half the front-end cycles for the 8-layer tenant, needs 0.95). At its load the load bus, not the front end, limits the rate, so the run cannot show the front-end share. `unit_spt_qrd_share` and `unit_spt_rot` show it at each unit. |
 | `unit_spt_egress_rotation` | Fails. With two to four tenants backlogged with complete elements and every ready bit high, the output does not always pick in strict round-robin order: a tenant is sometimes passed over for a few picks although its next element has long been complete (6 of 8 seeds, 10 breaks in 40 runs), because a head counts for the pick only once its first two beats have been read ahead into the output stage, and the read-ahead has its own round robin behind the element reads. In 41 random runs of `unit_spt_egress` no pick passed over a tenant whose complete head and ready bit had waited 12 cycles. The RTL is not changed. |
 | Cut of an open front-end group | Not tested. From the commit of a group record to the last vector of the group, the front-end ready bit offers one more vector, while a beat of the next job that cuts the group needs a free R slot and two vector credits. With every R slot of the tenant in use, or with one credit left before the last vector of a group, that beat is an overrun although the bit is high, where the specification expects a cut (code 11). Found by reading the RTL. No test reaches these states. |
-| Layout | `spt_csr`, `spt_sched` and `spt_desc` pass `make pnr`. `spt_llr` (whole, with `CORE_UTILIZATION=18` because its 5,122 pins need a longer perimeter than its cells give at 40 %) had no setup or hold violation on the global-route parasitics and was stopped at the start of detailed routing because the machine was short of memory; its results up to global routing are kept, and the run has not been resumed. `spt_egress` and `spt_rstore` have not been run, the four parts of `spt_ingress` and the part `spt_tse_load` are ready and have not been run, and the full design has not been laid out. |
+| Layout | Missed after two attempts. `make pnr` passes `spt_csr`, `spt_sched`, `spt_desc` and `spt_llr`, each whole (`spt_csr` on the RTL before its count of accepted elements was widened to 6 bits a tenant). The second attempt at the other units and parts did not finish: `spt_egress` was stopped after 2 h 10 min in global routing with overflow left, after a placement that reported 4.5 % of its routing tiles overflowed at 40 % utilization, `spt_rstore` was stopped in clock-tree synthesis after it had been paused for memory, and `spt_ingress_track` was stopped in detailed routing to free the machine for CI. JOBS_TSE_RESULT `spt_ingress_ant` and `spt_ingress_chan` were not run after their RTL changed. This machine's 23 GB allows about two layouts at a time, and the detailed routing of a unit of 20,000 to 30,000 cells took 2 to 4 hours. The full design has not been laid out. |
 | Units past the layout size | `spt_qrd` (530,739 cells after synthesis), `spt_rot` (527,197) and `spt_rts` (70,231) have no parameter of their own that reduces lanes, ports, bit positions or contexts, because those sizes are package constants, and no set of parts under the size, so `make pnr` fails them. `spt_tse` (154,718) fails too, because two of its parts, `spt_tse_pd` (61,346) and `spt_tse_list` (43,339), are past the size. `spt_ingress` (66,167) is laid out by its parts, and its own logic (800 cells) and that of `spt_tse` (36,721) are not laid out. The Layout section gives the splits and parameters that would bring each under the size. |
 | Full-size synthesis | Missed for the array build, after four runs. The `spt_engine` and `spt_top_reduced` netlists are written, each top around the engine black box (see Synthesis). The last `spt_top_array` run, on the RTL before the last changes to the QR load, the rotation and the ingress, was still in technology mapping (ABC) after 2 h 51 min, 2 h 05 min of it in ABC, at 4.7 GB, and was stopped to free the machine for the CI run; the three runs before it were stopped or killed for memory in their coarse optimization passes. The array build therefore has no netlist and no timing. `spt_qrd` and `spt_rot` alone took 49 and 66 min, most of it in ABC, for 530,739 and 527,197 cells. The engine netlist is of the current RTL, and the `spt_top_reduced` netlists predate the last register-count and front-end changes (see Synthesis). `make synth` of a top stops at the netlist, and the flow's database step after it has not been tried. |
 | Full-size timing | The array build has no netlist, so it is not timed, and `spt_qrd` and `spt_rot` have no timing figure. The reduced build meets setup and hold on its netlist without wires. Its timing links the sixteen engines as liberty models checked against the flat engine netlist at its ports; the flat stitched analysis (`STA_ENGINE=netlist`) was not run because it needs about 16 GB. Fast-corner setup is not reported. |
