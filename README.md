@@ -380,7 +380,7 @@ covers both. `spt_ingress_fe` and `spt_ingress_rec` belong to the reduced build'
 | `spt_ingress` | by parts | 66,167, of them 64 `fakeregfile` macros | | | | | | | `make synth DESIGN=spt_ingress` |
 | `spt_ingress_ant` | whole | 26,818, of them 32 `fakeregfile_128x64` macros, before its count of accepted elements | not run | | | | | | `make synth DESIGN=spt_ingress_ant` |
 | `spt_ingress_track` | whole, one of two | 18,638 | not finished, stopped in detailed routing (second pass, 6,888 violations) after 50 min of the run | | | | | | `make synth DESIGN=spt_ingress_track` |
-| `spt_ingress_jobs` | whole | 11,448, of them 16 `fakeregfile_32x46` macros | not run | | | | | | `make synth DESIGN=spt_ingress_jobs` |
+| `spt_ingress_jobs` | whole | 11,448, of them 16 `fakeregfile_32x46` macros | 13,421 and 16 macros | 3,341 | +624.2 ps | +37.4 ps | 0 | 0 | `make synth DESIGN=spt_ingress_jobs` |
 | `spt_ingress_chan` | whole | 6,025, of them 16 `fakeregfile_128x64` macros, before its count of accepted elements | not run | | | | | | `make synth DESIGN=spt_ingress_chan` |
 | `spt_ingress`, own logic | not laid out | 800 | | | | | | | `make synth-glue DESIGN=spt_ingress` |
 | `spt_tse` | by parts, fails | 154,718 | | | | | | | `make synth DESIGN=spt_tse` |
@@ -394,7 +394,8 @@ Each run used two threads on the shared machine. `spt_csr` took 67 minutes with 
 `spt_sched` 36 minutes with 4.3 GB, `spt_desc` 3 h 49 min with 9.5 GB and `spt_llr` about 2 h 40 min
 with 12.1 GB (its detailed routing alone 1 h 55 min), most of each in detailed routing. The `spt_llr`
 run was resumed at detailed routing from the results of an earlier run of the same RTL and flow
-settings, which had been stopped there for memory. The hold margin of 20 ps in `syn/config.mk` repaired the two hold endpoints of `spt_desc` at
+settings, which had been stopped there for memory. `spt_ingress_jobs` took 1 h 26 min with 5.3 GB
+(detailed routing 64 min), beside two to four other layouts and a CI run. The hold margin of 20 ps in `syn/config.mk` repaired the two hold endpoints of `spt_desc` at
 the fast corner, which an earlier run left at -0.98 ps, to +23.5 ps after routing.
 
 Every part of `spt_ingress` and `spt_tse` synthesized in under 6 minutes with a peak under 0.35 GB,
