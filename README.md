@@ -138,7 +138,7 @@ otherwise. That run ended with `158 passed, 0 failed`, with `top_frontend_share`
 | QR share by compute cycles, 4-layer and 8-layer tenant, weights 1:1 and 1:3 | within 5 % of the weighted share | 0.503 and 0.251 for the 4-layer tenant | `unit_spt_qrd_share` in `make test VARIANT=array` |
 | Engine expansions a cycle with all eight contexts held | none stated | 0.83 | `make unit UNIT=spt_engine` |
 | `spt_engine` timing, synthesized netlist without wires, setup at the slow corner (ASAP7 RVT SS) and hold at the fast corner (RVT FF) | no negative slack at 384 MHz | setup met, worst slack +174.6 ps; hold met, worst slack +14.1 ps | `make synth DESIGN=spt_engine` then `make sta DESIGN=spt_engine` |
-| `spt_top_reduced` timing, the same, with liberty models of its 16 engines | no negative slack at 384 MHz | setup met, worst slack +101.7 ps; hold met, worst slack +19.2 ps | `make sta DESIGN=spt_top_reduced` |
+| `spt_top_reduced` timing, the same, with liberty models of its 16 engines | no negative slack at 384 MHz | setup fails by 716.6 ps (total -322,772.4 ps) in `spt_rstore` (see known issues); hold met, worst slack +19.2 ps | `make sta DESIGN=spt_top_reduced` |
 | `spt_top_array` timing, the same | no negative slack at 384 MHz | not measured, no netlist (see known issues) | `make sta DESIGN=spt_top_array` |
 | Synthesized `spt_top_reduced` at one engine, started from X in Icarus | every control output known after reset | known in all 256 cycles after reset, low in reset, ID read correct | `make netsim-reset` |
 | Synthesized `spt_top_reduced` at one engine, `NETSIM_TEST` replayed cycle by cycle from the RTL run, flops and macro words started at 0 | passes one top-level test against the model | every output as in the RTL in all 2,645 cycles, 64 of 64 LLR beats as in the model (netlist of the current RTL) | `make netsim-replay` |
@@ -158,14 +158,14 @@ Cells and area are from the synthesis statistics of each run and include the reg
 their liberty area. A top's figures leave out its sixteen engines. Run times were taken on a shared
 8-core machine, under a load average between 12 and 28 for the engine and the array top and near 5
 for the two `spt_top_reduced` runs and near 15 for `spt_qrd` and `spt_rot`, so most are far above those of an idle
-machine. The engine netlist is from the current RTL of the engine. The two `spt_top_reduced`
-netlists are from the RTL before the register count of accepted elements was widened and before the
-last change to the front end's tenant-ready bit.
+machine. The engine netlist and the full-size `spt_top_reduced` netlist are from the current RTL.
+The one-engine `spt_top_reduced` netlist is from the RTL before the register count of accepted
+elements was widened and before the last change to the front end's tenant-ready bit.
 
 | Run | Cells | Area (um^2) | Macros | Run time | Peak memory | Command |
 | --- | --- | --- | --- | --- | --- | --- |
 | `spt_engine` (one of 16) | 234,676 | 36,495 | 79 | 31 min | 1.11 GB | `make synth DESIGN=spt_engine` |
-| `spt_top_reduced` without its engines | 157,630 | 57,204 | 304 | 7.8 min | 0.96 GB | `make synth DESIGN=spt_top_reduced` |
+| `spt_top_reduced` without its engines | 158,666 | 57,291 | 304 | 8.2 min | 1.00 GB | `make synth DESIGN=spt_top_reduced` |
 | `spt_top_array` without its engines | not finished, stopped in ABC | | | over 171 min | over 4.7 GB | `make synth DESIGN=spt_top_array` |
 | `spt_top_reduced` at one engine, without it | 149,467 | 56,355 | 304 | 6.8 min | 0.95 GB | `make netsim-synth` |
 | `spt_egress` | 27,589 | 23,373 | 96 | 28 min | 0.21 GB | `make synth DESIGN=spt_egress` |
@@ -223,17 +223,22 @@ engine netlist before the two engine changes made for netlist simulation. The mo
 
 | Unit in `spt_top_reduced` | Registers and macros | Their area (um^2) | Setup WC | Hold BC |
 | --- | --- | --- | --- | --- |
-| `spt_csr` | 2,192 | 826 | +1257.8 ps | +36.9 ps |
-| `spt_desc` | 1,302 | 5,080 | +691.3 ps | +19.2 ps |
-| `spt_ingress` | 7,916 | 4,049 | +260.5 ps | +26.6 ps |
-| `spt_rstore` | 3,259 | 12,512 | +101.7 ps | +19.2 ps |
-| `spt_sched` | 1,035 | 391 | +817.8 ps | +30.9 ps |
-| `spt_egress` | 2,984 | 21,319 | +1097.8 ps | +25.1 ps |
-| 16 engine models, at their ports | 16 | 585,035 | +1110.1 ps | +76.5 ps |
-| whole top | | | +101.7 ps | +19.2 ps |
+| `spt_csr` | 2,192 | 826 | +1298.2 ps | +36.0 ps |
+| `spt_desc` | 1,302 | 5,080 | +792.3 ps | +19.2 ps |
+| `spt_ingress` | 7,916 | 4,049 | +290.5 ps | +28.3 ps |
+| `spt_rstore` | 3,259 | 12,512 | -716.6 ps | +19.3 ps |
+| `spt_sched` | 1,035 | 391 | +998.6 ps | +30.9 ps |
+| `spt_egress` | 2,984 | 21,319 | +1098.0 ps | +28.2 ps |
+| 16 engine models, at their ports | 16 | 584,252 | +1200.5 ps | +80.0 ps |
+| whole top | | | -716.6 ps | +19.2 ps |
 
-These figures are from `make sta DESIGN=spt_top_reduced`, which took under a minute and under
-1 GB. The worst setup endpoint is a slot counter of `spt_rstore`. The egress failed setup by
+These figures are from `make sta DESIGN=spt_top_reduced` on the netlist of the current RTL, with the
+engine models of the current engine netlist, which `make sta-model` checked at all 672 ports with a
+largest difference of 0.00 ps at both corners. The run took under a minute and under 1 GB. Setup
+fails at the side data of the vector queue in `spt_rstore` (`side_q`), whose write decode of the
+tenant and its write pointer ends in one INVx1 that drives 75 loads (361.6 fF, 2,325.9 ps) with no
+buffer. The netlist of the RTL before the last register-count and front-end changes met setup there
+with +101.7 ps, so the synthesis buffered that decode differently. The egress failed setup by
 1849.1 ps (total -625,511.7 ps over 385 endpoints) before its data RAM read address was registered
 once per tenant group of 16 macros: the read selection drove the address pins of all 64
 `fakeregfile_128x64` macros through about 20 cells and two unbuffered nets of 33 and 64 pins. The
@@ -485,7 +490,7 @@ runner reads. Targets missed and checks not run are listed here.
 | Layout | Missed after two attempts. `make pnr` passes `spt_csr`, `spt_sched`, `spt_desc` and `spt_llr`, each whole (`spt_csr` on the RTL before its count of accepted elements was widened to 6 bits a tenant). The second attempt at the other units and parts did not finish: `spt_egress` was stopped after 2 h 10 min in global routing with overflow left, after a placement that reported 4.5 % of its routing tiles overflowed at 40 % utilization, `spt_rstore` was stopped in clock-tree synthesis after it had been paused for memory, and `spt_ingress_track` was stopped in detailed routing to free the machine for CI. JOBS_TSE_RESULT `spt_ingress_ant` and `spt_ingress_chan` were not run after their RTL changed. This machine's 23 GB allows about two layouts at a time, and the detailed routing of a unit of 20,000 to 30,000 cells took 2 to 4 hours. The full design has not been laid out. |
 | Units past the layout size | `spt_qrd` (530,739 cells after synthesis), `spt_rot` (527,197) and `spt_rts` (70,231) have no parameter of their own that reduces lanes, ports, bit positions or contexts, because those sizes are package constants, and no set of parts under the size, so `make pnr` fails them. `spt_tse` (154,718) fails too, because two of its parts, `spt_tse_pd` (61,346) and `spt_tse_list` (43,339), are past the size. `spt_ingress` (66,167) is laid out by its parts, and its own logic (800 cells) and that of `spt_tse` (36,721) are not laid out. The Layout section gives the splits and parameters that would bring each under the size. |
 | Full-size synthesis | Missed for the array build, after four runs. The `spt_engine` and `spt_top_reduced` netlists are written, each top around the engine black box (see Synthesis). The last `spt_top_array` run, on the RTL before the last changes to the QR load, the rotation and the ingress, was still in technology mapping (ABC) after 2 h 51 min, 2 h 05 min of it in ABC, at 4.7 GB, and was stopped to free the machine for the CI run; the three runs before it were stopped or killed for memory in their coarse optimization passes. The array build therefore has no netlist and no timing. `spt_qrd` and `spt_rot` alone took 49 and 66 min, most of it in ABC, for 530,739 and 527,197 cells. The engine netlist is of the current RTL, and the `spt_top_reduced` netlists predate the last register-count and front-end changes (see Synthesis). `make synth` of a top stops at the netlist, and the flow's database step after it has not been tried. |
-| Full-size timing | The array build has no netlist, so it is not timed, and `spt_qrd` and `spt_rot` have no timing figure. The reduced build meets setup and hold on its netlist without wires. Its timing links the sixteen engines as liberty models checked against the flat engine netlist at its ports; the flat stitched analysis (`STA_ENGINE=netlist`) was not run because it needs about 16 GB. Fast-corner setup is not reported. |
+| Full-size timing | The reduced build fails setup by 716.6 ps on its netlist without wires (`make sta DESIGN=spt_top_reduced`), in the write decode of the vector queue's side data in `spt_rstore`, where one inverter drives 75 loads without a buffer. The netlist before the last register-count and front-end changes met setup with +101.7 ps. No fix was made in the RTL (a registered per-tenant write enable of `side_q` would shorten the decode), and the layout of `spt_rstore`, whose repair would buffer that net, did not finish. The array build has no netlist, so it is not timed, and `spt_qrd` and `spt_rot` have no timing figure. The reduced build meets hold on that netlist. Its timing links the sixteen engines as liberty models checked against the flat engine netlist at its ports; the flat stitched analysis (`STA_ENGINE=netlist`) was not run because it needs about 16 GB. Fast-corner setup is not reported. |
 | Netlist simulation | One top-level test passes on the synthesized reduced build at one engine (see Netlist simulation), not at full size. Its divergence from X was X pessimism of the gate models, and two engine changes made for netlist simulation remove it, so the replay from X passes on the engine netlist of the current RTL. `make netsim` still starts the replay from 0 and has not been run on that netlist, and the replay from X was run by hand against the recording of the RTL before those changes, which give the same ports. A later synthesis can form other cells that the models cannot resolve. `make netsim-synth` must be repeated whenever the reduced build's RTL changes. |
 | Coverage | Only line and branch-arm coverage is collected, not toggle or expression coverage. The four-beat output element, the full output FIFO, a tenant's eight R slots in use and its 256 reorder entries in use are test-plan cover points (`c_output_four_beats`, `c_output_fifo_full`, `c_r_slots_full`, `c_reorder_full`) and were hit in the last `.ci/run`. |
 | Verification gaps | Found while writing and running the tests, and not closed: the harness accepts `llr_tenant_ready` high in the cycle before or the cycle of a pick, where the rule needs the cycle before (the assertion `a_select_ready` checks the RTL exactly); the isolation runs release the hog's stall just before its reset write, so a few hog elements leave before the reset. Overlapping AXI4-Lite accesses, counters read during a tenant reset, the ready bits from the first cycle of a reset and same-cycle collisions are tested (`top_axil_overlap`, `top_reset_counters`, `top_collisions` and their reduced counterparts). |
