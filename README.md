@@ -15,8 +15,8 @@ descriptor queue, buffers, engine-context quota and interrupt. Everything runs o
 
 Release 1.0 is not declared. Both builds are feature complete and pass their test lists, but
 `make pnr` passes four units only, `spt_qrd`, `spt_rot`, `spt_rts` and two parts of `spt_tse` are
-past the layout size with no parameter that reduces them, and the array build has no netlist (see
-Known issues).
+past the layout size with no parameter that reduces them, the array build has no netlist, and the
+reduced build's netlist fails setup by 716.6 ps in `spt_rstore` (see Known issues).
 
 ## Builds
 
