@@ -391,7 +391,7 @@ covers both. `spt_ingress_fe` and `spt_ingress_rec` belong to the reduced build'
 | `spt_tse` | by parts, fails | 154,718 | | | | | | | `make synth DESIGN=spt_tse` |
 | `spt_tse_pd`, with `spt_tse_order` | none, past the size limit | 61,346 | fails | | | | | | `make synth DESIGN=spt_tse_pd` |
 | `spt_tse_list` | none, past the size limit | 43,339, of them one `fakeregfile_128x64` macro | fails | | | | | | `make synth DESIGN=spt_tse_list` |
-| `spt_tse_load` | whole | 15,933 | not run | | | | | | `make synth DESIGN=spt_tse_load` |
+| `spt_tse_load` | whole | 16,755 | 16,754 | 2,358 | +914.3 ps | +32.7 ps | 0 | 0 | `make synth DESIGN=spt_tse_load` |
 | `spt_tse`, own logic | not laid out | 36,721, of them 26 `fakeregfile_32x46` macros | | | | | | | `make synth-glue DESIGN=spt_tse` |
 | `spt_rts` | none, past the size limit | 70,231, of them 52 `fakeregfile_32x46` macros | fails | | | | | | `make synth DESIGN=spt_rts` |
 
@@ -400,7 +400,9 @@ Each run used two threads on the shared machine. `spt_csr` took 67 minutes with 
 with 12.1 GB (its detailed routing alone 1 h 55 min), most of each in detailed routing. The `spt_llr`
 run was resumed at detailed routing from the results of an earlier run of the same RTL and flow
 settings, which had been stopped there for memory. `spt_ingress_jobs` took 1 h 26 min with 5.3 GB
-(detailed routing 64 min), beside two to four other layouts and a CI run. The hold margin of 20 ps in `syn/config.mk` repaired the two hold endpoints of `spt_desc` at
+(detailed routing 64 min), beside two to four other layouts and a CI run. `spt_tse_load` was
+killed in detailed routing when memory ran short during that CI run, and resumed there from its own
+global routing, which took another 61 min with 6.2 GB. The hold margin of 20 ps in `syn/config.mk` repaired the two hold endpoints of `spt_desc` at
 the fast corner, which an earlier run left at -0.98 ps, to +23.5 ps after routing.
 
 Every part of `spt_ingress` and `spt_tse` synthesized in under 6 minutes with a peak under 0.35 GB,
@@ -487,7 +489,7 @@ runner reads. Targets missed and checks not run are listed here.
 | `top_frontend_share` | Fails (0.83 of half the front-end cycles for the 8-layer tenant, needs 0.95). At its load the load bus, not the front end, limits the rate, so the run cannot show the front-end share. `unit_spt_qrd_share` and `unit_spt_rot` show it at each unit. |
 | `unit_spt_egress_rotation` | Fails. With two to four tenants backlogged with complete elements and every ready bit high, the output does not always pick in strict round-robin order: a tenant is sometimes passed over for a few picks although its next element has long been complete (6 of 8 seeds, 10 breaks in 40 runs), because a head counts for the pick only once its first two beats have been read ahead into the output stage, and the read-ahead has its own round robin behind the element reads. In 41 random runs of `unit_spt_egress` no pick passed over a tenant whose complete head and ready bit had waited 12 cycles. The RTL is not changed. |
 | Cut of an open front-end group | Not tested. From the commit of a group record to the last vector of the group, the front-end ready bit offers one more vector, while a beat of the next job that cuts the group needs a free R slot and two vector credits. With every R slot of the tenant in use, or with one credit left before the last vector of a group, that beat is an overrun although the bit is high, where the specification expects a cut (code 11). Found by reading the RTL. No test reaches these states. |
-| Layout | Missed after two attempts. `make pnr` passes `spt_csr`, `spt_sched`, `spt_desc` and `spt_llr`, each whole (`spt_csr` on the RTL before its count of accepted elements was widened to 6 bits a tenant). The second attempt at the other units and parts did not finish: `spt_egress` was stopped after 2 h 10 min in global routing with overflow left, after a placement that reported 4.5 % of its routing tiles overflowed at 40 % utilization, `spt_rstore` was stopped in clock-tree synthesis after it had been paused for memory, and `spt_ingress_track` was stopped in detailed routing to free the machine for CI. JOBS_TSE_RESULT `spt_ingress_ant` and `spt_ingress_chan` were not run after their RTL changed. This machine's 23 GB allows about two layouts at a time, and the detailed routing of a unit of 20,000 to 30,000 cells took 2 to 4 hours. The full design has not been laid out. |
+| Layout | Missed after two attempts. `make pnr` passes `spt_csr`, `spt_sched`, `spt_desc` and `spt_llr`, each whole, and the parts `spt_ingress_jobs` and `spt_tse_load` (`spt_csr` on the RTL before its count of accepted elements was widened to 6 bits a tenant). The second attempt at the other units and parts did not finish: `spt_egress` was stopped after 2 h 10 min in global routing with overflow left, after a placement that reported 4.5 % of its routing tiles overflowed at 40 % utilization, `spt_rstore` was stopped in clock-tree synthesis after it had been paused for memory, and `spt_ingress_track` was stopped in detailed routing to free the machine for CI. `spt_ingress_ant` and `spt_ingress_chan` were not run after their RTL changed. This machine's 23 GB allows about two layouts at a time, and the detailed routing of a unit of 20,000 to 30,000 cells took 2 to 4 hours. The full design has not been laid out. |
 | Units past the layout size | `spt_qrd` (530,739 cells after synthesis), `spt_rot` (527,197) and `spt_rts` (70,231) have no parameter of their own that reduces lanes, ports, bit positions or contexts, because those sizes are package constants, and no set of parts under the size, so `make pnr` fails them. `spt_tse` (154,718) fails too, because two of its parts, `spt_tse_pd` (61,346) and `spt_tse_list` (43,339), are past the size. `spt_ingress` (66,167) is laid out by its parts, and its own logic (800 cells) and that of `spt_tse` (36,721) are not laid out. The Layout section gives the splits and parameters that would bring each under the size. |
 | Full-size synthesis | Missed for the array build, after four runs. The `spt_engine` and `spt_top_reduced` netlists are written, each top around the engine black box (see Synthesis). The last `spt_top_array` run, on the RTL before the last changes to the QR load, the rotation and the ingress, was still in technology mapping (ABC) after 2 h 51 min, 2 h 05 min of it in ABC, at 4.7 GB, and was stopped to free the machine for the CI run; the three runs before it were stopped or killed for memory in their coarse optimization passes. The array build therefore has no netlist and no timing. `spt_qrd` and `spt_rot` alone took 49 and 66 min, most of it in ABC, for 530,739 and 527,197 cells. The engine netlist is of the current RTL, and the `spt_top_reduced` netlists predate the last register-count and front-end changes (see Synthesis). `make synth` of a top stops at the netlist, and the flow's database step after it has not been tried. |
 | Full-size timing | The reduced build fails setup by 716.6 ps on its netlist without wires (`make sta DESIGN=spt_top_reduced`), in the write decode of the vector queue's side data in `spt_rstore`, where one inverter drives 75 loads without a buffer. The netlist before the last register-count and front-end changes met setup with +101.7 ps. No fix was made in the RTL (a registered per-tenant write enable of `side_q` would shorten the decode), and the layout of `spt_rstore`, whose repair would buffer that net, did not finish. The array build has no netlist, so it is not timed, and `spt_qrd` and `spt_rot` have no timing figure. The reduced build meets hold on that netlist. Its timing links the sixteen engines as liberty models checked against the flat engine netlist at its ports; the flat stitched analysis (`STA_ENGINE=netlist`) was not run because it needs about 16 GB. Fast-corner setup is not reported. |
