@@ -495,5 +495,5 @@ runner reads. Targets missed and checks not run are listed here.
 | Full-size timing | The reduced build fails setup by 716.6 ps on its netlist without wires (`make sta DESIGN=spt_top_reduced`), in the write decode of the vector queue's side data in `spt_rstore`, where one inverter drives 75 loads without a buffer. The netlist before the last register-count and front-end changes met setup with +101.7 ps. No fix was made in the RTL (a registered per-tenant write enable of `side_q` would shorten the decode), and the layout of `spt_rstore`, whose repair would buffer that net, did not finish. The array build has no netlist, so it is not timed, and `spt_qrd` and `spt_rot` have no timing figure. The reduced build meets hold on that netlist. Its timing links the sixteen engines as liberty models checked against the flat engine netlist at its ports; the flat stitched analysis (`STA_ENGINE=netlist`) was not run because it needs about 16 GB. Fast-corner setup is not reported. |
 | Netlist simulation | One top-level test passes on the synthesized reduced build at one engine (see Netlist simulation), not at full size. Its divergence from X was X pessimism of the gate models, and two engine changes made for netlist simulation remove it, so the replay from X passes on the engine netlist of the current RTL. `make netsim` still starts the replay from 0 and has not been run on that netlist, and the replay from X was run by hand against the recording of the RTL before those changes, which give the same ports. A later synthesis can form other cells that the models cannot resolve. `make netsim-synth` must be repeated whenever the reduced build's RTL changes. |
 | Coverage | Only line and branch-arm coverage is collected, not toggle or expression coverage. The four-beat output element, the full output FIFO, a tenant's eight R slots in use and its 256 reorder entries in use are test-plan cover points (`c_output_four_beats`, `c_output_fifo_full`, `c_r_slots_full`, `c_reorder_full`) and were hit in the last `.ci/run`. |
-| Verification gaps | Found while writing and running the tests, and not closed: the harness accepts `llr_tenant_ready` high in the cycle before or the cycle of a pick, where the rule needs the cycle before (the assertion `a_select_ready` checks the RTL exactly); the isolation runs release the hog's stall just before its reset write, so a few hog elements leave before the reset. Overlapping AXI4-Lite accesses, counters read during a tenant reset, the ready bits from the first cycle of a reset and same-cycle collisions are tested (`top_axil_overlap`, `top_reset_counters`, `top_collisions` and their reduced counterparts). |
+| Verification gaps | Found while writing and running the tests, and not closed: the harness accepts `llr_tenant_ready` high in the cycle before or the cycle of a pick, where the rule needs the cycle before (the assertion `a_select_ready` checks the RTL exactly); the isolation runs release the hog's stall just before its reset write, so a few hog elements leave before the reset. No test fills the antenna ingress's table of eight channel counts for jobs that the channel stream closed first, whose bound of five entries in use rests on reasoning and on an assertion of `spt_ingress_ant_checker`. Overlapping AXI4-Lite accesses, counters read during a tenant reset, the ready bits from the first cycle of a reset and same-cycle collisions are tested (`top_axil_overlap`, `top_reset_counters`, `top_collisions` and their reduced counterparts). |
 | Share after a reconfiguration | `top_tenant_reconfig` and `top_reduced_tenant_reconfig` pass at 0.953 and 0.958 of the weighted share in the last `.ci/run`, but the margin depends on the seed. The same run of the array build with `--seed=3` gave 0.945 in the window from cycle 23,117, and seeds 1 and 2 gave 0.956 to 0.961 in both builds, on the RTL before the egress read pipeline was changed. The enabled quotas add up to 160 contexts, and the reconfigured tenant (weight 3 of 6, quota 64) holds its whole quota at most refills, so a refill caps its saved credit and its contexts rather than its weight limit its share. |
