@@ -344,13 +344,16 @@ netsim-record:
 	@grep -q '^PASS' $(NETSIM)/record.log || { echo "netsim: the RTL run did not pass"; exit 1; }
 
 # the recorded inputs on the netlist in Icarus, every output and every model beat compared
-# flops and macro words start at 0 here, because the RTL run starts from random values, not X
+# flops and macro words start at X; NETSIM_START=zero starts them at 0, to tell X pessimism of the
+# cell models from a real dependence on an unwritten value
+NETSIM_START ?= x
+NETSIM_REPLAY_CELLS = $(if $(filter zero,$(NETSIM_START)),$(addprefix $(NETSIM_CELLS)/,$(notdir $(CELL_MODELS))),$(CELL_MODELS))
 netsim-replay: netsim-macros netsim-record
 	rm -rf $(NETSIM)/replay.vvp $(NETSIM)/replay.log $(NETSIM_CELLS)
-	python3 dv/netlist/zero_init.py --out $(NETSIM_CELLS) $(CELL_MODELS)
-	iverilog -g2012 -DSPT_NETSIM_ZERO_INIT -o $(NETSIM)/replay.vvp -s tb_netlist_replay rtl/spt_pkg.sv \
-	  dv/netlist/tb_netlist_replay.sv $(NETSIM_NETLISTS) $(addprefix $(NETSIM_CELLS)/,$(notdir $(CELL_MODELS))) \
-	  $(MACRO_MODELS) 2>&1 | grep -v 'sorry: ifnone' || true
+	$(if $(filter zero,$(NETSIM_START)),python3 dv/netlist/zero_init.py --out $(NETSIM_CELLS) $(CELL_MODELS))
+	iverilog -g2012 $(if $(filter zero,$(NETSIM_START)),-DSPT_NETSIM_ZERO_INIT) -o $(NETSIM)/replay.vvp \
+	  -s tb_netlist_replay rtl/spt_pkg.sv dv/netlist/tb_netlist_replay.sv $(NETSIM_NETLISTS) \
+	  $(NETSIM_REPLAY_CELLS) $(MACRO_MODELS) 2>&1 | grep -v 'sorry: ifnone' || true
 	@test -f $(NETSIM)/replay.vvp || { echo "netsim: Icarus build failed"; exit 1; }
 	vvp -n $(NETSIM)/replay.vvp +cycles=$(NETSIM_RECORD).cycles +beats=$(NETSIM_RECORD).beats \
 	  | tee $(NETSIM)/replay.log
