@@ -173,9 +173,25 @@ layer 1 follows, and so on. Bit labels are those of the QAM mappings in 3GPP TS 
 
 The block chooses an element of tenant t only in a cycle in which ``llr_tenant_ready[t]`` is high.
 The element starts in the next cycle, with its first beat on the port, and the whole element is then
-sent without interleaving another. TREADY stalls the stream as a whole.
-Within a tenant, elements leave in job order and element order. Between tenants the order is free;
-the block picks round-robin among tenants whose next element is complete and whose ready bit is high.
+sent without interleaving another. TREADY stalls the stream as a whole. Within a tenant, elements
+leave in job order and element order.
+
+Between tenants the block chooses round-robin among candidates. Tenant t is a candidate in cycle n
+when all of the following hold:
+
+- ``llr_tenant_ready[t]`` is high in cycle n and the tenant is not in reset.
+- The last result beat of the tenant's next element was taken by the egress in cycle n-6 or
+  earlier. A result beat is taken in the cycle in which its engine offers it and the egress grants
+  it (``eng_egr_res_valid`` and ``egr_eng_res_ready`` of that engine both high).
+- The tenant's previous element was chosen in cycle n-5 or earlier, or in cycle n-6 or earlier if
+  it had four beats.
+
+The output is free for a new element in a cycle in which TVALID is low, or in which the beat on the
+port is the last beat of its element and TREADY is high. In every cycle in which the output is free
+and at least one tenant is a candidate, the block chooses the first candidate after the tenant it
+chose last, in the order 0, 1, 2, 3, 0. It chooses in no other cycle. After a reset of the block the
+search starts at tenant 1, and a tenant reset does not change the order. The traffic of the other
+tenants and TREADY have no effect on whether a tenant is a candidate.
 
 Register map
 ------------
