@@ -198,6 +198,78 @@ module spt_egress_fv
     end
   end
 
+  // Pick rule of the output stream. Ages count up to the delays of the rule and then hold.
+  localparam int unsigned DoneDelay = 6;
+  localparam int unsigned PickDelay = 5;
+  localparam int unsigned PickDelayLong = 6;
+
+  logic [1:0][Entries-1:0]      rule_done_q;
+  logic [1:0][Entries-1:0][2:0] rule_done_age_q;
+  logic [1:0][Entries-1:0]      rule_long_q;
+  logic [1:0][ IndexW-1:0]      rule_head_q;
+  logic [1:0][        2:0]      rule_pick_age_q;
+  logic [1:0]                   rule_pick_long_q;
+  logic                         rule_last_q;
+  logic [1:0]                   rule_candidate;
+  logic                         rule_pick;
+  logic                         rule_sel;
+  logic                         rule_pick_q;
+  logic                         rule_sel_q;
+  logic                         out_shown_q;
+  logic                         out_start;
+
+  always_comb begin
+    for (int unsigned t = 0; t < 2; t++) begin
+      rule_candidate[t] = llr_tenant_ready[t] && rule_done_q[t][rule_head_q[t]] &&
+          32'(rule_done_age_q[t][rule_head_q[t]]) >= DoneDelay &&
+          32'(rule_pick_age_q[t]) >= (rule_pick_long_q[t] ? PickDelayLong : PickDelay);
+    end
+    rule_pick = (!tvalid || (tlast && tready)) && |rule_candidate;
+    rule_sel  = rule_candidate[!rule_last_q] ? !rule_last_q : rule_last_q;
+    out_start = tvalid && !inside_q && !out_shown_q;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rule_done_q      <= '0;
+      rule_head_q      <= '0;
+      rule_pick_age_q  <= 3'(PickDelayLong);
+      rule_pick_long_q <= '0;
+      rule_last_q      <= 1'b0;
+      rule_pick_q      <= 1'b0;
+      rule_sel_q       <= 1'b0;
+      out_shown_q      <= 1'b0;
+    end else begin
+      rule_pick_q <= rule_pick;
+      rule_sel_q  <= rule_sel;
+      out_shown_q <= tvalid && !tready;
+      for (int unsigned t = 0; t < 2; t++) begin
+        if (32'(rule_pick_age_q[t]) < PickDelayLong) begin
+          rule_pick_age_q[t] <= rule_pick_age_q[t] + 1'b1;
+        end
+        for (int unsigned i = 0; i < Entries; i++) begin
+          if (32'(rule_done_age_q[t][i]) < DoneDelay) begin
+            rule_done_age_q[t][i] <= rule_done_age_q[t][i] + 1'b1;
+          end
+        end
+      end
+      for (int unsigned e = 0; e < Engines; e++) begin
+        if (res_valid[e] && res_ready[e] && res[e].last) begin
+          rule_done_q[res[e].tenant[0]][res[e].rob[IndexW-1:0]] <= 1'b1;
+          rule_done_age_q[res[e].tenant[0]][res[e].rob[IndexW-1:0]] <= 3'd1;
+          rule_long_q[res[e].tenant[0]][res[e].rob[IndexW-1:0]] <= res[e].beat == 2'd3;
+        end
+      end
+      if (rule_pick) begin
+        rule_done_q[rule_sel][rule_head_q[rule_sel]] <= 1'b0;
+        rule_head_q[rule_sel] <= rule_head_q[rule_sel] + 1'b1;
+        rule_pick_age_q[rule_sel] <= 3'd1;
+        rule_pick_long_q[rule_sel] <= rule_long_q[rule_sel][rule_head_q[rule_sel]];
+        rule_last_q <= rule_sel;
+      end
+    end
+  end
+
   logic     [1:0] expect_beats;
   spt_tag_t       expect_seq;
   assign expect_seq   = expect_q[tdest[0]];
@@ -215,11 +287,14 @@ module spt_egress_fv
       assert (!tvalid || inside_q || delivered_q[tdest[0]][expect_seq[IndexW-1:0]]);
       assert (used_q[0] <= 3'(Entries) && used_q[1] <= 3'(Entries));
       assert (3'(alloc_q[0] - expect_q[0]) <= 3'(Entries) && 3'(alloc_q[1] - expect_q[1]) <= 3'(Entries));
+      // pick rule: the first candidate after the tenant picked last starts, and nothing else
+      assert (out_start == rule_pick_q && (!out_start || tdest[0] == rule_sel_q));
       // nothing lost: a completed oldest element leaves within a bounded number of ready cycles
       assert (wait_q[0] < 8'(ProgressBound) && wait_q[1] < 8'(ProgressBound));
       // reachability: a reordered pair leaves in order, and both tenants send
       cover (tvalid && tready && tlast && tdest == 2'd0 && expect_q[0] == 8'd0 && delivered_q[0][1]);
       cover (tvalid && tready && tlast && tdest == 2'd1 && expect_q[0] == 8'd1);
+      cover (rule_pick && rule_candidate == 2'b11);
     end
   end
 

@@ -32,11 +32,21 @@ module spt_egress_rob_fv
   seq_t [           1:0]              oldest_q;
   logic [           1:0][Entries-1:0] done_q;
   logic [           1:0][     SeqW:0] used;
+  logic [           1:0][Entries-1:0] pending_clear;
 
   always_ff @(posedge clk) begin
     init_q <= 1'b0;
   end
   assign rst_n = !init_q;
+
+  always_comb begin
+    for (int unsigned t = 0; t < 2; t++) begin
+      pending_clear[t] = '0;
+      if (dut.clear_q && dut.clear_tenant_q == spt_tenant_t'(t)) begin
+        pending_clear[t][dut.clear_index_q] = 1'b1;
+      end
+    end
+  end
 
   always_comb begin
     flush_in = {2'b00, flush};
@@ -105,8 +115,9 @@ module spt_egress_rob_fv
         // in order: the head is the oldest element, and it is offered only once complete
         assert (head[t] == oldest_q[t][IndexW-1:0]);
         assert (head_done[t] == (used[t] != '0 && done_q[t][oldest_q[t][IndexW-1:0]]));
-        // once each: a flag is set only by its own completion and cleared by its retirement
-        assert (dut.complete_q[t] == done_q[t]);
+        // once each: a flag is set only by its own completion and cleared in the cycle after its
+        // retirement
+        assert (dut.complete_q[t] == (done_q[t] | pending_clear[t]));
         assert (used[t] <= (SeqW + 1)'(Entries));
         for (int unsigned i = 0; i < Entries; i++) begin
           assert (!done_q[t][i] || age(oldest_q[t], IndexW'(i)) < used[t]);

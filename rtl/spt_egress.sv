@@ -37,15 +37,14 @@ module spt_egress
 );
 
   localparam int unsigned IndexW = $clog2(RobEntries);
-  localparam int unsigned ElemAddrW = TenantW + IndexW;
-  localparam int unsigned BeatAddrW = ElemAddrW + BeatW;
   localparam int unsigned GroupAddrW = IndexW + BeatW;
 
   logic                                              grant_valid;
   spt_tenant_t                                       grant_tenant;
   logic                                              wr_valid;
   spt_result_beat_t                                  wr_beat;
-  logic                                              wr_live;
+  logic                                              wr_live_q;
+  logic             [NumTenants-1:0]                 flush_q;
   logic             [    IndexW-1:0]                 wr_index;
   egr_meta_t                                         wr_meta;
 
@@ -54,23 +53,20 @@ module spt_egress
   logic                                              retire;
   spt_tenant_t                                       retire_tenant;
 
-  logic                                              data_rd_en;
-  logic             [ BeatAddrW-1:0]                 data_rd_addr;
-  spt_tenant_t                                       data_rd_group;
-  logic             [  LlrDataW-1:0]                 data_rd_data;
-  logic                                              meta_rd_en;
-  logic             [ ElemAddrW-1:0]                 meta_rd_addr;
-  egr_meta_t                                         meta_rd_data;
+  logic             [NumTenants-1:0]                 data_rd_en;
+  logic             [NumTenants-1:0][GroupAddrW-1:0] data_rd_addr;
+  logic             [NumTenants-1:0][  LlrDataW-1:0] data_rd_data;
+  logic             [NumTenants-1:0]                 meta_rd_en;
+  logic             [NumTenants-1:0][    IndexW-1:0] meta_rd_addr;
+  egr_meta_t        [NumTenants-1:0]                 meta_rd_data;
 
   // registered read requests
   logic             [NumTenants-1:0]                 data_ren_b;
   logic             [NumTenants-1:0][GroupAddrW-1:0] data_raddr_b;
+  logic             [NumTenants-1:0]                 meta_ren_b;
+  logic             [NumTenants-1:0][    IndexW-1:0] meta_raddr_b;
   logic             [NumTenants-1:0]                 data_wen;
-  logic             [NumTenants-1:0][  LlrDataW-1:0] data_group_rdata;
-  spt_tenant_t                                       data_rd_group_b;
-  spt_tenant_t                                       data_rd_group_c;
-  logic                                              meta_ren_b;
-  logic             [ ElemAddrW-1:0]                 meta_raddr_b;
+  logic             [NumTenants-1:0]                 meta_wen;
 
   logic                                              sent_valid;
   spt_tenant_t                                       sent_tenant;
@@ -94,8 +90,19 @@ module spt_egress
       .beat_o        (wr_beat)
   );
 
-  // reorder buffer writes, none for a tenant in reset
-  assign wr_live  = wr_valid && !cfg_i.tenant_flush[wr_beat.tenant];
+  // Beats are dropped for a tenant in reset when they are granted, and the flush that clears the
+  // done flags is registered. The write decodes of the reorder RAMs and of the done flags then start
+  // at flops and not at the ports.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_live_q <= 1'b0;
+      flush_q   <= '0;
+    end else begin
+      wr_live_q <= grant_valid && !cfg_i.tenant_flush[grant_tenant];
+      flush_q   <= cfg_i.tenant_flush;
+    end
+  end
+
   assign wr_index = wr_beat.rob[IndexW-1:0];
 
   always_comb begin
@@ -106,24 +113,32 @@ module spt_egress
     wr_meta.exhausted   = wr_beat.exhausted;
   end
 
-  // The read request is registered once per tenant group of 16 data macros and once for the meta
-  // macros, so that the egress read selection ends at flops. The group copies carry keep so that
-  // synthesis does not merge them. Read data returns two cycles after the request.
+  // Every tenant has its own data and meta RAMs, each with its own registered read request, so that
+  // the read selection ends at flops and the read-ahead of one tenant never waits for another. The
+  // group copies carry keep so that synthesis does not merge them. Read data returns two cycles
+  // after the request.
   for (genvar group = 0; group < NumTenants; group++) begin : gen_data_group
     (* keep *)
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         data_ren_b[group]   <= 1'b0;
         data_raddr_b[group] <= '0;
+        meta_ren_b[group]   <= 1'b0;
+        meta_raddr_b[group] <= '0;
       end else begin
-        data_ren_b[group] <= data_rd_en && data_rd_group == spt_tenant_t'(group);
-        if (data_rd_en && data_rd_group == spt_tenant_t'(group)) begin
-          data_raddr_b[group] <= data_rd_addr[GroupAddrW-1:0];
+        data_ren_b[group] <= data_rd_en[group];
+        meta_ren_b[group] <= meta_rd_en[group];
+        if (data_rd_en[group]) begin
+          data_raddr_b[group] <= data_rd_addr[group];
+        end
+        if (meta_rd_en[group]) begin
+          meta_raddr_b[group] <= meta_rd_addr[group];
         end
       end
     end
 
-    assign data_wen[group] = wr_live && wr_beat.tenant == spt_tenant_t'(group);
+    assign data_wen[group] = wr_valid && wr_live_q && wr_beat.tenant == spt_tenant_t'(group);
+    assign meta_wen[group] = data_wen[group] && wr_beat.last;
 
     spt_ram_1r1w #(
         .Depth(RobEntries * RobBeats),
@@ -135,45 +150,22 @@ module spt_egress
         .wdata_i(wr_beat.data),
         .ren_i  (data_ren_b[group]),
         .raddr_i(data_raddr_b[group]),
-        .rdata_o(data_group_rdata[group])
+        .rdata_o(data_rd_data[group])
+    );
+
+    spt_ram_1r1w #(
+        .Depth(RobEntries),
+        .Width($bits(egr_meta_t))
+    ) u_meta_ram (
+        .clk    (clk),
+        .wen_i  (meta_wen[group]),
+        .waddr_i(wr_index),
+        .wdata_i(wr_meta),
+        .ren_i  (meta_ren_b[group]),
+        .raddr_i(meta_raddr_b[group]),
+        .rdata_o(meta_rd_data[group])
     );
   end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      data_rd_group_b <= '0;
-      data_rd_group_c <= '0;
-      meta_ren_b      <= 1'b0;
-      meta_raddr_b    <= '0;
-    end else begin
-      if (data_rd_en) begin
-        data_rd_group_b <= data_rd_group;
-      end
-      if (|data_ren_b) begin
-        data_rd_group_c <= data_rd_group_b;
-      end
-      meta_ren_b <= meta_rd_en;
-      if (meta_rd_en) begin
-        meta_raddr_b <= meta_rd_addr;
-      end
-    end
-  end
-
-  assign data_rd_group = data_rd_addr[BeatAddrW-1-:TenantW];
-  assign data_rd_data  = data_group_rdata[data_rd_group_c];
-
-  spt_ram_1r1w #(
-      .Depth(NumTenants * RobEntries),
-      .Width($bits(egr_meta_t))
-  ) u_meta_ram (
-      .clk    (clk),
-      .wen_i  (wr_live && wr_beat.last),
-      .waddr_i({wr_beat.tenant, wr_index}),
-      .wdata_i(wr_meta),
-      .ren_i  (meta_ren_b),
-      .raddr_i(meta_raddr_b),
-      .rdata_o(meta_rd_data)
-  );
 
   // completion flags and heads
   spt_egress_rob #(
@@ -182,8 +174,8 @@ module spt_egress
   ) u_rob (
       .clk            (clk),
       .rst_n          (rst_n),
-      .flush_i        (cfg_i.tenant_flush),
-      .set_i          (wr_live && wr_beat.last),
+      .flush_i        (flush_q),
+      .set_i          (wr_valid && wr_live_q && wr_beat.last),
       .set_tenant_i   (wr_beat.tenant),
       .set_index_i    (wr_index),
       .retire_i       (retire),

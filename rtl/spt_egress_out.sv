@@ -2,8 +2,7 @@ module spt_egress_out
   import spt_pkg::*;
   import spt_egress_pkg::*;
 #(
-    parameter int unsigned IndexW = RobW,
-    parameter int unsigned AddrW  = TenantW + IndexW + BeatW
+    parameter int unsigned IndexW = RobW
 ) (
     input logic                  clk,
     input logic                  rst_n,
@@ -14,12 +13,12 @@ module spt_egress_out
     output logic                                     retire_o,
     output spt_tenant_t                              retire_tenant_o,
 
-    output logic                           data_rd_en_o,
-    output logic      [         AddrW-1:0] data_rd_addr_o,
-    input  logic      [      LlrDataW-1:0] data_rd_data_i,
-    output logic                           meta_rd_en_o,
-    output logic      [TenantW+IndexW-1:0] meta_rd_addr_o,
-    input  egr_meta_t                      meta_rd_data_i,
+    output logic      [NumTenants-1:0]                   data_rd_en_o,
+    output logic      [NumTenants-1:0][IndexW+BeatW-1:0] data_rd_addr_o,
+    input  logic      [NumTenants-1:0][    LlrDataW-1:0] data_rd_data_i,
+    output logic      [NumTenants-1:0]                   meta_rd_en_o,
+    output logic      [NumTenants-1:0][      IndexW-1:0] meta_rd_addr_o,
+    input  egr_meta_t [NumTenants-1:0]                   meta_rd_data_i,
 
     output logic [  LlrDataW-1:0] m_axis_llr_tdata_o,
     output logic [  LlrKeepW-1:0] m_axis_llr_tkeep_o,
@@ -61,25 +60,26 @@ module spt_egress_out
     keep_mask = LlrKeepW'((17'd1 << bytes) - 17'd1);
   endfunction
 
-  // The first two beats of every complete head are read ahead. A read returns two cycles after its
-  // request because the request is registered next to the macros, so the second beat could not
-  // follow the first one back to back if it were read only once the element is chosen.
+  // The first two beats of every complete head are read ahead into registers of its tenant, through
+  // the tenant's own data and meta read ports, so that a head becomes a candidate at a fixed time
+  // whatever the other tenants do. The stream reads of beats 2 and 3 use the port of the tenant on
+  // the output and delay only that tenant's next read-ahead.
   pf_state_e   [  NumTenants-1:0]                                  pf_state_q;
   logic        [  NumTenants-1:0][PrefetchBeats-1:0][LlrDataW-1:0] pf_data_q;
   egr_meta_t   [  NumTenants-1:0]                                  pf_meta_q;
-  spt_tenant_t                                                     pf_last_q;
-  logic        [  NumTenants-1:0]                                  pf_request;
-  spt_tenant_t                                                     pf_pick;
-  logic                                                            pf_second;
-  logic                                                            pf_read;
+  logic        [  NumTenants-1:0]                                  pf_read;
+  logic        [  NumTenants-1:0]                                  pf_rd_b;
+  logic        [  NumTenants-1:0]                                  pf_rd_second_b;
+  logic        [  NumTenants-1:0]                                  pf_rd_c;
+  logic        [  NumTenants-1:0]                                  pf_rd_second_c;
 
   // element on the output
   spt_tenant_t                                                     cur_tenant_q;
   logic        [      IndexW-1:0]                                  cur_index_q;
   egr_meta_t                                                       cur_meta_q;
-  logic        [       BeatW-1:0]                                  reads_left_q;
-  logic        [       BeatW-1:0]                                  next_beat_q;
+  logic        [    LlrDataW-1:0]                                  second_q;
   logic                                                            second_held_q;
+  logic        [       BeatW-1:0]                                  reads_left_q;
   spt_tenant_t                                                     sel_last_q;
   logic        [  NumTenants-1:0]                                  candidate;
   spt_tenant_t                                                     sel;
@@ -87,20 +87,15 @@ module spt_egress_out
   logic                                                            pending;
   logic                                                            out_load;
 
-  // stream reads of beats 2 and 3
+  // stream reads of beats 2 and 3, request registered (b) and data returned (c)
   logic                                                            first_read;
   logic                                                            next_read;
-
-  // reads in flight, request registered (b) and data returned (c)
-  logic                                                            rd_valid_b;
-  logic                                                            rd_stream_b;
-  spt_tenant_t                                                     rd_tenant_b;
-  logic        [       BeatW-1:0]                                  rd_beat_b;
-  logic                                                            rd_valid_c;
-  logic                                                            rd_stream_c;
-  spt_tenant_t                                                     rd_tenant_c;
-  logic        [       BeatW-1:0]                                  rd_beat_c;
-  logic                                                            stream_valid;
+  logic        [  NumTenants-1:0]                                  stream_port;
+  logic                                                            stream_b;
+  logic        [       BeatW-1:0]                                  stream_beat_b;
+  logic                                                            stream_c;
+  logic        [       BeatW-1:0]                                  stream_beat_c;
+  egr_beat_t                                                       stream_beat;
 
   // beat fifo behind the output register
   egr_beat_t   [OutFifoDepth-1:0]                                  fifo_q;
@@ -109,7 +104,6 @@ module spt_egress_out
   logic        [  FifoCountW-1:0]                                  fifo_count_q;
   logic                                                            fifo_push;
   logic                                                            fifo_pop;
-  egr_beat_t                                                       stream_beat;
   logic                                                            stream_take;
   logic                                                            second_take;
 
@@ -128,100 +122,97 @@ module spt_egress_out
   spt_tag_t                                                        event_tag_q;
   logic                                                            event_exhausted_q;
 
-  // next element, round robin among complete heads with a ready consumer
+  // next element, round robin among full read-ahead registers with a ready consumer
   always_comb begin
     out_load = !out_valid_q || m_axis_llr_tready_i;
-    stream_valid = rd_valid_c && rd_stream_c;
-    pending = reads_left_q != '0 || second_held_q || (rd_valid_b && rd_stream_b) || stream_valid ||
-        fifo_count_q != '0;
+    pending  = reads_left_q != '0 || second_held_q || stream_b || stream_c || fifo_count_q != '0;
     for (int unsigned t = 0; t < NumTenants; t++) begin
       candidate[t] = pf_state_q[t] == PfFull && llr_tenant_ready_i[t] && !flush_i[t];
-      // the second beat of a new head waits until the held second beat of its tenant has left
-      pf_request[t] = !flush_i[t] && ((pf_state_q[t] == PfEmpty && head_done_i[t]) ||
-          (pf_state_q[t] == PfSecond && !(second_held_q && cur_tenant_q == spt_tenant_t'(t))));
     end
-    sel     = round_robin(candidate, sel_last_q);
-    select  = out_load && !pending && |candidate;
-    pf_pick = round_robin(pf_request, pf_last_q);
-  end
-
-  // read port, element beats first
-  always_comb begin
-    first_read = select && pf_meta_q[sel].last_beat > BeatW'(PrefetchBeats - 1);
-    next_read = reads_left_q != '0;
-    pf_read = !first_read && !next_read && |pf_request;
-    pf_second = pf_state_q[pf_pick] == PfSecond;
-    data_rd_en_o = first_read || next_read || pf_read;
-    meta_rd_en_o = pf_read && !pf_second;
-    meta_rd_addr_o = {pf_pick, head_i[pf_pick]};
-    if (first_read) begin
-      data_rd_addr_o = {sel, head_i[sel], BeatW'(PrefetchBeats)};
-    end else if (next_read) begin
-      data_rd_addr_o = {cur_tenant_q, cur_index_q, next_beat_q};
-    end else begin
-      data_rd_addr_o = {pf_pick, head_i[pf_pick], BeatW'(pf_second)};
-    end
+    sel    = round_robin(candidate, sel_last_q);
+    select = out_load && !pending && |candidate;
   end
 
   assign retire_o        = select;
   assign retire_tenant_o = sel;
 
-  // read tags
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rd_valid_b  <= 1'b0;
-      rd_stream_b <= 1'b0;
-      rd_tenant_b <= '0;
-      rd_beat_b   <= '0;
-      rd_valid_c  <= 1'b0;
-      rd_stream_c <= 1'b0;
-      rd_tenant_c <= '0;
-      rd_beat_c   <= '0;
-    end else begin
-      rd_valid_b <= data_rd_en_o;
-      rd_valid_c <= rd_valid_b;
-      if (data_rd_en_o) begin
-        rd_stream_b <= first_read || next_read;
-        rd_tenant_b <= data_rd_addr_o[AddrW-1-:TenantW];
-        rd_beat_b   <= data_rd_addr_o[BeatW-1:0];
-      end
-      if (rd_valid_b) begin
-        rd_stream_c <= rd_stream_b;
-        rd_tenant_c <= rd_tenant_b;
-        rd_beat_c   <= rd_beat_b;
+  // read ports, stream beats ahead of the read-ahead
+  always_comb begin
+    first_read = select && pf_meta_q[sel].last_beat > BeatW'(PrefetchBeats - 1);
+    next_read  = reads_left_q != '0;
+    for (int unsigned t = 0; t < NumTenants; t++) begin
+      stream_port[t] = (first_read && sel == spt_tenant_t'(t)) ||
+          (next_read && cur_tenant_q == spt_tenant_t'(t));
+      pf_read[t] = !flush_i[t] && !stream_port[t] &&
+          ((pf_state_q[t] == PfEmpty && head_done_i[t]) || pf_state_q[t] == PfSecond);
+      data_rd_en_o[t] = stream_port[t] || pf_read[t];
+      meta_rd_en_o[t] = pf_read[t] && pf_state_q[t] == PfEmpty;
+      meta_rd_addr_o[t] = head_i[t];
+      if (first_read && sel == spt_tenant_t'(t)) begin
+        data_rd_addr_o[t] = {head_i[t], BeatW'(PrefetchBeats)};
+      end else if (next_read && cur_tenant_q == spt_tenant_t'(t)) begin
+        data_rd_addr_o[t] = {cur_index_q, BeatW'(PrefetchBeats + 1)};
+      end else begin
+        data_rd_addr_o[t] = {head_i[t], BeatW'(pf_state_q[t] == PfSecond)};
       end
     end
   end
 
-  // prefetch state
+  // read tags
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pf_rd_b        <= '0;
+      pf_rd_second_b <= '0;
+      pf_rd_c        <= '0;
+      pf_rd_second_c <= '0;
+      stream_b       <= 1'b0;
+      stream_beat_b  <= '0;
+      stream_c       <= 1'b0;
+      stream_beat_c  <= '0;
+    end else begin
+      pf_rd_b        <= pf_read;
+      pf_rd_c        <= pf_rd_b;
+      pf_rd_second_c <= pf_rd_second_b;
+      for (int unsigned t = 0; t < NumTenants; t++) begin
+        pf_rd_second_b[t] <= pf_state_q[t] == PfSecond;
+      end
+      stream_b <= first_read || next_read;
+      stream_c <= stream_b;
+      if (first_read || next_read) begin
+        stream_beat_b <= first_read ? BeatW'(PrefetchBeats) : BeatW'(PrefetchBeats + 1);
+      end
+      if (stream_b) begin
+        stream_beat_c <= stream_beat_b;
+      end
+    end
+  end
+
+  // read-ahead state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pf_state_q <= {NumTenants{PfEmpty}};
-      pf_last_q  <= '0;
     end else begin
-      if (pf_read) begin
-        pf_last_q <= pf_pick;
-      end
       for (int unsigned t = 0; t < NumTenants; t++) begin
         if (flush_i[t]) begin
           pf_state_q[t] <= PfEmpty;
         end else if (select && sel == spt_tenant_t'(t)) begin
           pf_state_q[t] <= PfEmpty;
-        end else if (pf_read && pf_pick == spt_tenant_t'(t)) begin
-          pf_state_q[t] <= pf_second ? PfWait : PfSecond;
-        end else if (rd_valid_c && !rd_stream_c && rd_tenant_c == spt_tenant_t'(t) &&
-                     rd_beat_c == BeatW'(PrefetchBeats - 1) && pf_state_q[t] == PfWait) begin
+        end else if (pf_read[t]) begin
+          pf_state_q[t] <= pf_state_q[t] == PfSecond ? PfWait : PfSecond;
+        end else if (pf_rd_c[t] && pf_rd_second_c[t] && pf_state_q[t] == PfWait) begin
           pf_state_q[t] <= PfFull;
         end
       end
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (rd_valid_c && !rd_stream_c) begin
-      pf_data_q[rd_tenant_c][rd_beat_c[0]] <= data_rd_data_i;
-      if (rd_beat_c == '0) begin
-        pf_meta_q[rd_tenant_c] <= meta_rd_data_i;
+  for (genvar t = 0; t < NumTenants; t++) begin : gen_prefetch
+    always_ff @(posedge clk) begin
+      if (pf_rd_c[t]) begin
+        pf_data_q[t][pf_rd_second_c[t]] <= data_rd_data_i[t];
+      end
+      if (pf_rd_c[t] && !pf_rd_second_c[t]) begin
+        pf_meta_q[t] <= meta_rd_data_i[t];
       end
     end
   end
@@ -231,18 +222,15 @@ module spt_egress_out
     if (!rst_n) begin
       sel_last_q    <= '0;
       reads_left_q  <= '0;
-      next_beat_q   <= '0;
       second_held_q <= 1'b0;
     end else begin
       if (select) begin
         sel_last_q    <= sel;
         reads_left_q  <= first_read ? pf_meta_q[sel].last_beat - BeatW'(PrefetchBeats) : '0;
-        next_beat_q   <= BeatW'(PrefetchBeats + 1);
         second_held_q <= pf_meta_q[sel].last_beat != '0;
       end else begin
         if (next_read) begin
           reads_left_q <= reads_left_q - 1'b1;
-          next_beat_q  <= next_beat_q + 1'b1;
         end
         if (second_take) begin
           second_held_q <= 1'b0;
@@ -251,20 +239,23 @@ module spt_egress_out
     end
   end
 
+  // the second beat is copied out so the tenant's next head can be read ahead at once
   always_ff @(posedge clk) begin
     if (select) begin
       cur_tenant_q <= sel;
       cur_index_q  <= head_i[sel];
       cur_meta_q   <= pf_meta_q[sel];
+      second_q     <= pf_data_q[sel][1];
     end
   end
 
-  // beat fifo, which holds at most beats 2 and 3 of the element on the output
-  assign stream_beat = {rd_beat_c, data_rd_data_i};
+  // Every stream beat is written into the fifo, and one that goes straight to the output register
+  // is popped in the same cycle. The fifo write then depends on flops only.
+  assign stream_beat = {stream_beat_c, data_rd_data_i[cur_tenant_q]};
   assign stream_take = out_load && !select;
   assign second_take = stream_take && second_held_q;
-  assign fifo_pop    = stream_take && !second_held_q && fifo_count_q != '0;
-  assign fifo_push   = stream_valid && !(stream_take && !second_held_q && fifo_count_q == '0);
+  assign fifo_push   = stream_c;
+  assign fifo_pop    = stream_take && !second_held_q && (fifo_count_q != '0 || stream_c);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -293,7 +284,7 @@ module spt_egress_out
     if (!rst_n) begin
       out_valid_q <= 1'b0;
     end else if (out_load) begin
-      out_valid_q <= select || second_held_q || fifo_count_q != '0 || stream_valid;
+      out_valid_q <= select || second_held_q || fifo_count_q != '0 || stream_c;
     end
   end
 
@@ -305,10 +296,10 @@ module spt_egress_out
         out_user_q <= {pf_meta_q[sel].exhausted, pf_meta_q[sel].last_of_job, pf_meta_q[sel].tag};
         out_last_q <= pf_meta_q[sel].last_beat == '0;
         out_keep_q <= pf_meta_q[sel].last_beat == '0 ? keep_mask(pf_meta_q[sel].bytes) : '1;
-      end else if (second_held_q || fifo_count_q != '0 || stream_valid) begin
+      end else if (second_held_q || fifo_count_q != '0 || stream_c) begin
         egr_beat_t beat;
         if (second_held_q) begin
-          beat = {BeatW'(1), pf_data_q[cur_tenant_q][1]};
+          beat = {BeatW'(1), second_q};
         end else if (fifo_count_q != '0) begin
           beat = fifo_q[fifo_rptr_q];
         end else begin
@@ -358,9 +349,7 @@ module spt_egress_out
   always_comb begin
     for (int unsigned t = 0; t < NumTenants; t++) begin
       busy_o[t] = (out_valid_q && out_dest_q == spt_tenant_t'(t)) ||
-          (pending && cur_tenant_q == spt_tenant_t'(t)) ||
-          (rd_valid_b && !rd_stream_b && rd_tenant_b == spt_tenant_t'(t)) ||
-          (rd_valid_c && !rd_stream_c && rd_tenant_c == spt_tenant_t'(t));
+          (pending && cur_tenant_q == spt_tenant_t'(t)) || pf_rd_b[t] || pf_rd_c[t];
     end
   end
 

@@ -1,7 +1,8 @@
 module spt_egress_checker
   import spt_pkg::*;
 #(
-    parameter int unsigned EngineInputs = NumEngines
+    parameter int unsigned EngineInputs = NumEngines,
+    parameter int unsigned RobEntries   = RobDepth
 ) (
     input logic                                clk,
     input logic                                rst_n,
@@ -107,6 +108,98 @@ module spt_egress_checker
     assert property (flush_done[t] |-> !(tvalid && tdest == spt_tenant_t'(t)));
   end
 
+  // Pick rule of the output stream, from the ports alone. A tenant is a candidate once its next
+  // element's last result beat was taken 6 cycles ago and its previous element was picked 5 cycles
+  // ago (6 after four beats). In a cycle in which the output is free, the first candidate after
+  // the tenant picked last must start in the next cycle, and no element may start otherwise.
+  localparam int unsigned IndexW = $clog2(RobEntries);
+  localparam int unsigned DoneDelay = 6;
+  localparam int unsigned PickDelay = 5;
+  localparam int unsigned PickDelayLong = 6;
+
+  logic        [          31:0]                                rule_cycle_q;
+  logic        [NumTenants-1:0][RobEntries-1:0]                rule_done_q;
+  logic        [NumTenants-1:0][RobEntries-1:0][         31:0] rule_done_at_q;
+  logic        [NumTenants-1:0][RobEntries-1:0]                rule_long_q;
+  logic        [NumTenants-1:0][    IndexW-1:0]                rule_head_q;
+  logic        [NumTenants-1:0]                                rule_picked_q;
+  logic        [NumTenants-1:0][          31:0]                rule_pick_at_q;
+  logic        [NumTenants-1:0]                                rule_pick_long_q;
+  spt_tenant_t                                                 rule_last_q;
+  logic        [NumTenants-1:0]                                rule_candidate;
+  logic                                                        rule_free;
+  logic                                                        rule_pick;
+  spt_tenant_t                                                 rule_sel;
+  logic                                                        rule_pick_q;
+  spt_tenant_t                                                 rule_sel_q;
+
+  function automatic spt_tenant_t rule_next(logic [NumTenants-1:0] request, spt_tenant_t last);
+    rule_next = last;
+    for (int unsigned offset = NumTenants; offset >= 1; offset--) begin
+      if (request[last+spt_tenant_t'(offset)]) begin
+        rule_next = last + spt_tenant_t'(offset);
+      end
+    end
+  endfunction
+
+  always_comb begin
+    rule_free = !tvalid || (tlast && tready);
+    for (int unsigned t = 0; t < NumTenants; t++) begin
+      rule_candidate[t] = llr_tenant_ready[t] && !flush[t] && rule_done_q[t][rule_head_q[t]] &&
+          rule_cycle_q - rule_done_at_q[t][rule_head_q[t]] >= DoneDelay &&
+          (!rule_picked_q[t] || rule_cycle_q - rule_pick_at_q[t] >=
+           (rule_pick_long_q[t] ? PickDelayLong : PickDelay));
+    end
+    rule_pick = rule_free && |rule_candidate;
+    rule_sel  = rule_next(rule_candidate, rule_last_q);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rule_cycle_q     <= '0;
+      rule_done_q      <= '0;
+      rule_head_q      <= '0;
+      rule_picked_q    <= '0;
+      rule_pick_long_q <= '0;
+      rule_last_q      <= '0;
+      rule_pick_q      <= 1'b0;
+      rule_sel_q       <= '0;
+    end else begin
+      rule_cycle_q <= rule_cycle_q + 1'b1;
+      rule_pick_q  <= rule_pick;
+      rule_sel_q   <= rule_sel;
+      for (int unsigned e = 0; e < EngineInputs; e++) begin
+        if (res_valid[e] && res_ready[e] && res[e].last && !flush[res[e].tenant]) begin
+          rule_done_q[res[e].tenant][res[e].rob[IndexW-1:0]] <= 1'b1;
+          rule_done_at_q[res[e].tenant][res[e].rob[IndexW-1:0]] <= rule_cycle_q;
+          rule_long_q[res[e].tenant][res[e].rob[IndexW-1:0]] <= res[e].beat == 2'd3;
+        end
+      end
+      if (rule_pick) begin
+        rule_done_q[rule_sel][rule_head_q[rule_sel]] <= 1'b0;
+        rule_head_q[rule_sel] <= rule_head_q[rule_sel] + 1'b1;
+        rule_picked_q[rule_sel] <= 1'b1;
+        rule_pick_at_q[rule_sel] <= rule_cycle_q;
+        rule_pick_long_q[rule_sel] <= rule_long_q[rule_sel][rule_head_q[rule_sel]];
+        rule_last_q <= rule_sel;
+      end
+      for (int unsigned t = 0; t < NumTenants; t++) begin
+        if (flush[t]) begin
+          rule_done_q[t] <= '0;
+          rule_head_q[t] <= '0;
+        end
+      end
+    end
+  end
+
+  a_pick_rule :
+  assert property (rule_pick_q |-> start && tdest == rule_sel_q);
+  a_pick_none :
+  assert property (!rule_pick_q |-> !start);
+
+  c_pick_contested :
+  cover property (rule_pick && !$onehot(rule_candidate));
+
   c_stall :
   cover property (tvalid && !tready);
   c_long :
@@ -115,7 +208,8 @@ module spt_egress_checker
 endmodule
 
 bind spt_egress spt_egress_checker #(
-    .EngineInputs(EngineInputs)
+    .EngineInputs(EngineInputs),
+    .RobEntries  (RobEntries)
 ) u_spt_egress_checker (
     .clk             (clk),
     .rst_n           (rst_n),

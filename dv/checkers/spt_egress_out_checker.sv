@@ -13,7 +13,9 @@ module spt_egress_out_checker
     input logic                                          pending,
     input logic                                          first_read,
     input logic                                          next_read,
-    input logic                                          pf_read,
+    input logic        [            NumTenants-1:0]      stream_port,
+    input logic        [            NumTenants-1:0]      pf_read,
+    input logic        [            NumTenants-1:0]      data_rd_en,
     input logic        [            NumTenants-1:0][1:0] pf_state,
     input logic                                          fifo_push,
     input logic                                          fifo_pop,
@@ -21,10 +23,8 @@ module spt_egress_out_checker
     input logic        [                 BeatW-1:0]      reads_left,
     input logic                                          second_held,
     input spt_tenant_t                                   cur_tenant,
-    input logic                                          rd_valid_c,
-    input logic                                          rd_stream_c,
-    input spt_tenant_t                                   rd_tenant_c,
-    input logic        [                 BeatW-1:0]      rd_beat_c
+    input logic                                          stream_c,
+    input logic        [                 BeatW-1:0]      stream_beat_c
 );
 
   localparam int unsigned ProgressBound = 48;
@@ -41,9 +41,19 @@ module spt_egress_out_checker
   a_select_full :
   assert property (select |-> pf_state[sel] == 2'd3);
 
-  // one read a cycle
-  a_read_onehot :
-  assert property ($onehot0({first_read, next_read, pf_read}));
+  // one read a cycle on each tenant's port, stream reads on the port of the element on the output
+  a_stream_onehot :
+  assert property ($onehot0({first_read, next_read}));
+  a_stream_port :
+  assert property ($onehot0(stream_port) && (stream_port != '0) == (first_read || next_read));
+  a_port_shared :
+  assert property ((stream_port & pf_read) == '0);
+  a_port_enable :
+  assert property (data_rd_en == (stream_port | pf_read));
+  a_next_owner :
+  assert property (next_read |-> stream_port == NumTenants'(1) << cur_tenant);
+  a_first_owner :
+  assert property (first_read |-> select && stream_port == NumTenants'(1) << sel);
 
   // beat fifo
   a_fifo_range :
@@ -51,16 +61,23 @@ module spt_egress_out_checker
   a_fifo_overflow :
   assert property (fifo_push && !fifo_pop |-> 32'(fifo_count) < OutFifoDepth);
   a_fifo_underflow :
-  assert property (fifo_pop |-> fifo_count != '0);
+  assert property (fifo_pop |-> fifo_count != '0 || fifo_push);
   a_reads_range :
   assert property (reads_left <= 2'd1);
 
-  // the held second beat is never overwritten by the next head of its tenant
-  a_second_kept :
-  assert property (second_held && rd_valid_c && !rd_stream_c && rd_tenant_c == cur_tenant |->
-                   rd_beat_c == '0);
-  a_stream_owner :
-  assert property (rd_valid_c && rd_stream_c |-> rd_tenant_c == cur_tenant && rd_beat_c >= 2'd2);
+  // stream data returns beats 2 and 3 only
+  a_stream_beat :
+  assert property (stream_c |-> stream_beat_c >= 2'd2);
+
+  // the read-ahead of a tenant is a fixed sequence of two reads
+  for (genvar t = 0; t < NumTenants; t++) begin : g_read_ahead
+    a_second_read :
+    assert property (pf_read[t] && pf_state[t] == 2'd0 && !flush[t] |=>
+                     pf_read[t] || flush[t]);
+    a_full_after_reads :
+    assert property (pf_read[t] && pf_state[t] == 2'd1 ##1 !flush[t] ##1 !flush[t] |=>
+                     pf_state[t] == 2'd3);
+  end
 
   // a complete head with a ready consumer leaves within a bounded number of cycles
   for (genvar t = 0; t < NumTenants; t++) begin : g_tenant
@@ -95,7 +112,9 @@ bind spt_egress_out spt_egress_out_checker u_spt_egress_out_checker (
     .pending         (pending),
     .first_read      (first_read),
     .next_read       (next_read),
+    .stream_port     (stream_port),
     .pf_read         (pf_read),
+    .data_rd_en      (data_rd_en_o),
     .pf_state        (pf_state_q),
     .fifo_push       (fifo_push),
     .fifo_pop        (fifo_pop),
@@ -103,8 +122,6 @@ bind spt_egress_out spt_egress_out_checker u_spt_egress_out_checker (
     .reads_left      (reads_left_q),
     .second_held     (second_held_q),
     .cur_tenant      (cur_tenant_q),
-    .rd_valid_c      (rd_valid_c),
-    .rd_stream_c     (rd_stream_c),
-    .rd_tenant_c     (rd_tenant_c),
-    .rd_beat_c       (rd_beat_c)
+    .stream_c        (stream_c),
+    .stream_beat_c   (stream_beat_c)
 );

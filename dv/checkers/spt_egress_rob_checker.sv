@@ -12,6 +12,9 @@ module spt_egress_rob_checker
     input logic        [    IndexW-1:0]              set_index,
     input logic                                      retire,
     input spt_tenant_t                               retire_tenant,
+    input logic                                      clear,
+    input spt_tenant_t                               clear_tenant,
+    input logic        [    IndexW-1:0]              clear_index,
     input logic        [NumTenants-1:0][Entries-1:0] complete,
     input logic        [NumTenants-1:0][ IndexW-1:0] head,
     input logic        [NumTenants-1:0]              head_done
@@ -28,13 +31,20 @@ module spt_egress_rob_checker
   assert property (retire |-> head_done[retire_tenant] && !flush[retire_tenant]);
   a_retire_not_set :
   assert property (!(set && retire && set_tenant == retire_tenant && set_index == head[retire_tenant]));
+  a_clear_not_set :
+  assert property (!(set && clear && set_tenant == clear_tenant && set_index == clear_index));
 
   for (genvar t = 0; t < NumTenants; t++) begin : g_tenant
+    // the head moves at once and its flag is cleared one cycle later
     a_retire_advance :
     assert property (retire && retire_tenant == spt_tenant_t'(t) && !flush[t] |=> head[t] == $past(
         head[t]
-    ) + 1'b1 && !complete[t][$past(
+    ) + 1'b1 && clear && clear_tenant == spt_tenant_t'(t) && clear_index == $past(
         head[t]
+    ));
+    a_clear_flag :
+    assert property (clear && clear_tenant == spt_tenant_t'(t) |=> !complete[t][$past(
+        clear_index
     )]);
     a_head_hold :
     assert property (!(retire && retire_tenant == spt_tenant_t'(t)) && !flush[t] |=>
@@ -64,6 +74,9 @@ bind spt_egress_rob spt_egress_rob_checker #(
     .set_index    (set_index_i),
     .retire       (retire_i),
     .retire_tenant(retire_tenant_i),
+    .clear        (clear_q),
+    .clear_tenant (clear_tenant_q),
+    .clear_index  (clear_index_q),
     .complete     (complete_q),
     .head         (head_q),
     .head_done    (head_done_o)
