@@ -550,27 +550,40 @@ beats, in a RAM), in-order retirement, and the output stream.
      - 4, 4
      - counter events
 
-The output picks the next element among complete reorder heads whose tenant-ready bit is high in
-that cycle, and the element's first beat is in the output register in the next cycle. The flush bit
-of a tenant stops the pick from its first cycle, which is the cycle of BVALID. An element picked
-before that, even in the cycle before, is already in the output path and is sent in full. A last beat
-taken while the flush bit is high raises no sent event, so that element is neither counted nor
-reported to the descriptor queue.
+The output picks the next element among tenants whose read-ahead registers are full and whose
+tenant-ready bit is high in that cycle, round-robin after the tenant picked last, and the element's
+first beat is in the output register in the next cycle. The flush bit of a tenant stops the pick
+from its first cycle, which is the cycle of BVALID. An element picked before that, even in the cycle
+before, is already in the output path and is sent in full. A last beat taken while the flush bit is
+high raises no sent event, so that element is neither counted nor reported to the descriptor queue.
+A result beat granted while the flush bit of its tenant is high is dropped.
 
-The reorder data RAM is split by tenant into four RAMs of 1,024 x 128 bits (16 macros each). Each
-of them has its own read-request register, and the meta RAM has one, so the read selection ends at
+Each tenant has its own reorder RAMs, a data RAM of 1,024 x 128 bits (16 macros) and a meta RAM of
+256 x 17 bits (8 macros). Each RAM has its own read-request register, so the read selection ends at
 flops and no address bit drives more than 16 macros. Read data is returned two cycles after the
-request. To keep the beats of an element back to back, the first two beats of every complete head
-are read ahead into registers of its tenant. When an element is picked, its first beat is loaded
-into the output register and its second beat waits in the prefetch register, while beats 2 and 3
-are read in the pick cycle and the cycle after. The two-entry beat FIFO holds beats 2 and 3 while
-TREADY is low, so it needs no room check. The second beat of a tenant's next head is not read
-while the tenant's held second beat is still waiting.
+request. To keep the beats of an element back to back, the first two beats and the meta word of
+every complete head are read ahead into registers of its tenant through the tenant's own ports, so
+the read-ahead of one tenant never waits for another. Beat 0 and the meta word are read in the first
+cycle in which the head's done flag is set, beat 1 in the next cycle, and the registers are full two
+cycles later. When an element is picked, its first beat is loaded into the output register and its
+second beat into a register of the output stage, and beats 2 and 3 are read in the pick cycle and
+the cycle after. A stream read takes the tenant's port ahead of its read-ahead, so after an element
+of four beats the tenant's next read-ahead starts one cycle later. Every stream beat is written into
+the two-entry beat FIFO, and a beat that goes straight to the output register is popped in the same
+cycle. The FIFO holds beats 2 and 3 while TREADY is low, so it needs no room check.
 
-The read-ahead adds latency. A head can be picked at the earliest four cycles after its done flag
-is set, two cycles later than with one read, and every head takes two reads, even one of a single
-beat. With one tenant alone, the output takes an element at most every 5 cycles, or every 6 cycles
-for elements of four beats. The throughput target needs one element every 8 cycles.
+The done flag of an element is set two cycles after its last result beat is taken, and the read-ahead
+takes four more cycles, which gives the six cycles of the pick rule in the interface specification.
+The head pointer moves in the pick cycle and the next head is read ahead from the following cycle,
+which gives five cycles from one pick of a tenant to its next, or six after an element of four
+beats. With one tenant alone, the output therefore takes an element at most every 5 cycles, or every
+6 cycles for elements of four beats. The throughput target needs one element every 8 cycles.
+
+The done flags (four tenants of 256) are written only from flops. The liveness of a result beat is
+taken from the flush bit in its grant cycle and registered with the beat, the flush bit that clears a
+tenant's flags is registered, and the flag of a retired head is cleared in the cycle after the pick
+from a registered tenant and index. The pick itself depends on TREADY and the tenant-ready bits, and
+would otherwise decode all 1,024 flags from the ports.
 
 Timing contracts
 ----------------
