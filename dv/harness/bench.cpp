@@ -156,6 +156,7 @@ void Bench::global_reset_state() {
       source.wrong_sent = false;
       source.raw.clear();
       source.gate = nullptr;
+      source.unit_gate = nullptr;
     }
   }
   for (auto& beat : pending_) beat.valid = false;
@@ -627,6 +628,10 @@ void Bench::hold_stream(Stream stream, int tenant, std::function<bool(const Job&
   source(stream, tenant).gate = std::move(gate);
 }
 
+void Bench::hold_units(Stream stream, int tenant, std::function<bool(const Job&, uint32_t)> gate) {
+  source(stream, tenant).unit_gate = std::move(gate);
+}
+
 void Bench::submit_next(int tenant) {
   size_t t = size_t(tenant);
   if (submitting_[t] || resetting_[t] || next_submit_[t] >= jobs_[t].size()) return;
@@ -814,6 +819,7 @@ bool Bench::pick_beat(Source& source, Beat& beat) {
     }
 
     bool unit_start = source.unit_left == 0;
+    if (unit_start && source.job && source.unit_gate && !source.unit_gate(*job, source.unit_index)) return false;
     if (unit_start && inject.wrong_tag_at >= 0 && source.beat == uint32_t(inject.wrong_tag_at) &&
         !source.wrong_sent) {
       if (!ready) return false;

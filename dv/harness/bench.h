@@ -212,6 +212,8 @@ class Bench {
   Job& add_job(int tenant, const JobSpec& spec);
   void send_raw(Stream stream, int tenant, int tag, int beats);
   void hold_stream(Stream stream, int tenant, std::function<bool(const Job&)> gate);
+  // called before each later unit of a job that has started on the stream, with the unit's index
+  void hold_units(Stream stream, int tenant, std::function<bool(const Job&, uint32_t)> gate);
   void set_checking(bool on) { sample_counters_ = on; }
   void clear_stats() { stats_.fill(TenantStats()); }
 
@@ -262,6 +264,7 @@ class Bench {
     bool extra_pending = false;
     bool wrong_sent = false;
     std::function<bool(const Job&)> gate;
+    std::function<bool(const Job&, uint32_t)> unit_gate;
     struct Raw {
       int tag;
       int beats;

@@ -717,6 +717,7 @@ int test_axil_overlap(Bench& bench);
 int test_reset_counters(Bench& bench);
 int test_reset_counters_inflight(Bench& bench);
 int test_collisions(Bench& bench);
+int test_chan_far_ahead(Bench& bench);
 
 }  // namespace tb
 
@@ -745,6 +746,7 @@ int main(int argc, char** argv) {
       {"global_reset", test_global_reset},
       {"tenant_reset", test_tenant_reset},
       {"chan_ahead", test_chan_ahead},
+      {"chan_far_ahead", test_chan_far_ahead},
       {"clip_change", test_clip_change},
       {"corner", test_corner},
       {"refusals", test_refusals},
