@@ -11,6 +11,12 @@ module tb_spt_egress;
   localparam int EventLatency = 2;
   localparam int WatchdogCycles = 3_000_000;
   localparam longint Never = 64'h7fff_ffff_ffff_ffff;
+  localparam longint LongAgo = -1000;
+
+  // output pick rule: result to candidate, and pick to pick of one tenant
+  localparam int CompleteToPick = 6;
+  localparam int PickGap = 5;
+  localparam int PickGapFourBeats = 6;
 
   // consumer modes
   localparam int ReadyRuns = 0;
@@ -199,10 +205,27 @@ module tb_spt_egress;
   int max_flush_cycles;
   int max_port_wait;
   bit trace;
-  bit rotation_on;
-  int rotation_tenants[$];
-  longint rotation_cycles[$];
-  int rotation_breaks;
+  int seed;
+
+  // output pick rule
+  bit rule_on;
+  int rule_last;
+  longint chosen_cycle[NumTenants];
+  int chosen_beats[NumTenants];
+  int started_now;
+  int started_beats;
+  int rule_choice;
+  logic [NumTenants-1:0] rule_candidates;
+  bit rule_free;
+  int rule_picks;
+  int rule_contested;
+  int rule_breaks;
+  int rule_missed;
+  int rule_unasked;
+  int rule_passed;
+  longint started_complete;
+  longint fastest_after_result;
+  longint fastest_pick_gap[RobBeats+1];
   longint trace_from;
   longint trace_to;
 
@@ -435,10 +458,9 @@ module tb_spt_egress;
       end
       last_pick[t]  = cycle - 1;
       last_start[t] = cycle;
-      if (rotation_on) begin
-        rotation_tenants.push_back(t);
-        rotation_cycles.push_back(cycle - 1);
-      end
+      started_now = t;
+      started_beats = out_element >= 0 ? element_beats[out_element] : 1;
+      started_complete = out_element >= 0 ? element_complete[out_element] : Never;
       started[t]++;
       if (perf_tenant == t) begin
         if (perf_previous >= 0) begin
@@ -584,6 +606,108 @@ module tb_spt_egress;
              cycle - waiting_since[t]
              ));
         waiting_since[t] = Never;
+      end
+    end
+  endtask
+
+  // candidate of the output pick rule in cycle now
+  function automatic bit candidate(int t, longint now);
+    int gap;
+    if (!tenant_ready[t] || flushing(t) || expected[t].size() == 0) return 1'b0;
+    if (element_complete[expected[t][0]] > now - CompleteToPick) return 1'b0;
+    gap = chosen_beats[t] == RobBeats ? PickGapFourBeats : PickGap;
+    return chosen_cycle[t] <= now - gap;
+  endfunction
+
+  task automatic clear_rule();
+    rule_last = 0;
+    rule_choice = -1;
+    rule_candidates = '0;
+    rule_free = 1'b0;
+    for (int t = 0; t < NumTenants; t++) begin
+      chosen_cycle[t] = LongAgo;
+      chosen_beats[t] = 1;
+    end
+  endtask
+
+  function automatic string rule_state(int t);
+    if (expected[t].size() == 0) return $sformatf("tenant %0d: no element", t);
+    return $sformatf(
+        "tenant %0d: ready %0b, reset %0b, head entry %0d complete at %0d, previous chosen at %0d (%0d beats)",
+        t, tenant_ready[t], flushing(t), element_rob[expected[t][0]], element_complete[expected[t][0]],
+        chosen_cycle[t], chosen_beats[t]);
+  endfunction
+
+  // the element that started in this cycle against the rule of the cycle before
+  task automatic check_rule();
+    longint pick;
+    pick = cycle - 1;
+    if (started_now < 0 && rule_choice < 0) return;
+    rule_picks++;
+    if (rule_candidates != '0 && $countones(rule_candidates) > 1) rule_contested++;
+    if (started_now == rule_choice) return;
+    rule_breaks++;
+    if (started_now < 0) begin
+      rule_missed++;
+      fail($sformatf(
+           "seed %0d cycle %0d: output free with candidates %b after tenant %0d, no element chosen, expected tenant %0d",
+           seed,
+           pick,
+           rule_candidates,
+           rule_last,
+           rule_choice
+           ));
+    end else if (rule_choice < 0) begin
+      rule_unasked++;
+      fail($sformatf(
+           "seed %0d cycle %0d: tenant %0d chosen with candidates %b and the output %0s",
+           seed,
+           pick,
+           started_now,
+           rule_candidates,
+           rule_free ? "free" : "busy"
+           ));
+    end else begin
+      rule_passed++;
+      fail($sformatf(
+           "seed %0d cycle %0d: tenant %0d chosen with candidates %b after tenant %0d, passing over tenant %0d",
+           seed,
+           pick,
+           started_now,
+           rule_candidates,
+           rule_last,
+           rule_choice
+           ));
+    end
+    if (rule_breaks <= 5) begin
+      for (int t = 0; t < NumTenants; t++) $display("  %s", rule_state(t));
+    end
+  endtask
+
+  // the pick that the rule makes in this cycle
+  task automatic update_rule();
+    if (started_now >= 0) begin
+      if (cycle - 1 - started_complete < fastest_after_result) begin
+        fastest_after_result = cycle - 1 - started_complete;
+      end
+      if (chosen_cycle[started_now] != LongAgo &&
+          cycle - 1 - chosen_cycle[started_now] < fastest_pick_gap[chosen_beats[started_now]]) begin
+        fastest_pick_gap[chosen_beats[started_now]] = cycle - 1 - chosen_cycle[started_now];
+      end
+      rule_last = started_now;
+      chosen_cycle[started_now] = cycle - 1;
+      chosen_beats[started_now] = started_beats;
+    end
+    rule_free = !tvalid || (tlast && tready);
+    rule_choice = -1;
+    for (int t = 0; t < NumTenants; t++) rule_candidates[t] = candidate(t, cycle);
+    if (!rule_free) return;
+    for (int i = 1; i <= NumTenants; i++) begin
+      int t;
+      t = (rule_last + i) % NumTenants;
+      if (rule_candidates[t]) begin
+        rule_choice = t;
+        break;
       end
     end
   endtask
@@ -854,12 +978,16 @@ module tb_spt_egress;
       if (tvalid || sent_valid || rob_free != '0 || elem_out != '0 || exhausted_out != '0) begin
         fail("output active during reset");
       end
+      clear_rule();
     end else begin
+      started_now = -1;
       sample_engines();
       sample_output();
       sample_events();
       sample_flush();
       update_waiting();
+      if (rule_on) check_rule();
+      update_rule();
     end
     ready_before = tenant_ready;
 
@@ -1135,11 +1263,12 @@ module tb_spt_egress;
     drain("reorder full", 40000);
   endtask
 
-  // every tenant of the mask backlogged with complete elements and its ready bit high, so each one
-  // must be picked once between two picks of any other
+  // every tenant of the mask backlogged with complete elements and its ready bit high
   task automatic rotation(logic [NumTenants-1:0] mask, int beats, bit stall);
-    int members;
-    int seen[NumTenants];
+    int picks_before;
+    int breaks_before;
+    picks_before = rule_picks;
+    breaks_before = rule_breaks;
     defaults();
     issue_enable = 1'b0;
     force_ready = 1'b1;
@@ -1147,10 +1276,8 @@ module tb_spt_egress;
     force_tready = !stall;
     forced_tready = 1'b1;
     tready_mode = ReadyCoin;
-    members = 0;
     for (int t = 0; t < NumTenants; t++) begin
       if (!mask[t]) continue;
-      members++;
       // 31 elements a tenant keep within the 128 contexts
       void'(issue(t, beats > 0 ? beats : $urandom_range(RobBeats, 1), 1000, cycle + 1));
       for (int i = 0; i < 30; i++) begin
@@ -1163,42 +1290,32 @@ module tb_spt_egress;
         while (element_complete[expected[t][i]] == Never) step();
       end
     end
-    run(SettleCycles);
-    rotation_tenants.delete();
-    rotation_cycles.delete();
-    rotation_on = 1'b1;
     run(200);
-    rotation_on = 1'b0;
-    for (int t = 0; t < NumTenants; t++) seen[t] = 0;
-    for (int i = 0; i < rotation_tenants.size(); i++) begin
-      int t;
-      t = rotation_tenants[i];
-      if (seen[t] > 0) begin
-        for (int u = 0; u < NumTenants; u++) begin
-          if (mask[u] && u != t && seen[u] == 0) begin
-            rotation_breaks++;
-            fail($sformatf(
-                 "tenants %b backlogged with %0d-beat elements: tenant %0d picked again at %0d before tenant %0d",
-                 mask,
-                 beats,
-                 t,
-                 rotation_cycles[i],
-                 u
-                 ));
-            if (rotation_breaks <= 3) begin
-              for (int j = (i > 8 ? i - 8 : 0); j <= i; j++) begin
-                $display("  pick of tenant %0d at %0d", rotation_tenants[j], rotation_cycles[j]);
-              end
-            end
-          end
-        end
-        for (int u = 0; u < NumTenants; u++) seen[u] = 0;
-      end
-      seen[t]++;
-    end
-    $display("rotation of tenants %b, %0d-beat elements%s: %0d picks", mask, beats,
-             stall ? ", TREADY random" : "", rotation_tenants.size());
     drain("rotation", 20000);
+    $display("rotation of tenants %b, %0s elements, TREADY %0s: %0d picks, %0d out of the pick rule",
+             mask, beats > 0 ? $sformatf("%0d-beat", beats) : "mixed", stall ? "random" : "high",
+             rule_picks - picks_before, rule_breaks - breaks_before);
+  endtask
+
+  // ready bits, TREADY and result times at random, with tenant resets
+  task automatic rotation_mixed(int consumer, int size);
+    int picks_before;
+    int breaks_before;
+    defaults();
+    issue_percent = 45;
+    latency_short = 1'b1;
+    consumer_mode = consumer;
+    tready_mode = ReadyCoin;
+    size_fixed = size;
+    reset_per_million = 300;
+    picks_before = rule_picks;
+    breaks_before = rule_breaks;
+    run(12000);
+    reset_per_million = 0;
+    drain("rotation mixed", 40000);
+    $display("mixed traffic, ready bits %0s, %0s elements: %0d picks, %0d out of the pick rule",
+             consumer == ReadyCoin ? "random" : "in runs", size > 0 ? $sformatf("%0d-beat", size) : "mixed",
+             rule_picks - picks_before, rule_breaks - breaks_before);
   endtask
 
   // one tenant alone, every element complete, the output never stalled
@@ -1233,7 +1350,6 @@ module tb_spt_egress;
   endtask
 
   initial begin
-    int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     $display("seed %0d", seed);
@@ -1278,7 +1394,18 @@ module tb_spt_egress;
     first_cycle_issue = 1'b0;
     perf_tenant = -1;
     perf_previous = -1;
-    rotation_on = 1'b0;
+    rule_on = 1'b0;
+    rule_picks = 0;
+    rule_contested = 0;
+    rule_breaks = 0;
+    rule_missed = 0;
+    rule_unasked = 0;
+    rule_passed = 0;
+    fastest_after_result = Never;
+    for (int b = 0; b <= RobBeats; b++) fastest_pick_gap[b] = Never;
+    started_now = -1;
+    started_beats = 1;
+    clear_rule();
     ready_before = '0;
     tready_left = 0;
     clear_all();
@@ -1293,15 +1420,26 @@ module tb_spt_egress;
     run(1);
     for (int t = 0; t < NumTenants; t++) settle_from[t] = cycle;
 
-    // strict pick order among backlogged tenants, run on its own
+    // every pick against the output pick rule, run on its own
     if ($test$plusargs("rotation")) begin
-      rotation_breaks = 0;
+      rule_on = 1'b1;
       for (int beats = 0; beats <= RobBeats; beats++) begin
         rotation(4'b1111, beats, 1'b0);
         rotation(4'b0101, beats, 1'b0);
         rotation(4'b1110, beats, 1'b1);
       end
-      $display("picks out of round-robin order %0d", rotation_breaks);
+      rotation_mixed(ReadyCoin, 0);
+      rotation_mixed(ReadyRuns, 0);
+      rotation_mixed(ReadyCoin, RobBeats);
+      rotation_mixed(ReadyCoin, 1);
+      $display("picks checked against the pick rule %0d, with two or more candidates %0d, out of the rule %0d",
+               rule_picks, rule_contested, rule_breaks);
+      $display("out of the rule: no pick %0d, a pick without a candidate %0d, another tenant picked %0d",
+               rule_missed, rule_unasked, rule_passed);
+      $display("earliest pick after the last result beat %0d cycles, after a pick of 1 to 4 beats %0d %0d %0d %0d",
+               fastest_after_result, fastest_pick_gap[1], fastest_pick_gap[2], fastest_pick_gap[3],
+               fastest_pick_gap[4]);
+      if (rule_picks == 0 || rule_contested == 0) fail("the pick rule was never checked with a choice to make");
       if (errors == 0) $display("PASS");
       else $display("FAIL %0d errors", errors);
       $finish;
