@@ -718,6 +718,8 @@ int test_reset_counters(Bench& bench);
 int test_reset_counters_inflight(Bench& bench);
 int test_collisions(Bench& bench);
 int test_chan_far_ahead(Bench& bench);
+int test_cut_slots_full(Bench& bench);
+int test_cut_last_credit(Bench& bench);
 
 }  // namespace tb
 
@@ -747,6 +749,8 @@ int main(int argc, char** argv) {
       {"tenant_reset", test_tenant_reset},
       {"chan_ahead", test_chan_ahead},
       {"chan_far_ahead", test_chan_far_ahead},
+      {"cut_slots_full", test_cut_slots_full},
+      {"cut_last_credit", test_cut_last_credit},
       {"clip_change", test_clip_change},
       {"corner", test_corner},
       {"refusals", test_refusals},
