@@ -456,7 +456,7 @@ module tb_spt_egress;
                ));
         end
       end
-      last_pick[t]  = cycle - 1;
+      last_pick[t] = cycle - 1;
       last_start[t] = cycle;
       started_now = t;
       started_beats = out_element >= 0 ? element_beats[out_element] : 1;
@@ -634,8 +634,16 @@ module tb_spt_egress;
     if (expected[t].size() == 0) return $sformatf("tenant %0d: no element", t);
     return $sformatf(
         "tenant %0d: ready %0b, reset %0b, head entry %0d complete at %0d, previous chosen at %0d (%0d beats)",
-        t, tenant_ready[t], flushing(t), element_rob[expected[t][0]], element_complete[expected[t][0]],
-        chosen_cycle[t], chosen_beats[t]);
+        t,
+        tenant_ready[t],
+        flushing(
+            t
+        ),
+        element_rob[expected[t][0]],
+        element_complete[expected[t][0]],
+        chosen_cycle[t],
+        chosen_beats[t]
+    );
   endfunction
 
   // the element that started in this cycle against the rule of the cycle before
@@ -644,7 +652,7 @@ module tb_spt_egress;
     pick = cycle - 1;
     if (started_now < 0 && rule_choice < 0) return;
     rule_picks++;
-    if (rule_candidates != '0 && $countones(rule_candidates) > 1) rule_contested++;
+    if ($countones(rule_candidates) > 1) rule_contested++;
     if (started_now == rule_choice) return;
     rule_breaks++;
     if (started_now < 0) begin
@@ -698,7 +706,7 @@ module tb_spt_egress;
       chosen_cycle[started_now] = cycle - 1;
       chosen_beats[started_now] = started_beats;
     end
-    rule_free = !tvalid || (tlast && tready);
+    rule_free   = !tvalid || (tlast && tready);
     rule_choice = -1;
     for (int t = 0; t < NumTenants; t++) rule_candidates[t] = candidate(t, cycle);
     if (!rule_free) return;
@@ -1267,15 +1275,15 @@ module tb_spt_egress;
   task automatic rotation(logic [NumTenants-1:0] mask, int beats, bit stall);
     int picks_before;
     int breaks_before;
-    picks_before = rule_picks;
+    picks_before  = rule_picks;
     breaks_before = rule_breaks;
     defaults();
-    issue_enable = 1'b0;
-    force_ready = 1'b1;
-    forced_ready = '1;
-    force_tready = !stall;
+    issue_enable  = 1'b0;
+    force_ready   = 1'b1;
+    forced_ready  = '1;
+    force_tready  = !stall;
     forced_tready = 1'b1;
-    tready_mode = ReadyCoin;
+    tready_mode   = ReadyCoin;
     for (int t = 0; t < NumTenants; t++) begin
       if (!mask[t]) continue;
       // 31 elements a tenant keep within the 128 contexts
@@ -1292,9 +1300,10 @@ module tb_spt_egress;
     end
     run(200);
     drain("rotation", 20000);
-    $display("rotation of tenants %b, %0s elements, TREADY %0s: %0d picks, %0d out of the pick rule",
-             mask, beats > 0 ? $sformatf("%0d-beat", beats) : "mixed", stall ? "random" : "high",
-             rule_picks - picks_before, rule_breaks - breaks_before);
+    $display(
+        "rotation of tenants %b, %0s elements, TREADY %0s: %0d picks, %0d out of the pick rule",
+        mask, beats > 0 ? $sformatf("%0d-beat", beats) : "mixed", stall ? "random" : "high",
+        rule_picks - picks_before, rule_breaks - breaks_before);
   endtask
 
   // ready bits, TREADY and result times at random, with tenant resets
@@ -1314,8 +1323,8 @@ module tb_spt_egress;
     reset_per_million = 0;
     drain("rotation mixed", 40000);
     $display("mixed traffic, ready bits %0s, %0s elements: %0d picks, %0d out of the pick rule",
-             consumer == ReadyCoin ? "random" : "in runs", size > 0 ? $sformatf("%0d-beat", size) : "mixed",
-             rule_picks - picks_before, rule_breaks - breaks_before);
+             consumer == ReadyCoin ? "random" : "in runs", size > 0 ? $sformatf("%0d-beat", size)
+             : "mixed", rule_picks - picks_before, rule_breaks - breaks_before);
   endtask
 
   // one tenant alone, every element complete, the output never stalled
@@ -1403,11 +1412,11 @@ module tb_spt_egress;
     rule_passed = 0;
     fastest_after_result = Never;
     for (int b = 0; b <= RobBeats; b++) fastest_pick_gap[b] = Never;
-    started_now = -1;
+    started_now   = -1;
     started_beats = 1;
     clear_rule();
     ready_before = '0;
-    tready_left = 0;
+    tready_left  = 0;
     clear_all();
     defaults();
     issue_enable  = 1'b0;
@@ -1432,14 +1441,18 @@ module tb_spt_egress;
       rotation_mixed(ReadyRuns, 0);
       rotation_mixed(ReadyCoin, RobBeats);
       rotation_mixed(ReadyCoin, 1);
-      $display("picks checked against the pick rule %0d, with two or more candidates %0d, out of the rule %0d",
-               rule_picks, rule_contested, rule_breaks);
-      $display("out of the rule: no pick %0d, a pick without a candidate %0d, another tenant picked %0d",
-               rule_missed, rule_unasked, rule_passed);
-      $display("earliest pick after the last result beat %0d cycles, after a pick of 1 to 4 beats %0d %0d %0d %0d",
-               fastest_after_result, fastest_pick_gap[1], fastest_pick_gap[2], fastest_pick_gap[3],
-               fastest_pick_gap[4]);
-      if (rule_picks == 0 || rule_contested == 0) fail("the pick rule was never checked with a choice to make");
+      $display(
+          "picks checked against the pick rule %0d, with two or more candidates %0d, out of the rule %0d",
+          rule_picks, rule_contested, rule_breaks);
+      $display(
+          "out of the rule: no pick %0d, a pick without a candidate %0d, another tenant picked %0d",
+          rule_missed, rule_unasked, rule_passed);
+      $display(
+          "earliest pick after the last result beat %0d cycles, after a pick of 1 to 4 beats %0d %0d %0d %0d",
+          fastest_after_result, fastest_pick_gap[1], fastest_pick_gap[2], fastest_pick_gap[3],
+          fastest_pick_gap[4]);
+      if (rule_picks == 0 || rule_contested == 0)
+        fail("the pick rule was never checked with a choice to make");
       if (errors == 0) $display("PASS");
       else $display("FAIL %0d errors", errors);
       $finish;
