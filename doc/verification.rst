@@ -16,9 +16,11 @@ and the two ``_own_job`` runs, whose seeds are named after what they showed, and
 ``_long_search`` runs, which keep the seed of the sweep run that found the case (see Seed sweeps).
 ``make test VARIANT=array`` and ``make test VARIANT=reduced`` run them.
 Every top-level test in the array list has a counterpart in the reduced list with the prefix
-``top_reduced_``, except ``top_chan_ahead`` and ``top_frontend_share``, which need the channel stream
-and the QR and rotation of the array build. ``top_reduced_format``, ``top_reduced_record_last`` and
-``top_reduced_cut_record`` have no array counterpart, because the array build has no front-end stream.
+``top_reduced_``, except ``top_chan_ahead``, ``top_chan_far_ahead`` and ``top_frontend_share``, which
+need the channel stream and the QR and rotation of the array build. ``top_reduced_format``,
+``top_reduced_record_last``, ``top_reduced_cut_record``, ``top_reduced_cut_slots_full`` and
+``top_reduced_cut_last_credit`` have no array counterpart, because the array build has no front-end
+stream.
 
 Features
 --------
@@ -83,6 +85,10 @@ leaves exactly once, in order, and bit-exact.
    * - channel stream a job ahead of the antenna stream
      - Input streams
      - ``top_chan_ahead``
+   * - channel stream as far ahead of the antenna stream as its ready bit allows, over 40 short jobs
+       of four tenants, and the jobs it holds ahead against the bound of the table of channel counts
+     - Input streams
+     - ``top_chan_far_ahead``
    * - vector room held until the read, with every read of a 1-layer tenant's full queue delayed
        behind an 8-layer element on the load bus while its writer waits
      - Input streams
@@ -165,6 +171,10 @@ Errors
      - ``top_overrun``, ``top_overrun_small_job``
    * - beat of the next job (code 11)
      - ``top_cut``
+   * - beat of the next job cutting an open front-end group while the ready bit is high, with every R
+       slot of the tenant in use, or with one vector credit left before the last vector of the group
+       (code 11, never 10)
+     - ``top_reduced_cut_slots_full``, ``top_reduced_cut_last_credit``
    * - front-end record with a bad order or diagonal (code 12)
      - ``top_reduced_format``
    * - beat with an unknown tag
@@ -246,6 +256,10 @@ checker assertion ``a_share_bound`` is on in all of them, so a row that rests on
      - none, because the reduced build has neither unit
    * - channel stream a job ahead of the antenna stream
      - ``top_chan_ahead``
+     - none, because the reduced build has no channel stream
+   * - channel stream as far ahead as its ready bit allows, at most five jobs closed on the channel
+       stream and open on the antenna stream
+     - ``top_chan_far_ahead`` (known issue)
      - none, because the reduced build has no channel stream
    * - front-end time divided by weight between a 4-layer and an 8-layer tenant
      - ``top_frontend_share`` (known issue)
@@ -354,6 +368,10 @@ checker assertion ``a_share_bound`` is on in all of them, so a row that rests on
      - ``top_early_last``, ``top_early_last_boundary``, ``top_late_last``, ``top_cut``
      - the same with ``top_reduced_``, and ``top_reduced_cut_record``, which cuts a job
        inside a group record
+   * - a beat of the next job cutting an open front-end group while the ready bit is high, with every
+       R slot of the tenant in use or one vector credit left before the last vector of the group
+     - none, because the array build has no front-end stream
+     - ``top_reduced_cut_slots_full``, ``top_reduced_cut_last_credit`` (both known issues)
    * - overrun (code 10) and a beat with an unknown tag
      - ``top_overrun``, ``top_overrun_small_job``, ``top_wrong_tag``
      - ``top_reduced_overrun``, ``top_reduced_overrun_small_job``, ``top_reduced_wrong_tag``
@@ -526,6 +544,58 @@ its BVALID is high, so while BREADY holds that response back the harness takes t
 the enables. Taking them from the B handshake instead would flag ready bits that the block raised
 correctly, as in ``top_reduced_limits_long``, whose random BREADY holds the first TENANT_EN response
 for two cycles.
+
+Channel stream ahead
+--------------------
+
+``top_chan_far_ahead`` runs 40 jobs on each of four tenants. A job has one or four layers, drawn per
+job, the minimum group size and 1 to G elements, so it needs one channel matrix. One job in four has
+two groups and an early TLAST on the last beat of its first matrix (code 8), and its antenna stream
+pauses after that group. The harness holds each tenant's antenna stream at the start of every job
+and at that pause, and lets it go one step once the tenant's ``chan_tenant_ready`` bit has been low
+for 1,200 cycles while channel beats wait to be sent. The channel stream therefore runs as far ahead
+as its ready bit allows. Two matrices wait in the channel buffer and two in the Q buffers, and while
+the antenna stream pauses inside a job closed early, that job holds no matrix and one more job can
+close on the channel stream.
+
+In every cycle the harness counts, per tenant, the jobs whose channel stream has closed and whose
+antenna stream has not, as seen at the ports. The test fails when a count exceeds five, the bound
+that the microarchitecture gives for the antenna ingress's table of channel counts, and when no
+tenant reaches five. The list line also requires the line ``ingress_ant channel-count table peak N
+of BOUND`` that the antenna ingress checker prints at the end of the run, and fails when N is above
+BOUND.
+
+Cut of an open front-end group
+------------------------------
+
+``top_reduced_cut_slots_full`` and ``top_reduced_cut_last_credit`` stop every issue of tenant 0
+(CTX_QUOTA 0 and LEND_LIMIT 0), so no vector is read, no credit comes back and no R slot is freed.
+Job A is sent up to an open group, each unit started only while ``fe_tenant_ready`` is high, and the
+record header of job B then cuts the group while the bit is high.
+
+.. list-table:: States of the cut
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Test
+     - Job A (QPSK)
+     - Cut after
+   * - ``top_reduced_cut_slots_full``
+     - 1 layer, G = 8, N = 64
+     - six groups and 3 vectors of the seventh (one R slot free), seven groups and 3 vectors of the
+       eighth (eight R slots in use), and seven groups and 7 vectors (eight R slots in use and one
+       credit left before the last vector)
+   * - ``top_reduced_cut_last_credit``
+     - 1 and 4 layers, G = 64, N = 128
+     - 62 vectors of the first group at 1 layer (two credits left), and 63 vectors at 1 and 4 layers
+       (one credit left before the last vector)
+
+The first case of each test leaves a slot or a second credit free. In the others B's record has no
+room, so the bit must stay low for 1,500 cycles after it. LAST_FAULT must then hold code 11 for A,
+and DROPPED must read 0. CTX_QUOTA is then restored. A must deliver exactly the elements whose
+vectors were sent (51, 59, 62 or 63) and B all of its elements, after A and equal to the model, and
+LAST_DONE, LAST_FAULT, FAULTS and the fault log must show code 11 for A and no fault of B. The
+watchdog fails a run that stops.
 
 Register port
 -------------
@@ -758,10 +828,18 @@ in the first cycle after it. A pick is checked against round robin whenever anot
 complete head and its ready bit high for 12 cycles, and a complete head left waiting for 8 cycles on
 an idle output fails the run. The run fails when one of its scenarios was never reached.
 
-``unit_spt_egress_rotation`` runs the same testbench with ``+rotation``. Two to four tenants are
-backlogged with complete elements of each size, their ready bits are high and TREADY is high or
-random, and the picks must then follow strict round-robin order. They do not (known issue), because
-a tenant is sometimes passed over although its next element has long been complete.
+``unit_spt_egress_rotation`` runs the same testbench with ``+rotation`` and holds every pick to the
+pick rule of the Output stream section. In every cycle its reference finds the candidates and
+whether the output is free, as that section defines them, from the result handshakes, the ready
+bits, the flush bits and the picks it has seen. A pick must come in exactly the cycles in which the
+rule makes one, and it must be the first candidate after the tenant chosen last. Two to four tenants are first backlogged with
+complete elements of each size, their ready bits high and TREADY high or random, and four stretches
+of traffic follow with random ready bits, TREADY, result times and tenant resets. The run fails on a
+pick of another tenant, a missing pick and a pick without a candidate, each reported with the seed,
+the cycle, the candidates and the expected tenant, and when no pick had two candidates. The egress
+fails it at every seed from 1 to 20 (known issue). It never picks a tenant that is not a candidate,
+and its earliest picks are those of the rule, but it misses picks and passes over the first
+candidate.
 
 Code coverage
 -------------
