@@ -40,7 +40,7 @@ struct Plan {
   int closed_early = 0;
 };
 
-bool waits(Bench& bench, Plan& plan, int point) {
+bool let_through(Bench& bench, Plan& plan, int point) {
   if (size_t(point) < plan.released) return true;
   plan.waiting = size_t(point);
   plan.waiting_cycle = bench.now();
@@ -98,12 +98,12 @@ int test_chan_far_ahead(Bench& bench) {
       }
     }
     bench.hold_stream(Stream::antenna, tenant, [&bench, &plan](const Job& job) {
-      return waits(bench, plan, plan.start_point[size_t(job.index)]);
+      return let_through(bench, plan, plan.start_point[size_t(job.index)]);
     });
     bench.hold_units(Stream::antenna, tenant, [&bench, &plan](const Job& job, uint32_t unit) {
       size_t index = size_t(job.index);
       if (plan.middle_point[index] < 0 || unit != plan.middle_unit[index]) return true;
-      return waits(bench, plan, plan.middle_point[index]);
+      return let_through(bench, plan, plan.middle_point[index]);
     });
   }
 
