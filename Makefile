@@ -79,7 +79,10 @@ $(addprefix elab-,$(CHECK_TARGETS)): elab-%:
 test:
 	dv/run_tests.sh dv/tests/$(VARIANT).list
 
-# unit testbench, built and run from a random initial state
+# unit testbench, built and run from a random initial state, once or once for each of SEEDS,
+# each seed its own process and SEED_JOBS of them at a time
+SEEDS ?=
+SEED_JOBS ?= $(if $(filter 0,$(UNIT_JOBS)),$(shell nproc),$(UNIT_JOBS))
 unit:
 	@test -n "$(UNIT)" || { echo "unit: set UNIT=<name>"; exit 1; }
 	@mkdir -p build/unit/$(UNIT)
@@ -88,16 +91,33 @@ unit:
 	  --quiet -CFLAGS -I$(CURDIR)/dv/model --top-module tb_$(UNIT) \
 	  -f dv/unit/$(UNIT)/files.f dv/unit/$(UNIT)/tb_$(UNIT).sv \
 	  -Mdir build/unit/$(UNIT) -o tb_$(UNIT)
+ifeq ($(strip $(SEEDS)),)
 	build/unit/$(UNIT)/tb_$(UNIT) +verilator+rand+reset+2 +verilator+seed+$(SEED) \
 	  | tee build/unit/$(UNIT)/run.log; test $${PIPESTATUS[0]} -eq 0
 	@grep -q '^PASS' build/unit/$(UNIT)/run.log && ! grep -q '^FAIL' build/unit/$(UNIT)/run.log \
 	  || { echo "unit $(UNIT): no PASS line"; exit 1; }
+else
+	rm -f build/unit/$(UNIT)/seed_*.log
+	printf '%s\n' $(SEEDS) | xargs -P $(SEED_JOBS) -I '{}' sh -c 'build/unit/$(UNIT)/tb_$(UNIT) \
+	  +verilator+rand+reset+2 +verilator+seed+{} +seed={} > build/unit/$(UNIT)/seed_{}.log 2>&1 \
+	  || echo "exit status $$?" >> build/unit/$(UNIT)/seed_{}.log'
+	@failed=; for seed in $(SEEDS); do \
+	  log=build/unit/$(UNIT)/seed_$$seed.log; \
+	  grep -q '^PASS' $$log && ! grep -q '^FAIL\|^exit status' $$log || failed="$$failed $$seed"; \
+	done; \
+	test -z "$$failed" || { echo "unit $(UNIT): seeds failed:$$failed"; exit 1; }; \
+	echo "unit $(UNIT): PASS, seeds $(words $(SEEDS))"
+endif
 
 # one-line faults of the enabled units, each built and tested on its own copy of rtl/
+# MUTANT_WAIT names files whose presence the harness mutants wait for, so that they start once the
+# tree's harness builds have filled the compiler cache
 MUTANT_JOBS ?= 2
+MUTANT_WAIT ?=
 .PHONY: mutants
 mutants:
-	python3 dv/mutants/run.py --units "$(MUTANT_UNITS)" --jobs $(MUTANT_JOBS)
+	python3 dv/mutants/run.py --units "$(MUTANT_UNITS)" --jobs $(MUTANT_JOBS) \
+	  $(if $(strip $(MUTANT_WAIT)),--wait-for $(MUTANT_WAIT))
 
 # bit-exact model self-tests
 model:
@@ -139,12 +159,16 @@ formal:
 # array harness in obj_dir, reduced harness in obj_dir_reduced
 # every generated file compiles on its own, so a rebuild after a one-line change misses the
 # compiler cache only in the files that the change touched
+# The evaluation code is compiled with -O2, and the code that runs once (constructors, initial
+# blocks, coverage setup) without optimization, Verilator's default, because at -O2 it takes much
+# of the compile time and none of the run time.
+HARNESS_OPT := -MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_GLOBAL=-O2 -MAKEFLAGS OPT_SLOW=-O0
 harness:
 	@test -n "$(HARNESS_DIR_$(VARIANT))" || { echo "harness: VARIANT must be array or reduced"; exit 1; }
 	rm -f $(HARNESS_DIR_$(VARIANT))/spt_harness
 	mkdir -p $(HARNESS_DIR_$(VARIANT))
 	verilator --cc --exe --build -j $(HARNESS_JOBS) --output-groups 0 --assert -Wno-fatal \
-	  --x-assign unique --x-initial unique $(HARNESS_FLAGS) -CFLAGS -O2 \
+	  --x-assign unique --x-initial unique $(HARNESS_FLAGS) $(HARNESS_OPT) \
 	  -CFLAGS -I$(CURDIR)/dv/model -CFLAGS -I$(CURDIR)/dv/harness \
 	  -CFLAGS -DSPT_VARIANT_$(VARIANT) --top-module spt_top_$(VARIANT) \
 	  dv/harness/spt_harness.vlt -f $(call build_list,spt_top_$(VARIANT)) $(wildcard dv/checkers/*.sv) \

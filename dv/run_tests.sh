@@ -45,7 +45,7 @@ run_one() {
   echo "$status" > "$log_dir/$1.status"
 }
 
-# report the finished phase in list order
+# report every line in list order
 report() {
   local name status
   wait
@@ -68,9 +68,11 @@ report() {
   names=()
 }
 
-# builds first, the harness ahead of the unit benches, then tests by elements times jobs
+# Builds go first, the harness ahead of the unit benches, then tests by the elements that they
+# submit, with the harness's defaults. A run that is compared with the same load and the hog idle
+# counts twice, and one held to windows submits at least a window's worth, about 8 cycles an element.
 weight() {
-  local elements=64 jobs=1
+  local elements=64 jobs=2 tenants=1 runs=1 least=0
   case $1 in
     make\ -s\ harness* | make\ harness*)
       echo 3000000
@@ -83,31 +85,97 @@ weight() {
   esac
   [[ $1 =~ --elems=([0-9]+) ]] && elements=${BASH_REMATCH[1]}
   [[ $1 =~ --jobs=([0-9]+) ]] && jobs=${BASH_REMATCH[1]}
-  echo $((elements * jobs))
+  [[ $1 =~ --tenants=([0-9]+) ]] && tenants=${BASH_REMATCH[1]}
+  [[ $1 =~ --require-latency= ]] && runs=2
+  [[ $1 =~ --window=([0-9]+) ]] && least=$((BASH_REMATCH[1] / 8))
+  elements=$((elements * jobs * tenants))
+  echo $(((elements > least ? elements : least) * runs))
 }
 
-# start the phase longest first, so that its last test does not start late
-launch() {
-  local index order=()
+# A test after a barrier waits for the lines before it that build what it runs: a harness folder
+# for its harness build, build/unit/<unit> for that unit's line. A test that names neither waits
+# for every line before the barrier.
+builder() {
+  local index
   for index in "${!names[@]}"; do
+    [[ ${phases[$index]} -lt $2 ]] || continue
+    case ${commands[$index]} in
+      *"harness VARIANT=$1"*) echo "${names[$index]}" ;;
+      *"unit UNIT=$1"*) echo "${names[$index]}" ;;
+    esac
+  done
+}
+
+needs() {
+  local command=${commands[$1]} phase=${phases[$1]} found='' index
+  [[ $phase -gt 0 ]] || return 0
+  if [[ $command =~ (^|[[:space:]/])obj_dir_reduced/ ]]; then
+    found=$(builder reduced "$phase")
+  elif [[ $command =~ (^|[[:space:]])\./obj_dir/ ]]; then
+    found=$(builder array "$phase")
+  elif [[ $command =~ build/unit/([A-Za-z0-9_]+)/ ]]; then
+    found=$(builder "${BASH_REMATCH[1]}" "$phase")
+  fi
+  if [[ -z $found ]]; then
+    for index in "${!names[@]}"; do
+      [[ ${phases[$index]} -lt $phase ]] && found+=" ${names[$index]}"
+    done
+  fi
+  echo $found
+}
+
+ready() {
+  local name
+  for name in ${requires[$1]}; do
+    [[ -f $log_dir/$name.status ]] || return 1
+  done
+}
+
+# longest first among the tests whose builds are done, so that the last test does not start late
+launch() {
+  local index order=() waiting=() next
+  for index in "${!names[@]}"; do
+    requires[$index]=$(needs "$index")
     order+=("$(weight "${commands[$index]}") $index")
   done
-  for index in $(printf '%s\n' "${order[@]}" | sort -s -k1,1nr | cut -d' ' -f2); do
+  waiting=($(printf '%s\n' "${order[@]}" | sort -s -k1,1nr | cut -d' ' -f2))
+  while [[ ${#waiting[@]} -gt 0 ]]; do
     while [[ $(jobs -rp | wc -l) -ge $jobs_max ]]; do
       wait -n
     done
+    next=-1
+    for index in "${!waiting[@]}"; do
+      if ready "${waiting[$index]}"; then
+        next=$index
+        break
+      fi
+    done
+    if [[ $next -lt 0 ]]; then
+      # a build still runs, so wait for a job to end
+      if [[ -z $(jobs -rp) ]]; then
+        echo "FAIL tests left waiting for builds that never ran"
+        failed=$((failed + 1))
+        break
+      fi
+      wait -n
+      continue
+    fi
+    index=${waiting[$next]}
+    unset "waiting[$next]"
+    waiting=("${waiting[@]}")
     run_one "${names[$index]}" "${commands[$index]}" &
   done
-  commands=()
 }
 
-# tests between two barrier lines run side by side
+# the whole list is read first, and a barrier line starts a new phase
 commands=()
+phases=()
+requires=()
+phase=0
 while IFS= read -r line || [[ -n $line ]]; do
   [[ $line =~ ^[[:space:]]*(#|$) ]] && continue
   if [[ $line == barrier ]]; then
-    launch
-    report
+    phase=$((phase + 1))
     continue
   fi
   tests=$((tests + 1))
@@ -124,6 +192,7 @@ while IFS= read -r line || [[ -n $line ]]; do
   rm -f "$log_dir/$name.status"
   names+=("$name")
   commands+=("$command")
+  phases+=("$phase")
 done < "$list"
 launch
 report

@@ -86,6 +86,27 @@ def current_harness(command):
     return folder if binary.stat().st_mtime > newest else None
 
 
+def listed_pass(test):
+    """the test list of this tree passed the test after the last change to any source"""
+    status = ROOT / "build" / "tests" / f"{test}.status"
+    if not status.exists() or status.read_text().strip() != "0":
+        return False
+    sources = [path for pattern in ("rtl/*", "dv/checkers/*", "dv/harness/*", "dv/model/*", "dv/unit/*/*",
+                                    "dv/tests/*.list", "Makefile")
+               for path in ROOT.glob(pattern)]
+    return status.stat().st_mtime > max(path.stat().st_mtime for path in sources)
+
+
+def wait_for(paths, limit):
+    """each argument is a file, or files joined by commas of which one is enough"""
+    start = time.monotonic()
+    while not all(any(Path(path).exists() for path in group.split(",")) for group in paths):
+        if time.monotonic() - start > limit:
+            print(f"note: gave up waiting for {' '.join(paths)} after {limit} s")
+            return
+        time.sleep(10)
+
+
 def prepare(folder):
     """copy of rtl/ with the shared testbench and Makefile linked in"""
     shutil.rmtree(folder, ignore_errors=True)
@@ -186,6 +207,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--timeout", type=int, default=1200, help="test or proof limit, seconds")
     parser.add_argument("--build-timeout", type=int, default=3600, help="build limit, seconds")
+    parser.add_argument("--wait-for", nargs="+", default=[], metavar="FILE",
+                        help="files that must exist before the harness tests start")
     parser.add_argument("ids", nargs="*")
     args = parser.parse_args()
 
@@ -206,7 +229,10 @@ def main():
         prepare(folder)
         with open(folder / "mutant.log", "w") as log:
             harness = current_harness(test_command(test) or "")
-            if harness:
+            if listed_pass(test):
+                log.write(f"passed in the test list, {ROOT / 'build/tests' / (test + '.log')}\n")
+                outcome = "pass"
+            elif harness:
                 log.write(f"unmutated harness of the tree: {ROOT / harness}\n")
                 (folder / harness).symlink_to(ROOT / harness)
                 status = shell(folder, test_command(test), limits[1], log)
@@ -236,18 +262,30 @@ def main():
     if len(waived) > MAX_WAIVED:
         print(f"FAIL {len(waived)} waived rows, at most {MAX_WAIVED} are allowed")
 
+    # the unit and proof rows first, then the harness rows once the harness builds are done
     proofs = [row for row in chosen if (ROOT / "dv/mutants/eqy" / f"{row['id']}.eqy").exists()]
-    tests = sorted({row["test"] for row in chosen if row not in proofs}, key=cost, reverse=True)
-    with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        baselines = dict(pool.map(baseline, tests))
-    for test, outcome in baselines.items():
-        if outcome != "pass":
-            print(f"FAIL baseline {test}: {outcome}, see build/mutants/base_{test}/mutant.log")
+    tested = [row for row in chosen if row not in proofs]
+    on_harness = {row["test"] for row in tested if "spt_harness" in (test_command(row["test"]) or "")}
+    stages = [(proofs + [row for row in tested if row["test"] not in on_harness], []),
+              ([row for row in tested if row["test"] in on_harness], args.wait_for)]
+    baselines = {}
+    results = {}
+    for rows_of_stage, waited in stages:
+        if not rows_of_stage:
+            continue
+        wait_for(waited, args.build_timeout)
+        tests = sorted({row["test"] for row in rows_of_stage if row not in proofs}, key=cost, reverse=True)
+        with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+            stage_baselines = dict(pool.map(baseline, tests))
+        for test, outcome in stage_baselines.items():
+            if outcome != "pass":
+                print(f"FAIL baseline {test}: {outcome}, see build/mutants/base_{test}/mutant.log")
+        baselines.update(stage_baselines)
 
-    runnable = [row for row in chosen if baselines.get(row["test"]) == "pass"]
-    runnable = proofs + sorted(runnable, key=lambda row: cost(row["test"]), reverse=True)
-    with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        results = dict((row["id"], result) for row, result in pool.map(mutant, runnable))
+        runnable = [row for row in rows_of_stage if row in proofs or baselines.get(row["test"]) == "pass"]
+        runnable = sorted(runnable, key=lambda row: 9 if row in proofs else cost(row["test"]), reverse=True)
+        with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+            results.update((row["id"], result) for row, result in pool.map(mutant, runnable))
 
     # a build error or a wall-clock time-out is no kill, while the harness watchdog fails the test
     names = {"pass": "SURVIVED", "timeout": "SURVIVED", "fail": "KILLED", "nobuild": "NOBUILD",
