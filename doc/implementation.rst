@@ -1,0 +1,534 @@
+Spinetail-MIMO implementation
+=============================
+
+The block is implemented with the stock OpenROAD flow on ASAP7 from one configuration
+(``syn/config.mk``) and one constraint file (``syn/constraint.sdc``). There is one clock of 2,604 ps
+(384 MHz). Every data input has a maximum delay of a quarter period and a minimum delay of a tenth of
+a period, and every output a maximum delay of a quarter period and a minimum delay of 0. Synthesis
+reads the RTL with slang and runs without ABC's own adder mapping (``SYNTH_ARGS = -noabc``, an empty
+``ADDER_MAP_FILE``). With ``SPT_ASAP7_MACROS`` defined, the RAM wrapper maps every array of more than
+4,096 bits to the platform's ``fakeregfile`` and ``fakeram7`` macros, which have no simulation models
+of their own, so ``dv/netlist`` holds behavioural ones.
+
+Every figure below names the make target that measured it. A figure that is not given was not
+measured on the current RTL.
+
+Flow targets
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Target
+     - Result
+   * - ``make synth DESIGN=<unit>``
+     - netlist of one unit in ``build/syn``
+   * - ``make synth DESIGN=spt_top_array``, ``make synth DESIGN=spt_top_reduced``
+     - the engine netlist first, then the top around it as a black box, stopping at the top's netlist
+   * - ``make synth-glue DESIGN=<unit>``
+     - netlist of a unit's own logic, with its layout parts as black boxes
+   * - ``make sta DESIGN=<design>``
+     - setup at the slow corner and hold at the fast corner of a netlist without wires
+   * - ``make sta-model``
+     - liberty models of the engine netlist at both corners, checked against the flat netlist
+   * - ``make pnr DESIGN=<unit>``, ``make pnr``
+     - layout of one unit or of every unit, each checked by ``scripts/pnr_report.py``
+   * - ``make netsim-synth``
+     - the reduced build at ``NETSIM_ENGINES`` engines (default 1)
+   * - ``make netsim``
+     - reset from X and a replayed harness test on that netlist in Icarus
+
+.. list-table:: Variables of the flow targets
+   :header-rows: 1
+   :widths: 24 18 58
+
+   * - Variable
+     - Default
+     - Meaning
+   * - ``DESIGN``
+     - ``spt_top_array``
+     - unit, part or top to synthesize, time or lay out
+   * - ``SYN_WORK``
+     - ``build/syn``
+     - synthesis folder
+   * - ``ENGINE_WORK``
+     - ``SYN_WORK``
+     - folder of the engine netlist that a top is synthesized and timed around
+   * - ``STA_ENGINE``
+     - ``model``
+     - ``model`` links a top against the engine's liberty models, ``netlist`` against 16 flat netlists
+   * - ``PNR_CORES``
+     - 3
+     - threads of one layout
+   * - ``PNR_PARTS_<unit>``
+     - see the Makefile
+     - parts laid out in place of the unit
+   * - ``PNR_OVERSIZE``
+     - see the Makefile
+     - units and parts that ``make pnr`` fails at once, past the layout size
+   * - ``NETSIM_ENGINES``
+     - 1
+     - engines of the netlist-simulation build
+
+Synthesis
+---------
+
+The full-size design is synthesized hierarchically. ``spt_engine`` (one ``spt_tse`` with its
+``spt_rts`` and ``spt_llr``) is synthesized once as its own netlist, and each top is synthesized
+around it as a black box (``SYNTH_BLACKBOXES=spt_engine``). A top's run stops at its netlist,
+because the flow's database step cannot read the black box's parameter. ``ENGINE_WORK`` names the
+engine's folder when it differs from ``SYN_WORK``, for example
+``make synth DESIGN=spt_top_array SYN_WORK=build/syn_array ENGINE_WORK=build/syn_engine``.
+
+Cells and area are taken from the synthesis statistics and include the macros at their liberty
+area. A top's figures leave out its sixteen engines.
+
+.. list-table:: Synthesis of the tops and units
+   :header-rows: 1
+   :widths: 28 14 12 10 12 24
+
+   * - Design
+     - Cells
+     - Area (um^2)
+     - Macros
+     - Peak memory
+     - Target
+   * - ``spt_engine`` (one of 16)
+     - 234,676
+     - 36,495
+     - 79
+     - 1.11 GB
+     - ``make synth DESIGN=spt_engine``
+   * - ``spt_top_reduced`` without its engines
+     - 158,666
+     - 57,291
+     - 304
+     - 1.00 GB
+     - ``make synth DESIGN=spt_top_reduced``
+   * - ``spt_top_array`` without its engines
+     - no netlist
+     -
+     -
+     -
+     - ``make synth DESIGN=spt_top_array``
+   * - ``spt_qrd``
+     - 530,739
+     - 71,641
+     - 24
+     - 2.16 GB
+     - ``make synth DESIGN=spt_qrd``
+   * - ``spt_rot``
+     - 527,197
+     - 72,321
+     - 32
+     - 2.17 GB
+     - ``make synth DESIGN=spt_rot``
+   * - ``spt_egress``
+     - 30,841
+     -
+     - 96
+     -
+     - ``make synth DESIGN=spt_egress``
+   * - ``spt_rstore``
+     - 29,476
+     -
+     - 138
+     -
+     - ``make synth DESIGN=spt_rstore``
+   * - ``spt_llr``
+     - 23,384
+     -
+     -
+     -
+     - ``make synth DESIGN=spt_llr``
+   * - ``spt_desc``
+     - 14,583
+     - 6,298
+     - 56
+     -
+     - ``make synth DESIGN=spt_desc``
+   * - ``spt_sched``
+     - 13,455
+     - 1,665
+     - 0
+     -
+     - ``make synth DESIGN=spt_sched``
+
+The reduced build comes to 16 x 234,676 + 158,666 = 3.91 million cells and about 641,000 um^2.
+
+Timing
+------
+
+``make sta DESIGN=<design>`` times a netlist without wires with ``syn/sta_stitched.tcl``: setup with
+the RVT SS libraries (WC), hold with the RVT FF libraries (BC), and the port delays of
+``syn/constraint.sdc``. It reports the worst endpoint slack of each unit. Before placement the
+netlist has no buffering, so recovery and removal checks are off and the tree of the synchronized
+reset (``u_rst_sync``) is ideal, as the clock is. That reset is driven by one unbuffered inverter in
+the top, and the layout flow buffers it and times it after placement.
+
+A top is linked against a liberty model of the engine at each corner (``STA_ENGINE=model``), because
+sixteen flat engine netlists need about 16 GB in OpenSTA. ``make sta-model`` writes the models with
+OpenSTA's ``write_timing_model`` (``syn/sta_model.tcl``) and fails unless each model gives the flat
+engine netlist's setup slack at WC and hold slack at BC within 1 ps at every port
+(``syn/sta_model_check.tcl``). The extracted model carries only the longest clock-to-output delay of
+each output, so the BC model has its output delay tables lowered to the shortest path and is used for
+hold only. The models leave out the following, which the flat engine run covers or which is not
+reported:
+
+- paths inside the engine, timed by ``make sta DESIGN=spt_engine`` on the flat netlist
+- the slew at the engine inputs, because the model's constraints are taken at an ideal input slew
+- setup at the fast corner
+
+The combinational cells of a flattened netlist lose their unit's name, so the registers and macros
+of each unit are counted here, and whole units are sized in the synthesis and layout tables.
+
+.. list-table:: Timing of ``spt_engine`` (``make sta DESIGN=spt_engine``)
+   :header-rows: 1
+   :widths: 28 24 16 16 16
+
+   * - Unit
+     - Registers and macros
+     - Their area (um^2)
+     - Setup WC
+     - Hold BC
+   * - ``spt_tse``
+     - 15,775
+     - 8,248
+     - +178.3 ps
+     - +14.1 ps
+   * - ``spt_rts``
+     - 4,322
+     - 5,867
+     - +174.6 ps
+     - +18.7 ps
+   * - ``spt_llr``
+     - 3,039
+     - 1,108
+     - +313.0 ps
+     - +46.1 ps
+   * - whole engine
+     - 234,676 (all cells)
+     - 36,495
+     - +174.6 ps
+     - +14.1 ps
+
+.. list-table:: Timing of ``spt_top_reduced`` with 16 engine models (``make sta DESIGN=spt_top_reduced``)
+   :header-rows: 1
+   :widths: 28 24 16 16 16
+
+   * - Unit
+     - Registers and macros
+     - Their area (um^2)
+     - Setup WC
+     - Hold BC
+   * - ``spt_csr``
+     - 2,192
+     - 826
+     - +1298.2 ps
+     - +36.0 ps
+   * - ``spt_desc``
+     - 1,302
+     - 5,080
+     - +792.3 ps
+     - +19.2 ps
+   * - ``spt_ingress``
+     - 7,916
+     - 4,049
+     - +290.5 ps
+     - +28.3 ps
+   * - ``spt_rstore``
+     - 3,259
+     - 12,512
+     - -716.6 ps
+     - +19.3 ps
+   * - ``spt_sched``
+     - 1,035
+     - 391
+     - +998.6 ps
+     - +30.9 ps
+   * - ``spt_egress``
+     - 2,984
+     - 21,319
+     - +1098.0 ps
+     - +28.2 ps
+   * - 16 engine models, at their ports
+     - 16
+     - 584,252
+     - +1200.5 ps
+     - +80.0 ps
+   * - whole top
+     -
+     -
+     - -716.6 ps
+     - +19.2 ps
+
+The reduced build fails setup (total negative slack -322,772.4 ps) at the side data of the vector
+queue in ``spt_rstore`` (``side_q``). The write decode of the tenant and its write pointer ends in one
+INVx1 that drives 75 loads (361.6 fF, 2,325.9 ps) without a buffer. A registered write enable of
+``side_q`` per tenant would shorten the decode. The engine models used here passed ``make sta-model``
+at all 672 ports with a largest difference of 0.00 ps at both corners. The array build has no
+netlist, so ``spt_qrd`` and ``spt_rot`` are not timed, and ``STA_ENGINE=netlist`` has not been run.
+
+Layout
+------
+
+``make pnr DESIGN=<unit>`` takes one unit alone through the flow in ``build/pnr/<unit>``, and
+``make pnr`` takes every unit from the array build's file list. Each run ends with
+``scripts/pnr_report.py``, which passes the unit only with every net routed, no router DRC violation,
+and no negative setup or hold slack at WC or BC on the parasitics extracted from the routes.
+
+Units under about 40,000 cells after synthesis are laid out whole at 40 % utilization. ``spt_llr``
+uses 18 %, because its pins need a longer perimeter than its cells give at 40 %. A larger unit is laid
+out by its parts (``PNR_PARTS_<unit>``), each as a design of its own in ``build/pnr/<part>``, and the
+unit fails if any part fails. Its own logic outside the parts is not laid out, and
+``make synth-glue DESIGN=<unit>`` gives its size. A part synthesized alone keeps every port, so it is
+larger than inside its unit. The array build has one ``spt_ingress_track`` for each input stream,
+with the same ports and no parameters, so one layout covers both. ``spt_ingress_fe`` and
+``spt_ingress_rec`` belong to the reduced build only and are not laid out. A unit or part in
+``PNR_OVERSIZE`` is past the size with no parameter or part list that brings it under, and
+``make pnr`` fails it at once.
+
+.. list-table:: Layout of the units and parts (``make pnr DESIGN=<unit or part>``)
+   :header-rows: 1
+   :widths: 20 20 14 12 10 10 8 6
+
+   * - Unit or part
+     - Cells after synthesis
+     - Cells after layout
+     - Area (um^2)
+     - Setup WC
+     - Hold BC
+     - DRC
+     - Unrouted
+   * - ``spt_desc``
+     - 14,583 with 56 macros
+     - 24,093 with 56 macros
+     - 8,142
+     - +580.1 ps
+     - +23.5 ps
+     - 0
+     - 0
+   * - ``spt_sched``
+     - 13,455
+     - 13,938
+     - 1,681
+     - +390.7 ps
+     - +41.2 ps
+     - 0
+     - 0
+   * - ``spt_llr``
+     - 23,384
+     - 30,554
+     - 3,653
+     - +384.2 ps
+     - +43.5 ps
+     - 0
+     - 0
+   * - ``spt_ingress_jobs``
+     - 11,448 with 16 macros
+     - 13,421 with 16 macros
+     - 3,341
+     - +624.2 ps
+     - +37.4 ps
+     - 0
+     - 0
+   * - ``spt_tse_load``
+     - 16,755
+     - 16,754
+     - 2,358
+     - +914.3 ps
+     - +32.7 ps
+     - 0
+     - 0
+   * - ``spt_egress``
+     - 30,841 with 96 macros
+     - not finished
+     -
+     -
+     -
+     -
+     -
+   * - ``spt_rstore``
+     - 29,476 with 138 macros
+     - not finished
+     -
+     -
+     -
+     -
+     -
+   * - ``spt_ingress_track``
+     - 18,638
+     - not finished
+     -
+     -
+     -
+     -
+     -
+   * - ``spt_csr``, ``spt_ingress_ant``, ``spt_ingress_chan``
+     - not run
+     -
+     -
+     -
+     -
+     -
+     -
+   * - ``spt_tse_pd`` with ``spt_tse_order``
+     - 61,346
+     - past the size
+     -
+     -
+     -
+     -
+     -
+   * - ``spt_tse_list``
+     - 43,339 with 1 macro
+     - past the size
+     -
+     -
+     -
+     -
+     -
+   * - ``spt_qrd``
+     - 530,739 with 24 macros
+     - past the size
+     -
+     -
+     -
+     -
+     -
+   * - ``spt_rot``
+     - 527,197 with 32 macros
+     - past the size
+     -
+     -
+     -
+     -
+     -
+   * - ``spt_rts``
+     - not measured
+     - past the size
+     -
+     -
+     -
+     -
+     -
+
+Cells after synthesis come from ``make synth DESIGN=<unit or part>``. The own logic of ``spt_tse``
+outside its three parts is 36,721 cells with 26 ``fakeregfile_32x46`` macros and that of
+``spt_ingress`` is 800 cells (``make synth-glue``). Neither is laid out.
+
+Units past the size
+-------------------
+
+``spt_qrd``, ``spt_rot`` and ``spt_rts`` have no parameter that reduces them, because their lane,
+port, bit-position and context counts are package constants. Their parts are past the size as well.
+
+.. list-table:: Parts of ``spt_qrd`` and ``spt_rot``
+   :header-rows: 1
+   :widths: 44 26 30
+
+   * - Part
+     - Cells after synthesis
+     - Target
+   * - ``spt_rot``, own logic outside ``spt_rot_mac`` and ``spt_rot_arb``
+     - 24,455 with 32 macros
+     - ``make synth-glue DESIGN=spt_rot PNR_PARTS_spt_rot="spt_rot_arb spt_rot_mac"``
+   * - ``spt_rot_arb``
+     - 793
+     - ``make synth DESIGN=spt_rot_arb``
+   * - ``spt_qrd_pivot``
+     - stopped in ABC, with 223,272 gates handed to it
+     - ``make synth DESIGN=spt_qrd_pivot``
+   * - ``spt_qrd_lanes``
+     - not run
+     -
+   * - ``spt_qrd_out``
+     - 44,451
+     - ``make synth DESIGN=spt_qrd_out``
+   * - ``spt_qrd_load``
+     - 36,696
+     - ``make synth DESIGN=spt_qrd_load``
+   * - ``spt_lvlconst``
+     - 31,782
+     - ``make synth DESIGN=spt_lvlconst``
+   * - ``spt_qrd_seq``
+     - 15,722
+     - ``make synth DESIGN=spt_qrd_seq``
+   * - ``spt_qrd_sqrt``
+     - 9,832
+     - ``make synth DESIGN=spt_qrd_sqrt``
+   * - ``spt_qrd_arb``
+     - 3,275
+     - ``make synth DESIGN=spt_qrd_arb``
+   * - ``spt_qrd``, own logic outside those eight parts
+     - 6,710 with 24 macros
+     - ``make synth-glue DESIGN=spt_qrd`` with ``PNR_PARTS_spt_qrd`` naming the eight parts
+
+Nearly all of ``spt_rot`` is ``spt_rot_mac``, whose 64 lanes form the 256 products a cycle that the
+rotation rate needs at 64 ports. A module parameter for the lane count of ``spt_rot_mac``,
+``spt_qrd_lanes`` and ``spt_qrd_pivot``, with the package value as its default, would let each be
+laid out at a reduced size, and the rest of each unit by parts. ``spt_qrd_out`` would then need its
+own split, a sub-module for the selection of the five R entries of each output beat from the 8 x 8
+array ``rs_q`` through the permutation.
+
+``spt_rts`` has no sub-modules. Its candidate classes (a subtraction and a threshold comparison for
+each of the 64 bit positions) and its list scan with the working row (``acc_q``) are the largest
+groups of logic, and a sub-module for each would bring it under the size. The class test can also be
+written as one comparison per position, the metric against ``lambda_ml`` plus ``thr_radius`` formed
+once per context. The two tests are equal because the 37-bit sum cannot overflow.
+
+In ``spt_tse_pd`` a cut between pipeline stages 2 and 3 (the products of the R row and the fixed
+symbols, their partial sums and the residual ahead of it) gives two parts and costs no cycle. In
+``spt_tse_list`` the worst-leaf search can move into a sub-module, or each leaf's metric can be kept
+beside its path in ``u_path_ram`` so that the metric read port needs no selection. Any new part must
+be synthesized with ``make synth`` before it is laid out.
+
+Netlist simulation
+------------------
+
+The full-size reduced build is too large to simulate, so ``make netsim-synth`` synthesizes
+``spt_top_reduced`` at ``NETSIM_ENGINES`` engines around the engine netlist, and ``make netsim``
+checks that netlist in Icarus with the platform's RVT cell models (``*RVT*.v`` and ``empty.v``) and
+the behavioural ``fakeregfile`` models of ``dv/netlist``. ``make netsim-macros`` first compares the
+ports of those models with the platform's LEF and liberty views. ``make netsim`` runs the reset check
+and then the replay, and fails if either does not print PASS. It must be run again after
+``make netsim-synth`` whenever the reduced build's RTL changes.
+
+The reset check (``dv/netlist/tb_netlist_reset.sv``) starts every flop at X, holds ``rst_n`` low for
+16 cycles, and fails on an X or Z on a ready, valid, ``irq`` or tenant-ready output, or on one that
+is not low in reset. Response and stream fields are payload and are checked only while their valid
+is high. After 256 checked cycles the bench reads the ID register and compares it with the
+specification's value. The bench sees only the outputs, so a flop without reset that loads a known
+value at the first clock edge in reset is not caught.
+
+The replay runs one top-level test (``NETSIM_TEST``, one tenant, 4 layers, 16-QAM, two jobs of 32
+elements, L = 4 and K = 4) on the RTL harness built with ``EngineCount`` set to ``NETSIM_ENGINES``
+(``make netsim-record``). That run must pass against the model. With ``--record=PREFIX`` the harness
+also writes every port of ``spt_top_reduced`` in each cycle to ``PREFIX.cycles``, sampled after the
+inputs have settled and before the rising edge, and every LLR beat that the model predicts to
+``PREFIX.beats``. ``dv/netlist/tb_netlist_replay.sv`` drives the recorded inputs into the netlist one
+cycle at a time and checks the following:
+
+- every valid, ready, ``irq`` and tenant-ready output in every cycle against the RTL
+- response and stream payload against the RTL while its valid is high
+- every LLR beat handed over by the netlist against the model's next beat for its tenant, in TUSER,
+  TKEEP, TLAST and the kept bytes of TDATA
+
+An unknown bit from the netlist counts as a mismatch. The first cycle of a reset is not compared,
+because the RTL starts from random values. The bench fails on any mismatch, a file that cannot be
+opened, an unparsed line, a model beat that the netlist never sends, or a run without cycles or
+beats, and it stops after 20 mismatches.
+
+In the replay every flop and every macro word starts at 0. ``dv/netlist/zero_init.py`` writes copies
+of the cell models whose sequential primitives start at 0, and the macro models clear their words
+when ``SPT_NETSIM_ZERO_INIT`` is defined. The reset check still starts from X. The engine's row
+loader writes the R entries at and past an element's layer count as zero, and the phase register of
+``spt_tse`` has a reset, because the gate models cannot resolve a product of an unwritten entry with a
+zero symbol, or the merge of the empty stage-5 operation into the phase logic, from X. Neither change
+alters a result.
+
+``make netsim-harness`` builds the same test against the netlist in Verilator. It is not part of
+``make netsim``, and it has not been run to completion.
+
+The netlist simulation has not been run on the current RTL.
