@@ -5,8 +5,8 @@ The block is implemented with the stock OpenROAD flow on ASAP7 from one configur
 (``syn/config.mk``) and one constraint file (``syn/constraint.sdc``). There is one clock of 2,604 ps
 (384 MHz). Every data input has a maximum delay of a quarter period and a minimum delay of a tenth of
 a period, and every output a maximum delay of a quarter period and a minimum delay of 0. Synthesis
-reads the RTL with slang and runs without ABC's own adder mapping (``SYNTH_ARGS = -noabc``, an empty
-``ADDER_MAP_FILE``). With ``SPT_ASAP7_MACROS`` defined, the RAM wrapper maps every array of more than
+reads the RTL with slang (``SYNTH_ARGS = -noabc``), and with an empty ``ADDER_MAP_FILE`` arithmetic
+maps through the generic flow rather than the platform's adder cells. With ``SPT_ASAP7_MACROS`` defined, the RAM wrapper maps every array of more than
 4,096 bits to the platform's ``fakeregfile`` and ``fakeram7`` macros, which have no simulation models
 of their own, so ``dv/netlist`` holds behavioural ones.
 
