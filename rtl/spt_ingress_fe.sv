@@ -145,11 +145,9 @@ module spt_ingress_fe
       end
     end
 
-    // a record that cuts a group needs its own slot and a spare credit
+    // a cut is judged by the bit alone, its record waits for room at the commit
     unit_start = state.phase != PhaseRow;
-    room_ok = cut && cut_open ? sto_slot_avail_i[beat_tenant] && !record_pend_q[beat_tenant] &&
-        !release_pend_q[beat_tenant] && credit_q[beat_tenant] >= CreditW'(2) :
-        room_q[beat_tenant];
+    room_ok = room_q[beat_tenant];
     diagonal = s_axis_fe_tdata_i[32*state.row+:SampleW];
     last_of_job = state.elem_p1 == job.desc.elems;
     last_of_group = state.group_p1 == job.desc.group || last_of_job;
@@ -320,6 +318,7 @@ module spt_ingress_fe
     logic          [CreditW-1:0] credit_next;
     logic                        next_last;
     logic                        room_next;
+    logic                        commit_ok;
 
     assign here = beat_tenant == spt_tenant_t'(t);
     assign release_write = release_found && !vec_write && release_tenant == spt_tenant_t'(t);
@@ -389,7 +388,9 @@ module spt_ingress_fe
       end
     end
 
-    assign record_req_o[t] = record_pend_q[t] && !flush_i[t];
+    // a record commits only with a free slot and the reserve credit of its group's release
+    assign commit_ok = sto_slot_avail_i[t] && credit_q[t] != '0 && !release_pend_q[t];
+    assign record_req_o[t] = record_pend_q[t] && (commit_ok || cancel_q[t]) && !flush_i[t];
     assign record_cancel_o[t] = cancel_q[t] || cancel_set || flush_i[t];
     assign record_perm_o[t] = perm_q[t];
     assign record_weight_o[t] = weight_q[t];

@@ -14,6 +14,13 @@ module spt_ingress_fe_checker
     input logic                                         vec_write,
     input logic                                         row_write,
     input spt_tenant_t                                  beat_tenant,
+    input logic                                         cut,
+    input logic                                         cut_open,
+    input logic                                         drop,
+    input logic                                         closing,
+    input spt_fault_e                                   close_fault,
+    input logic           [NumTenants-1:0]              record_req_o,
+    input logic           [NumTenants-1:0]              record_cancel_o,
     input logic                                         ing_sto_vec_valid_o,
     // verilator lint_off UNUSEDSIGNAL
     // only the kind and identity of an entry are checked
@@ -75,6 +82,29 @@ module spt_ingress_fe_checker
     assert property (@(posedge clk) disable iff (!rst_n)
         settled_q[t] && state_q[t].phase != PhaseVector |-> room_q[t] == (slot_avail_q[t] &&
         !record_pend_q[t] && !release_pend_q[t] && credit_q[t] != '0));
+  end
+
+  // a beat of the next job is judged by the bit alone, also while a group is open
+  a_cut_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cut && room_q[beat_tenant] |-> !drop && !(closing && close_fault == FaultOverrun));
+  a_cut_all_slots_used :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cut && cut_open && room_q[beat_tenant] && !sto_slot_avail_i[beat_tenant] |-> !drop);
+  a_cut_last_credit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cut && cut_open && room_q[beat_tenant] && credit_q[beat_tenant] == CreditW'(1) |-> !drop);
+
+  for (genvar t = 0; t < NumTenants; t++) begin : gen_commit
+    // an open group keeps one credit for its release entry
+    assert property (@(posedge clk) disable iff (!rst_n)
+        settled_q[t] && state_q[t].phase == PhaseVector && !record_pend_q[t] |->
+        credit_q[t] != '0);
+
+    // a record is committed only into a free slot, with the reserve credit of its group
+    assert property (@(posedge clk) disable iff (!rst_n)
+        record_req_o[t] && !record_cancel_o[t] |-> sto_slot_avail_i[t] && credit_q[t] != '0 &&
+        !release_pend_q[t]);
   end
 
   // a vector is written only after its record was committed
