@@ -119,6 +119,15 @@ arrive, the only unit that can start for the tenant is a group record of the nex
 beat drops the partial record (see Beat handling). The bit is then high exactly when the buffer has
 room for one group record, as between two groups.
 
+A beat of the next job is judged against the tenant-ready bit of its cycle like the first beat of
+any unit, whatever unit the bit was offered for. When the bit is high, the beat is taken as the first
+beat of the next job's first group record, and the ingest job closes with code 11. This holds in the
+middle of a group too, also when every R slot of the tenant is in use or the bit was offered for the
+last vector of a group. The cut group gives back its room only as the block reads its vectors, so the
+new record can find no room when its last R row arrives. The record is then kept whole and takes its
+room as soon as the buffer has it. The bit stays low until the record has its room and the buffer has
+room for one more vector. When the bit is low, the beat is an overrun of the next job (see Errors).
+
 Antenna stream (array build). An element is four beats. Beat k carries receive ports 16k to 16k+15.
 Port 16k+m sits in bits [32m+31:32m], with I in the low half and Q in the high half, each a signed
 16-bit code whose value is code/2^11 in the units the harness uses. A job is 4N beats.
@@ -469,7 +478,7 @@ malformed. A beat of tenant t is handled as follows.
      - taken; see the unit rules below
    * - tag of the next job
      - the ingest job closes on this stream as if TLAST had come early (code 11), its partial unit
-       is dropped, and the beat is taken as the first beat of the next job
+       is dropped, and the beat is judged as the first beat of a unit of the next job
    * - any other tag, or no ingest job
      - dropped and counted, no job faulted
 

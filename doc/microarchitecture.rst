@@ -240,8 +240,13 @@ build. An antenna beat that completes an element counts it if the channel stream
 index. The coverage is the live count of the channel's ingest job or, when the channel stream has
 closed that job, an entry of a table of eight channel counts per tenant. An entry is written at each
 channel close with a nonzero count whose job the antenna stream has not closed, and it is cleared
-once the antenna ingest position passes it. Every job ahead of the antenna stream with a nonzero
-channel count holds a matrix in the channel buffer or a Q buffer, so at most five entries are in use.
+once the antenna ingest position passes it. At most five entries of a tenant are in use. A job after
+the antenna ingest job has sent no element yet, so while it holds an entry its first matrix is still
+in the channel buffer (two matrices) or in a Q buffer (two, reserved when the QR picks the matrix),
+which bounds those jobs to four. The antenna ingest job itself adds one, because its channel stream
+can close short and its last matrix can be used up before the antenna stream closes it. The checker
+of the antenna ingress asserts the bound and prints the peak occupancy over all tenants at the end
+of a simulation.
 
 An element that is not yet covered keeps a flag in the antenna buffer. When a channel matrix
 completes, the elements it accepts are the flagged ones of its job, in index order, up to the number
@@ -260,11 +265,18 @@ beat becomes one store entry, written in the cycle after the beat.
 
 The ingress holds 64 vector credits per tenant and counts a credit back in the cycle after the
 ``sto_vec_pop`` pulse. The store gives the credit when its place can be written again, which is after
-the read, so the ingress needs no timing margin of its own (see spt_rstore). A vector that is not the
-last of its group is offered only while two credits are free, so that a close in mid-group always has
-a credit for its release entry. Between groups and while the rows of a record arrive, the
-tenant-ready bit needs a free slot and one credit. A beat of the next job that cuts an open group
-needs a free slot and two credits whatever the bit.
+the read, so the ingress needs no timing margin of its own (see spt_rstore). A group keeps one credit
+in reserve for its release entry from the commit of its record to its last vector. A vector that is
+not the last of its group is therefore offered only while two credits are free, so that a close in
+mid-group never waits for a credit. Between groups and while the rows of a record arrive, the
+tenant-ready bit needs a free slot and one credit.
+
+A beat of the next job that cuts an open group is judged by the bit alone. Its release entry takes
+the reserve credit, and the group's slot is freed only when that entry reaches the head of the queue.
+The new record therefore asks the level-constant path for its commit only while the tenant has a free
+slot, a free credit and no release entry waiting. Until then the record stays in the row RAM, which
+no other record of the tenant can write because the bit is low. A cancelled record asks at once,
+since it writes nothing.
 
 spt_qrd (array build)
 ---------------------

@@ -1,24 +1,63 @@
 module spt_ingress_ant_checker
   import spt_pkg::*;
   import spt_ingress_pkg::*;
-(
-    input logic                                            clk,
-    input logic                                            rst_n,
-    input logic          [NumTenants-1:0]                  flush_i,
-    input logic          [NumTenants-1:0][    AntOccW-1:0] occ_q,
-    input logic          [NumTenants-1:0][   AntSlotW-1:0] rd_slot_q,
-    input logic          [NumTenants-1:0][AntBufElems-1:0] uncovered_q,
-    input logic          [NumTenants-1:0]                  room_q,
-    input logic          [NumTenants-1:0]                  ing_rot_elem_valid_o,
-    input spt_ing_elem_t [NumTenants-1:0]                  ing_rot_elem_o,
-    input logic          [NumTenants-1:0]                  rot_ing_elem_pop_i,
-    input logic          [NumTenants-1:0]                  lookup_req_o,
-    input logic          [NumTenants-1:0]                  lookup_take_i,
-    input spt_tag_t      [NumTenants-1:0]                  ing_rot_done_tag_o,
-    input spt_elems_t    [NumTenants-1:0]                  elem_in_o,
-    input logic          [NumTenants-1:0]                  closed_insert,
-    input logic          [NumTenants-1:0]                  closed_found
+#(
+    parameter int unsigned ClosedEntryW = 1 + TagW + CountW
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [NumTenants-1:0] flush_i,
+    input logic [NumTenants-1:0][AntOccW-1:0] occ_q,
+    input logic [NumTenants-1:0][AntSlotW-1:0] rd_slot_q,
+    input logic [NumTenants-1:0][AntBufElems-1:0] uncovered_q,
+    input logic [NumTenants-1:0] room_q,
+    input logic [NumTenants-1:0] ing_rot_elem_valid_o,
+    input spt_ing_elem_t [NumTenants-1:0] ing_rot_elem_o,
+    input logic [NumTenants-1:0] rot_ing_elem_pop_i,
+    input logic [NumTenants-1:0] lookup_req_o,
+    input logic [NumTenants-1:0] lookup_take_i,
+    input spt_tag_t [NumTenants-1:0] ing_rot_done_tag_o,
+    input spt_elems_t [NumTenants-1:0] elem_in_o,
+    input logic [NumTenants-1:0] closed_insert,
+    input logic [NumTenants-1:0] closed_found,
+    // verilator lint_off UNUSEDSIGNAL
+    // only the valid bit of an entry is counted
+    input logic [NumTenants-1:0][ClosedCoverDepth-1:0][ClosedEntryW-1:0] closed_q
+    // verilator lint_on UNUSEDSIGNAL
 );
+
+  // channel-count table occupancy against its bound
+  localparam int unsigned ClosedCoverBound = 5;
+  localparam int unsigned ClosedCountW = $clog2(ClosedCoverDepth + 1);
+
+  logic [NumTenants-1:0][ClosedCountW-1:0] closed_used;
+  logic [ClosedCountW-1:0] closed_most;
+  logic [ClosedCountW-1:0] closed_peak_q;
+
+  always_comb begin
+    closed_most = '0;
+    for (int unsigned t = 0; t < NumTenants; t++) begin
+      closed_used[t] = '0;
+      for (int unsigned k = 0; k < ClosedCoverDepth; k++) begin
+        closed_used[t] += ClosedCountW'(closed_q[t][k][ClosedEntryW-1]);
+      end
+      if (closed_used[t] > closed_most) begin
+        closed_most = closed_used[t];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      closed_peak_q <= '0;
+    end else if (closed_most > closed_peak_q) begin
+      closed_peak_q <= closed_most;
+    end
+  end
+
+  final begin
+    $display("ingress_ant channel-count table peak %0d of %0d", closed_peak_q, ClosedCoverBound);
+  end
 
   for (genvar t = 0; t < NumTenants; t++) begin : gen_tenant
     logic [AntOccW:0] counted_q;
@@ -51,6 +90,8 @@ module spt_ingress_ant_checker
 
     // a channel count is never lost for want of a table entry
     assert property (@(posedge clk) disable iff (!rst_n) closed_insert[t] |-> closed_found[t]);
+    assert property (@(posedge clk) disable iff (!rst_n)
+        closed_used[t] <= ClosedCountW'(ClosedCoverBound));
 
     // buffer bounds
     assert property (@(posedge clk) disable iff (!rst_n) occ_q[t] <= AntOccW'(AntBufElems));
