@@ -220,10 +220,37 @@ module spt_ingress_ant
     accept = complete && CountW'(state.elem) < cover_count;
   end
 
+  // The metadata and flag of a completed element are written one cycle late, so that the decode of
+  // the table starts from flops. The element is read through the write register meanwhile.
+  logic write_valid_q;
+  spt_tenant_t write_tenant_q;
+  logic [AntSlotW-1:0] write_slot_q;
+  spt_ing_ant_meta_t write_meta_q;
+  logic write_uncovered_q;
+  logic write_cleared;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_valid_q <= 1'b0;
+    end else begin
+      write_valid_q <= complete;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (complete) begin
+      write_tenant_q    <= beat_tenant;
+      write_slot_q      <= wr_slot_q[beat_tenant];
+      write_meta_q      <= meta_new;
+      write_uncovered_q <= !accept;
+    end
+  end
+
   // elements buffered before their group's matrix arrived
   logic [NumTenants-1:0][AntBufElems-1:0] uncovered_q;
   spt_elems_t [NumTenants-1:0] uncovered_count;
   logic cover_cross;
+  logic write_cross;
   logic [CountW-1:0] cover_span;
   spt_elems_t cover_pending;
   spt_elems_t cover_elems;
@@ -232,8 +259,11 @@ module spt_ingress_ant
   always_comb begin
     cover_cross = complete && !accept && beat_tenant == chan_cover_i.tenant &&
         job_tag == chan_cover_i.tag;
+    write_cross = write_valid_q && write_uncovered_q && !write_cleared &&
+        write_tenant_q == chan_cover_i.tenant && write_meta_q.tag == chan_cover_i.tag;
     cover_span = chan_cover_i.count_new - chan_cover_i.count_old;
-    cover_pending = uncovered_count[chan_cover_i.tenant] + spt_elems_t'(cover_cross);
+    cover_pending = uncovered_count[chan_cover_i.tenant] + spt_elems_t'(cover_cross) +
+        spt_elems_t'(write_cross);
     if (!chan_cover_valid_i) begin
       cover_elems = '0;
     end else if (cover_span < CountW'(cover_pending)) begin
@@ -271,6 +301,8 @@ module spt_ingress_ant
       clear_hit[k] = clear_valid_q && meta_q[clear_tenant_q][k].tag == clear_tag_q &&
           CountW'(meta_q[clear_tenant_q][k].index) < clear_count_q;
     end
+    write_cleared = clear_valid_q && clear_tenant_q == write_tenant_q &&
+        clear_tag_q == write_meta_q.tag && CountW'(write_meta_q.index) < clear_count_q;
   end
 
   always_comb begin
@@ -299,8 +331,8 @@ module spt_ingress_ant
   );
 
   always_ff @(posedge clk) begin
-    if (complete) begin
-      meta_q[beat_tenant][wr_slot_q[beat_tenant]] <= meta_new;
+    if (write_valid_q) begin
+      meta_q[write_tenant_q][write_slot_q] <= write_meta_q;
     end
   end
 
@@ -342,7 +374,8 @@ module spt_ingress_ant
     assign occ_left = occ_q[t] - AntOccW'(retire);
     assign occ_next = occ_left + AntOccW'(here && complete);
     assign cand_valid = occ_left != '0;
-    assign cand = meta_q[t][cand_slot];
+    assign cand = write_valid_q && write_tenant_q == spt_tenant_t'(t) && write_slot_q == cand_slot ?
+        write_meta_q : meta_q[t][cand_slot];
 
     // a group becomes known once the channel stream has covered its elements
     assign live_hit = chan_live_valid_i[t] && chan_live_tag_i[t] == cand.tag;
@@ -431,8 +464,9 @@ module spt_ingress_ant
         for (int unsigned k = 0; k < AntBufElems; k++) begin
           if (flush_i[t]) begin
             uncovered_q[t][k] <= 1'b0;
-          end else if (here && complete && wr_slot_q[t] == AntSlotW'(k)) begin
-            uncovered_q[t][k] <= !accept;
+          end else if (write_valid_q && write_tenant_q == spt_tenant_t'(t) &&
+                       write_slot_q == AntSlotW'(k)) begin
+            uncovered_q[t][k] <= write_uncovered_q && !write_cleared;
           end else if (retire && rd_slot_q[t] == AntSlotW'(k)) begin
             uncovered_q[t][k] <= 1'b0;
           end else if (clear_tenant_q == spt_tenant_t'(t) && clear_hit[k]) begin
