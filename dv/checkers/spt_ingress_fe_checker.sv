@@ -19,8 +19,6 @@ module spt_ingress_fe_checker
     input logic                                         drop,
     input logic                                         closing,
     input spt_fault_e                                   close_fault,
-    input logic           [NumTenants-1:0]              record_req_o,
-    input logic           [NumTenants-1:0]              record_cancel_o,
     input logic                                         ing_sto_vec_valid_o,
     // verilator lint_off UNUSEDSIGNAL
     // only the kind and identity of an entry are checked
@@ -101,10 +99,9 @@ module spt_ingress_fe_checker
         settled_q[t] && state_q[t].phase == PhaseVector && !record_pend_q[t] |->
         credit_q[t] != '0);
 
-    // a record is committed only into a free slot, with the reserve credit of its group
+    // a record waiting for its commit keeps its rows in the row RAM
     assert property (@(posedge clk) disable iff (!rst_n)
-        record_req_o[t] && !record_cancel_o[t] |-> sto_slot_avail_i[t] && credit_q[t] != '0 &&
-        !release_pend_q[t]);
+        row_write && beat_tenant == spt_tenant_t'(t) |-> !record_pend_q[t]);
   end
 
   // a vector is written only after its record was committed
