@@ -252,12 +252,13 @@ An element that is not yet covered keeps a flag in the antenna buffer. When a ch
 completes, the elements it accepts are the flagged ones of its job, in index order, up to the number
 of elements the matrix covers, including one completed by an antenna beat in the same cycle. The flags
 of those elements are cleared in the next cycle, which is always before the tenant's next matrix.
+A flagged element of a job that the channel stream closes without covering it is never counted and
+is discarded when it reaches the head.
+
 The metadata and flag of a completed element reach their tables of 4 x 32 flop entries in the cycle
 after its last beat, from a write register, so the decode of the tenant and slot starts from flops
 and not from TUSER. The head selection and a matrix completion in that cycle read the element from
 the write register.
-A flagged element of a job that the channel stream closes without covering it is never counted and
-is discarded when it reaches the head.
 
 The done tag is the tag of the oldest element in the antenna buffer, or the stream's ingest position
 when the buffer is empty. It lags the buffer by one cycle and never moves back between tenant resets.
