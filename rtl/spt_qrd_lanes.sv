@@ -23,6 +23,7 @@ module spt_qrd_lanes
     output spt_cplx24_t                   dot_r_o
 );
 
+  localparam int unsigned OperandW = QrdEntryW + 1;
   localparam int unsigned ProdW = QrdEntryW + SampleW;
   localparam int unsigned LaneSumW = ProdW + 1;
   localparam int unsigned GroupSumW = LaneSumW + 2;
@@ -30,7 +31,7 @@ module spt_qrd_lanes
   localparam int unsigned LanesPerGroup = Lanes / Groups;
   localparam int unsigned ShiftedW = LaneSumW - 15;
 
-  typedef logic signed [ProdW-1:0] prod_t;
+  typedef logic signed [OperandW-1:0] operand_t;
   typedef logic signed [LaneSumW-1:0] lane_sum_t;
   typedef logic signed [GroupSumW-1:0] group_sum_t;
 
@@ -55,12 +56,15 @@ module spt_qrd_lanes
     end
   endfunction
 
-  // s1 operand select
+  // s1 operands, with r also negated so that a dot and an update share the lane sums
   logic                            valid_s1;
   spt_qrd_op_t                     op_s1;
   spt_qrd_chunk_t                  a_s1;
   spt_qrd_qchunk_t                 q_s1;
-  logic signed     [QrdEntryW-1:0] x_s1     [Lanes][4];
+  logic signed     [QrdEntryW-1:0] r_re_s1;
+  logic signed     [QrdEntryW-1:0] r_im_s1;
+  logic signed     [ OperandW-1:0] r_neg_re_s1;
+  logic signed     [ OperandW-1:0] r_neg_im_s1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -70,33 +74,50 @@ module spt_qrd_lanes
     end
   end
 
-  // products 0 to 3 take q re, q im, q re, q im; a dot multiplies by a, an update by r
   always_ff @(posedge clk) begin
     if (op_valid_i) begin
-      op_s1 <= op_i;
-      a_s1  <= ram_rdata_i;
-      q_s1  <= q_chunk_i;
-      for (int lane = 0; lane < Lanes; lane++) begin
-        if (op_i.op == OpUpdate) begin
-          x_s1[lane][0] <= op_r_i.re;
-          x_s1[lane][1] <= op_r_i.im;
-          x_s1[lane][2] <= op_r_i.im;
-          x_s1[lane][3] <= op_r_i.re;
-        end else begin
-          x_s1[lane][0] <= ram_rdata_i[lane].re;
-          x_s1[lane][1] <= ram_rdata_i[lane].im;
-          x_s1[lane][2] <= ram_rdata_i[lane].im;
-          x_s1[lane][3] <= ram_rdata_i[lane].re;
-        end
-      end
+      op_s1       <= op_i;
+      a_s1        <= ram_rdata_i;
+      q_s1        <= q_chunk_i;
+      r_re_s1     <= op_r_i.re;
+      r_im_s1     <= op_r_i.im;
+      r_neg_re_s1 <= -OperandW'(op_r_i.re);
+      r_neg_im_s1 <= -OperandW'(op_r_i.im);
     end
   end
 
-  // s2 products
+  // s2 lane sums: a dot takes conj(q) a, an update r q plus the rounding half of 2^15
   logic           valid_s2;
   spt_qrd_op_t    op_s2;
   spt_qrd_chunk_t a_s2;
-  prod_t          prod_s2  [Lanes][4];
+  lane_sum_t      lane_re_s2 [Lanes];
+  lane_sum_t      lane_im_s2 [Lanes];
+  operand_t       x_re       [Lanes] [2];
+  operand_t       x_im       [Lanes] [2];
+  lane_sum_t      lane_re    [Lanes];
+  lane_sum_t      lane_im    [Lanes];
+  lane_sum_t      lane_round;
+
+  always_comb begin
+    lane_round = (op_s1.op == OpUpdate) ? lane_sum_t'(2 ** 14) : '0;
+    for (int lane = 0; lane < Lanes; lane++) begin
+      if (op_s1.op == OpUpdate) begin
+        x_re[lane][0] = OperandW'(r_re_s1);
+        x_re[lane][1] = r_neg_im_s1;
+        x_im[lane][0] = OperandW'(r_im_s1);
+        x_im[lane][1] = r_neg_re_s1;
+      end else begin
+        x_re[lane][0] = OperandW'(a_s1[lane].re);
+        x_re[lane][1] = OperandW'(a_s1[lane].im);
+        x_im[lane][0] = OperandW'(a_s1[lane].im);
+        x_im[lane][1] = OperandW'(a_s1[lane].re);
+      end
+      lane_re[lane] = LaneSumW'(x_re[lane][0]) * LaneSumW'(q_s1[lane].re) +
+          LaneSumW'(x_re[lane][1]) * LaneSumW'(q_s1[lane].im) + lane_round;
+      lane_im[lane] = LaneSumW'(x_im[lane][0]) * LaneSumW'(q_s1[lane].re) -
+          LaneSumW'(x_im[lane][1]) * LaneSumW'(q_s1[lane].im) + lane_round;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -108,18 +129,14 @@ module spt_qrd_lanes
 
   always_ff @(posedge clk) begin
     if (valid_s1) begin
-      op_s2 <= op_s1;
-      a_s2  <= a_s1;
-      for (int lane = 0; lane < Lanes; lane++) begin
-        prod_s2[lane][0] <= ProdW'(x_s1[lane][0]) * ProdW'(q_s1[lane].re);
-        prod_s2[lane][1] <= ProdW'(x_s1[lane][1]) * ProdW'(q_s1[lane].im);
-        prod_s2[lane][2] <= ProdW'(x_s1[lane][2]) * ProdW'(q_s1[lane].re);
-        prod_s2[lane][3] <= ProdW'(x_s1[lane][3]) * ProdW'(q_s1[lane].im);
-      end
+      op_s2      <= op_s1;
+      a_s2       <= a_s1;
+      lane_re_s2 <= lane_re;
+      lane_im_s2 <= lane_im;
     end
   end
 
-  // s3 update term r q rounded by 2^15, or dot group sums of conj(q) a
+  // s3 update term, or dot group sums of conj(q) a
   logic           valid_s3;
   spt_qrd_op_t    op_s3;
   spt_qrd_chunk_t a_s3;
@@ -127,26 +144,16 @@ module spt_qrd_lanes
   lane_sum_t      term_im_s3 [ Lanes];
   group_sum_t     group_re_s3[Groups];
   group_sum_t     group_im_s3[Groups];
-  lane_sum_t      term_re    [ Lanes];
-  lane_sum_t      term_im    [ Lanes];
   group_sum_t     group_re   [Groups];
   group_sum_t     group_im   [Groups];
 
   always_comb begin
-    for (int lane = 0; lane < Lanes; lane++) begin
-      term_re[lane] = LaneSumW'(prod_s2[lane][0]) - LaneSumW'(prod_s2[lane][1]) +
-          LaneSumW'(2 ** 14);
-      term_im[lane] = LaneSumW'(prod_s2[lane][2]) + LaneSumW'(prod_s2[lane][3]) +
-          LaneSumW'(2 ** 14);
-    end
     for (int group = 0; group < Groups; group++) begin
       group_re[group] = '0;
       group_im[group] = '0;
       for (int member = 0; member < LanesPerGroup; member++) begin
-        group_re[group] += GroupSumW'(prod_s2[group*LanesPerGroup+member][0]) +
-            GroupSumW'(prod_s2[group*LanesPerGroup+member][1]);
-        group_im[group] += GroupSumW'(prod_s2[group*LanesPerGroup+member][2]) -
-            GroupSumW'(prod_s2[group*LanesPerGroup+member][3]);
+        group_re[group] += GroupSumW'(lane_re_s2[group*LanesPerGroup+member]);
+        group_im[group] += GroupSumW'(lane_im_s2[group*LanesPerGroup+member]);
       end
     end
   end
@@ -167,8 +174,8 @@ module spt_qrd_lanes
         group_re_s3 <= group_re;
         group_im_s3 <= group_im;
       end else begin
-        term_re_s3 <= term_re;
-        term_im_s3 <= term_im;
+        term_re_s3 <= lane_re_s2;
+        term_im_s3 <= lane_im_s2;
       end
     end
   end

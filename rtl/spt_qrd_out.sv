@@ -83,58 +83,42 @@ module spt_qrd_out
     end
   end
 
-  // five rs entries of the beat at the walker, upper triangle row by row
-  logic [RsPerBeat-1:0][2*RW-1:0] rs_entry;
+  // rs entries gathered one a cycle at the walker, upper triangle row by row, five to a beat
+  logic                           rs_arrived;
+  logic                           gather;
+  logic                           gather_end;
+  logic [     2*RW-1:0]           gather_entry;
+  logic [     LayerW:0]           walk_row_next;
+  logic [     LayerW:0]           walk_col_next;
+  logic [RsPerBeat-1:0][2*RW-1:0] rs_beat_data_q;
+  logic [          2:0]           rs_slot_q;
+  logic                           rs_full_q;
+  logic                           walk_end_q;
+  logic                           rs_write;
 
-  always_comb begin
-    logic [LayerW:0] row;
-    logic [LayerW:0] col;
-    row = {1'b0, walk_row_q};
-    col = {1'b0, walk_col_q};
-    for (int entry = 0; entry < RsPerBeat; entry++) begin
-      if (LayerCountW'(row) + LayerCountW'(1) < layers_q) begin
-        rs_entry[entry] = rs_q[row[LayerW-1:0]][perm_i[col[LayerW-1:0]]];
-      end else begin
-        rs_entry[entry] = '0;
-      end
-      if (LayerCountW'(col) + LayerCountW'(1) < layers_q) begin
-        col = col + (LayerW + 1)'(1);
-      end else begin
-        row = row + (LayerW + 1)'(1);
-        col = row + (LayerW + 1)'(1);
-      end
-    end
-  end
-
-  logic [LayerW:0] walk_row_next;
-  logic [LayerW:0] walk_col_next;
+  assign rs_arrived = active_q && perm_valid_i && rs_count_q == rs_entries(layers_q);
+  assign gather = rs_arrived && !walk_end_q && (!rs_full_q || rs_write);
+  assign gather_entry = rs_q[walk_row_q][perm_i[walk_col_q]];
 
   always_comb begin
     walk_row_next = {1'b0, walk_row_q};
-    walk_col_next = {1'b0, walk_col_q};
-    for (int entry = 0; entry < RsPerBeat; entry++) begin
-      if (LayerCountW'(walk_col_next) + LayerCountW'(1) < layers_q) begin
-        walk_col_next = walk_col_next + (LayerW + 1)'(1);
-      end else begin
-        walk_row_next = walk_row_next + (LayerW + 1)'(1);
-        walk_col_next = walk_row_next + (LayerW + 1)'(1);
-      end
+    walk_col_next = {1'b0, walk_col_q} + (LayerW + 1)'(1);
+    if (LayerCountW'(walk_col_next) >= layers_q) begin
+      walk_row_next = walk_row_next + (LayerW + 1)'(1);
+      walk_col_next = walk_row_next + (LayerW + 1)'(1);
     end
   end
+
+  assign gather_end = LayerCountW'(walk_row_next) + LayerCountW'(1) >= layers_q;
 
   // one beat a cycle: constants first, then the header and the rs beats
   logic rs_ready;
   logic hdr_ready;
-  logic rs_write;
   logic hdr_write;
   logic all_done;
 
   assign hdr_ready = active_q && perm_valid_i && !hdr_done_q;
-  assign rs_ready = active_q && perm_valid_i && rs_count_q == rs_entries(
-      layers_q
-  ) && rs_beat_q < rs_beats(
-      layers_q
-  );
+  assign rs_ready = active_q && rs_full_q;
   assign hdr_write = !const_pick_valid && hdr_ready;
   assign rs_write = !const_pick_valid && !hdr_ready && rs_ready;
   assign all_done = active_q && (const_done_q == const_needed) && hdr_done_q &&
@@ -150,6 +134,9 @@ module spt_qrd_out
       rs_count_q    <= '0;
       hdr_done_q    <= 1'b0;
       rs_beat_q     <= '0;
+      rs_slot_q     <= '0;
+      rs_full_q     <= 1'b0;
+      walk_end_q    <= 1'b0;
       wr_en_o       <= 1'b0;
       done_o        <= 1'b0;
     end else begin
@@ -162,6 +149,9 @@ module spt_qrd_out
         rs_count_q    <= '0;
         hdr_done_q    <= 1'b0;
         rs_beat_q     <= '0;
+        rs_slot_q     <= '0;
+        rs_full_q     <= 1'b0;
+        walk_end_q    <= start_layers_i <= LayerCountW'(1);
       end else if (active_q) begin
         if (lvl_valid_i) begin
           if (lvl_user_i.diag) begin
@@ -178,6 +168,18 @@ module spt_qrd_out
         end
         if (rs_write) begin
           rs_beat_q <= rs_beat_q + RsBeatW'(1);
+          rs_full_q <= 1'b0;
+        end
+        if (gather) begin
+          if (rs_slot_q == 3'(RsPerBeat - 1) || gather_end) begin
+            rs_slot_q <= '0;
+            rs_full_q <= 1'b1;
+          end else begin
+            rs_slot_q <= rs_slot_q + 3'd1;
+          end
+          if (gather_end) begin
+            walk_end_q <= 1'b1;
+          end
         end
         if (all_done && !wr_en_o) begin
           active_q <= 1'b0;
@@ -193,9 +195,15 @@ module spt_qrd_out
       const_beats_q <= (start_layers_i + LayerCountW'(1)) >> 1;
       walk_row_q    <= '0;
       walk_col_q    <= LayerW'(1);
-    end else if (rs_write) begin
+    end else if (gather) begin
       walk_row_q <= walk_row_next[LayerW-1:0];
       walk_col_q <= walk_col_next[LayerW-1:0];
+    end
+    if (gather) begin
+      if (rs_slot_q == '0) begin
+        rs_beat_data_q <= '0;
+      end
+      rs_beat_data_q[rs_slot_q] <= gather_entry;
     end
     if (lvl_valid_i) begin
       if (lvl_user_i.diag) begin
@@ -216,7 +224,7 @@ module spt_qrd_out
       wr_data_o <= LoadDataW'(hdr_i);
     end else begin
       wr_beat_o <= 4'd1 + const_beats_q + 4'(rs_beat_q);
-      wr_data_o <= LoadDataW'(rs_entry);
+      wr_data_o <= LoadDataW'(rs_beat_data_q);
     end
   end
 

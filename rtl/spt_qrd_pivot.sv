@@ -21,12 +21,13 @@ module spt_qrd_pivot
     output spt_cplx16_t     [NumPorts-1:0] qcol_data_o
 );
 
-  localparam int unsigned OperandW = QrdEntryW + 1;
+  localparam int unsigned OperandW = QrdEntryW;
   localparam int unsigned ProdW = 2 * OperandW;
   localparam int unsigned Terms = 2 * Lanes;
   localparam int unsigned Groups = 4;
   localparam int unsigned TermsPerGroup = Terms / Groups;
-  localparam int unsigned GroupW = ProdW - 2 + 3;
+  localparam int unsigned GroupW = ProdW + 3;
+  localparam int unsigned HalfQW = QW + 2;
   localparam int unsigned QRows = Chunks * Lanes;
 
   typedef logic signed [OperandW-1:0] operand_t;
@@ -89,27 +90,32 @@ module spt_qrd_pivot
   end
 
   // p3 q rounding or norm group sums
-  logic signed [QW-1:0] q_value[Terms];
-  logic [GroupW-1:0]    group_sum[Groups];
+  // The product is shifted by one bit less than the q shift, and the rounding half is then a one
+  // added at bit 0. The value is clamped before that add, so that the add is only QW + 2 bits wide.
+  logic signed [    QW-1:0] q_value   [ Terms];
+  logic        [GroupW-1:0] group_sum [Groups];
+  logic        [ShiftW-1:0] pre_shift;
+
+  assign pre_shift = shift_s2 - ShiftW'(1);
 
   always_comb begin
     for (int term = 0; term < Terms; term++) begin
-      prod_t rounded;
-      prod_t shifted;
-      rounded = prod_s2[term] + (prod_t'(1) << (shift_s2 - ShiftW'(1)));
-      shifted = rounded >>> shift_s2;
-      if (shifted > prod_t'(2 ** (QW - 1) - 1)) begin
+      prod_t                    shifted;
+      logic signed [HalfQW-1:0] halves;
+      shifted = prod_s2[term] >>> pre_shift;
+      halves  = shifted[HalfQW-1:0] + HalfQW'(1);
+      if (shifted >= prod_t'(2 ** QW - 1)) begin
         q_value[term] = {1'b0, {(QW - 1) {1'b1}}};
-      end else if (shifted < -prod_t'(2 ** (QW - 1))) begin
+      end else if (shifted <= -prod_t'(2 ** QW + 2)) begin
         q_value[term] = {1'b1, {(QW - 1) {1'b0}}};
       end else begin
-        q_value[term] = shifted[QW-1:0];
+        q_value[term] = halves[QW:1];
       end
     end
     for (int group = 0; group < Groups; group++) begin
       group_sum[group] = '0;
       for (int member = 0; member < TermsPerGroup; member++) begin
-        group_sum[group] += GroupW'(prod_s2[group*TermsPerGroup+member][ProdW-3:0]);
+        group_sum[group] += GroupW'(prod_s2[group*TermsPerGroup+member]);
       end
     end
   end
