@@ -15,6 +15,7 @@ module spt_rot_mac
 );
 
   localparam int unsigned ProdW = 2 * SampleW;
+  localparam int unsigned LaneW = ProdW + 1;
   localparam int unsigned Sum2W = ProdW + 2;
   localparam int unsigned Sum3W = Sum2W + 2;
   localparam int unsigned Sum4W = Sum3W + 2;
@@ -26,7 +27,7 @@ module spt_rot_mac
   localparam int unsigned ShiftedW = Sum5W - RoundShift;
   localparam int unsigned Stages = 6;
 
-  typedef logic signed [ProdW-1:0] prod_t;
+  typedef logic signed [LaneW-1:0] lane_t;
   typedef logic signed [Sum2W-1:0] sum2_t;
   typedef logic signed [Sum3W-1:0] sum3_t;
   typedef logic signed [Sum4W-1:0] sum4_t;
@@ -36,10 +37,8 @@ module spt_rot_mac
   logic [Stages-1:0] valid_q;
   logic [Stages-1:0][CtrlW-1:0] ctrl_q;
 
-  prod_t [NumPorts-1:0] prod_rr_s1;
-  prod_t [NumPorts-1:0] prod_ii_s1;
-  prod_t [NumPorts-1:0] prod_ri_s1;
-  prod_t [NumPorts-1:0] prod_ir_s1;
+  lane_t [NumPorts-1:0] lane_re_s1;
+  lane_t [NumPorts-1:0] lane_im_s1;
   sum2_t [Parts2-1:0] re_s2;
   sum2_t [Parts2-1:0] im_s2;
   sum3_t [Parts3-1:0] re_s3;
@@ -74,10 +73,10 @@ module spt_rot_mac
   always_ff @(posedge clk) begin
     if (in_valid_i) begin
       for (int unsigned lane = 0; lane < NumPorts; lane++) begin
-        prod_rr_s1[lane] <= prod_t'(in_q_i[lane].re) * prod_t'(in_y_i[lane].re);
-        prod_ii_s1[lane] <= prod_t'(in_q_i[lane].im) * prod_t'(in_y_i[lane].im);
-        prod_ri_s1[lane] <= prod_t'(in_q_i[lane].re) * prod_t'(in_y_i[lane].im);
-        prod_ir_s1[lane] <= prod_t'(in_q_i[lane].im) * prod_t'(in_y_i[lane].re);
+        lane_re_s1[lane] <= lane_t'(in_q_i[lane].re) * lane_t'(in_y_i[lane].re) +
+            lane_t'(in_q_i[lane].im) * lane_t'(in_y_i[lane].im);
+        lane_im_s1[lane] <= lane_t'(in_q_i[lane].re) * lane_t'(in_y_i[lane].im) -
+            lane_t'(in_q_i[lane].im) * lane_t'(in_y_i[lane].re);
       end
     end
   end
@@ -86,10 +85,8 @@ module spt_rot_mac
   always_ff @(posedge clk) begin
     if (valid_q[0]) begin
       for (int unsigned part = 0; part < Parts2; part++) begin
-        re_s2[part] <= sum2_t'(prod_rr_s1[2*part]) + sum2_t'(prod_ii_s1[2*part]) +
-            sum2_t'(prod_rr_s1[2*part+1]) + sum2_t'(prod_ii_s1[2*part+1]);
-        im_s2[part] <= sum2_t'(prod_ri_s1[2*part]) - sum2_t'(prod_ir_s1[2*part]) +
-            sum2_t'(prod_ri_s1[2*part+1]) - sum2_t'(prod_ir_s1[2*part+1]);
+        re_s2[part] <= sum2_t'(lane_re_s1[2*part]) + sum2_t'(lane_re_s1[2*part+1]);
+        im_s2[part] <= sum2_t'(lane_im_s1[2*part]) + sum2_t'(lane_im_s1[2*part+1]);
       end
     end
   end
