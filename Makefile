@@ -214,21 +214,31 @@ pnr:
 	test -z "$$failed" || { echo "pnr failed:$$failed"; exit 1; }
 endif
 
-# a full-size top is synthesized around spt_engine as a black box, and the engine once on its own
+# A full-size top is synthesized around its largest units as black boxes, and each of those once on
+# its own. The engine is one in both builds, and the array build adds spt_qrd and spt_rot.
 SYN_TOPS := spt_top_array spt_top_reduced
+SYN_BLACKBOXES_spt_top_reduced := spt_engine
+SYN_BLACKBOXES_spt_top_array := spt_engine spt_qrd spt_rot
 ENGINE_WORK ?= $(SYN_WORK)
+QRD_WORK ?= $(SYN_WORK)
+ROT_WORK ?= $(SYN_WORK)
+UNIT_WORK_spt_engine = $(ENGINE_WORK)
+UNIT_WORK_spt_qrd = $(QRD_WORK)
+UNIT_WORK_spt_rot = $(ROT_WORK)
 SYN_VARIANT ?= base
 SYN_TOP_PARAMS ?=
 syn_netlist = $(1)/results/asap7/$(2)/$(3)/1_2_yosys.v
 IS_TOP := $(filter $(DESIGN),$(SYN_TOPS))
-STA_NETLISTS = build/sta/$(DESIGN).v $(if $(IS_TOP),$(call syn_netlist,$(ENGINE_WORK),spt_engine,base))
+SYN_BLACKBOXES = $(if $(IS_TOP),$(SYN_BLACKBOXES_$(DESIGN)))
 
-ORFS_TOP = $(ORFS) FLOW_VARIANT=$(SYN_VARIANT) $(if $(IS_TOP),SYNTH_BLACKBOXES=spt_engine) \
+ORFS_TOP = $(ORFS) FLOW_VARIANT=$(SYN_VARIANT) \
+  $(if $(SYN_BLACKBOXES),SYNTH_BLACKBOXES="$(SYN_BLACKBOXES)") \
   $(if $(SYN_TOP_PARAMS),VERILOG_TOP_PARAMS="$(SYN_TOP_PARAMS)")
 
 # a top stops at its netlist, because the flow's database step cannot read the black-box parameter
 synth:
-	$(if $(IS_TOP),$(MAKE) synth DESIGN=spt_engine SYN_WORK=$(ENGINE_WORK) SYN_VARIANT=base SYN_TOP_PARAMS=)
+	$(foreach unit,$(SYN_BLACKBOXES),$(MAKE) synth DESIGN=$(unit) SYN_WORK=$(UNIT_WORK_$(unit)) \
+	  SYN_VARIANT=base SYN_TOP_PARAMS= && ) true
 	$(ORFS_TOP) $(if $(IS_TOP),$(call syn_netlist,$(SYN_WORK),$(DESIGN),$(SYN_VARIANT)),synth)
 
 # the logic of a unit outside its layout parts, with the parts as black boxes
@@ -237,46 +247,55 @@ synth-glue:
 	$(ORFS) FLOW_VARIANT=glue SYNTH_BLACKBOXES="$(PNR_PARTS_$(DESIGN))" \
 	  $(call syn_netlist,$(SYN_WORK),$(DESIGN),glue)
 
-# A top is timed against liberty models of the engine (STA_ENGINE=model), because sixteen flat
-# engine netlists need about 16 GB in OpenSTA. STA_ENGINE=netlist links the flat netlists.
+# A top is timed against liberty models of its black-box units (STA_ENGINE=model), because sixteen
+# flat engine netlists need about 16 GB in OpenSTA. STA_ENGINE=netlist links the flat netlists.
 STA_ENGINE ?= model
 STA_MODEL := build/sta/model
 STA_MODEL_TOLERANCE ?= 1.0
-STA_MODEL_LIBS := $(STA_MODEL)/spt_engine_WC.lib $(STA_MODEL)/spt_engine_BC.lib
+STA_MODEL_UNITS = $(or $(SYN_BLACKBOXES),$(SYN_BLACKBOXES_spt_top_array))
+STA_MODEL_LIBS = $(foreach unit,$(STA_MODEL_UNITS),$(STA_MODEL)/$(unit)_WC.lib $(STA_MODEL)/$(unit)_BC.lib)
 STA_ENGINE_UNITS_model := engine *u_engine
 STA_ENGINE_UNITS_netlist := tse u_tse.* rts u_rts.* llr u_llr.*
+STA_FRONT_UNITS_model := qrd *u_qrd rot *u_rot
+STA_FRONT_UNITS_netlist := qrd u_core.g_array.u_qrd* rot u_core.g_array.u_rot*
 
 # endpoint patterns of each unit, for the per-unit slack of the stitched netlist
 STA_UNITS_spt_engine := $(STA_ENGINE_UNITS_netlist)
+STA_UNITS_spt_qrd := arb u_arb.* load u_load.* seq u_seq.* lanes u_lanes.* pivot u_pivot.* \
+  sqrt u_sqrt.* lvlconst u_lvlconst.* out u_out.* buffers gen_buffer*
+STA_UNITS_spt_rot := arb u_arb.* mac u_mac.* qbuf u_qbuf_ram.*
 STA_UNITS_spt_top_reduced := csr u_core.u_csr.* desc u_core.u_desc.* ingress u_core.u_ingress.* \
   rstore u_core.u_backend.u_rstore.* sched u_core.u_backend.u_sched.* \
   egress u_core.u_backend.u_egress.* $(STA_ENGINE_UNITS_$(STA_ENGINE))
-STA_UNITS_spt_top_array := $(STA_UNITS_spt_top_reduced) qrd u_core.g_array.u_qrd.* \
-  rot u_core.g_array.u_rot.*
+STA_UNITS_spt_top_array := $(STA_UNITS_spt_top_reduced) $(STA_FRONT_UNITS_$(STA_ENGINE))
 
 # output flop of the reset synchronizer, whose unbuffered tree is ideal before placement
 STA_RESET_FLOPS = $(if $(IS_TOP),*u_rst_sync.rst_n_o*)
 
-STA_NETLISTS = build/sta/$(DESIGN).v $(if $(IS_TOP),$(if $(filter model,$(STA_ENGINE)),,\
-  $(call syn_netlist,$(ENGINE_WORK),spt_engine,base)))
-STA_MODELS = $(if $(and $(IS_TOP),$(filter model,$(STA_ENGINE))),WC $(STA_MODEL)/spt_engine_WC.lib \
-  BC $(STA_MODEL)/spt_engine_BC.lib)
+STA_NETLISTS = build/sta/$(DESIGN).v $(strip $(if $(filter netlist,$(STA_ENGINE)),\
+  $(foreach unit,$(SYN_BLACKBOXES),$(call syn_netlist,$(UNIT_WORK_$(unit)),$(unit),base))))
+STA_MODELS = $(strip $(if $(filter model,$(STA_ENGINE)),\
+  $(foreach unit,$(SYN_BLACKBOXES),WC $(STA_MODEL)/$(unit)_WC.lib BC $(STA_MODEL)/$(unit)_BC.lib)))
 STA_ENV = SPT_SDC=$(CURDIR)/syn/constraint.sdc SPT_MODEL_DIR=$(STA_MODEL) \
   SPT_MODEL_TOLERANCE=$(STA_MODEL_TOLERANCE)
 
 .PHONY: sta-model
 
-# engine models at each corner, each checked against the flat engine netlist at its ports
+# models of each black-box unit at each corner, each checked against its flat netlist at its ports
 sta-model: $(STA_MODEL_LIBS)
 
-$(STA_MODEL)/spt_engine_%.lib: $(call syn_netlist,$(ENGINE_WORK),spt_engine,base)
+define sta_model_rule
+$(STA_MODEL)/$(1)_%.lib: $(call syn_netlist,$(UNIT_WORK_$(1)),$(1),base)
 	@mkdir -p $(STA_MODEL)
-	$(STA_ENV) SPT_DESIGN=spt_engine SPT_CORNER=$* SPT_NETLISTS=$< sta -exit syn/sta_model.tcl 2>&1 \
-	  | grep -v '^Warning' > $(STA_MODEL)/spt_engine_$*.txt; test $${PIPESTATUS[0]} -eq 0 \
-	  || { rm -f $@; tail -5 $(STA_MODEL)/spt_engine_$*.txt; exit 1; }
-	$(STA_ENV) SPT_DESIGN=spt_engine SPT_CORNER=$* sta -exit syn/sta_model_check.tcl 2>&1 \
-	  | grep -v '^Warning' | tee $(STA_MODEL)/spt_engine_$*_check.txt; test $${PIPESTATUS[0]} -eq 0 \
-	  || { rm -f $@; exit 1; }
+	$$(STA_ENV) SPT_DESIGN=$(1) SPT_CORNER=$$* SPT_NETLISTS=$$< sta -exit syn/sta_model.tcl 2>&1 \
+	  | grep -v '^Warning' > $(STA_MODEL)/$(1)_$$*.txt; test $$$${PIPESTATUS[0]} -eq 0 \
+	  || { rm -f $$@; tail -5 $(STA_MODEL)/$(1)_$$*.txt; exit 1; }
+	$$(STA_ENV) SPT_DESIGN=$(1) SPT_CORNER=$$* sta -exit syn/sta_model_check.tcl 2>&1 \
+	  | grep -v '^Warning' | tee $(STA_MODEL)/$(1)_$$*_check.txt; test $$$${PIPESTATUS[0]} -eq 0 \
+	  || { rm -f $$@; exit 1; }
+endef
+
+$(foreach unit,$(SYN_BLACKBOXES_spt_top_array),$(eval $(call sta_model_rule,$(unit))))
 
 # setup at the slow corner and hold at the fast corner of the stitched netlists, with no wires
 sta: $(if $(STA_MODELS),$(STA_MODEL_LIBS))
