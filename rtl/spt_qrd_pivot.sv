@@ -27,7 +27,7 @@ module spt_qrd_pivot
   localparam int unsigned Groups = 4;
   localparam int unsigned TermsPerGroup = Terms / Groups;
   localparam int unsigned GroupW = ProdW + 3;
-  localparam int unsigned HalfQW = QW + 2;
+  localparam int unsigned HalfQW = QW + 1;
   localparam int unsigned QRows = Chunks * Lanes;
 
   typedef logic signed [OperandW-1:0] operand_t;
@@ -91,7 +91,7 @@ module spt_qrd_pivot
 
   // p3 q rounding or norm group sums
   // The product is shifted by one bit less than the q shift, and the rounding half is then a one
-  // added at bit 0. The value is clamped before that add, so that the add is only QW + 2 bits wide.
+  // added at bit 0. The value is clamped before that add, so that the add is only QW + 1 bits wide.
   logic signed [    QW-1:0] q_value   [ Terms];
   logic        [GroupW-1:0] group_sum [Groups];
   logic        [ShiftW-1:0] pre_shift;
@@ -100,16 +100,14 @@ module spt_qrd_pivot
 
   always_comb begin
     for (int term = 0; term < Terms; term++) begin
-      prod_t                    shifted;
-      logic signed [HalfQW-1:0] halves;
+      prod_t shifted;
       shifted = prod_s2[term] >>> pre_shift;
-      halves  = shifted[HalfQW-1:0] + HalfQW'(1);
       if (shifted >= prod_t'(2 ** QW - 1)) begin
         q_value[term] = {1'b0, {(QW - 1) {1'b1}}};
       end else if (shifted <= -prod_t'(2 ** QW + 2)) begin
         q_value[term] = {1'b1, {(QW - 1) {1'b0}}};
       end else begin
-        q_value[term] = halves[QW:1];
+        q_value[term] = QW'((HalfQW'(shifted) + HalfQW'(1)) >>> 1);
       end
     end
     for (int group = 0; group < Groups; group++) begin
