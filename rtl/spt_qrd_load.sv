@@ -68,7 +68,7 @@ module spt_qrd_load
   logic                            sq_valid_q;
   logic                            sq_last_q;
   logic [  ColumnW-1:0]            sq_col_q;
-  logic [ BeatSumW-1:0]            sq_sum_q;
+  logic [  SquareW-1:0]            sq_q         [2*RowsPerChanBeat];
   logic                            sum_valid_q;
   logic [  ColumnW-1:0]            sum_col_q;
   logic [  ColSumW-1:0]            sum_q;
@@ -220,23 +220,25 @@ module spt_qrd_load
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (data_valid_q) begin
+      sq_col_q  <= data_col_q;
+      sq_last_q <= data_beat_q == 3'd7;
+      for (int row = 0; row < RowsPerChanBeat; row++) begin
+        sq_q[2*row]   <= SquareW'(beat_codes[row].re * beat_codes[row].re);
+        sq_q[2*row+1] <= SquareW'(beat_codes[row].im * beat_codes[row].im);
+      end
+    end
+  end
+
   logic [BeatSumW-1:0] beat_sum;
   logic [ ColSumW-1:0] col_acc_q;
   logic                col_first_q;
 
   always_comb begin
     beat_sum = '0;
-    for (int row = 0; row < RowsPerChanBeat; row++) begin
-      beat_sum += BeatSumW'(SquareW'(beat_codes[row].re * beat_codes[row].re)) +
-          BeatSumW'(SquareW'(beat_codes[row].im * beat_codes[row].im));
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (data_valid_q) begin
-      sq_col_q  <= data_col_q;
-      sq_last_q <= data_beat_q == 3'd7;
-      sq_sum_q  <= beat_sum;
+    for (int term = 0; term < 2 * RowsPerChanBeat; term++) begin
+      beat_sum += BeatSumW'(sq_q[term]);
     end
   end
 
@@ -253,10 +255,10 @@ module spt_qrd_load
 
   always_ff @(posedge clk) begin
     if (sq_valid_q) begin
-      col_acc_q <= col_first_q ? ColSumW'(sq_sum_q) : col_acc_q + ColSumW'(sq_sum_q);
+      col_acc_q <= col_first_q ? ColSumW'(beat_sum) : col_acc_q + ColSumW'(beat_sum);
       if (sq_last_q) begin
         sum_col_q <= sq_col_q;
-        sum_q     <= col_first_q ? ColSumW'(sq_sum_q) : col_acc_q + ColSumW'(sq_sum_q);
+        sum_q     <= col_first_q ? ColSumW'(beat_sum) : col_acc_q + ColSumW'(beat_sum);
       end
     end
   end
