@@ -62,9 +62,9 @@ make coverage              # line and branch coverage of rtl/ and the test plan'
 make accuracy              # bit-exact model against exhaustive max-log, 20,000 elements a condition
 make synth DESIGN=spt_tse  # OpenROAD flow synthesis of one unit on ASAP7, outside CI
 make sta DESIGN=spt_tse    # setup at the slow corner and hold at the fast corner, outside CI
-make synth DESIGN=spt_top_array  # spt_engine once, then the top around it as a black box
-make sta-model             # liberty models of the engine netlist, checked at its ports
-make sta DESIGN=spt_top_array    # timing of the top netlist with the engine models
+make synth DESIGN=spt_top_array  # spt_engine, spt_qrd and spt_rot once, then the top around them
+make sta-model             # liberty models of those netlists, checked at their ports
+make sta DESIGN=spt_top_array    # timing of the top netlist with their models
 make netsim-synth          # the reduced build at NETSIM_ENGINES engines (default 1)
 make netsim                # a reset from X and a replayed harness test on that netlist, outside CI
 make synth-glue DESIGN=spt_tse  # a unit's own logic, with its layout parts as black boxes
@@ -149,9 +149,10 @@ otherwise. That run ended with `158 passed, 0 failed`, with `top_frontend_share`
 ### Synthesis
 
 The full-size design is synthesized hierarchically. `spt_engine` is synthesized once as its own
-netlist, and each top is synthesized around it as a black box (`SYNTH_BLACKBOXES=spt_engine`). A
-top's run stops at its netlist. `ENGINE_WORK` names the folder of the engine netlist when it differs
-from `SYN_WORK`, for example
+netlist, and each top is synthesized around it as a black box (`SYNTH_BLACKBOXES=spt_engine`). The
+array top also keeps `spt_qrd` and `spt_rot` as black boxes, each synthesized once on its own. A
+top's run stops at its netlist. `ENGINE_WORK`, `QRD_WORK` and `ROT_WORK` name the folders of those
+netlists when they differ from `SYN_WORK`, for example
 `make synth DESIGN=spt_top_array SYN_WORK=build/syn_array ENGINE_WORK=build/syn_engine`.
 
 Cells and area are from the synthesis statistics of each run and include the register-file macros at
@@ -190,8 +191,9 @@ inverter in the top, which alone puts 770 ns on the paths that it gates, such as
 The layout flow buffers both and times them after placement.
 
 A top is linked against a liberty model of the engine at each corner (`STA_ENGINE=model`, the
-default), because sixteen flat engine netlists would need about 16 GB in OpenSTA (one needs 1.1 GB). `make sta-model`
-writes the models from the engine netlist with OpenSTA's `write_timing_model`
+default), because sixteen flat engine netlists would need about 16 GB in OpenSTA (one needs 1.1 GB).
+The array top is also linked against models of `spt_qrd` and `spt_rot`. `make sta-model`
+writes the models from each unit's netlist with OpenSTA's `write_timing_model`
 (`syn/sta_model.tcl`) and checks each one against the flat engine netlist at every port
 (`syn/sta_model_check.tcl`). The target fails unless the model gives the flat netlist's setup slack
 at WC and hold slack at BC within 1 ps at every port. The extracted model carries only the longest
