@@ -257,7 +257,8 @@ STA_MODEL_LIBS = $(foreach unit,$(STA_MODEL_UNITS),$(STA_MODEL)/$(unit)_WC.lib $
 STA_ENGINE_UNITS_model := engine *u_engine
 STA_ENGINE_UNITS_netlist := tse u_tse.* rts u_rts.* llr u_llr.*
 STA_FRONT_UNITS_model := qrd *u_qrd rot *u_rot
-STA_FRONT_UNITS_netlist := qrd u_core.g_array.u_qrd* rot u_core.g_array.u_rot*
+STA_FRONT_UNITS_netlist := qrd_load u_load.* qrd_seq u_seq.* qrd_lanes u_lanes.* qrd_pivot u_pivot.* \
+  qrd_sqrt u_sqrt.* qrd_lvlconst u_lvlconst.* qrd_out u_out.* rot_mac u_mac.* rot_qbuf u_qbuf_ram.*
 
 # endpoint patterns of each unit, for the per-unit slack of the stitched netlist
 STA_UNITS_spt_engine := $(STA_ENGINE_UNITS_netlist)
