@@ -53,7 +53,7 @@ Every change keeps every output bit. The unit testbenches compare both units wit
      - one sum of two products per part, shared r
    * - ``spt_qrd_pivot``
      - 223,268
-     - 194,614
+     - 194,055
      - 24 x 24-bit multipliers, q rounded after the shift
    * - ``spt_qrd_load``
      - 40,297
@@ -85,7 +85,7 @@ Every change keeps every output bit. The unit testbenches compare both units wit
      -
    * - whole unit
      - 612,205
-     - QRDAFTER
+     - 549,005
      -
 
 .. list-table:: Generic cells of ``spt_rot`` by part
