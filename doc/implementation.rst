@@ -116,6 +116,31 @@ The cycle counts of ``make unit UNIT=spt_qrd`` are unchanged at 187 cycles from 
 last write at 4 layers and rose from 472 to 476 cycles at 8 layers, against the specification's 200
 and 640. ``make unit UNIT=spt_rot`` still rotates one element every max(4, n) cycles.
 
+Neither unit has been through ``make synth`` to its netlist on the changed RTL, so neither has a
+flow cell count or a timing figure after the change. Three parts of ``spt_qrd`` were synthesized and
+timed alone, each with the port delays of ``syn/constraint.sdc`` on its own ports, which are stricter
+than the paths they have inside the unit.
+
+.. list-table:: Parts of ``spt_qrd`` timed alone (``make synth DESIGN=<part>``, then ``make sta DESIGN=<part>``)
+   :header-rows: 1
+
+   * - Part
+     - Setup WC
+     - Hold BC
+     - Worst setup endpoint
+   * - ``spt_qrd_seq``
+     - +261.4 ps
+     - +38.5 ps
+     - ``down_sq_q``, the squared magnitude of a dot result
+   * - ``spt_qrd_sqrt``
+     - +109.8 ps
+     - +38.5 ps
+     - ``sqrt_rem_q``, the partial remainder of the root
+   * - ``spt_qrd_out``
+     - +1462.8 ps
+     - +38.5 ps
+     - ``rs_beat_data_q``, the gathered R entries
+
 What remains large is the arithmetic the units are specified with: 64 products of 24 x 16 bits a
 cycle in the QR lanes, 256 products of 16 x 16 bits a cycle in the rotation, and the pivot unit's 32
 products of 24 x 24 bits. The pivot products duplicate the lanes' multipliers. They could be taken
