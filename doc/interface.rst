@@ -707,7 +707,8 @@ while every context is held.
 
 A contending tenant is eligible when D > 0. Among eligible tenants the scheduler issues round-robin,
 starting after the tenant it issued last. At issue, D falls by the element's overhead, its load beats
-plus its coded bits (for example 6 + 24 = 30 at 4 layers of 64-QAM). In every cycle, D of each tenant
+plus its coded bits (for example 3 + 24 = 27 at 4 layers of 64-QAM, with the load beats of
+the 512-bit load bus, two 256-bit words a beat). In every cycle, D of each tenant
 falls by the node expansions its elements performed in that cycle. In a cycle in which at least one
 tenant is contending and no contending tenant has D > 0, every enabled tenant gets
 ``D = min(D + w * QUANTUM, w * QUANTUM)``, so saved credit never exceeds one quantum. A tenant reset
@@ -724,7 +725,7 @@ expansions. Their service then stays within the share bound
 ``|w_b * S_a - w_a * S_b| <= w_b * (w_a * QUANTUM + V_a) + w_a * (w_b * QUANTUM + V_b)``
 
 where V is a tenant's deepest overdraft, ``V = P + N - 1``. P is the largest overhead of one
-element, 77 at 8 layers of 256-QAM. N is the most node expansions that the tenant's elements in
+element, 71 at 8 layers of 256-QAM. N is the most node expansions that the tenant's elements in
 flight can still perform just after an issue, the issued element included. It is at most the
 largest number of contexts the tenant holds times the largest effective budget of its elements.
 The bound holds because D stays between -V and w * QUANTUM and a refill adds w * QUANTUM to both
@@ -828,10 +829,10 @@ entries, 64 receive ports and sigma^2 = 10^(-SNR/10) per port are used throughou
 L and K of the throughput condition were fixed from the bit-exact model before any RTL measurement,
 so that the mean node count lies between 60 and 100. At this condition every LLR clips, so the count
 is the same for every element: 16 nodes for the list phase plus 2d + 1 for each selected bit at
-depth d, whatever L is. The load bus takes six beats an element at 4 layers and so delivers at most
-64 M elements per second. Engine utilization of 85 % therefore needs at least 0.85 x 6.144 G / 64 M =
-82 nodes per element, and 48 M elements per second at that utilization allows at most 108. K = 15
-(91 nodes) is the choice inside both bounds.
+depth d, whatever L is. At 4 layers the rotation delivers at most 96 M elements per second and the load bus
+128 M. Engine utilization of 85 % therefore needs at least 0.85 x 6.144 G / 96 M = 55 nodes per
+element in the array build, and 48 M elements per second at that utilization allows at most 108.
+K = 15 (91 nodes) lies inside both bounds.
 
 .. list-table:: Mean nodes per element at the throughput condition, any L from 1 to 16
    :header-rows: 1

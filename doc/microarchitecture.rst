@@ -357,7 +357,7 @@ for a Q buffer. A full buffer whose job is older than the ingress done tag is th
 spt_rstore
 ----------
 
-Per tenant eight R slots (records of up to 11 beats of 256 bits) and a 64-entry vector queue, both in
+Per tenant eight R slots (records of up to 11 words of 256 bits) and a 64-entry vector queue, both in
 RAMs, with slot metadata in flops. Slots are allocated and freed in ring order per tenant. A slot is
 freed when an element with ``slot_last_use`` has been fully loaded, or when a release entry for it
 reaches the head of the queue; the store consumes release entries by itself. It streams the load
@@ -365,8 +365,8 @@ beats of an issued element onto the load bus.
 
 An element leaves the head of its queue when the scheduler issues it, but the store reads its vector
 only when the element's load starts. The load path holds one started element and one pending
-command, so an issued entry is read up to ``load_beats(8)`` + 1 = 14 cycles after its issue, when an
-8-layer element starts its load in the cycle after the issue. The place of an entry is therefore handed back
+command, so an issued entry is read up to ``load_beats(8)`` + 2 = 9 cycles after its issue, when an
+8-layer element starts its load after the previous element and a gap cycle. The place of an entry is therefore handed back
 to the writer, as a ``sto_vec_pop_o`` pulse in the next cycle, only by the read of a vector entry or
 by the consumption of a release entry, never at the issue. Writers keep no timing margin of their own,
 and a delayed read only delays the credit.
@@ -407,14 +407,25 @@ and a delayed read only delays the credit.
      - 1, spt_load_beat_t
      - load bus, one beat a cycle, no back pressure
 
-Load beats of one element, in order: the header (``spt_load_hdr_t`` in the low bits), ceil(n/2)
-constant beats (sorted layer 2i in bits [119:0] and 2i+1 in bits [247:128], each
-``spt_layer_const_t``), ceil(n(n-1)/10) beats of Rs (five ``spt_cplx24_t`` a beat at [48m+47:48m],
-upper triangle row by row, k ascending and m > k ascending), and ceil(n/5) vector beats (five
-entries a beat, the same packing). ``load_beats(n)`` in the package gives the total. The header's
-qam field carries all eight entries of the descriptor, its perm entries from n upward are unused, and
-its budget field is the element's effective budget. An R slot record
-holds the header's job part in beat 0, then the constant and Rs beats in the same layout.
+An element is loaded as a sequence of 256-bit words, in order: the header (``spt_load_hdr_t`` in
+the low bits), ceil(n/2) constant words (sorted layer 2i in bits [119:0] and 2i+1 in bits [247:128],
+each ``spt_layer_const_t``), ceil(n(n-1)/10) words of Rs (five ``spt_cplx24_t`` a word at
+[48m+47:48m], upper triangle row by row, k ascending and m > k ascending), and ceil(n/5) vector words
+(five entries a word, the same packing). ``load_words(n)`` in the package gives their number. The
+load bus is 512 bits wide and carries two words a beat, word 2b in bits [255:0] of beat b and word
+2b + 1 in bits [511:256], so an element takes ``load_beats(n)`` = ceil(``load_words(n)`` / 2) beats
+(2, 2, 3, 3, 4, 5, 6 and 7 beats at n = 1 to 8). The upper half of the last beat is zero when
+``load_words(n)`` is odd. The header's qam field carries all eight entries of the descriptor, its
+perm entries from n upward are unused, and its budget field is the element's effective budget. An R
+slot record holds the header's job part in word 0, then the constant and Rs words in the same
+layout, and is written one word a cycle.
+
+The bus carries beats of one element back to back. Two elements for the same engine are separated
+by at least one cycle without a beat for that engine, because the engine's row copy of the first
+element reads its staging registers in the cycles after its last beat. Elements for different
+engines follow each other without a gap. An element therefore occupies the bus for at most
+``load_beats(n)`` + 1 cycles, which is within max(4, n) at every n, and the load path carries one
+element in at most max(4, n) cycles whatever engines are chosen.
 
 spt_sched
 ---------

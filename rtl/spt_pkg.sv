@@ -64,7 +64,9 @@ package spt_pkg;
   localparam int unsigned LlrKeepW = LlrDataW / 8;
   localparam int unsigned InUserW = TenantW + TagW;
   localparam int unsigned OutUserW = TagW + 2;
-  localparam int unsigned LoadDataW = 256;
+  localparam int unsigned SlotDataW = 256;
+  localparam int unsigned LoadWordsPerBeat = 2;
+  localparam int unsigned LoadDataW = LoadWordsPerBeat * SlotDataW;
   localparam int unsigned LoadBeatW = 5;
   localparam int unsigned AntBeatsPerElem = 4;
   localparam int unsigned ChanBeatsPerColumn = 8;
@@ -332,17 +334,31 @@ package spt_pkg;
     endcase
   endfunction
 
-  // load bus beats of one element
+  // 256-bit words of one element: header, constants, Rs and vector
+  function automatic logic [LoadBeatW-1:0] load_words(logic [LayerCountW-1:0] layers);
+    unique case (layers)
+      4'd1:    load_words = 5'd3;
+      4'd2:    load_words = 5'd4;
+      4'd3:    load_words = 5'd5;
+      4'd4:    load_words = 5'd6;
+      4'd5:    load_words = 5'd7;
+      4'd6:    load_words = 5'd9;
+      4'd7:    load_words = 5'd12;
+      default: load_words = 5'd13;
+    endcase
+  endfunction
+
+  // load bus beats of one element, two words a beat
   function automatic logic [LoadBeatW-1:0] load_beats(logic [LayerCountW-1:0] layers);
     unique case (layers)
-      4'd1:    load_beats = 5'd3;
-      4'd2:    load_beats = 5'd4;
-      4'd3:    load_beats = 5'd5;
-      4'd4:    load_beats = 5'd6;
-      4'd5:    load_beats = 5'd7;
-      4'd6:    load_beats = 5'd9;
-      4'd7:    load_beats = 5'd12;
-      default: load_beats = 5'd13;
+      4'd1:    load_beats = 5'd2;
+      4'd2:    load_beats = 5'd2;
+      4'd3:    load_beats = 5'd3;
+      4'd4:    load_beats = 5'd3;
+      4'd5:    load_beats = 5'd4;
+      4'd6:    load_beats = 5'd5;
+      4'd7:    load_beats = 5'd6;
+      default: load_beats = 5'd7;
     endcase
   endfunction
 
