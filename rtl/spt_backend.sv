@@ -11,7 +11,7 @@ module spt_backend
     input  spt_tenant_t                                 fe_sto_slot_wr_tenant_i,
     input  logic           [    RSlotW-1:0]             fe_sto_slot_wr_slot_i,
     input  logic           [           3:0]             fe_sto_slot_wr_beat_i,
-    input  logic           [ LoadDataW-1:0]             fe_sto_slot_wr_data_i,
+    input  logic           [ SlotDataW-1:0]             fe_sto_slot_wr_data_i,
     input  logic                                        fe_sto_slot_commit_i,
     input  spt_tenant_t                                 fe_sto_slot_commit_tenant_i,
     input  spt_slot_meta_t                              fe_sto_slot_commit_meta_i,

@@ -123,7 +123,7 @@ module spt_core
   spt_tenant_t                                      ing_sto_slot_wr_tenant;
   logic           [    RSlotW-1:0]                  ing_sto_slot_wr_slot;
   logic           [           3:0]                  ing_sto_slot_wr_beat;
-  logic           [ LoadDataW-1:0]                  ing_sto_slot_wr_data;
+  logic           [ SlotDataW-1:0]                  ing_sto_slot_wr_data;
   logic                                             ing_sto_slot_commit;
   spt_tenant_t                                      ing_sto_slot_commit_tenant;
   spt_slot_meta_t                                   ing_sto_slot_commit_meta;
@@ -134,7 +134,7 @@ module spt_core
   spt_tenant_t                                      fe_sto_slot_wr_tenant;
   logic           [    RSlotW-1:0]                  fe_sto_slot_wr_slot;
   logic           [           3:0]                  fe_sto_slot_wr_beat;
-  logic           [ LoadDataW-1:0]                  fe_sto_slot_wr_data;
+  logic           [ SlotDataW-1:0]                  fe_sto_slot_wr_data;
   logic                                             fe_sto_slot_commit;
   spt_tenant_t                                      fe_sto_slot_commit_tenant;
   spt_slot_meta_t                                   fe_sto_slot_commit_meta;
@@ -331,7 +331,7 @@ module spt_core
     spt_tenant_t                     qrd_sto_slot_wr_tenant;
     logic           [    RSlotW-1:0] qrd_sto_slot_wr_slot;
     logic           [           3:0] qrd_sto_slot_wr_beat;
-    logic           [ LoadDataW-1:0] qrd_sto_slot_wr_data;
+    logic           [ SlotDataW-1:0] qrd_sto_slot_wr_data;
     logic                            qrd_sto_slot_commit;
     spt_tenant_t                     qrd_sto_slot_commit_tenant;
     spt_slot_meta_t                  qrd_sto_slot_commit_meta;

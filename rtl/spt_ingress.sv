@@ -58,7 +58,7 @@ module spt_ingress
     output spt_tenant_t                                     ing_sto_slot_wr_tenant_o,
     output logic           [    RSlotW-1:0]                 ing_sto_slot_wr_slot_o,
     output logic           [           3:0]                 ing_sto_slot_wr_beat_o,
-    output logic           [ LoadDataW-1:0]                 ing_sto_slot_wr_data_o,
+    output logic           [ SlotDataW-1:0]                 ing_sto_slot_wr_data_o,
     output logic                                            ing_sto_slot_commit_o,
     output spt_tenant_t                                     ing_sto_slot_commit_tenant_o,
     output spt_slot_meta_t                                  ing_sto_slot_commit_meta_o,

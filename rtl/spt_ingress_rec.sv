@@ -20,7 +20,7 @@ module spt_ingress_rec
     output spt_tenant_t                                                ing_sto_slot_wr_tenant_o,
     output logic           [    RSlotW-1:0]                            ing_sto_slot_wr_slot_o,
     output logic           [           3:0]                            ing_sto_slot_wr_beat_o,
-    output logic           [ LoadDataW-1:0]                            ing_sto_slot_wr_data_o,
+    output logic           [ SlotDataW-1:0]                            ing_sto_slot_wr_data_o,
     output logic                                                       ing_sto_slot_commit_o,
     output spt_tenant_t                                                ing_sto_slot_commit_tenant_o,
     output spt_slot_meta_t                                             ing_sto_slot_commit_meta_o,
@@ -224,16 +224,16 @@ module spt_ingress_rec
   logic          [          5:0] rs_count_q;
   logic          [          2:0] rs_pos_q;
   logic          [          3:0] rs_beat_q;
-  logic          [LoadDataW-1:0] const_acc_q;
-  logic          [LoadDataW-1:0] rs_acc_q;
-  logic          [LoadDataW-1:0] const_beat;
-  logic          [LoadDataW-1:0] rs_beat;
+  logic          [SlotDataW-1:0] const_acc_q;
+  logic          [SlotDataW-1:0] rs_acc_q;
+  logic          [SlotDataW-1:0] const_beat;
+  logic          [SlotDataW-1:0] rs_beat;
   logic                          const_full;
   logic                          rs_full;
   logic          [          3:0] const_beats;
   logic                          wr_en;
   logic          [          3:0] wr_beat;
-  logic          [LoadDataW-1:0] wr_data;
+  logic          [SlotDataW-1:0] wr_data;
   spt_slot_hdr_t                 header;
 
   assign out_last = out_valid && out_user[7];
@@ -269,7 +269,7 @@ module spt_ingress_rec
     wr_data = '0;
     if (state_q == RecIssue && row_q == '0 && col_q == '0) begin
       wr_en   = 1'b1;
-      wr_data = LoadDataW'(header);
+      wr_data = SlotDataW'(header);
     end else if (out_valid && out_diag && const_full) begin
       wr_en   = 1'b1;
       wr_beat = 4'd1 + 4'(diag_count_q >> 1);

@@ -34,7 +34,7 @@ module spt_qrd
     output spt_tenant_t                                 qrd_sto_slot_wr_tenant_o,
     output logic           [    RSlotW-1:0]             qrd_sto_slot_wr_slot_o,
     output logic           [           3:0]             qrd_sto_slot_wr_beat_o,
-    output logic           [ LoadDataW-1:0]             qrd_sto_slot_wr_data_o,
+    output logic           [ SlotDataW-1:0]             qrd_sto_slot_wr_data_o,
     output logic                                        qrd_sto_slot_commit_o,
     output spt_tenant_t                                 qrd_sto_slot_commit_tenant_o,
     output spt_slot_meta_t                              qrd_sto_slot_commit_meta_o,
@@ -424,7 +424,7 @@ module spt_qrd
   spt_slot_hdr_t                    slot_hdr;
   logic                             out_wr_en;
   logic             [          3:0] out_wr_beat;
-  logic             [LoadDataW-1:0] out_wr_data;
+  logic             [SlotDataW-1:0] out_wr_data;
 
   spt_lvlconst u_lvlconst (
       .clk        (clk),

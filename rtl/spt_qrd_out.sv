@@ -18,7 +18,7 @@ module spt_qrd_out
     input  spt_slot_hdr_t                                  hdr_i,
     output logic                                           wr_en_o,
     output logic             [            3:0]             wr_beat_o,
-    output logic             [  LoadDataW-1:0]             wr_data_o,
+    output logic             [  SlotDataW-1:0]             wr_data_o,
     output logic                                           done_o
 );
 
@@ -27,7 +27,7 @@ module spt_qrd_out
   localparam int unsigned RsBeatW = 3;
   localparam int unsigned RsCountW = 5;
   localparam int unsigned ConstW = $bits(spt_layer_const_t);
-  localparam int unsigned HalfW = LoadDataW / 2;
+  localparam int unsigned HalfW = SlotDataW / 2;
 
   function automatic logic [RsCountW-1:0] rs_entries(logic [LayerCountW-1:0] layers);
     rs_entries = RsCountW'((32'(layers) * (32'(layers) - 1)) >> 1);
@@ -213,10 +213,10 @@ module spt_qrd_out
       end
     end else if (hdr_ready) begin
       wr_beat_o <= '0;
-      wr_data_o <= LoadDataW'(hdr_i);
+      wr_data_o <= SlotDataW'(hdr_i);
     end else begin
       wr_beat_o <= 4'd1 + const_beats_q + 4'(rs_beat_q);
-      wr_data_o <= LoadDataW'(rs_entry);
+      wr_data_o <= SlotDataW'(rs_entry);
     end
   end
 
