@@ -188,8 +188,8 @@ bool JobModel::take(int tenant, Job& job, Stream stream, bool last, const uint32
         return true;
       }
 
-      if (position == 0) job.record.assign(1 + n, Beat{});
-      std::copy(data, data + kBeatWords, job.record[position].begin());
+      if (position == 0) job.record.assign(1 + n, Word{});
+      std::copy(data, data + kWordInts, job.record[position].begin());
       if (position == n) {
         std::array<int, kMaxLayers> perm{};
         for (int k = 0; k < n; ++k) perm[k] = static_cast<int>(field(job.record[0].data(), 3 * k, 3));

@@ -111,7 +111,7 @@ class JobModel {
     std::array<StreamState, kStreams> streams;
     std::vector<Received> elements;
     std::vector<Group> groups;
-    std::vector<Beat> record;
+    std::vector<Word> record;
     std::vector<std::array<Cplx, kMaxLayers>> vectors;
     std::vector<int> vector_group;
     Channel channel{};

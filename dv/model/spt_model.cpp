@@ -102,11 +102,13 @@ int min_group(int layers) {
   return table[std::min(std::max(layers, 0), 8)];
 }
 
-int load_beats(int layers) {
+int load_words(int layers) {
   return 1 + (layers + 1) / 2 + (layers * (layers - 1) + 9) / 10 + (layers + 4) / 5;
 }
 
-static int slot_beats(int layers) { return 1 + (layers + 1) / 2 + (layers * (layers - 1) + 9) / 10; }
+int load_beats(int layers) { return (load_words(layers) + 1) / 2; }
+
+static int slot_words(int layers) { return 1 + (layers + 1) / 2 + (layers * (layers - 1) + 9) / 10; }
 
 // per-job constants and validation
 
@@ -272,30 +274,30 @@ SlotRecord slot_record(const JobConst& job, int tag, const QrdResult& qr) {
   return slot_record(job, tag, qr.perm, qr.r, job.desc.nvar);
 }
 
-// packing of 256-bit beats, packed structs msb first in the low bits
+// packing of 256-bit words, packed structs msb first in the low bits
 
-static void put(Beat& beat, int lsb, int width, uint64_t value) {
+static void put(Word& word, int lsb, int width, uint64_t value) {
   for (int i = 0; i < width; ++i) {
     const int bit = lsb + i;
     const uint32_t mask = 1u << (bit & 31);
     if ((value >> i) & 1)
-      beat[bit >> 5] |= mask;
+      word[bit >> 5] |= mask;
     else
-      beat[bit >> 5] &= ~mask;
+      word[bit >> 5] &= ~mask;
   }
 }
 
-static uint64_t get(const Beat& beat, int lsb, int width) {
+static uint64_t get(const Word& word, int lsb, int width) {
   uint64_t value = 0;
   for (int i = 0; i < width; ++i) {
     const int bit = lsb + i;
-    value |= uint64_t((beat[bit >> 5] >> (bit & 31)) & 1) << i;
+    value |= uint64_t((word[bit >> 5] >> (bit & 31)) & 1) << i;
   }
   return value;
 }
 
-static int64_t get_signed(const Beat& beat, int lsb, int width) {
-  const uint64_t raw = get(beat, lsb, width);
+static int64_t get_signed(const Word& word, int lsb, int width) {
+  const uint64_t raw = get(word, lsb, width);
   const uint64_t sign = uint64_t(1) << (width - 1);
   return static_cast<int64_t>((raw ^ sign)) - static_cast<int64_t>(sign);
 }
@@ -321,7 +323,7 @@ static int slot_lsb(int field) {
 constexpr int kRobWidth = 8;
 constexpr int kIndexWidth = 16;
 
-static void pack_slot_hdr(Beat& beat, const SlotRecord& slot) {
+static void pack_slot_hdr(Word& word, const SlotRecord& slot) {
   uint64_t qam = 0;
   uint64_t perm = 0;
   for (int l = 0; l < kMaxLayers; ++l) {
@@ -332,11 +334,11 @@ static void pack_slot_hdr(Beat& beat, const SlotRecord& slot) {
                                             uint64_t(slot.list), uint64_t(slot.sparse), slot.budget,
                                             uint64_t(slot.clip), slot.clip_radius, slot.thr_radius,
                                             slot.inv_mant, uint64_t(slot.inv_shift)};
-  for (int f = 0; f < kSlotFieldCount; ++f) put(beat, slot_lsb(f), kSlotWidths[f], values[f]);
+  for (int f = 0; f < kSlotFieldCount; ++f) put(word, slot_lsb(f), kSlotWidths[f], values[f]);
 }
 
-static void parse_slot_hdr(const Beat& beat, SlotRecord& slot) {
-  auto field = [&](int f) { return get(beat, slot_lsb(f), kSlotWidths[f]); };
+static void parse_slot_hdr(const Word& word, SlotRecord& slot) {
+  auto field = [&](int f) { return get(word, slot_lsb(f), kSlotWidths[f]); };
   slot.tag = static_cast<int>(field(kTag));
   slot.layers = static_cast<int>(field(kLayers));
   const uint64_t qam = field(kQamField);
@@ -355,91 +357,91 @@ static void parse_slot_hdr(const Beat& beat, SlotRecord& slot) {
   slot.inv_shift = static_cast<int>(field(kInvShift));
 }
 
-static void put_cplx24(Beat& beat, int slot_index, const Cplx& value) {
-  put(beat, 48 * slot_index, 24, static_cast<uint64_t>(value.re));
-  put(beat, 48 * slot_index + 24, 24, static_cast<uint64_t>(value.im));
+static void put_cplx24(Word& word, int slot_index, const Cplx& value) {
+  put(word, 48 * slot_index, 24, static_cast<uint64_t>(value.re));
+  put(word, 48 * slot_index + 24, 24, static_cast<uint64_t>(value.im));
 }
 
-static Cplx get_cplx24(const Beat& beat, int slot_index) {
-  return Cplx{get_signed(beat, 48 * slot_index, 24), get_signed(beat, 48 * slot_index + 24, 24)};
+static Cplx get_cplx24(const Word& word, int slot_index) {
+  return Cplx{get_signed(word, 48 * slot_index, 24), get_signed(word, 48 * slot_index + 24, 24)};
 }
 
 // spt_layer_const_t: rd, e, g, cs
-static void put_const(Beat& beat, int base, const LayerConst& lc) {
-  put(beat, base + 96, 24, static_cast<uint64_t>(lc.rd));
-  put(beat, base + 60, 36, static_cast<uint64_t>(lc.e));
-  put(beat, base + 24, 36, static_cast<uint64_t>(lc.g));
-  put(beat, base, 24, static_cast<uint64_t>(lc.cs));
+static void put_const(Word& word, int base, const LayerConst& lc) {
+  put(word, base + 96, 24, static_cast<uint64_t>(lc.rd));
+  put(word, base + 60, 36, static_cast<uint64_t>(lc.e));
+  put(word, base + 24, 36, static_cast<uint64_t>(lc.g));
+  put(word, base, 24, static_cast<uint64_t>(lc.cs));
 }
 
-static LayerConst get_const(const Beat& beat, int base) {
+static LayerConst get_const(const Word& word, int base) {
   LayerConst lc;
-  lc.rd = static_cast<int64_t>(get(beat, base + 96, 24));
-  lc.e = static_cast<int64_t>(get(beat, base + 60, 36));
-  lc.g = static_cast<int64_t>(get(beat, base + 24, 36));
-  lc.cs = static_cast<int64_t>(get(beat, base, 24));
+  lc.rd = static_cast<int64_t>(get(word, base + 96, 24));
+  lc.e = static_cast<int64_t>(get(word, base + 60, 36));
+  lc.g = static_cast<int64_t>(get(word, base + 24, 36));
+  lc.cs = static_cast<int64_t>(get(word, base, 24));
   return lc;
 }
 
-std::vector<Beat> pack_slot(const SlotRecord& slot) {
+std::vector<Word> pack_slot(const SlotRecord& slot) {
   const int n = slot.layers;
-  std::vector<Beat> beats(slot_beats(n), Beat{});
-  pack_slot_hdr(beats[0], slot);
+  std::vector<Word> words(slot_words(n), Word{});
+  pack_slot_hdr(words[0], slot);
 
-  for (int k = 0; k < n; ++k) put_const(beats[1 + k / 2], (k % 2) * 128, slot.lc[k]);
+  for (int k = 0; k < n; ++k) put_const(words[1 + k / 2], (k % 2) * 128, slot.lc[k]);
 
   const int rs_base = 1 + (n + 1) / 2;
   int entry = 0;
   for (int k = 0; k < n; ++k) {
-    for (int m = k + 1; m < n; ++m, ++entry) put_cplx24(beats[rs_base + entry / 5], entry % 5, slot.rs[k][m]);
+    for (int m = k + 1; m < n; ++m, ++entry) put_cplx24(words[rs_base + entry / 5], entry % 5, slot.rs[k][m]);
   }
-  return beats;
+  return words;
 }
 
-std::vector<Beat> pack_load(const LoadRecord& record) {
+std::vector<Word> pack_load(const LoadRecord& record) {
   const int n = record.slot.layers;
-  std::vector<Beat> beats = pack_slot(record.slot);
+  std::vector<Word> words = pack_slot(record.slot);
 
   int lsb = slot_hdr_width();
-  put(beats[0], lsb, kRobWidth, uint64_t(record.rob));
+  put(words[0], lsb, kRobWidth, uint64_t(record.rob));
   lsb += kRobWidth;
-  put(beats[0], lsb, 1, record.last_of_job ? 1 : 0);
+  put(words[0], lsb, 1, record.last_of_job ? 1 : 0);
   lsb += 1;
-  put(beats[0], lsb, kIndexWidth, uint64_t(record.index));
+  put(words[0], lsb, kIndexWidth, uint64_t(record.index));
   lsb += kIndexWidth;
-  put(beats[0], lsb, 8, uint64_t(record.elem_tag));
+  put(words[0], lsb, 8, uint64_t(record.elem_tag));
   lsb += 8;
-  put(beats[0], lsb, 2, uint64_t(record.tenant));
+  put(words[0], lsb, 2, uint64_t(record.tenant));
 
-  const int vec_base = static_cast<int>(beats.size());
-  beats.resize(load_beats(n), Beat{});
-  for (int k = 0; k < n; ++k) put_cplx24(beats[vec_base + k / 5], k % 5, record.ybar[k]);
-  return beats;
+  const int vec_base = static_cast<int>(words.size());
+  words.resize(load_words(n), Word{});
+  for (int k = 0; k < n; ++k) put_cplx24(words[vec_base + k / 5], k % 5, record.ybar[k]);
+  return words;
 }
 
-LoadRecord parse_load(const std::vector<Beat>& beats) {
+LoadRecord parse_load(const std::vector<Word>& words) {
   LoadRecord record;
-  parse_slot_hdr(beats[0], record.slot);
+  parse_slot_hdr(words[0], record.slot);
   int lsb = slot_hdr_width();
-  record.rob = static_cast<int>(get(beats[0], lsb, kRobWidth));
+  record.rob = static_cast<int>(get(words[0], lsb, kRobWidth));
   lsb += kRobWidth;
-  record.last_of_job = get(beats[0], lsb, 1) != 0;
+  record.last_of_job = get(words[0], lsb, 1) != 0;
   lsb += 1;
-  record.index = static_cast<int>(get(beats[0], lsb, kIndexWidth));
+  record.index = static_cast<int>(get(words[0], lsb, kIndexWidth));
   lsb += kIndexWidth;
-  record.elem_tag = static_cast<int>(get(beats[0], lsb, 8));
+  record.elem_tag = static_cast<int>(get(words[0], lsb, 8));
   lsb += 8;
-  record.tenant = static_cast<int>(get(beats[0], lsb, 2));
+  record.tenant = static_cast<int>(get(words[0], lsb, 2));
 
   const int n = std::min(record.slot.layers, kMaxLayers);
-  for (int k = 0; k < n; ++k) record.slot.lc[k] = get_const(beats[1 + k / 2], (k % 2) * 128);
+  for (int k = 0; k < n; ++k) record.slot.lc[k] = get_const(words[1 + k / 2], (k % 2) * 128);
   const int rs_base = 1 + (n + 1) / 2;
   int entry = 0;
   for (int k = 0; k < n; ++k) {
-    for (int m = k + 1; m < n; ++m, ++entry) record.slot.rs[k][m] = get_cplx24(beats[rs_base + entry / 5], entry % 5);
+    for (int m = k + 1; m < n; ++m, ++entry) record.slot.rs[k][m] = get_cplx24(words[rs_base + entry / 5], entry % 5);
   }
-  const int vec_base = slot_beats(n);
-  for (int k = 0; k < n; ++k) record.ybar[k] = get_cplx24(beats[vec_base + k / 5], k % 5);
+  const int vec_base = slot_words(n);
+  for (int k = 0; k < n; ++k) record.ybar[k] = get_cplx24(words[vec_base + k / 5], k % 5);
   return record;
 }
 

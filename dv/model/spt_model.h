@@ -13,9 +13,9 @@ constexpr int kMaxLevels = 2 * kMaxLayers;
 constexpr int kMaxBits = 64;
 constexpr int kMaxList = 16;
 constexpr int kQrdRows = 72;
-constexpr int kMaxLoadBeats = 13;
-constexpr int kMaxSlotBeats = 11;
-constexpr int kBeatWords = 8;
+constexpr int kMaxLoadWords = 13;
+constexpr int kMaxSlotWords = 11;
+constexpr int kWordInts = 8;
 constexpr uint64_t kMetricMax = (uint64_t(1) << 36) - 1;
 
 enum Qam { kQpsk = 0, kQam16 = 1, kQam64 = 2, kQam256 = 3 };
@@ -41,7 +41,8 @@ struct Cplx {
   int64_t im = 0;
 };
 
-using Beat = std::array<uint32_t, kBeatWords>;
+// one 256-bit record word, int i holding bits [32i+31:32i]
+using Word = std::array<uint32_t, kWordInts>;
 
 // integer helpers of the numeric conventions
 int64_t rnd(int64_t x, int k);
@@ -58,6 +59,7 @@ int64_t qam_energy(int qam);
 int qam_from_order(int order);
 int label(int qam, int index, int s);
 int min_group(int layers);
+int load_words(int layers);
 int load_beats(int layers);
 
 // descriptor as staged in the tenant page
@@ -147,9 +149,9 @@ SlotRecord slot_record(const JobConst& job, int tag, const std::array<int, kMaxL
                        const std::array<std::array<Cplx, kMaxLayers>, kMaxLayers>& r, uint64_t w);
 SlotRecord slot_record(const JobConst& job, int tag, const QrdResult& qr);
 
-std::vector<Beat> pack_slot(const SlotRecord& slot);
-std::vector<Beat> pack_load(const LoadRecord& record);
-LoadRecord parse_load(const std::vector<Beat>& beats);
+std::vector<Word> pack_slot(const SlotRecord& slot);
+std::vector<Word> pack_load(const LoadRecord& record);
+LoadRecord parse_load(const std::vector<Word>& words);
 
 constexpr uint64_t kLambdaMissing = ~uint64_t(0);
 

@@ -49,7 +49,7 @@ void spt_model_job(int elems, int group, int layers, int qam_word, int nvar, int
 
 void spt_model_qrd_group(int layers, int qam_word, int nvar, int tag, int list, int sparse, int budget, int clip,
                          int threshold, const uint32_t* chan, int* perm, uint32_t* q, int* r, uint32_t* slot,
-                         int* slot_beats) {
+                         int* slot_words) {
   const int n = std::min(std::max(layers, 1), spt::kMaxLayers);
   const spt::Descriptor desc = descriptor(1, 96, n, qam_word, nvar, list, sparse, budget);
   const spt::JobConst job = spt::job_constants(desc, clip & 0x7f, threshold & 0x7f, (1u << 20) - 1);
@@ -60,12 +60,12 @@ void spt_model_qrd_group(int layers, int qam_word, int nvar, int tag, int list, 
   }
   const spt::QrdResult qr = spt::qrd_group(h, n, job.sigma);
   const spt::SlotRecord record = spt::slot_record(job, tag, qr);
-  const std::vector<spt::Beat> beats = spt::pack_slot(record);
+  const std::vector<spt::Word> words = spt::pack_slot(record);
 
   std::fill(perm, perm + spt::kMaxLayers, 0);
   std::fill(q, q + spt::kMaxLayers * spt::kPorts, 0u);
   std::fill(r, r + 2 * spt::kMaxLayers * spt::kMaxLayers, 0);
-  std::fill(slot, slot + spt::kMaxSlotBeats * spt::kBeatWords, 0u);
+  std::fill(slot, slot + spt::kMaxSlotWords * spt::kWordInts, 0u);
   for (int k = 0; k < n; ++k) {
     perm[k] = qr.perm[k];
     for (int i = 0; i < spt::kPorts; ++i) q[64 * k + i] = pack_pair(qr.q[k][i]);
@@ -74,8 +74,8 @@ void spt_model_qrd_group(int layers, int qam_word, int nvar, int tag, int list, 
       r[2 * (8 * k + m) + 1] = static_cast<int>(qr.r[k][m].im);
     }
   }
-  for (size_t b = 0; b < beats.size(); ++b) std::copy(beats[b].begin(), beats[b].end(), slot + 8 * b);
-  *slot_beats = static_cast<int>(beats.size());
+  for (size_t w = 0; w < words.size(); ++w) std::copy(words[w].begin(), words[w].end(), slot + 8 * w);
+  *slot_words = static_cast<int>(words.size());
 }
 
 void spt_model_rotate(int layers, const uint32_t* q, const uint32_t* y, int* ybar) {
@@ -95,9 +95,9 @@ void spt_model_rotate(int layers, const uint32_t* q, const uint32_t* y, int* yba
   }
 }
 
-int spt_model_element(const uint32_t* beats, int* llr, int* bytes, int* exhausted, int* nodes) {
-  std::vector<spt::Beat> record(spt::kMaxLoadBeats);
-  for (int b = 0; b < spt::kMaxLoadBeats; ++b) std::copy(beats + 8 * b, beats + 8 * b + 8, record[b].begin());
+int spt_model_element(const uint32_t* words, int* llr, int* bytes, int* exhausted, int* nodes) {
+  std::vector<spt::Word> record(spt::kMaxLoadWords);
+  for (int w = 0; w < spt::kMaxLoadWords; ++w) std::copy(words + 8 * w, words + 8 * w + 8, record[w].begin());
   const spt::LoadRecord load = spt::parse_load(record);
   if (load.slot.layers < 1 || load.slot.layers > spt::kMaxLayers || load.slot.list < 1 ||
       load.slot.list > spt::kMaxList)

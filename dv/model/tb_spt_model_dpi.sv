@@ -36,7 +36,7 @@ module tb_spt_model_dpi;
     output bit [31:0] q[512],
     output int r[128],
     output bit [31:0] slot[88],
-    output int slot_beats
+    output int slot_words
   );
   import "DPI-C" function void spt_model_rotate(
     input int layers,
@@ -45,7 +45,7 @@ module tb_spt_model_dpi;
     output int ybar[16]
   );
   import "DPI-C" function int spt_model_element(
-    input bit [31:0] beats[104],
+    input bit [31:0] words[104],
     output int llr[64],
     output int bytes,
     output int exhausted,
@@ -56,18 +56,18 @@ module tb_spt_model_dpi;
   bit [31:0] q[512];
   bit [31:0] slot[88];
   bit [31:0] y[64];
-  bit [31:0] beats[104];
+  bit [31:0] words[104];
   int perm[8];
   int r[128];
   int ybar[16];
   int llr[64];
-  int slot_beats, bytes, exhausted, nodes, status, errors;
+  int slot_words, bytes, exhausted, nodes, status, errors;
   int fault, budget_eff, sigma, inv_mant, inv_shift;
   longint clip_radius, thr_radius;
 
-  function automatic logic [255:0] beat_of(int b);
-    logic [255:0] value;
-    for (int w = 0; w < 8; w++) value[32*w+:32] = slot[8*b+w];
+  function automatic logic [SlotDataW-1:0] word_of(int w);
+    logic [SlotDataW-1:0] value;
+    for (int i = 0; i < 8; i++) value[32*i+:32] = slot[8*w+i];
     return value;
   endfunction
 
@@ -75,7 +75,7 @@ module tb_spt_model_dpi;
     spt_slot_hdr_t job;
     spt_load_hdr_t hdr;
     spt_layer_const_t lc;
-    logic [255:0] beat;
+    logic [SlotDataW-1:0] word;
     int n;
     int total;
     n = 4;
@@ -95,17 +95,17 @@ module tb_spt_model_dpi;
         clip_radius != 64 * 41943 || thr_radius != 8 * 41943)
       errors++;
 
-    spt_model_qrd_group(n, 'haa, 41943, 7, 8, 14, 128, 64, 8, chan, perm, q, r, slot, slot_beats);
-    if (slot_beats != 1 + 2 + 2) errors++;
-    beat = beat_of(0);
-    job  = beat[$bits(spt_slot_hdr_t)-1:0];
+    spt_model_qrd_group(n, 'haa, 41943, 7, 8, 14, 128, 64, 8, chan, perm, q, r, slot, slot_words);
+    if (slot_words != 1 + 2 + 2) errors++;
+    word = word_of(0);
+    job  = word[$bits(spt_slot_hdr_t)-1:0];
     if (job.tag != 8'd7 || job.layers != 4'(n) || job.list != 5'd8 || job.sparse != 5'd14 ||
         job.budget != 20'd128 || job.clip != 7'd64 || job.clip_radius != 36'(clip_radius) ||
         job.inv_mant != 17'd102400 || job.inv_shift != 5'd16 || job.qam[3] != 2'd2)
       errors++;
     for (int k = 0; k < n; k++) if (job.perm[k] != 3'(perm[k]) || r[2*(8*k+k)] <= 0) errors++;
-    if (beat[255:$bits(spt_slot_hdr_t)] != '0) errors++;
-    lc = beat_of(1) [$bits(spt_layer_const_t)-1:0];
+    if (word[SlotDataW-1:$bits(spt_slot_hdr_t)] != '0) errors++;
+    lc = word_of(1) [$bits(spt_layer_const_t)-1:0];
     if (lc.rd == '0 || lc.e == '0 || lc.g == '0 || lc.cs == '0) errors++;
 
     spt_model_rotate(n, q, y, ybar);
@@ -117,21 +117,21 @@ module tb_spt_model_dpi;
     hdr.elem.index = 16'd3;
     hdr.rob = 8'd9;
     hdr.job = job;
-    beats = '{default: '0};
-    for (int w = 0; w < 8; w++) beats[w] = 32'(256'(hdr) >> (32 * w));
-    for (int b = 1; b < slot_beats; b++) for (int w = 0; w < 8; w++) beats[8*b+w] = slot[8*b+w];
-    beat = '0;
+    words = '{default: '0};
+    for (int i = 0; i < 8; i++) words[i] = 32'(SlotDataW'(hdr) >> (32 * i));
+    for (int w = 1; w < slot_words; w++) for (int i = 0; i < 8; i++) words[8*w+i] = slot[8*w+i];
+    word = '0;
     for (int k = 0; k < n; k++) begin
       spt_cplx24_t v;
       v.re = 24'(ybar[2*k]);
       v.im = 24'(ybar[2*k+1]);
-      beat[48*k+:48] = v;
+      word[48*k+:48] = v;
     end
-    for (int w = 0; w < 8; w++) beats[8*slot_beats+w] = beat[32*w+:32];
-    total = slot_beats + 1;
-    if (total != int'(load_beats(4'(n)))) errors++;
+    for (int i = 0; i < 8; i++) words[8*slot_words+i] = word[32*i+:32];
+    total = slot_words + 1;
+    if (total != int'(load_words(4'(n))) || int'(load_beats(4'(n))) != (total + 1) / 2) errors++;
 
-    status = spt_model_element(beats, llr, bytes, exhausted, nodes);
+    status = spt_model_element(words, llr, bytes, exhausted, nodes);
     if (status != 0 || bytes != 24 || nodes <= 0 || nodes > 128) errors++;
     for (int b = 0; b < bytes; b++) if (llr[b] > 64 || llr[b] < -64) errors++;
     $display(

@@ -320,18 +320,20 @@ void test_job_constants() {
 }
 
 void test_load_beats() {
-  Group g("load-bus beat counts against the package table");
-  const int table[9] = {0, 3, 4, 5, 6, 7, 9, 12, 13};
-  for (int n = 1; n <= 8; ++n) g.expect(load_beats(n) == table[n], "load_beats " + std::to_string(n));
+  Group g("load word and beat counts against the package tables");
+  const int words[9] = {0, 3, 4, 5, 6, 7, 9, 12, 13};
+  const int beats[9] = {0, 2, 2, 3, 3, 4, 5, 6, 7};
+  for (int n = 1; n <= 8; ++n) g.expect(load_words(n) == words[n], "load_words " + std::to_string(n));
+  for (int n = 1; n <= 8; ++n) g.expect(load_beats(n) == beats[n], "load_beats " + std::to_string(n));
   const int gmin[9] = {0, 8, 16, 24, 32, 48, 64, 80, 96};
   for (int n = 1; n <= 8; ++n) g.expect(min_group(n) == gmin[n], "min_group");
 }
 
-bool bit_of(const Beat& beat, int bit) { return (beat[bit / 32] >> (bit % 32)) & 1; }
+bool bit_of(const Word& word, int bit) { return (word[bit / 32] >> (bit % 32)) & 1; }
 
-int ones(const Beat& beat) {
+int ones(const Word& word) {
   int count = 0;
-  for (uint32_t w : beat) count += __builtin_popcount(w);
+  for (uint32_t w : word) count += __builtin_popcount(w);
   return count;
 }
 
@@ -343,7 +345,7 @@ void test_packing() {
     rec.slot.clip = 0;
     rec.slot.layers = 1;
     rec.tenant = 3;
-    std::vector<Beat> beats = pack_load(rec);
+    std::vector<Word> beats = pack_load(rec);
     g.expect(ones(beats[0]) == 3 && bit_of(beats[0], 217) && bit_of(beats[0], 216) && bit_of(beats[0], 171),
              "tenant at [217:216], layers at [174:171]");
     rec = LoadRecord{};
@@ -382,7 +384,7 @@ void test_packing() {
     rec.slot.rs[0][2].im = -1;
     rec.ybar[2].re = 1 << 23;
     beats = pack_load(rec);
-    g.expect(beats.size() == 5, "three-layer record is five beats");
+    g.expect(beats.size() == 5, "three-layer record is five words");
     g.expect(ones(beats[1]) == 2 && bit_of(beats[1], 247) && bit_of(beats[1], 0), "constants of layers 0 and 1");
     g.expect(ones(beats[2]) == 1 && bit_of(beats[2], 95), "e of layer 2");
     g.expect(ones(beats[3]) == 25 && bit_of(beats[3], 96) && bit_of(beats[3], 72) && bit_of(beats[3], 95) &&
@@ -422,8 +424,8 @@ void test_packing() {
       rec.ybar[k] = Cplx{sbits(24), sbits(24)};
       for (int m = k + 1; m < s.layers; ++m) s.rs[k][m] = Cplx{sbits(24), sbits(24)};
     }
-    const std::vector<Beat> beats = pack_load(rec);
-    g.expect(static_cast<int>(beats.size()) == load_beats(s.layers), "beat count");
+    const std::vector<Word> beats = pack_load(rec);
+    g.expect(static_cast<int>(beats.size()) == load_words(s.layers), "word count");
     const LoadRecord back = parse_load(beats);
     bool same = back.tenant == rec.tenant && back.elem_tag == rec.elem_tag && back.index == rec.index &&
                 back.last_of_job == rec.last_of_job && back.rob == rec.rob && back.slot.layers == s.layers &&
@@ -440,9 +442,9 @@ void test_packing() {
         same = same && back.slot.rs[k][m].re == s.rs[k][m].re && back.slot.rs[k][m].im == s.rs[k][m].im;
     }
     g.expect(same, "round trip");
-    for (const Beat& beat : beats) g.expect(beat[7] >> 26 == 0 || &beat != &beats[0], "header above bit 217 clear");
-    const std::vector<Beat> slot_beats = pack_slot(s);
-    for (size_t b = 1; b < slot_beats.size(); ++b) g.expect(slot_beats[b] == beats[b], "slot record beats");
+    for (const Word& word : beats) g.expect(word[7] >> 26 == 0 || &word != &beats[0], "header above bit 217 clear");
+    const std::vector<Word> slot_words = pack_slot(s);
+    for (size_t b = 1; b < slot_words.size(); ++b) g.expect(slot_words[b] == beats[b], "slot record words");
   }
 }
 
@@ -895,16 +897,16 @@ void test_dpi() {
     int perm[8];
     std::vector<uint32_t> q(512), slot(88);
     int r[128];
-    int slot_beats = 0;
+    int slot_words = 0;
     const int budget = 300 + trial;
     spt_model_qrd_group(n, qam_word, static_cast<int>(s.nvar), 5, 8, 6, budget, 50, 9, chan.data(), perm, q.data(), r,
-                        slot.data(), &slot_beats);
+                        slot.data(), &slot_words);
 
     const JobConst job = job_constants(descriptor_of(s, 8, 6, budget), 50, 9, 0xfffff);
     const QrdResult qr = qrd_group(s.h, n, job.sigma);
     const SlotRecord record = slot_record(job, 5, qr);
-    const std::vector<Beat> want = pack_slot(record);
-    g.expect(slot_beats == static_cast<int>(want.size()), "slot beat count");
+    const std::vector<Word> want = pack_slot(record);
+    g.expect(slot_words == static_cast<int>(want.size()), "slot word count");
     for (size_t b = 0; b < want.size(); ++b) {
       for (int w = 0; w < 8; ++w) g.expect(slot[8 * b + w] == want[b][w], "slot words");
     }
@@ -926,7 +928,7 @@ void test_dpi() {
     load.slot = record;
     load.ybar = want_ybar;
     load.tenant = trial & 3;
-    const std::vector<Beat> beats = pack_load(load);
+    const std::vector<Word> beats = pack_load(load);
     std::vector<uint32_t> words(104);
     for (size_t b = 0; b < beats.size(); ++b) std::copy(beats[b].begin(), beats[b].end(), words.begin() + 8 * b);
     int llr[64];
