@@ -358,10 +358,18 @@ spt_rstore
 ----------
 
 Per tenant eight R slots (records of up to 11 words of 256 bits) and a 64-entry vector queue, both in
-RAMs, with slot metadata in flops. Slots are allocated and freed in ring order per tenant. A slot is
+RAMs, with slot metadata in flops. The slot RAM is split into an even-word and an odd-word bank, each
+written one word a cycle, so that a load beat reads word 2b from one bank and word 2b + 1 from the
+other in the same cycle. Slots are allocated and freed in ring order per tenant. A slot is
 freed when an element with ``slot_last_use`` has been fully loaded, or when a release entry for it
 reaches the head of the queue; the store consumes release entries by itself. It streams the load
 beats of an issued element onto the load bus.
+
+A vector entry is written to its RAM in the cycle of the write. Its kind, slot and last-use flag,
+which the head decision reads from flops, are written in the next cycle from a registered copy of the
+port, and the entry is counted in the queue only then. An entry written into an empty queue is
+therefore at the head two cycles after its write. The slot metadata is likewise written in the cycle
+after the commit, which is before the head of any entry that points to the slot can show it.
 
 An element leaves the head of its queue when the scheduler issues it, but the store reads its vector
 only when the element's load starts. The load path holds one started element and one pending
@@ -423,7 +431,16 @@ layout, and is written one word a cycle.
 The bus carries beats of one element back to back. Two elements for the same engine are separated
 by at least one cycle without a beat for that engine, because the engine's row copy of the first
 element reads its staging registers in the cycles after its last beat. Elements for different
-engines follow each other without a gap. An element therefore occupies the bus for at most
+engines follow each other without a gap. The store inserts the gap when the pending element goes to
+the engine that takes the last beat of the current one.
+
+One gap cycle is enough for every pair of layer counts. The copy reads sorted layers 2p and 2p + 1
+in the (p + 1)-th cycle after the last beat. Beat b of the next element comes b + 2 cycles after
+that beat at the earliest and writes the constants of layers 4b - 2 to 4b + 1 at the end of its
+cycle, and its Rs and vector words come later. An element that ends while the copy of the previous
+one still runs has at most two layers. Its single-pair copy then reads in the cycle of the next
+element's header beat, before that beat's write. Without the gap, the second beat of the next element
+would overwrite layers 4 and 5 of an element with five or more layers before their copy. An element therefore occupies the bus for at most
 ``load_beats(n)`` + 1 cycles, which is within max(4, n) at every n, and the load path carries one
 element in at most max(4, n) cycles whatever engines are chosen.
 
@@ -599,7 +616,8 @@ Timing contracts
 - ``rot_qrd_qbuf_free`` is sent only after the last column read of that buffer.
 - The level-constant unit has a fixed latency of 19 cycles.
 - An engine takes only load beats with its own index, in order from the header to the beat marked
-  last, and no other element for the same engine interleaves with them.
+  last, and no other element for the same engine interleaves with them. The cycle after the beat
+  marked last carries no beat for that engine.
 
 Memories
 --------
@@ -624,7 +642,7 @@ Memories
      - 4 x 2 x 8 columns of 2,048 bits, 1R1W
    * - R slots
      - sto
-     - 4 x 8 x 11 beats of 256 bits, 1R1W
+     - 2 banks (even and odd words) of 4 x 8 x 8 words of 256 bits, 1R1W
    * - vector queues
      - sto
      - 4 x 64 x spt_vec_entry_t, 1R1W

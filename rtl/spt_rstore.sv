@@ -12,7 +12,7 @@ module spt_rstore
     input  spt_tenant_t                                 fe_sto_slot_wr_tenant_i,
     input  logic           [    RSlotW-1:0]             fe_sto_slot_wr_slot_i,
     input  logic           [           3:0]             fe_sto_slot_wr_beat_i,
-    input  logic           [ LoadDataW-1:0]             fe_sto_slot_wr_data_i,
+    input  logic           [ SlotDataW-1:0]             fe_sto_slot_wr_data_i,
     input  logic                                        fe_sto_slot_commit_i,
     input  spt_tenant_t                                 fe_sto_slot_commit_tenant_i,
     input  spt_slot_meta_t                              fe_sto_slot_commit_meta_i,
@@ -39,8 +39,8 @@ module spt_rstore
     output logic [NumTenants-1:0] sto_csr_flush_done_o
 );
 
-  localparam int unsigned SlotBeats = 11;
-  localparam int unsigned SlotDepth = NumTenants * RSlots * SlotBeats;
+  localparam int unsigned SlotPairW = 3;
+  localparam int unsigned SlotDepth = NumTenants * RSlots * (1 << SlotPairW);
   localparam int unsigned SlotAddrW = $clog2(SlotDepth);
   localparam int unsigned VecDepth = NumTenants * VecFifoDepth;
   localparam int unsigned VecAddrW = TenantW + VecFifoW;
@@ -66,6 +66,10 @@ module spt_rstore
   logic           [NumTenants-1:0]                   vec_credit;
   logic           [NumTenants-1:0]                   vec_credit_q;
   vec_side_t      [NumTenants-1:0]                   head_side;
+  logic                                              vec_push_q;
+  spt_tenant_t                                       vec_push_tenant_q;
+  logic           [  VecFifoW-1:0]                   vec_push_index_q;
+  vec_side_t                                         vec_push_side_q;
 
   // r slots
   spt_slot_meta_t [NumTenants-1:0][      RSlots-1:0] slot_meta_q;
@@ -74,6 +78,10 @@ module spt_rstore
   logic           [NumTenants-1:0][  SlotCountW-1:0] slot_count_q;
   logic           [NumTenants-1:0]                   slot_free;
   logic           [NumTenants-1:0]                   slot_commit;
+  logic                                              meta_wr_q;
+  spt_tenant_t                                       meta_wr_tenant_q;
+  logic           [    RSlotW-1:0]                   meta_wr_slot_q;
+  spt_slot_meta_t                                    meta_wr_data_q;
 
   // head, release and issue
   logic           [NumTenants-1:0]                   head_valid;
@@ -86,9 +94,9 @@ module spt_rstore
   logic           [NumTenants-1:0]                   flush_done_q;
 
   // ram ports
-  logic                                              slot_wen;
+  logic           [           1:0]                   slot_wen;
   logic           [ SlotAddrW-1:0]                   slot_waddr;
-  logic                                              slot_ren;
+  logic           [           1:0]                   slot_ren;
   logic           [ SlotAddrW-1:0]                   slot_raddr;
   logic           [ LoadDataW-1:0]                   slot_rdata;
   logic                                              vec_wen;
@@ -97,26 +105,29 @@ module spt_rstore
   logic           [  VecAddrW-1:0]                   vec_raddr;
   logic           [  VecDataW-1:0]                   vec_rdata;
 
-  // r slot records
+  // r slot records, even words in bank 0 and odd words in bank 1
   always_comb begin
-    logic [TenantW+RSlotW-1:0] record;
-    record = {fe_sto_slot_wr_tenant_i, fe_sto_slot_wr_slot_i};
-    slot_wen = fe_sto_slot_wr_en_i && !cfg_i.tenant_flush[fe_sto_slot_wr_tenant_i];
-    slot_waddr = SlotAddrW'(record) * SlotAddrW'(SlotBeats) + SlotAddrW'(fe_sto_slot_wr_beat_i);
+    logic write;
+    write = fe_sto_slot_wr_en_i && !cfg_i.tenant_flush[fe_sto_slot_wr_tenant_i];
+    slot_wen[0] = write && !fe_sto_slot_wr_beat_i[0];
+    slot_wen[1] = write && fe_sto_slot_wr_beat_i[0];
+    slot_waddr = {fe_sto_slot_wr_tenant_i, fe_sto_slot_wr_slot_i, fe_sto_slot_wr_beat_i[3:1]};
   end
 
-  spt_ram_1r1w #(
-      .Depth(SlotDepth),
-      .Width(LoadDataW)
-  ) u_slot_ram (
-      .clk    (clk),
-      .wen_i  (slot_wen),
-      .waddr_i(slot_waddr),
-      .wdata_i(fe_sto_slot_wr_data_i),
-      .ren_i  (slot_ren),
-      .raddr_i(slot_raddr),
-      .rdata_o(slot_rdata)
-  );
+  for (genvar bank = 0; bank < LoadWordsPerBeat; bank++) begin : gen_slot_bank
+    spt_ram_1r1w #(
+        .Depth(SlotDepth),
+        .Width(SlotDataW)
+    ) u_slot_ram (
+        .clk    (clk),
+        .wen_i  (slot_wen[bank]),
+        .waddr_i(slot_waddr),
+        .wdata_i(fe_sto_slot_wr_data_i),
+        .ren_i  (slot_ren[bank]),
+        .raddr_i(slot_raddr),
+        .rdata_o(slot_rdata[bank*SlotDataW+:SlotDataW])
+    );
+  end
 
   // vector entries
   assign vec_wen   = fe_sto_vec_valid_i && !cfg_i.tenant_flush[fe_sto_vec_tenant_i];
@@ -135,13 +146,32 @@ module spt_rstore
       .rdata_o(vec_rdata)
   );
 
+  // The head fields are written a cycle after the ram, from registered copies of the port,
+  // because decoding the 256 entries straight from the port's tenant missed timing. The entry
+  // counts follow the registered write, so a head never shows a place before it is written.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vec_push_q <= 1'b0;
+    end else begin
+      vec_push_q <= vec_wen;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (vec_wen) begin
-      side_q[fe_sto_vec_tenant_i][vq_wptr_q[fe_sto_vec_tenant_i]] <= '{
+      vec_push_tenant_q <= fe_sto_vec_tenant_i;
+      vec_push_index_q <= vq_wptr_q[fe_sto_vec_tenant_i];
+      vec_push_side_q <= '{
           kind: fe_sto_vec_entry_i.kind,
           slot: fe_sto_vec_entry_i.slot,
           last_use: fe_sto_vec_entry_i.slot_last_use
       };
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (vec_push_q) begin
+      side_q[vec_push_tenant_q][vec_push_index_q] <= vec_push_side_q;
     end
   end
 
@@ -179,6 +209,7 @@ module spt_rstore
 
   spt_rstore_load #(
       .SlotAddrW(SlotAddrW),
+      .SlotPairW(SlotPairW),
       .VecAddrW (VecAddrW),
       .VecDataW (VecDataW)
   ) u_load (
@@ -222,8 +253,10 @@ module spt_rstore
     end else begin
       vec_credit_q <= vec_credit;
       for (int unsigned t = 0; t < NumTenants; t++) begin
+        logic write;
         logic push;
-        push = vec_wen && fe_sto_vec_tenant_i == spt_tenant_t'(t);
+        write = vec_wen && fe_sto_vec_tenant_i == spt_tenant_t'(t);
+        push  = vec_push_q && vec_push_tenant_q == spt_tenant_t'(t);
         if (cfg_i.tenant_flush[t]) begin
           vq_wptr_q[t]    <= '0;
           vq_rptr_q[t]    <= '0;
@@ -232,7 +265,7 @@ module spt_rstore
           slot_rptr_q[t]  <= '0;
           slot_count_q[t] <= '0;
         end else begin
-          if (push) begin
+          if (write) begin
             vq_wptr_q[t] <= vq_wptr_q[t] + 1'b1;
           end
           if (vq_pop[t]) begin
@@ -253,10 +286,26 @@ module spt_rstore
     end
   end
 
+  // slot metadata, written a cycle after the commit for the same reason as the queue heads
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      meta_wr_q <= 1'b0;
+    end else begin
+      meta_wr_q <= fe_sto_slot_commit_i;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (fe_sto_slot_commit_i) begin
-      slot_meta_q[fe_sto_slot_commit_tenant_i][slot_wptr_q[fe_sto_slot_commit_tenant_i]] <=
-          fe_sto_slot_commit_meta_i;
+      meta_wr_tenant_q <= fe_sto_slot_commit_tenant_i;
+      meta_wr_slot_q   <= slot_wptr_q[fe_sto_slot_commit_tenant_i];
+      meta_wr_data_q   <= fe_sto_slot_commit_meta_i;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (meta_wr_q) begin
+      slot_meta_q[meta_wr_tenant_q][meta_wr_slot_q] <= meta_wr_data_q;
     end
   end
 

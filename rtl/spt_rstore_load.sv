@@ -1,7 +1,8 @@
 module spt_rstore_load
   import spt_pkg::*;
 #(
-    parameter int unsigned SlotAddrW = 9,
+    parameter int unsigned SlotAddrW = 8,
+    parameter int unsigned SlotPairW = 3,
     parameter int unsigned VecAddrW  = 8,
     parameter int unsigned VecDataW  = 409
 ) (
@@ -20,7 +21,7 @@ module spt_rstore_load
     input  logic        [LayerCountW-1:0] cmd_layers_i,
     output logic                          cmd_ready_o,
 
-    output logic                 slot_rd_en_o,
+    output logic [          1:0] slot_rd_en_o,
     output logic [SlotAddrW-1:0] slot_rd_addr_o,
     input  logic [LoadDataW-1:0] slot_rd_data_i,
     output logic                 vec_rd_en_o,
@@ -35,8 +36,7 @@ module spt_rstore_load
     output logic        [NumTenants-1:0] busy_o
 );
 
-  localparam int unsigned SlotBeats = 11;
-  localparam int unsigned LanesPerBeat = 5;
+  localparam int unsigned LanesPerWord = 5;
   localparam int unsigned LaneW = 2 * VecW;
   localparam int unsigned SlotHdrW = $bits(spt_slot_hdr_t);
   localparam int unsigned ElemW = $bits(spt_elem_id_t);
@@ -51,11 +51,13 @@ module spt_rstore_load
     logic                last_use;
   } load_cmd_t;
 
-  typedef enum logic [1:0] {
-    BeatHeader = 2'd0,
-    BeatSlot   = 2'd1,
-    BeatVector = 2'd2
-  } beat_kind_e;
+  typedef enum logic [2:0] {
+    WordHeader  = 3'd0,
+    WordSlot    = 3'd1,
+    WordVecLow  = 3'd2,
+    WordVecHigh = 3'd3,
+    WordZero    = 3'd4
+  } word_kind_e;
 
   typedef struct packed {
     spt_tenant_t          tenant;
@@ -63,24 +65,41 @@ module spt_rstore_load
     logic [ContextW-1:0]  ctx;
     logic [RobW-1:0]      rob;
     logic                 last_use;
-    beat_kind_e           kind;
-    logic                 upper;
+    word_kind_e           lower;
+    word_kind_e           upper;
     logic [LoadBeatW-1:0] beat;
     logic                 last;
   } load_step_t;
 
-  // slot beats of an element: header, constants and Rs
-  function automatic logic [LoadBeatW-1:0] slot_beats(logic [LayerCountW-1:0] layers);
+  // slot words of an element: header, constants and Rs
+  function automatic logic [LoadBeatW-1:0] slot_words(logic [LayerCountW-1:0] layers);
     unique case (layers)
-      4'd1:    slot_beats = 5'd2;
-      4'd2:    slot_beats = 5'd3;
-      4'd3:    slot_beats = 5'd4;
-      4'd4:    slot_beats = 5'd5;
-      4'd5:    slot_beats = 5'd6;
-      4'd6:    slot_beats = 5'd7;
-      4'd7:    slot_beats = 5'd10;
-      default: slot_beats = 5'd11;
+      4'd1:    slot_words = 5'd2;
+      4'd2:    slot_words = 5'd3;
+      4'd3:    slot_words = 5'd4;
+      4'd4:    slot_words = 5'd5;
+      4'd5:    slot_words = 5'd6;
+      4'd6:    slot_words = 5'd7;
+      4'd7:    slot_words = 5'd10;
+      default: slot_words = 5'd11;
     endcase
+  endfunction
+
+  // source of word index word of an element
+  function automatic word_kind_e word_kind(logic [LoadBeatW-1:0] word,
+                                           logic [LoadBeatW-1:0] slot_total,
+                                           logic [LoadBeatW-1:0] load_total);
+    if (word == '0) begin
+      word_kind = WordHeader;
+    end else if (word < slot_total) begin
+      word_kind = WordSlot;
+    end else if (word == slot_total) begin
+      word_kind = WordVecLow;
+    end else if (word < load_total) begin
+      word_kind = WordVecHigh;
+    end else begin
+      word_kind = WordZero;
+    end
   endfunction
 
   load_cmd_t                            pend_q;
@@ -90,12 +109,16 @@ module spt_rstore_load
   logic                                 cur_valid_q;
   logic           [      LoadBeatW-1:0] cur_step_q;
   logic           [      LoadBeatW-1:0] cur_total_q;
-  logic           [      LoadBeatW-1:0] cur_slot_beats_q;
+  logic           [      LoadBeatW-1:0] cur_slot_words_q;
+  logic           [      LoadBeatW-1:0] cur_load_words_q;
   logic                                 cur_last;
   logic                                 cur_live;
   logic                                 advance;
+  logic                                 pend_hold;
   logic                                 pend_take;
   logic                                 pend_start;
+  logic           [      LoadBeatW-1:0] lower_word;
+  logic           [      LoadBeatW-1:0] upper_word;
   load_step_t                           step;
   logic                                 step_valid_s1;
   load_step_t                           step_s1;
@@ -106,14 +129,20 @@ module spt_rstore_load
   spt_tenant_t                          load_tenant_q;
   logic                                 load_last_use_q;
   logic           [LaneW*MaxLayers-1:0] vec_lanes;
+  logic           [      SlotDataW-1:0] vec_low;
+  logic           [      SlotDataW-1:0] vec_high;
   spt_load_hdr_t                        hdr;
 
   // pending command and active element
   assign cur_last = cur_step_q == cur_total_q - 1'b1;
   assign cur_live = cur_valid_q && !flush_i[cur_q.tenant];
   assign advance = !cur_valid_q || cur_last || !cur_live;
-  assign pend_take = pend_valid_q && (advance || flush_i[pend_q.tenant]);
-  assign pend_start = pend_valid_q && advance && !flush_i[pend_q.tenant];
+
+  // A pending element for the engine that takes the last beat now waits one cycle, because that
+  // engine's row copy still reads the staging registers that the next header beat overwrites.
+  assign pend_hold = cur_live && cur_last && pend_q.engine == cur_q.engine;
+  assign pend_start = pend_valid_q && advance && !pend_hold && !flush_i[pend_q.tenant];
+  assign pend_take = pend_start || (pend_valid_q && flush_i[pend_q.tenant]);
   assign cmd_ready_o = !pend_valid_q || pend_take;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -150,16 +179,20 @@ module spt_rstore_load
     if (pend_start) begin
       cur_q            <= pend_q;
       cur_total_q      <= load_beats(pend_layers_q);
-      cur_slot_beats_q <= slot_beats(pend_layers_q);
+      cur_slot_words_q <= slot_words(pend_layers_q);
+      cur_load_words_q <= load_words(pend_layers_q);
     end
   end
 
-  // ram reads of the current step
+  // ram reads of the current beat, word 2b from bank 0 and word 2b + 1 from bank 1
   always_comb begin
     logic [TenantW+RSlotW-1:0] record;
     record = {cur_q.tenant, cur_q.slot};
-    slot_rd_en_o = cur_live && cur_step_q < cur_slot_beats_q;
-    slot_rd_addr_o = SlotAddrW'(record) * SlotAddrW'(SlotBeats) + SlotAddrW'(cur_step_q);
+    lower_word = {cur_step_q[LoadBeatW-2:0], 1'b0};
+    upper_word = {cur_step_q[LoadBeatW-2:0], 1'b1};
+    slot_rd_en_o[0] = cur_live && lower_word < cur_slot_words_q;
+    slot_rd_en_o[1] = cur_live && upper_word < cur_slot_words_q;
+    slot_rd_addr_o = {record, cur_step_q[SlotPairW-1:0]};
     vec_rd_en_o = cur_live && cur_step_q == '0;
     vec_rd_addr_o = {cur_q.tenant, cur_q.entry};
     step.tenant = cur_q.tenant;
@@ -169,14 +202,8 @@ module spt_rstore_load
     step.last_use = cur_q.last_use;
     step.beat = cur_step_q;
     step.last = cur_last;
-    step.upper = cur_step_q != cur_slot_beats_q;
-    if (cur_step_q == '0) begin
-      step.kind = BeatHeader;
-    end else if (cur_step_q < cur_slot_beats_q) begin
-      step.kind = BeatSlot;
-    end else begin
-      step.kind = BeatVector;
-    end
+    step.lower = word_kind(lower_word, cur_slot_words_q, cur_load_words_q);
+    step.upper = word_kind(upper_word, cur_slot_words_q, cur_load_words_q);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -194,8 +221,10 @@ module spt_rstore_load
   end
 
   // beat formatting
-  assign vec_data  = step_s1.kind == BeatHeader ? vec_rd_data_i : vec_hold_q;
+  assign vec_data  = step_s1.lower == WordHeader ? vec_rd_data_i : vec_hold_q;
   assign vec_lanes = vec_data[LaneW*MaxLayers-1:0];
+  assign vec_low   = SlotDataW'(vec_lanes[LaneW*LanesPerWord-1:0]);
+  assign vec_high  = SlotDataW'(vec_lanes[LaneW*MaxLayers-1:LaneW*LanesPerWord]);
 
   always_comb begin
     hdr.tenant = step_s1.tenant;
@@ -205,7 +234,7 @@ module spt_rstore_load
   end
 
   always_ff @(posedge clk) begin
-    if (step_valid_s1 && step_s1.kind == BeatHeader) begin
+    if (step_valid_s1 && step_s1.lower == WordHeader) begin
       vec_hold_q <= vec_rd_data_i;
     end
   end
@@ -218,16 +247,18 @@ module spt_rstore_load
       load_q.last     <= step_s1.last;
       load_tenant_q   <= step_s1.tenant;
       load_last_use_q <= step_s1.last_use;
-      unique case (step_s1.kind)
-        BeatHeader: load_q.data <= LoadDataW'(hdr);
-        BeatSlot:   load_q.data <= slot_rd_data_i;
-        default: begin
-          if (step_s1.upper) begin
-            load_q.data <= LoadDataW'(vec_lanes[LaneW*MaxLayers-1:LaneW*LanesPerBeat]);
-          end else begin
-            load_q.data <= LoadDataW'(vec_lanes[LaneW*LanesPerBeat-1:0]);
-          end
-        end
+      unique case (step_s1.lower)
+        WordHeader:  load_q.data[SlotDataW-1:0] <= SlotDataW'(hdr);
+        WordSlot:    load_q.data[SlotDataW-1:0] <= slot_rd_data_i[SlotDataW-1:0];
+        WordVecLow:  load_q.data[SlotDataW-1:0] <= vec_low;
+        WordVecHigh: load_q.data[SlotDataW-1:0] <= vec_high;
+        default:     load_q.data[SlotDataW-1:0] <= '0;
+      endcase
+      unique case (step_s1.upper)
+        WordSlot:    load_q.data[LoadDataW-1:SlotDataW] <= slot_rd_data_i[LoadDataW-1:SlotDataW];
+        WordVecLow:  load_q.data[LoadDataW-1:SlotDataW] <= vec_low;
+        WordVecHigh: load_q.data[LoadDataW-1:SlotDataW] <= vec_high;
+        default:     load_q.data[LoadDataW-1:SlotDataW] <= '0;
       endcase
     end
   end

@@ -26,25 +26,25 @@ module spt_tse_load
   localparam int unsigned EntryW = 2 * RW;
   localparam int unsigned PairW = 2;
 
-  // beat and lane of an Rs entry for a given layer count, counted out to avoid a divide
-  function automatic int unsigned rs_beat(int unsigned layers, int unsigned row, int unsigned col);
+  // word and lane of an Rs entry for a given layer count, counted out to avoid a divide
+  function automatic int unsigned rs_word(int unsigned layers, int unsigned row, int unsigned col);
     int unsigned entry;
-    int unsigned beat;
+    int unsigned word;
     int unsigned lane;
     entry = 0;
     for (int unsigned r = 0; r < row; r++) entry += layers - 1 - r;
     entry += col - row - 1;
-    beat = 1 + (layers + 1) / 2;
+    word = 1 + (layers + 1) / 2;
     lane = 0;
     for (int unsigned e = 0; e < entry; e++) begin
       if (lane == 4) begin
         lane = 0;
-        beat++;
+        word++;
       end else begin
         lane++;
       end
     end
-    return beat;
+    return word;
   endfunction
 
   function automatic int unsigned rs_lane(int unsigned layers, int unsigned row, int unsigned col);
@@ -60,7 +60,7 @@ module spt_tse_load
     return lane;
   endfunction
 
-  // first vector beat per layer count
+  // first vector word per layer count
   function automatic logic [LoadBeatW-1:0] vector_base(logic [LayerCountW-1:0] layers);
     unique case (layers)
       4'd1:    vector_base = 5'd2;
@@ -76,6 +76,7 @@ module spt_tse_load
 
   logic                               beat_mine;
   logic                               beat_header;
+  logic             [LayerCountW-1:0] beat_layers;
   logic             [  LoadBeatW-1:0] beat_index;
   logic             [  LoadDataW-1:0] beat_data;
   spt_load_hdr_t                      beat_hdr;
@@ -123,33 +124,48 @@ module spt_tse_load
     end
   end
 
-  // staging rows
+  // the first constant word comes in the header beat, before layers_q holds the new tree
+  assign beat_layers = beat_header ? beat_hdr.job.layers : layers_q;
+
+  // staging rows, word w in half w % 2 of beat w / 2
   for (genvar k = 0; k < MaxLayers; k++) begin : gen_stage
+    localparam int unsigned ConstWord = 1 + k / 2;
+
+    logic [LoadBeatW-1:0] vec_word;
+    logic [   EntryW-1:0] vec_entry;
 
     always_ff @(posedge clk) begin
-      if (beat_mine && LayerCountW'(k) < layers_q && beat_index == LoadBeatW'(1 + k / 2)) begin
-        stage_lc_q[k] <= spt_layer_const_t'(beat_data[(k%2)*128+:$bits(spt_layer_const_t)]);
+      if (beat_mine && LayerCountW'(k) < beat_layers && beat_index == LoadBeatW'(ConstWord / 2)) begin
+        stage_lc_q[k] <= spt_layer_const_t
+            '(beat_data[(ConstWord%2)*SlotDataW+(k%2)*128+:$bits(spt_layer_const_t)]);
       end
     end
 
+    assign vec_word = vec_base + LoadBeatW'(k / 5);
+    assign vec_entry = vec_word[0] ? beat_data[SlotDataW+(k%5)*EntryW+:EntryW] :
+        beat_data[(k%5)*EntryW+:EntryW];
+
     always_ff @(posedge clk) begin
-      if (beat_mine && LayerCountW'(k) < layers_q && beat_index == vec_base + LoadBeatW'(k / 5)) begin
-        stage_ybar_q[k] <= beat_data[(k%5)*EntryW+:EntryW];
+      if (beat_mine && LayerCountW'(k) < layers_q && beat_index == vec_word >> 1) begin
+        stage_ybar_q[k] <= vec_entry;
       end
     end
 
     for (genvar m = k + 1; m < MaxLayers; m++) begin : gen_rs
       logic             hit;
+      logic             half;
       logic [LaneW-1:0] lane;
 
       always_comb begin
         hit  = 1'b0;
+        half = 1'b0;
         lane = '0;
         for (int unsigned layers = m + 1; layers <= MaxLayers; layers++) begin
-          if (layers_q == LayerCountW'(layers) && beat_index == LoadBeatW'(rs_beat(
+          if (layers_q == LayerCountW'(layers) && beat_index == LoadBeatW'(rs_word(
                   layers, k, m
-              ))) begin
+              ) / 2)) begin
             hit  = 1'b1;
+            half = 1'(rs_word(layers, k, m) % 2);
             lane = LaneW'(rs_lane(layers, k, m));
           end
         end
@@ -159,7 +175,7 @@ module spt_tse_load
 
       always_ff @(posedge clk) begin
         if (beat_mine && hit) begin
-          entry_q <= beat_data[lane*EntryW+:EntryW];
+          entry_q <= beat_data[half*SlotDataW+lane*EntryW+:EntryW];
         end
       end
 

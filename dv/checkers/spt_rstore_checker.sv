@@ -49,7 +49,8 @@ module spt_rstore_checker
   );
 
   // an issue can land a cycle before an 8-layer element starts its load, and waits for all its beats
-  localparam int unsigned MaxReadWait = int'(load_beats(LayerCountW'(MaxLayers))) + 1;
+  // and the gap cycle before an element for the same engine
+  localparam int unsigned MaxReadWait = int'(load_beats(LayerCountW'(MaxLayers))) + 2;
 
   default clocking @(posedge clk);
   endclocking

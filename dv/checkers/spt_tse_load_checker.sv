@@ -29,6 +29,9 @@ module spt_tse_load_checker
       layers_q
   ) - 1'b1);
 
+  // the load bus leaves a cycle without a beat for this engine after the last beat of an element
+  assert property (@(posedge clk) disable iff (!rst_n) load_tse_last_valid_o |=> !beat_mine);
+
   // at most one element waits for the row copy
   assert property (@(posedge clk) disable iff (!rst_n)
       load_tse_last_valid_o && !start_now |-> !pending_q && copy_active_q);

@@ -12,7 +12,7 @@ namespace {
 enum Kind { kRayleigh = 0, kZeroVector = 1, kIdenticalColumns = 2 };
 
 struct Element {
-  std::vector<spt::Beat> beats;
+  std::vector<spt::Word> words;
   spt::ElementResult expected;
   int bits = 0;
 };
@@ -109,7 +109,7 @@ extern "C" int tb_make_element(int layers, int qam_field, int kind, double snr_d
   record.ybar = spt::rotate(qr, y);
 
   Element element;
-  element.beats = spt::pack_load(record);
+  element.words = spt::pack_load(record);
   element.expected = spt::search_element(record);
   element.bits = static_cast<int>(element.expected.llr.size());
   elements.push_back(element);
@@ -118,21 +118,21 @@ extern "C" int tb_make_element(int layers, int qam_field, int kind, double snr_d
 
 // the same element with another budget, for cuts placed from its full node count
 extern "C" int tb_rebudget(int handle, int budget) {
-  spt::LoadRecord record = spt::parse_load(elements[handle].beats);
+  spt::LoadRecord record = spt::parse_load(elements[handle].words);
   record.slot.budget = static_cast<uint32_t>(budget);
   Element element;
-  element.beats = spt::pack_load(record);
+  element.words = spt::pack_load(record);
   element.expected = spt::search_element(record);
   element.bits = static_cast<int>(element.expected.llr.size());
   elements.push_back(element);
   return static_cast<int>(elements.size()) - 1;
 }
 
-extern "C" int tb_beat_count(int handle) { return static_cast<int>(elements[handle].beats.size()); }
+extern "C" int tb_word_count(int handle) { return static_cast<int>(elements[handle].words.size()); }
 
-extern "C" void tb_beat(int handle, int beat, svBitVecVal* data) {
-  const spt::Beat& b = elements[handle].beats[beat];
-  for (int w = 0; w < spt::kBeatWords; ++w) data[w] = b[w];
+extern "C" void tb_word(int handle, int word, svBitVecVal* data) {
+  const spt::Word& w = elements[handle].words[word];
+  for (int i = 0; i < spt::kWordInts; ++i) data[i] = w[i];
 }
 
 extern "C" int tb_bits(int handle) { return elements[handle].bits; }

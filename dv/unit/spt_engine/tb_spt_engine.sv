@@ -23,11 +23,11 @@ module tb_spt_engine;
     int handle,
     int budget
   );
-  import "DPI-C" function int tb_beat_count(int handle);
-  import "DPI-C" function void tb_beat(
+  import "DPI-C" function int tb_word_count(int handle);
+  import "DPI-C" function void tb_word(
     int handle,
-    int beat,
-    output bit [LoadDataW-1:0] data
+    int word,
+    output bit [SlotDataW-1:0] data
   );
   import "DPI-C" function int tb_bits(int handle);
   import "DPI-C" function int tb_llr(
@@ -268,17 +268,31 @@ module tb_spt_engine;
       load_beat.ctx    <= ContextW'($urandom_range(NumContexts - 1));
       load_beat.beat   <= '0;
       load_beat.last   <= 1'b1;
-      load_beat.data   <= {8{$urandom()}};
+      load_beat.data   <= {16{$urandom()}};
     end
     @(posedge clk);
   endtask
 
+  // beat b of an element carries record words 2b and 2b + 1, the upper half zero past the last word
+  function automatic bit [LoadDataW-1:0] beat_data(int handle, int beat);
+    bit [SlotDataW-1:0] lower;
+    bit [SlotDataW-1:0] upper;
+    tb_word(handle, 2 * beat, lower);
+    upper = '0;
+    if (2 * beat + 1 < tb_word_count(handle)) tb_word(handle, 2 * beat + 1, upper);
+    return {upper, lower};
+  endfunction
+
+  // an element's beats, then the cycle without a beat for this engine that the load bus leaves
+  // before the next element for the same engine
   task automatic issue_element(int handle, int ctx);
     int beats;
     bit [LoadDataW-1:0] data;
+    spt_load_hdr_t header;
     int unsigned rob;
-    beats = tb_beat_count(handle);
-    tb_beat(handle, 0, data);
+    beats = (tb_word_count(handle) + 1) / 2;
+    data = beat_data(handle, 0);
+    header = data[$bits(spt_load_hdr_t)-1:0];
     rob = rob_counter % 256;
     rob_counter++;
     data[$bits(spt_load_hdr_t)-TenantW-$bits(spt_elem_id_t)-1-:RobW] = RobW'(rob);
@@ -292,8 +306,11 @@ module tb_spt_engine;
     rob_live[rob] = 1'b1;
     rob_flushed[rob] = 1'b0;
     outstanding++;
+    if (beats != int'(load_beats(header.job.layers))) begin
+      fail($sformatf("handle %0d: %0d beats, the package gives another count", handle, beats));
+    end
     for (int b = 0; b < beats; b++) begin
-      if (b != 0) tb_beat(handle, b, data);
+      if (b != 0) data = beat_data(handle, b);
       // the store cuts the beats of a tenant in reset
       if (cfg.tenant_flush[ctx_tenant[ctx]]) begin
         load_valid <= 1'b0;
@@ -308,6 +325,25 @@ module tb_spt_engine;
       load_beat.data   <= data;
       @(posedge clk);
     end
+    drive_idle();
+  endtask
+
+  // elements issued with the shortest gap between them once enough contexts are free
+  task automatic run_burst(int handles[$]);
+    int unsigned start;
+    int free_list[$];
+    start = cycle;
+    forever begin
+      free_list = {};
+      for (int c = 0; c < NumContexts; c++) if (ctx_free[c]) free_list.push_back(c);
+      if (free_list.size() >= handles.size() || cycle - start > TimeoutCycles) break;
+      drive_idle();
+    end
+    if (free_list.size() < handles.size()) begin
+      fail("burst: contexts never came free");
+      return;
+    end
+    foreach (handles[i]) issue_element(handles[i], free_list[i]);
   endtask
 
   task automatic run_pending(string name);
@@ -430,6 +466,43 @@ module tb_spt_engine;
                         ));
     end
     run_pending("qam_layers");
+
+    // every ordered pair of layer counts on one engine at the shortest gap, then a third element,
+    // so that a short element follows a long one while the long one's row copy still runs
+    begin
+      int unsigned start;
+      int unsigned start_elements;
+      start = cycle;
+      start_elements = checked_elements;
+      for (int first = 1; first <= MaxLayers; first++) begin
+        for (int second = 1; second <= MaxLayers; second++) begin
+          int burst [$];
+          int counts[3];
+          counts = '{first, second, 1 + $urandom_range(MaxLayers - 1)};
+          burst  = {};
+          for (int i = 0; i < 3; i++) begin
+            burst.push_back(make(
+                            counts[i],
+                            random_qam_field(
+                                counts[i], $urandom_range(1)
+                            ),
+                            KindRayleigh,
+                            20.0,
+                            1 + $urandom_range(
+                                3
+                            ),
+                            0,
+                            BigBudget
+                            ));
+          end
+          run_burst(burst);
+        end
+      end
+      while (outstanding != 0 && cycle - start < TimeoutCycles) drive_idle();
+      if (outstanding != 0) fail("layer_pairs: elements lost");
+      $display("scenario %-16s elements %4d cycles %8d", "layer_pairs",
+               checked_elements - start_elements, cycle - start);
+    end
 
     // mixed orders in one tree
     for (int i = 0; i < 60; i++) begin
