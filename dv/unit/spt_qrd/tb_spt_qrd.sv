@@ -116,7 +116,7 @@ module tb_spt_qrd;
   spt_tenant_t slot_wr_tenant;
   logic [RSlotW-1:0] slot_wr_slot;
   logic [3:0] slot_wr_beat;
-  logic [LoadDataW-1:0] slot_wr_data;
+  logic [SlotDataW-1:0] slot_wr_data;
   logic slot_commit;
   spt_tenant_t slot_commit_tenant;
   spt_slot_meta_t slot_commit_meta;
@@ -269,7 +269,7 @@ module tb_spt_qrd;
   longint qfree_time[NumTenants][$];
 
   // store model: eight slots in ring order
-  logic [LoadDataW-1:0] smem[NumTenants][RSlots][SlotBeats];
+  logic [SlotDataW-1:0] smem[NumTenants][RSlots][SlotBeats];
   int slot_wptr[NumTenants];
   int slot_used[NumTenants];
   longint sfree_time[NumTenants][$];
@@ -433,7 +433,7 @@ module tb_spt_qrd;
     end
     beats = 1 + (g.n + 1) / 2 + (g.n * (g.n - 1) / 2 + 4) / 5;
     for (int b = 0; b < beats; b++) begin
-      logic [LoadDataW-1:0] want;
+      logic [SlotDataW-1:0] want;
       for (int w = 0; w < 8; w++) want[32*w+:32] = 32'(g.rec[b*8+w]);
       if (smem[t][slot][b] !== want) begin
         $display(
