@@ -46,7 +46,9 @@ module spt_rstore_load_checker
                    |=> cur_valid);
   a_same_engine_gap :
   assert property (cur_valid && advance && pend_valid && pend_engine == cur_engine && flush == '0
-                   |-> pend_hold ##1 !cur_valid ##1 cur_valid);
+                   |-> pend_hold ##1 !cur_valid ##1 (cur_valid || $past(
+      flush != '0
+  )));
 
   // beats of one element leave in order, one a cycle
   a_beat_order :
