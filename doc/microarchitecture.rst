@@ -374,16 +374,24 @@ for a Q buffer. A full buffer whose job is older than the ingress done tag is th
 spt_rstore
 ----------
 
-Per tenant eight R slots (records of up to 11 beats of 256 bits) and a 64-entry vector queue, both in
-RAMs, with slot metadata in flops. Slots are allocated and freed in ring order per tenant. A slot is
+Per tenant eight R slots (records of up to 11 words of 256 bits) and a 64-entry vector queue, both in
+RAMs, with slot metadata in flops. The slot RAM is split into an even-word and an odd-word bank, each
+written one word a cycle, so that a load beat reads word 2b from one bank and word 2b + 1 from the
+other in the same cycle. Slots are allocated and freed in ring order per tenant. A slot is
 freed when an element with ``slot_last_use`` has been fully loaded, or when a release entry for it
 reaches the head of the queue; the store consumes release entries by itself. It streams the load
 beats of an issued element onto the load bus.
 
+A vector entry is written to its RAM in the cycle of the write. Its kind, slot and last-use flag,
+which the head decision reads from flops, are written in the next cycle from a registered copy of the
+port, and the entry is counted in the queue only then. An entry written into an empty queue is
+therefore at the head two cycles after its write. The slot metadata is likewise written in the cycle
+after the commit, which is before the head of any entry that points to the slot can show it.
+
 An element leaves the head of its queue when the scheduler issues it, but the store reads its vector
 only when the element's load starts. The load path holds one started element and one pending
-command, so an issued entry is read up to ``load_beats(8)`` + 1 = 14 cycles after its issue, when an
-8-layer element starts its load in the cycle after the issue. The place of an entry is therefore handed back
+command, so an issued entry is read up to ``load_beats(8)`` + 2 = 9 cycles after its issue, when an
+8-layer element starts its load after the previous element and a gap cycle. The place of an entry is therefore handed back
 to the writer, as a ``sto_vec_pop_o`` pulse in the next cycle, only by the read of a vector entry or
 by the consumption of a release entry, never at the issue. Writers keep no timing margin of their own,
 and a delayed read only delays the credit.
@@ -424,14 +432,34 @@ and a delayed read only delays the credit.
      - 1, spt_load_beat_t
      - load bus, one beat a cycle, no back pressure
 
-Load beats of one element, in order: the header (``spt_load_hdr_t`` in the low bits), ceil(n/2)
-constant beats (sorted layer 2i in bits [119:0] and 2i+1 in bits [247:128], each
-``spt_layer_const_t``), ceil(n(n-1)/10) beats of Rs (five ``spt_cplx24_t`` a beat at [48m+47:48m],
-upper triangle row by row, k ascending and m > k ascending), and ceil(n/5) vector beats (five
-entries a beat, the same packing). ``load_beats(n)`` in the package gives the total. The header's
-qam field carries all eight entries of the descriptor, its perm entries from n upward are unused, and
-its budget field is the element's effective budget. An R slot record
-holds the header's job part in beat 0, then the constant and Rs beats in the same layout.
+An element is loaded as a sequence of 256-bit words, in order: the header (``spt_load_hdr_t`` in
+the low bits), ceil(n/2) constant words (sorted layer 2i in bits [119:0] and 2i+1 in bits [247:128],
+each ``spt_layer_const_t``), ceil(n(n-1)/10) words of Rs (five ``spt_cplx24_t`` a word at
+[48m+47:48m], upper triangle row by row, k ascending and m > k ascending), and ceil(n/5) vector words
+(five entries a word, the same packing). ``load_words(n)`` in the package gives their number. The
+load bus is 512 bits wide and carries two words a beat, word 2b in bits [255:0] of beat b and word
+2b + 1 in bits [511:256], so an element takes ``load_beats(n)`` = ceil(``load_words(n)`` / 2) beats
+(2, 2, 3, 3, 4, 5, 6 and 7 beats at n = 1 to 8). The upper half of the last beat is zero when
+``load_words(n)`` is odd. The header's qam field carries all eight entries of the descriptor, its
+perm entries from n upward are unused, and its budget field is the element's effective budget. An R
+slot record holds the header's job part in word 0, then the constant and Rs words in the same
+layout, and is written one word a cycle.
+
+The bus carries beats of one element back to back. Two elements for the same engine are separated
+by at least one cycle without a beat for that engine, because the engine's row copy of the first
+element reads its staging registers in the cycles after its last beat. Elements for different
+engines follow each other without a gap. The store inserts the gap when the pending element goes to
+the engine that takes the last beat of the current one.
+
+One gap cycle is enough for every pair of layer counts. The copy reads sorted layers 2p and 2p + 1
+in the (p + 1)-th cycle after the last beat. Beat b of the next element comes b + 2 cycles after
+that beat at the earliest and writes the constants of layers 4b - 2 to 4b + 1 at the end of its
+cycle, and its Rs and vector words come later. An element that ends while the copy of the previous
+one still runs has at most two layers. Its single-pair copy then reads in the cycle of the next
+element's header beat, before that beat's write. Without the gap, the second beat of the next element
+would overwrite layers 4 and 5 of an element with five or more layers before their copy. An element therefore occupies the bus for at most
+``load_beats(n)`` + 1 cycles, which is within max(4, n) at every n, and the load path carries one
+element in at most max(4, n) cycles whatever engines are chosen.
 
 spt_sched
 ---------
@@ -618,7 +646,8 @@ Timing contracts
 - ``rot_qrd_qbuf_free`` is sent only after the last column read of that buffer.
 - The level-constant unit has a fixed latency of 19 cycles.
 - An engine takes only load beats with its own index, in order from the header to the beat marked
-  last, and no other element for the same engine interleaves with them.
+  last, and no other element for the same engine interleaves with them. The cycle after the beat
+  marked last carries no beat for that engine.
 
 Memories
 --------
@@ -643,7 +672,7 @@ Memories
      - 4 x 2 x 8 columns of 2,048 bits, 1R1W
    * - R slots
      - sto
-     - 4 x 8 x 11 beats of 256 bits, 1R1W
+     - 2 banks (even and odd words) of 4 x 8 x 8 words of 256 bits, 1R1W
    * - vector queues
      - sto
      - 4 x 64 x spt_vec_entry_t, 1R1W
