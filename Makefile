@@ -7,7 +7,7 @@ UNIT ?=
 SEED ?= 1
 
 # units whose mutants run, each added once its own tests pass
-MUTANT_UNITS ?= csr desc ingress qrd rot rstore tse rts llr egress
+MUTANT_UNITS ?= csr desc ingress qrd rot rstore sched tse rts llr egress
 
 LINT_TOPS ?= spt_top_array spt_top_reduced
 LINT_UNITS ?= spt_rst_sync spt_ram_1r1w
