@@ -6,7 +6,7 @@ reviewers worked concrete cases through the plan and reported only faults they c
 reading of the plan added cases 12 to 14. Case 15 was found later by a top-level test. Cases 16 to 19
 are faults of the RTL. Cases 16 and 17 were found by the random reset runs and by a test of the
 close rules, case 18 by a seed sweep and case 19 by a test of the counters read during a tenant
-reset. After cases 16 and 17, the flush, abort and close paths of the ingress, QR, rotation and
+reset. Cases 20 to 22 were found by reading the RTL and the test results against the plan. After cases 16 and 17, the flush, abort and close paths of the ingress, QR, rotation and
 store were read for further state that a tenant reset or an early close leaves half-updated, and
 that reading found no other fault.
 Each fault below is fixed in the specification or the RTL, and the last column names the test or
@@ -177,8 +177,8 @@ run that covers it, or says that none exists yet.
      - high
      - While the rows of a record arrive, the bit follows the same room rule as between groups (a
        free slot, no record commit or release outstanding, one vector credit), and a beat of the
-       next job outside an open group is taken exactly when the bit is high. The specification
-       states the rule for a record in progress.
+       next job is taken exactly when the bit is high (see case 21 for a beat inside an open
+       group). The specification states the rule for a record in progress.
      - ``top_reduced_cut_record``, and the assertion of ``spt_ingress_fe_checker`` on the bit
        between vectors
    * - 19
@@ -192,3 +192,37 @@ run that covers it, or says that none exists yet.
        elements at once, so the count to the registers is up to 32 a cycle per tenant.
      - ``top_reset_counters_inflight``; the antenna ingress checker, which requires the elements
        handed to the rotation never to outnumber those counted before
+   * - 20
+     - The load bus of 256 bits carried an element in load_words(n) beats, 6 at 4 layers and 13 at 8,
+       so it delivered at most 64 M elements per second at 4 layers and 29.5 M at 8, below the
+       rotation's one element every max(4, n) cycles. At 8 layers the bus, not the front end, set
+       the rate, and the front-end share could not be measured.
+     - medium
+     - The bus is 512 bits and carries two record words a beat from even and odd slot banks, with
+       one idle cycle between two elements for the same engine, so an element takes at most
+       max(4, n) cycles of the bus. The charge at issue counts the new beats (P = 71).
+     - ``top_throughput_8_qpsk``, ``top_throughput_8_16qam`` and their reduced counterparts,
+       ``top_frontend_share``, the same-engine gap assertions of ``spt_rstore_load_checker`` and
+       ``spt_tse_load_checker``, and the ``layer_pairs`` scenario of ``make unit UNIT=spt_engine``
+   * - 21
+     - In the reduced build a beat of the next job arrives inside an open group while the tenant
+       has every R slot in use, or one vector credit left before the group's last vector. The
+       ready bit is high, but the cut needed its own slot and two credits, so the beat was dropped
+       as an overrun (code 10) where the specification expects a cut (code 11).
+     - medium
+     - A cut is judged by the ready bit alone. The cut group's release entry uses the credit that
+       every open group keeps in reserve, and the next job's record waits for a free slot and a
+       credit before it commits, with the ready bit low until then.
+     - ``top_reduced_cut_slots_full``, ``top_reduced_cut_last_credit``, and the cut assertions of
+       ``spt_ingress_fe_checker``
+   * - 22
+     - With two to four tenants backlogged and every ready bit high, a complete head counted for
+       the output pick only once its first two beats had been read ahead, and the read-ahead
+       shared one round robin and one meta port among the tenants, so a tenant could be passed
+       over for several picks.
+     - low
+     - Each tenant reads ahead through its own data and meta RAM, so a head becomes a candidate at
+       a fixed time after its last result beat, and the specification states the candidate rule
+       and the round-robin order exactly.
+     - ``unit_spt_egress_rotation``, the pick-rule assertions of ``spt_egress_out_checker`` and
+       the egress proof in ``make formal``
