@@ -224,5 +224,5 @@ run that covers it, or says that none exists yet.
      - Each tenant reads ahead through its own data and meta RAM, so a head becomes a candidate at
        a fixed time after its last result beat, and the specification states the candidate rule
        and the round-robin order exactly.
-     - ``unit_spt_egress_rotation``, the pick-rule assertions of ``spt_egress_out_checker`` and
+     - ``unit_spt_egress_rotation``, the pick-rule assertions of ``spt_egress_checker`` and
        the egress proof in ``make formal``
