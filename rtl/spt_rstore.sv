@@ -70,6 +70,7 @@ module spt_rstore
   spt_tenant_t                                       vec_push_tenant_q;
   logic           [  VecFifoW-1:0]                   vec_push_index_q;
   vec_side_t                                         vec_push_side_q;
+  logic           [  VecDataW-1:0]                   vec_push_data_q;
 
   // r slots
   spt_slot_meta_t [NumTenants-1:0][      RSlots-1:0] slot_meta_q;
@@ -130,25 +131,11 @@ module spt_rstore
   end
 
   // vector entries
-  assign vec_wen   = fe_sto_vec_valid_i && !cfg_i.tenant_flush[fe_sto_vec_tenant_i];
-  assign vec_waddr = {fe_sto_vec_tenant_i, vq_wptr_q[fe_sto_vec_tenant_i]};
+  // The port is registered whole, and the ram and the head fields are written from the copy. A
+  // write decoded straight from the port's tenant drove the address pins of every vector macro and
+  // the 256 head entries through one gate, which missed timing.
+  assign vec_wen = fe_sto_vec_valid_i && !cfg_i.tenant_flush[fe_sto_vec_tenant_i];
 
-  spt_ram_1r1w #(
-      .Depth(VecDepth),
-      .Width(VecDataW)
-  ) u_vec_ram (
-      .clk    (clk),
-      .wen_i  (vec_wen),
-      .waddr_i(vec_waddr),
-      .wdata_i({fe_sto_vec_entry_i.elem, fe_sto_vec_entry_i.vec}),
-      .ren_i  (vec_ren),
-      .raddr_i(vec_raddr),
-      .rdata_o(vec_rdata)
-  );
-
-  // The head fields are written a cycle after the ram, from registered copies of the port,
-  // because decoding the 256 entries straight from the port's tenant missed timing. The entry
-  // counts follow the registered write, so a head never shows a place before it is written.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       vec_push_q <= 1'b0;
@@ -161,6 +148,7 @@ module spt_rstore
     if (vec_wen) begin
       vec_push_tenant_q <= fe_sto_vec_tenant_i;
       vec_push_index_q <= vq_wptr_q[fe_sto_vec_tenant_i];
+      vec_push_data_q <= {fe_sto_vec_entry_i.elem, fe_sto_vec_entry_i.vec};
       vec_push_side_q <= '{
           kind: fe_sto_vec_entry_i.kind,
           slot: fe_sto_vec_entry_i.slot,
@@ -168,6 +156,21 @@ module spt_rstore
       };
     end
   end
+
+  assign vec_waddr = {vec_push_tenant_q, vec_push_index_q};
+
+  spt_ram_1r1w #(
+      .Depth(VecDepth),
+      .Width(VecDataW)
+  ) u_vec_ram (
+      .clk    (clk),
+      .wen_i  (vec_push_q),
+      .waddr_i(vec_waddr),
+      .wdata_i(vec_push_data_q),
+      .ren_i  (vec_ren),
+      .raddr_i(vec_raddr),
+      .rdata_o(vec_rdata)
+  );
 
   always_ff @(posedge clk) begin
     if (vec_push_q) begin
