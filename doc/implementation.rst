@@ -673,13 +673,14 @@ because the RTL starts from random values. The bench fails on any mismatch, a fi
 opened, an unparsed line, a model beat that the netlist never sends, or a run without cycles or
 beats, and it stops after 20 mismatches.
 
-In the replay every flop and every macro word starts at 0. ``dv/netlist/zero_init.py`` writes copies
-of the cell models whose sequential primitives start at 0, and the macro models clear their words
-when ``SPT_NETSIM_ZERO_INIT`` is defined. The reset check still starts from X. The engine's row
+In the replay, as in the reset check, every flop and every macro word starts at X. The engine's row
 loader writes the R entries at and past an element's layer count as zero, and the phase register of
 ``spt_tse`` has a reset, because the gate models cannot resolve a product of an unwritten entry with a
 zero symbol, or the merge of the empty stage-5 operation into the phase logic, from X. Neither change
-alters a result.
+alters a result. ``NETSIM_START=zero`` starts the replay's flops and macro words at 0 instead
+(``dv/netlist/zero_init.py`` writes copies of the cell models whose sequential primitives start at 0,
+and the macro models clear their words when ``SPT_NETSIM_ZERO_INIT`` is defined), which tells X
+pessimism of the cell models from a real dependence on an unwritten value.
 
 ``make netsim-harness`` builds the same test against the netlist in Verilator. It is not part of
 ``make netsim``, and it has not been run to completion.
