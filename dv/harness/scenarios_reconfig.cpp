@@ -27,10 +27,6 @@ struct TenantConfig {
   uint32_t cap;
 };
 
-int load_beats(int layers) {
-  return 1 + (layers + 1) / 2 + (layers * (layers - 1) + 9) / 10 + (layers + 4) / 5;
-}
-
 uint64_t element_overhead(const Descriptor& desc) {
   return uint64_t(load_beats(int(desc.layers)) + coded_bits(desc));
 }

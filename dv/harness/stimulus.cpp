@@ -1,5 +1,6 @@
 #include "stimulus.h"
 
+#include <algorithm>
 #include <cmath>
 #include <stdexcept>
 
@@ -25,6 +26,12 @@ int coded_bits(const Descriptor& desc) {
     bits += qam_bits(layer_qam(desc.qam, int(layer)));
   }
   return bits;
+}
+
+// beats of one element on the 512-bit load bus, two 256-bit words a beat
+int load_beats(int layers) {
+  static constexpr std::array<int, kMaxLayers + 1> beats = {0, 2, 2, 3, 3, 4, 5, 6, 7};
+  return beats[size_t(std::clamp(layers, 0, kMaxLayers))];
 }
 
 uint32_t noise_code(double snr_db) {

@@ -36,6 +36,7 @@ int qam_code(int order);
 int qam_bits(int code);
 int layer_qam(uint32_t qam_field, int layer);
 int coded_bits(const Descriptor& desc);
+int load_beats(int layers);
 uint32_t noise_code(double snr_db);
 int16_t sample_code(double value);
 
