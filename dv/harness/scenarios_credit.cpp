@@ -19,18 +19,19 @@ constexpr uint64_t kMinimumHeld = 32;
 struct Rewrites {
   uint64_t count = 0;
   uint64_t held = 0;
+  uint64_t held_at_bound = 0;
   uint64_t exposed = 0;
   int longest_wait = 0;
   int shortest_gap = -1;
+  std::array<std::array<uint64_t, 2>, 16> waits{};
 };
 
 std::array<Rewrites, kTenants> rewrites;
 
-// an issued entry waits for the element on the load bus and for the one starting beside its issue
-int longest_read_wait() {
-  const int layers = kMaxLayers;
-  return 1 + (layers + 1) / 2 + (layers * (layers - 1) + 9) / 10 + (layers + 4) / 5 + 1;
-}
+// an issued entry waits for the 8-layer element whose load starts in the next cycle, and for a gap
+// cycle when both elements go to one engine
+int read_wait_bound() { return load_beats(kMaxLayers) + 2; }
+int delayed_read_wait() { return load_beats(kMaxLayers) + 1; }
 
 }  // namespace
 
@@ -42,8 +43,10 @@ extern "C" void spt_vec_entry_rewritten(int tenant, int read_wait, int rewrite_g
   auto& seen = tb::rewrites[size_t(tenant)];
   ++seen.count;
   seen.longest_wait = std::max(seen.longest_wait, read_wait);
-  if (!writer_starved || read_wait != tb::longest_read_wait()) return;
+  ++seen.waits[size_t(std::clamp(read_wait, 0, 15))][writer_starved ? 1 : 0];
+  if (!writer_starved || read_wait < tb::delayed_read_wait()) return;
   ++seen.held;
+  if (read_wait == tb::read_wait_bound()) ++seen.held_at_bound;
   if (rewrite_gap < read_wait) ++seen.exposed;
   if (seen.shortest_gap < 0 || rewrite_gap < seen.shortest_gap) seen.shortest_gap = rewrite_gap;
 }
@@ -82,23 +85,37 @@ int test_vector_credit(Bench& bench) {
   bench.final_checks();
   bench.report("vector credits behind a busy load bus");
 
-  const int longest = longest_read_wait();
+  const int bound = read_wait_bound();
+  const int delayed = delayed_read_wait();
   for (int tenant : {kFeeder, kVictim}) {
     const auto& seen = rewrites[size_t(tenant)];
-    std::printf("tenant %d: %llu entries rewritten after their read, longest issue-to-read wait %d cycles, "
-                "%llu read after %d cycles with the writer out of credit, %llu of them rewritten sooner after "
-                "the read than the read came after the issue, shortest read-to-rewrite gap %d cycles\n",
-                tenant, (unsigned long long)seen.count, seen.longest_wait, (unsigned long long)seen.held, longest,
-                (unsigned long long)seen.exposed, seen.shortest_gap);
-    if (seen.longest_wait > longest) {
+    std::printf("tenant %d: %llu entries rewritten after their read, longest issue-to-read wait %d cycles "
+                "(bound %d), %llu read after %d or more cycles with the writer out of credit (%llu after %d), "
+                "%llu of them rewritten sooner after the read than the read came after the issue, shortest "
+                "read-to-rewrite gap %d cycles\n",
+                tenant, (unsigned long long)seen.count, seen.longest_wait, bound, (unsigned long long)seen.held,
+                delayed, (unsigned long long)seen.held_at_bound, bound, (unsigned long long)seen.exposed,
+                seen.shortest_gap);
+    std::printf("tenant %d reads by issue-to-read wait (writer with credit / out of credit):", tenant);
+    for (size_t wait = 0; wait < seen.waits.size(); ++wait) {
+      if (seen.waits[wait][0] || seen.waits[wait][1]) {
+        std::printf(" %zu: %llu/%llu", wait, (unsigned long long)seen.waits[wait][0],
+                    (unsigned long long)seen.waits[wait][1]);
+      }
+    }
+    std::printf("\n");
+    if (seen.longest_wait > bound) {
       bench.fail("tenant " + std::to_string(tenant) + " waited " + std::to_string(seen.longest_wait) +
-                 " cycles for a read, beyond " + std::to_string(longest));
+                 " cycles for a read, beyond " + std::to_string(bound));
     }
   }
+
+  // the writer is still out of credit at a late read only if the issue handed nothing back
   const auto& victim_seen = rewrites[size_t(kVictim)];
   if (victim_seen.held < kMinimumHeld) {
-    bench.fail("only " + std::to_string(victim_seen.held) + " victim entries were read " + std::to_string(longest) +
-               " cycles after issue with the writer out of credit, fewer than " + std::to_string(kMinimumHeld));
+    bench.fail("only " + std::to_string(victim_seen.held) + " victim entries were read " + std::to_string(delayed) +
+               " or more cycles after issue with the writer out of credit, fewer than " +
+               std::to_string(kMinimumHeld));
   }
   return bench.errors();
 }
