@@ -89,8 +89,8 @@ leaves exactly once, in order, and bit-exact.
        of four tenants, and the jobs it holds ahead against the bound of the table of channel counts
      - Input streams
      - ``top_chan_far_ahead``
-   * - vector room held until the read, with every read of a 1-layer tenant's full queue delayed
-       behind an 8-layer element on the load bus while its writer waits
+   * - vector room held until the read, with reads of a 1-layer tenant's full queue delayed behind
+       8-layer elements on the load bus while its writer waits
      - Input streams
      - ``top_vector_credit``
    * - clip level changed between jobs, taken from the submit snapshot
@@ -246,7 +246,7 @@ checker assertion ``a_share_bound`` is on in all of them, so a row that rests on
      - ``top_overrun``, ``top_backpressure``
      - ``top_reduced_overrun``, ``top_reduced_backpressure``
    * - vector room held until the load reads it
-     - ``top_vector_credit``
+     - ``top_vector_credit`` (known issue)
      - ``top_reduced_vector_credit``
    * - sorted regularized QR and rotation, bit-exact
      - every test
@@ -362,7 +362,7 @@ checker assertion ``a_share_bound`` is on in all of them, so a row that rests on
      - ``top_corner_mixed_long_search``
      - ``top_reduced_corner_mixed_long_search``
    * - one tenant reset and reconfigured mid-job while three others run
-     - ``top_tenant_reconfig``
+     - ``top_tenant_reconfig`` (known issue)
      - ``top_reduced_tenant_reconfig``
    * - early TLAST, missing TLAST and a beat of the next job (codes 8, 9 and 11)
      - ``top_early_last``, ``top_early_last_boundary``, ``top_late_last``, ``top_cut``
@@ -564,6 +564,44 @@ that the microarchitecture gives for the antenna ingress's table of channel coun
 tenant reaches five. The list line also requires the line ``ingress_ant channel-count table peak N
 of BOUND`` that the antenna ingress checker prints at the end of the run, and fails when N is above
 BOUND.
+
+Vector credit
+-------------
+
+``top_vector_credit`` and ``top_reduced_vector_credit`` run an 8-layer tenant of weight 4 beside a
+1-layer tenant (G = 16) of weight 1, so that the 1-layer elements issue while an 8-layer element is
+pending on the load bus. The store checker reports every rewrite of a queue place that the load has
+read, with the issue-to-read wait of the entry it held and whether its writer was out of credit at
+the read.
+
+An issued entry is read at most ``load_beats(8)`` + 2 = 9 cycles after its issue, the store's bound,
+and a longer wait fails the test. The wait reaches 9 only when the 1-layer element goes to the
+engine of the 8-layer element ahead of it and the gap cycle is inserted, and is ``load_beats(8)`` +
+1 = 8 cycles otherwise. The engine depends on the contexts in use, so the test counts the reads
+delayed by a whole 8-layer load, at 8 or 9 cycles, and prints the count at 9 apart. Both figures
+come from the load format. At least 32 of these reads must find the writer of the 1-layer tenant out
+of credit. This is the requirement that the test had with the 256-bit bus, whose longest wait of 14
+cycles had no gap cycle in it.
+
+While the writer is out of credit its queue is full, so the only place it can write next is the one
+whose entry was issued. A store that handed that place back at the issue would give the writer a
+credit before the read, and the read would then find the writer holding a credit, or the writer
+would have filled the unread place, which ``a_vec_read_before_rewrite`` flags and which the checker
+does not report as a rewrite after a read. Either way no read counts, and the test fails. The test
+also prints how many of the counted entries were written again sooner after the read than the read
+came after the issue. It is not required, because in the reduced run the front-end source writes
+again no sooner than 29 cycles after such a read.
+
+Front-end share
+---------------
+
+``top_frontend_share`` runs a 4-layer tenant (G = 32) and an 8-layer tenant (G = 96) of equal weight
+with L = 1 and K = 0, so that the QR and the rotation limit the rate. A tenant's front-end cycles in
+a window are its output elements times the QR bound of the requirements over G plus max(4, n), and
+each tenant must get 0.95 of half the total in every 100,000-cycle window in which both are
+backlogged. The 4-layer tenant runs 76 jobs of 576 elements and the 8-layer tenant 38, so that both
+stay backlogged for more than two windows. The load bus figure that the test prints counts
+``load_beats(n)`` beats an element.
 
 Cut of an open front-end group
 ------------------------------
