@@ -95,47 +95,35 @@ area. A top's figures leave out its sixteen engines.
      - Peak memory
      - Target
    * - ``spt_engine`` (one of 16)
-     - 234,676
-     - 36,495
+     - 241,020
+     - 37,014
      - 79
-     - 1.11 GB
+     -
      - ``make synth DESIGN=spt_engine``
    * - ``spt_top_reduced`` without its engines
-     - 158,666
-     - 57,291
-     - 304
-     - 1.00 GB
+     - 157,269
+     - 56,336
+     - 254
+     - 0.90 GB
      - ``make synth DESIGN=spt_top_reduced``
-   * - ``spt_top_array`` without its engines
-     - no netlist
+   * - ``spt_top_array`` without its engines, ``spt_qrd`` and ``spt_rot``
+     - ARRAYTOP
      -
      -
      -
      - ``make synth DESIGN=spt_top_array``
    * - ``spt_qrd``
-     - 530,739
-     - 71,641
-     - 24
-     - 2.16 GB
+     - QRDCELLS
+     -
+     -
+     -
      - ``make synth DESIGN=spt_qrd``
    * - ``spt_rot``
-     - 527,197
-     - 72,321
-     - 32
-     - 2.17 GB
+     - ROTCELLS
+     -
+     -
+     -
      - ``make synth DESIGN=spt_rot``
-   * - ``spt_egress``
-     - 30,841
-     -
-     - 96
-     -
-     - ``make synth DESIGN=spt_egress``
-   * - ``spt_rstore``
-     - 29,476
-     -
-     - 138
-     -
-     - ``make synth DESIGN=spt_rstore``
    * - ``spt_llr``
      - 23,384
      -
@@ -148,14 +136,8 @@ area. A top's figures leave out its sixteen engines.
      - 56
      -
      - ``make synth DESIGN=spt_desc``
-   * - ``spt_sched``
-     - 13,455
-     - 1,665
-     - 0
-     -
-     - ``make synth DESIGN=spt_sched``
 
-The reduced build comes to 16 x 234,676 + 158,666 = 3.91 million cells and about 641,000 um^2.
+The reduced build comes to 16 x 241,020 + 157,269 = 4.01 million cells and about 648,600 um^2.
 
 Synthesis of the front end
 --------------------------
@@ -346,24 +328,24 @@ of each unit are counted here, and whole units are sized in the synthesis and la
      - Setup WC
      - Hold BC
    * - ``spt_tse``
-     - 15,775
-     - 8,248
-     - +178.3 ps
+     - 15,767
+     - 8,245
+     - +285.7 ps
      - +14.1 ps
    * - ``spt_rts``
      - 4,322
      - 5,867
-     - +174.6 ps
-     - +18.7 ps
+     - +248.3 ps
+     - +19.7 ps
    * - ``spt_llr``
      - 3,039
      - 1,108
-     - +313.0 ps
+     - +359.0 ps
      - +46.1 ps
    * - whole engine
-     - 234,676 (all cells)
-     - 36,495
-     - +174.6 ps
+     - 241,020 (all cells)
+     - 37,014
+     - +248.3 ps
      - +14.1 ps
 
 .. list-table:: Timing of ``spt_top_reduced`` with 16 engine models (``make sta DESIGN=spt_top_reduced``)
@@ -378,50 +360,51 @@ of each unit are counted here, and whole units are sized in the synthesis and la
    * - ``spt_csr``
      - 2,192
      - 826
-     - +1298.2 ps
-     - +36.0 ps
+     - +1226.9 ps
+     - +35.2 ps
    * - ``spt_desc``
      - 1,302
      - 5,080
-     - +792.3 ps
+     - -49.5 ps
      - +19.2 ps
    * - ``spt_ingress``
      - 7,916
      - 4,049
-     - +290.5 ps
-     - +28.3 ps
+     - +232.9 ps
+     - +28.8 ps
    * - ``spt_rstore``
-     - 3,259
-     - 12,512
-     - -716.6 ps
+     - 3,799
+     - 11,691
+     - +121.7 ps
      - +19.3 ps
    * - ``spt_sched``
      - 1,035
      - 391
-     - +998.6 ps
+     - +653.1 ps
      - +30.9 ps
    * - ``spt_egress``
-     - 2,984
-     - 21,319
-     - +1098.0 ps
-     - +28.2 ps
+     - 3,162
+     - 21,385
+     - +1103.3 ps
+     - +19.6 ps
    * - 16 engine models, at their ports
      - 16
-     - 584,252
-     - +1200.5 ps
-     - +80.0 ps
+     - 592,442
+     - +1092.6 ps
+     - +77.6 ps
    * - whole top
      -
      -
-     - -716.6 ps
+     - -49.5 ps
      - +19.2 ps
 
-The reduced build fails setup (total negative slack -322,772.4 ps) at the side data of the vector
-queue in ``spt_rstore`` (``side_q``). The write decode of the tenant and its write pointer ends in one
-INVx1 that drives 75 loads (361.6 fF, 2,325.9 ps) without a buffer. A registered write enable of
-``side_q`` per tenant would shorten the decode. The engine models used here passed ``make sta-model``
-at all 672 ports with a largest difference of 0.00 ps at both corners. The array build has no
-netlist, so ``spt_qrd`` and ``spt_rot`` are not timed, and ``STA_ENGINE=netlist`` has not been run.
+The reduced build misses setup by 49.5 ps (total negative slack -204.3 ps) in ``spt_desc``, from the
+submit tenant register ``sub_tenant_q`` to the queue heads ``head_q``. The path runs through one
+INVx1 that drives 55 loads (244.3 fF, 1,578.7 ps) without a buffer. It is a net that the layout flow
+buffers: ``spt_desc`` laid out alone meets setup with +580.1 ps. The store's vector write port, which
+failed with -716.6 ps through the same kind of unbuffered net, is now registered whole, and
+``spt_rstore`` meets setup with +121.7 ps. The engine models passed ``make sta-model`` at all 928
+ports with a largest difference of 0.00 ps at both corners. ``STA_ENGINE=netlist`` has not been run.
 
 Layout
 ------
@@ -462,14 +445,6 @@ with the same ports and no parameters, so one layout covers both. ``spt_ingress_
      - +23.5 ps
      - 0
      - 0
-   * - ``spt_sched``
-     - 13,455
-     - 13,938
-     - 1,681
-     - +390.7 ps
-     - +41.2 ps
-     - 0
-     - 0
    * - ``spt_llr``
      - 23,384
      - 30,554
@@ -486,46 +461,54 @@ with the same ports and no parameters, so one layout covers both. ``spt_ingress_
      - +37.4 ps
      - 0
      - 0
+   * - ``spt_ingress_chan``
+     - 6,260 with 16 macros
+     - 8,937 with 16 macros
+     - 5,367
+     - +77.2 ps
+     - +38.2 ps
+     - 0
+     - 0
+   * - ``spt_sched``
+     - laid out from earlier RTL, before the load beats of its charge table were halved
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
    * - ``spt_tse_load``
-     - 16,755
-     - 16,754
-     - 2,358
-     - +914.3 ps
-     - +32.7 ps
-     - 0
-     - 0
-   * - ``spt_egress``
-     - 30,841 with 96 macros
-     - not finished
-     -
-     -
-     -
-     -
-     -
-   * - ``spt_rstore``
-     - 29,476 with 138 macros
-     - not finished
-     -
-     -
-     -
-     -
-     -
+     - laid out from earlier RTL, before the two-word load beat
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+   * - ``spt_csr``
+     - stopped in detailed routing to free memory for a test run
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
    * - ``spt_ingress_track``
-     - 18,638
-     - not finished
-     -
-     -
-     -
-     -
-     -
-   * - ``spt_csr``, ``spt_ingress_ant``, ``spt_ingress_chan``
-     - not run
-     -
-     -
-     -
-     -
-     -
-     -
+     - stopped in detailed routing with 8,726 violations left after its first optimization passes
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+   * - ``spt_egress``, ``spt_rstore``, ``spt_ingress_ant``
+     - not run on the current RTL
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
    * - ``spt_tse_pd`` with ``spt_tse_order``
      - 61,346
      - past the size

@@ -259,7 +259,7 @@ checker assertion ``a_share_bound`` is on in all of them, so a row that rests on
      - none, because the reduced build has no channel stream
    * - channel stream as far ahead as its ready bit allows, at most five jobs closed on the channel
        stream and open on the antenna stream
-     - ``top_chan_far_ahead`` (known issue)
+     - ``top_chan_far_ahead``
      - none, because the reduced build has no channel stream
    * - front-end time divided by weight between a 4-layer and an 8-layer tenant
      - ``top_frontend_share`` (known issue)
@@ -371,7 +371,7 @@ checker assertion ``a_share_bound`` is on in all of them, so a row that rests on
    * - a beat of the next job cutting an open front-end group while the ready bit is high, with every
        R slot of the tenant in use or one vector credit left before the last vector of the group
      - none, because the array build has no front-end stream
-     - ``top_reduced_cut_slots_full``, ``top_reduced_cut_last_credit`` (both known issues)
+     - ``top_reduced_cut_slots_full``, ``top_reduced_cut_last_credit``
    * - overrun (code 10) and a beat with an unknown tag
      - ``top_overrun``, ``top_overrun_small_job``, ``top_wrong_tag``
      - ``top_reduced_overrun``, ``top_reduced_overrun_small_job``, ``top_reduced_wrong_tag``
