@@ -875,9 +875,8 @@ complete elements of each size, their ready bits high and TREADY high or random,
 of traffic follow with random ready bits, TREADY, result times and tenant resets. The run fails on a
 pick of another tenant, a missing pick and a pick without a candidate, each reported with the seed,
 the cycle, the candidates and the expected tenant, and when no pick had two candidates. The egress
-fails it at every seed from 1 to 20 (known issue). It never picks a tenant that is not a candidate,
-and its earliest picks are those of the rule, but it misses picks and passes over the first
-candidate.
+passes it at every seed from 1 to 20 (``+seed=1`` to ``+seed=20``, run by hand), and the list runs
+the default seed.
 
 Code coverage
 -------------

@@ -13,8 +13,11 @@ descriptor queue, buffers, engine-context quota and interrupt. Everything runs o
  s_axil -> spt_csr <-> spt_desc                               spt_sched (DRR, reorder entries, engine choice)
 ```
 
-Release 1.0 is not declared. Both builds pass their test lists, but the array build has no netlist,
-the reduced build's netlist fails setup, and several units are not laid out (see Known issues).
+This is release 1.0. Both builds contain every feature of the requirements and pass their test
+lists, and neither has a known issue that corrupts data or hangs. What release 1.0 does not include
+is listed under Known issues: the array build is not timed whole, the reduced build misses setup by
+49.5 ps on its unbuffered netlist, several units are not laid out, fast-corner setup is not reported,
+and the netlist is simulated at one engine only.
 
 ## Builds
 
