@@ -107,16 +107,16 @@ area. A top's figures leave out its sixteen engines.
      - 0.90 GB
      - ``make synth DESIGN=spt_top_reduced``
    * - ``spt_top_array`` without its engines, ``spt_qrd`` and ``spt_rot``
-     - ARRAYTOP
-     -
-     -
-     -
+     - 177,682
+     - 71,500
+     - 304
+     - 1.05 GB
      - ``make synth DESIGN=spt_top_array``
    * - ``spt_qrd``
-     - QRDCELLS
-     -
-     -
-     -
+     - 489,815
+     - 67,413
+     - 24
+     - 1.96 GB
      - ``make synth DESIGN=spt_qrd``
    * - ``spt_rot``
      - ROTCELLS
@@ -406,6 +406,71 @@ failed with -716.6 ps through the same kind of unbuffered net, is now registered
 ``spt_rstore`` meets setup with +121.7 ps. The engine models passed ``make sta-model`` at all 928
 ports with a largest difference of 0.00 ps at both corners. ``STA_ENGINE=netlist`` has not been run.
 
+.. list-table:: Timing of ``spt_qrd`` alone (``make sta DESIGN=spt_qrd``)
+   :header-rows: 1
+   :widths: 28 24 16 16 16
+
+   * - Part
+     - Registers and macros
+     - Their area (um^2)
+     - Setup WC
+     - Hold BC
+   * - ``spt_qrd_sqrt``
+     - 447
+     - 163
+     - -717.6 ps
+     - +50.1 ps
+   * - ``spt_qrd_lanes``
+     - 6,308
+     - 2,299
+     - -338.3 ps
+     - +45.7 ps
+   * - ``spt_qrd_pivot``
+     - 9,747
+     - 3,553
+     - -336.6 ps
+     - +48.0 ps
+   * - ``spt_qrd_load``
+     - 2,106
+     - 768
+     - -21.6 ps
+     - +50.8 ps
+   * - ``spt_qrd_seq``
+     - 1,140
+     - 416
+     - +39.8 ps
+     - +38.3 ps
+   * - ``spt_lvlconst``
+     - 3,817
+     - 1,392
+     - +320.1 ps
+     - +48.2 ps
+   * - ``spt_qrd_arb``
+     - 115
+     - 44
+     - +425.8 ps
+     - +42.6 ps
+   * - ``spt_qrd_out``
+     - 4,566
+     - 1,665
+     - +1522.0 ps
+     - +40.1 ps
+   * - buffers (24 ``fakeregfile_64x64``)
+     - 24
+     - 5,504
+     - +1466.0 ps
+     - +28.2 ps
+   * - whole unit
+     - 489,815 (all cells)
+     - 67,413
+     - -717.6 ps
+     - +28.2 ps
+
+``spt_qrd`` fails setup at its first timing (total negative slack -80,515.3 ps). The reciprocal
+square root, the complex MAC lanes and the pivot's norm and scaling need more pipeline stages, which
+the QR's cycle budgets allow at 8 layers (476 of 640 cycles) but only with 13 cycles to spare at 4
+layers (187 of 200). The array top has not been timed with models of ``spt_qrd`` and ``spt_rot``.
+
 Layout
 ------
 
@@ -526,7 +591,7 @@ with the same ports and no parameters, so one layout covers both. ``spt_ingress_
      -
      -
    * - ``spt_qrd``
-     - 530,739 with 24 macros
+     - 489,815 with 24 macros
      - past the size
      -
      -
@@ -558,7 +623,9 @@ Units past the size
 -------------------
 
 ``spt_qrd``, ``spt_rot`` and ``spt_rts`` have no parameter that reduces them, because their lane,
-port, bit-position and context counts are package constants. Their parts are past the size as well.
+port, bit-position and context counts are package constants. Their parts are past the size as well. ``spt_qrd_pivot``, ``spt_qrd_lanes``,
+``spt_qrd_out`` and ``spt_rot_mac`` have not been synthesized alone since their last change, and the
+section above gives their generic sizes.
 
 .. list-table:: Parts of ``spt_qrd`` and ``spt_rot``
    :header-rows: 1
@@ -573,15 +640,6 @@ port, bit-position and context counts are package constants. Their parts are pas
    * - ``spt_rot_arb``
      - 793
      - ``make synth DESIGN=spt_rot_arb``
-   * - ``spt_qrd_pivot``
-     - stopped in ABC, with 223,272 gates handed to it
-     - ``make synth DESIGN=spt_qrd_pivot``
-   * - ``spt_qrd_lanes``
-     - not run
-     -
-   * - ``spt_qrd_out``
-     - 44,451
-     - ``make synth DESIGN=spt_qrd_out``
    * - ``spt_qrd_load``
      - 36,696
      - ``make synth DESIGN=spt_qrd_load``
@@ -604,9 +662,7 @@ port, bit-position and context counts are package constants. Their parts are pas
 Nearly all of ``spt_rot`` is ``spt_rot_mac``, whose 64 lanes form the 256 products a cycle that the
 rotation rate needs at 64 ports. A module parameter for the lane count of ``spt_rot_mac``,
 ``spt_qrd_lanes`` and ``spt_qrd_pivot``, with the package value as its default, would let each be
-laid out at a reduced size, and the rest of each unit by parts. ``spt_qrd_out`` would then need its
-own split, a sub-module for the selection of the five R entries of each output beat from the 8 x 8
-array ``rs_q`` through the permutation.
+laid out at a reduced size, and the rest of each unit by parts.
 
 ``spt_rts`` has no sub-modules. Its candidate classes (a subtraction and a threshold comparison for
 each of the 64 bit positions) and its list scan with the working row (``acc_q``) are the largest

@@ -13,11 +13,11 @@ descriptor queue, buffers, engine-context quota and interrupt. Everything runs o
  s_axil -> spt_csr <-> spt_desc                               spt_sched (DRR, reorder entries, engine choice)
 ```
 
-This is release 1.0. Both builds contain every feature of the requirements and pass their test
-lists, and neither has a known issue that corrupts data or hangs. What release 1.0 does not include
-is listed under Known issues: the array build is not timed whole, the reduced build misses setup by
-49.5 ps on its unbuffered netlist, several units are not laid out, fast-corner setup is not reported,
-and the netlist is simulated at one engine only.
+Release 1.0 is not declared. Both builds contain every feature of the requirements and pass their
+test lists, and no known issue corrupts data or hangs, but `spt_qrd` misses setup by 717.6 ps at its
+first timing and needs pipelining, the array top has not been timed with its front-end models, the
+reduced build misses setup by 49.5 ps on its unbuffered netlist, and several units are not laid out
+(see Known issues).
 
 ## Builds
 
@@ -69,37 +69,40 @@ make harness VARIANT=array
 ```
 
 `.ci/run` runs lint, elab, formal, both test lists on harnesses built with coverage, the mutants and
-the coverage merge side by side, and its last full run took 2,494 s on an idle 8-core machine, of
-which the two harness builds took 863 s and 791 s and `unit_spt_egress` 801 s.
+the coverage merge side by side. CIRUNLINE
 
 ## Results
 
-Clock figures assume 384 MHz. Figures of the test lists come from `.ci/run`, on harnesses built with
-coverage.
+Clock figures assume 384 MHz. Figures of the test lists come from the last `.ci/run`, on harnesses
+built with coverage.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Aggregate rate at the throughput condition (4 layers, 64-QAM, 20 dB, budget 128, L = 8, K = 15, four tenants backlogged) | at least 48 M elements/s | 59.4 M elements/s; reduced build 59.5 M | `make test` (`top_throughput`, `top_reduced_throughput`) |
-| Engine utilization at that condition | at least 85 % | 87.9 %; reduced build 88.2 % | the same |
-| Worst share of a tenant beside a stalled hog, 100,000-cycle windows | at least 0.95 of its weighted share | 1.001; reduced build 1.000 | `make test` (`top_isolation`, `top_reduced_isolation`) |
-| Job latency beside the stalled hog against the hog idle | at most 1.10 | 1.008 to 1.015; reduced build 1.020 to 1.025 | the same |
-| The requirements' hog run (`--budget=128 --hog=0`), hog stalled with its 256 reorder entries taken | share at least 0.95, latency at most 1.10 | reorder buffer full in every window, worst share 1.333, latency 0.992 to 0.993; reduced build 1.333, 1.002 to 1.003 | `make test` (`top_requirements_hog_isolation`, `top_reduced_requirements_hog_isolation`) |
+| Aggregate rate at the throughput condition (4 layers, 64-QAM, 20 dB, budget 128, L = 8, K = 15, four tenants backlogged) | at least 48 M elements/s | 60.1 M elements/s; reduced build 59.7 M | `make test` (`top_throughput`, `top_reduced_throughput`) |
+| Engine utilization at that condition | at least 85 % | 88.7 % (mean 90.6 nodes); reduced build 88.9 % | the same |
+| Rate at 8 layers, QPSK and 16-QAM, L = 1, K = 0, four tenants backlogged | at least 45 M elements/s | 48.0 M for both (the rotation's 8 cycles an element); reduced build 54.9 M for both (7 load beats an element) | `make test` (`top_throughput_8_qpsk`, `top_throughput_8_16qam` and their reduced counterparts) |
+| Worst share of a tenant beside a stalled hog, 100,000-cycle windows | at least 0.95 of its weighted share | 1.000; reduced build 1.000 | `make test` (`top_isolation`, `top_reduced_isolation`) |
+| Job latency beside the stalled hog against the hog idle | at most 1.10 | 1.004 to 1.012; reduced build 1.026 to 1.034 | the same |
+| The requirements' hog run (`--budget=128 --hog=0`), hog stalled with its 256 reorder entries taken | share at least 0.95, latency at most 1.10 | reorder buffer full in every window, worst share 1.333, latency 0.977 to 0.993; reduced build 1.333, 0.999 to 1.004 | `make test` (`top_requirements_hog_isolation`, `top_reduced_requirements_hog_isolation`) |
 | Worst share with one tenant at budget 65,536, then 128 | at least 0.95 | 1.000; reduced build 1.000 | `make test` (`top_charge_spent`, `top_reduced_charge_spent`) |
-| Worst share of an 8-layer and a 4-layer tenant | at least 0.95 | 1.000 | `make test VARIANT=reduced` (`top_reduced_mixed_layers`) |
-| Worst share of a tenant reset and reconfigured, 25,000-cycle windows | at least 0.95 | 0.953; reduced build 0.958 | `make test` (`top_tenant_reconfig`, `top_reduced_tenant_reconfig`) |
-| Job latency of a newly active tenant beside one that holds its full context quota | at most 1.10 | 1.014 | `make test VARIANT=array` (`top_no_lending`) |
+| Worst share of an 8-layer and a 4-layer tenant | at least 0.95 | 1.000; reduced build 1.000 | `make test` (`top_mixed_layers`, `top_reduced_mixed_layers`) |
+| Worst share of a tenant reset and reconfigured, 25,000-cycle windows | at least 0.95 | 0.945 (known issue); reduced build 0.953 | `make test` (`top_tenant_reconfig`, `top_reduced_tenant_reconfig`) |
+| Job latency of a newly active tenant beside one that holds its full context quota | at most 1.10 | 1.008 | `make test VARIANT=array` (`top_no_lending`) |
 | LLRs within 1 LSB of exhaustive max-log, unlimited budget, L = K = 16, 20,000 elements a condition | at least 99 % of bits | 100 % at every condition | `make accuracy` (bit-exact model) |
 | Hard decision equal to exhaustive ML, 4-layer 16-QAM, 15 dB, budget 128 | at least 99.5 % | 100 % | `make accuracy` (bit-exact model) |
-| LLRs of each build within 1 LSB of exhaustive max-log, 1,024 elements each of 4-layer 16-QAM at 0 dB and 2-layer 256-QAM at 5 dB | at least 99 % of bits | 100 % in every run | `make test` (`top_accuracy_16qam`, `top_accuracy_256qam` and their reduced counterparts) |
-| LLRs of the reduced build within 1 LSB, 20,000 elements at each unlimited-budget condition | at least 99 % of bits | 100 % at all eight conditions | the list line of `top_reduced_accuracy_16qam` with `--elems=1000 --jobs=5` and each condition, run by hand |
+| LLRs of each build within 1 LSB of exhaustive max-log, 1,024 elements each of 4-layer 16-QAM at 0 dB and 2-layer 256-QAM at 5 dB | at least 99 % of bits | 100 % in every run, largest error 1 LSB | `make test` (`top_accuracy_16qam`, `top_accuracy_256qam` and their reduced counterparts) |
 | Hard decision equal to exhaustive ML at the default budget, read from the LLR signs | at least 99.5 % | 100 % of 2,048 elements in each build | `make test` (`top_accuracy_default_budget`, `top_reduced_accuracy_default_budget`) |
-| QR from group start to last write, 64 x 4 and 64 x 8 | at most 200 and 640 cycles | 187 and 472 cycles | `make unit UNIT=spt_qrd` |
+| QR from group start to last write, 64 x 4 and 64 x 8 | at most 200 and 640 cycles | 187 and 476 cycles | `make unit UNIT=spt_qrd` |
 | Rotation interval at n layers | every 4 cycles at 4 layers, every 8 at 8 | max(4, n) cycles at every n | `make unit UNIT=spt_rot` |
-| Line and branch-arm coverage of `rtl/` over both builds' top-level tests | at least 90 %, every cover point hit | lines 99.8 %, branch arms 98.6 %, 42 of 42 cover points | `make coverage-merge` in `.ci/run` |
-| Mutants (30 one-line faults) | every one killed, proved equivalent or waived (at most two) | 29 killed, 1 proved equivalent, none waived | `make mutants` |
-| Timing of `spt_engine`, netlist without wires | no negative slack at 384 MHz | setup +174.6 ps, hold +14.1 ps | `make sta DESIGN=spt_engine` |
-| Timing of `spt_top_reduced` with 16 engine models | no negative slack at 384 MHz | setup -716.6 ps in `spt_rstore`, hold +19.2 ps | `make sta DESIGN=spt_top_reduced` |
-| Layout of each unit | every net routed, no DRC violation, no negative slack at WC and BC | passes for `spt_desc`, `spt_sched`, `spt_llr`, `spt_ingress_jobs` and `spt_tse_load` | `make pnr DESIGN=<unit or part>` |
+| Line and branch-arm coverage of `rtl/` over both builds' top-level tests | at least 90 %, every cover point hit | COVERAGE | `make coverage-merge` in `.ci/run` |
+| Mutants (30 drawn one-line faults and two placed by hand) | every one killed, proved equivalent or waived (at most two) | MUTANTS | `make mutants` |
+| Timing of `spt_engine`, netlist without wires | no negative slack at 384 MHz | setup +248.3 ps, hold +14.1 ps | `make sta DESIGN=spt_engine` |
+| Timing of `spt_top_reduced` with 16 engine models | no negative slack at 384 MHz | setup -49.5 ps in `spt_desc` (one unbuffered net), `spt_rstore` +121.7 ps; hold +19.2 ps | `make sta DESIGN=spt_top_reduced` |
+| Timing of `spt_qrd` alone | no negative slack at 384 MHz | setup -717.6 ps in `spt_qrd_sqrt`, -338.3 ps in `spt_qrd_lanes`, -336.6 ps in `spt_qrd_pivot`, -21.6 ps in `spt_qrd_load`; hold +28.2 ps | `make sta DESIGN=spt_qrd` |
+| Timing of `spt_rot` alone | no negative slack at 384 MHz | ROTTIMING | `make sta DESIGN=spt_rot` |
+| Synthesized `spt_top_reduced` at one engine, from X in Icarus | every control output known after reset | known in all 256 cycles after reset, ID read correct | `make netsim` (`netsim-reset`) |
+| The same netlist, `NETSIM_TEST` replayed from X | passes one top-level test against the model | every output as in the RTL in all 2,640 cycles, 64 of 64 beats as in the model | `make netsim` (`netsim-replay`) |
+| Layout of each unit | every net routed, no DRC violation, no negative slack at WC and BC | passes for `spt_desc`, `spt_llr`, `spt_ingress_jobs` and `spt_ingress_chan` on the current RTL | `make pnr DESIGN=<unit or part>` |
 
 ## Known issues
 
@@ -108,16 +111,17 @@ runner reads.
 
 | Item | Reason |
 | --- | --- |
-| `top_frontend_share` fails (0.83 of half the front-end cycles, needs 0.95) | At its load the load bus, not the front end, limits the rate, so the run cannot show the front-end share. |
-| `unit_spt_egress_rotation` fails | A head counts for the output pick only once its first two beats are read ahead, so a complete, ready tenant is at times passed over. |
-| Cut of an open front-end group not tested | With every R slot of the tenant in use, or one credit left before the last vector of a group, a cutting beat is an overrun where the specification expects a cut (code 11). |
-| Reduced build fails setup by 716.6 ps | The write decode of `side_q` in `spt_rstore` ends in one unbuffered inverter with 75 loads. |
-| Array build has no netlist | `make synth DESIGN=spt_top_array` does not finish, so the array build, `spt_qrd` and `spt_rot` are not timed. |
-| Layout incomplete | `spt_egress`, `spt_rstore` and `spt_ingress_track` did not finish, and `spt_csr`, `spt_ingress_ant` and `spt_ingress_chan` have not been laid out from the current RTL. |
+| `top_frontend_share` fails (0.821 of half the front-end cycles, needs 0.95) | The run scores a tenant by the sum of its QR and rotation cycles, while the QR and the rotation each divide only their own cycles by weight. With the QR limiting at 8 layers the sum measures neither share. `unit_spt_qrd_share` and `unit_spt_rot` show each unit's share. |
+| `top_vector_credit` fails | With two words a load beat the array run no longer fills the victim's vector queue, so no read finds its writer out of credit. The reduced run reaches that state and passes, and mutant m33 runs against it. |
+| `top_tenant_reconfig` fails (0.945 of the weighted share in one window, needs 0.95) | The reconfigured tenant often holds its whole quota of 64 contexts at a refill, so its contexts rather than its weight set its share. The margin depends on the seed, and the reduced run gives 0.953. |
+| `spt_qrd` fails setup by 717.6 ps | Its first timing. The reciprocal square root, the MAC lanes and the pivot need more pipeline stages within the cycle budgets of the QR. |
+| Array top not timed | `spt_top_array` is synthesized around `spt_qrd`, `spt_rot` and `spt_engine` as black boxes (177,682 cells without them), but `make sta DESIGN=spt_top_array` with their models has not been run. |
+| Reduced build fails setup by 49.5 ps | The submit tenant's decode in `spt_desc` drives 55 loads from one INVx1 in the netlist without buffering. `spt_desc` laid out alone meets setup with +580.1 ps. |
+| Layout incomplete | `spt_csr` and `spt_ingress_track` were stopped in detailed routing, and `spt_egress`, `spt_rstore`, `spt_ingress_ant`, `spt_sched` and `spt_tse_load` have not been laid out from the current RTL. |
 | Units past the layout size | `spt_qrd`, `spt_rot`, `spt_rts`, `spt_tse_pd` and `spt_tse_list` are over 40,000 cells, with no parameter or parts that bring them under. |
-| Netlist simulation not run on the current RTL | `make netsim` must be repeated after `make netsim-synth` whenever the reduced build changes. |
+| Netlist simulation at one engine | The full-size reduced build is too large to simulate here. The one-engine netlist is of the RTL before the store's vector write port was registered. |
+| Fast-corner setup not reported | `make sta` checks setup at WC and hold at BC only. |
 | Coverage is line and branch only | Toggle and expression coverage are not collected. |
 | Ready bit checked one cycle loosely | The harness accepts `llr_tenant_ready` high in the cycle of a pick as well as the cycle before, and only the assertion `a_select_ready` holds the RTL to the rule. |
 | Isolation runs release the hog early | The hog's stall ends just before its reset write, so a few hog elements leave before the reset. |
-| Channel-count table of the antenna ingress not filled | Its bound of five entries in use rests on reasoning and an assertion of `spt_ingress_ant_checker`. |
-| Share after a reconfiguration has little margin | The reconfigured tenant often holds its whole quota of 64 contexts at a refill, so its contexts rather than its weight set its share, and the margin depends on the seed. |
+| Egress testbench at some random start states | With `+verilator+seed+6` or `+verilator+seed+8` the egress testbench reports output activity at cycle 0, before the first clock edge of reset. The list runs seed 1, and the cause has not been looked into. |
