@@ -119,10 +119,10 @@ area. A top's figures leave out its sixteen engines.
      - 1.96 GB
      - ``make synth DESIGN=spt_qrd``
    * - ``spt_rot``
-     - ROTCELLS
-     -
-     -
-     -
+     - 517,557
+     - 70,552
+     - 32
+     - 2.28 GB
      - ``make synth DESIGN=spt_rot``
    * - ``spt_llr``
      - 23,384
@@ -469,7 +469,16 @@ ports with a largest difference of 0.00 ps at both corners. ``STA_ENGINE=netlist
 ``spt_qrd`` fails setup at its first timing (total negative slack -80,515.3 ps). The reciprocal
 square root, the complex MAC lanes and the pivot's norm and scaling need more pipeline stages, which
 the QR's cycle budgets allow at 8 layers (476 of 640 cycles) but only with 13 cycles to spare at 4
-layers (187 of 200). The array top has not been timed with models of ``spt_qrd`` and ``spt_rot``.
+layers (187 of 200). The array top is synthesized but has not been timed, because the BC model of
+``spt_qrd`` fails ``make sta-model``: at 10 control outputs, such as ``qrd_sto_slot_wr_en_o``, the
+model gives a hold slack up to 96.3 ps larger than the flat netlist, so its output delays are not
+lowered to the shortest path as the engine's are. The WC model passes at all 3,294 ports.
+
+``spt_rot`` alone (``make sta DESIGN=spt_rot``) misses setup by 472.9 ps (total negative slack
+-2,165.1 ps) at its output ``rot_ing_ant_rd_tenant_o``, from the column step register ``step_col_q``
+through one INVx1 that drives 35 loads without a buffer. Its MAC lanes (``spt_rot_mac``, 7,460
+registers) meet setup with +335.6 ps, its arbiter with +1.5 ps and its Q buffers with +1231.8 ps, and
+hold is met with +36.4 ps.
 
 Layout
 ------
@@ -599,7 +608,7 @@ with the same ports and no parameters, so one layout covers both. ``spt_ingress_
      -
      -
    * - ``spt_rot``
-     - 527,197 with 32 macros
+     - 517,557 with 32 macros
      - past the size
      -
      -

@@ -14,8 +14,8 @@ descriptor queue, buffers, engine-context quota and interrupt. Everything runs o
 ```
 
 Release 1.0 is not declared. Both builds contain every feature of the requirements and pass their
-test lists, and no known issue corrupts data or hangs, but `spt_qrd` misses setup by 717.6 ps at its
-first timing and needs pipelining, the array top has not been timed with its front-end models, the
+test lists, and no known issue corrupts data or hangs, but `spt_qrd` misses setup by 717.6 ps and `spt_rot`
+by 472.9 ps at their first timing, the array top has not been timed with its front-end models, the
 reduced build misses setup by 49.5 ps on its unbuffered netlist, and several units are not laid out
 (see Known issues).
 
@@ -99,7 +99,7 @@ built with coverage.
 | Timing of `spt_engine`, netlist without wires | no negative slack at 384 MHz | setup +248.3 ps, hold +14.1 ps | `make sta DESIGN=spt_engine` |
 | Timing of `spt_top_reduced` with 16 engine models | no negative slack at 384 MHz | setup -49.5 ps in `spt_desc` (one unbuffered net), `spt_rstore` +121.7 ps; hold +19.2 ps | `make sta DESIGN=spt_top_reduced` |
 | Timing of `spt_qrd` alone | no negative slack at 384 MHz | setup -717.6 ps in `spt_qrd_sqrt`, -338.3 ps in `spt_qrd_lanes`, -336.6 ps in `spt_qrd_pivot`, -21.6 ps in `spt_qrd_load`; hold +28.2 ps | `make sta DESIGN=spt_qrd` |
-| Timing of `spt_rot` alone | no negative slack at 384 MHz | ROTTIMING | `make sta DESIGN=spt_rot` |
+| Timing of `spt_rot` alone | no negative slack at 384 MHz | setup -472.9 ps at the output `rot_ing_ant_rd_tenant_o`, through one unbuffered INVx1 with 35 loads; its MAC lanes +335.6 ps; hold +36.4 ps | `make sta DESIGN=spt_rot` |
 | Synthesized `spt_top_reduced` at one engine, from X in Icarus | every control output known after reset | known in all 256 cycles after reset, ID read correct | `make netsim` (`netsim-reset`) |
 | The same netlist, `NETSIM_TEST` replayed from X | passes one top-level test against the model | every output as in the RTL in all 2,640 cycles, 64 of 64 beats as in the model | `make netsim` (`netsim-replay`) |
 | Layout of each unit | every net routed, no DRC violation, no negative slack at WC and BC | passes for `spt_desc`, `spt_llr`, `spt_ingress_jobs` and `spt_ingress_chan` on the current RTL | `make pnr DESIGN=<unit or part>` |
@@ -115,7 +115,8 @@ runner reads.
 | `top_vector_credit` fails | With two words a load beat the array run no longer fills the victim's vector queue, so no read finds its writer out of credit. The reduced run reaches that state and passes, and mutant m33 runs against it. |
 | `top_tenant_reconfig` fails (0.945 of the weighted share in one window, needs 0.95) | The reconfigured tenant often holds its whole quota of 64 contexts at a refill, so its contexts rather than its weight set its share. The margin depends on the seed, and the reduced run gives 0.953. |
 | `spt_qrd` fails setup by 717.6 ps | Its first timing. The reciprocal square root, the MAC lanes and the pivot need more pipeline stages within the cycle budgets of the QR. |
-| Array top not timed | `spt_top_array` is synthesized around `spt_qrd`, `spt_rot` and `spt_engine` as black boxes (177,682 cells without them), but `make sta DESIGN=spt_top_array` with their models has not been run. |
+| `spt_rot` fails setup by 472.9 ps | Its first timing. The path from the column step register to the antenna read port's tenant output runs through one INVx1 that drives 35 loads in the netlist without buffering. The MAC lanes meet setup with +335.6 ps. |
+| Array top not timed | `spt_top_array` is synthesized around `spt_qrd`, `spt_rot` and `spt_engine` as black boxes (177,682 cells without them), but `make sta-model` fails the BC model of `spt_qrd` at 10 control outputs, whose hold slack the model overstates by up to 96.3 ps, so `make sta DESIGN=spt_top_array` has not been run. |
 | Reduced build fails setup by 49.5 ps | The submit tenant's decode in `spt_desc` drives 55 loads from one INVx1 in the netlist without buffering. `spt_desc` laid out alone meets setup with +580.1 ps. |
 | Layout incomplete | `spt_csr` and `spt_ingress_track` were stopped in detailed routing, and `spt_egress`, `spt_rstore`, `spt_ingress_ant`, `spt_sched` and `spt_tse_load` have not been laid out from the current RTL. |
 | Units past the layout size | `spt_qrd`, `spt_rot`, `spt_rts`, `spt_tse_pd` and `spt_tse_list` are over 40,000 cells, with no parameter or parts that bring them under. |
