@@ -69,7 +69,10 @@ make harness VARIANT=array
 ```
 
 `.ci/run` runs lint, elab, formal, both test lists on harnesses built with coverage, the mutants and
-the coverage merge side by side. CIRUNLINE
+the coverage merge side by side. The last run, on this machine's 8 cores and 23 GB with two
+syntheses and a netlist simulation beside it for most of its first half, took 2,771 s (lint 368 s,
+elab 818 s, formal 708 s, harness builds 837 s and 827 s, array list 1,856 s, reduced list 1,740 s,
+mutants 1,394 s, coverage merge 4 s) and ended with `164 passed, 0 failed`.
 
 ## Results
 
@@ -94,8 +97,8 @@ built with coverage.
 | Hard decision equal to exhaustive ML at the default budget, read from the LLR signs | at least 99.5 % | 100 % of 2,048 elements in each build | `make test` (`top_accuracy_default_budget`, `top_reduced_accuracy_default_budget`) |
 | QR from group start to last write, 64 x 4 and 64 x 8 | at most 200 and 640 cycles | 187 and 476 cycles | `make unit UNIT=spt_qrd` |
 | Rotation interval at n layers | every 4 cycles at 4 layers, every 8 at 8 | max(4, n) cycles at every n | `make unit UNIT=spt_rot` |
-| Line and branch-arm coverage of `rtl/` over both builds' top-level tests | at least 90 %, every cover point hit | COVERAGE | `make coverage-merge` in `.ci/run` |
-| Mutants (30 drawn one-line faults and two placed by hand) | every one killed, proved equivalent or waived (at most two) | MUTANTS | `make mutants` |
+| Line and branch-arm coverage of `rtl/` over both builds' top-level tests | at least 90 %, every cover point hit | lines 99.8 %, branch arms 98.6 %, 42 of 42 cover points | `make coverage-merge` in `.ci/run` |
+| Mutants (30 drawn one-line faults and two placed by hand) | every one killed, proved equivalent or waived (at most two) | 31 killed, 1 proved equivalent by eqy, none waived | `make mutants` |
 | Timing of `spt_engine`, netlist without wires | no negative slack at 384 MHz | setup +248.3 ps, hold +14.1 ps | `make sta DESIGN=spt_engine` |
 | Timing of `spt_top_reduced` with 16 engine models | no negative slack at 384 MHz | setup -49.5 ps in `spt_desc` (one unbuffered net), `spt_rstore` +121.7 ps; hold +19.2 ps | `make sta DESIGN=spt_top_reduced` |
 | Timing of `spt_qrd` alone | no negative slack at 384 MHz | setup -717.6 ps in `spt_qrd_sqrt`, -338.3 ps in `spt_qrd_lanes`, -336.6 ps in `spt_qrd_pivot`, -21.6 ps in `spt_qrd_load`; hold +28.2 ps | `make sta DESIGN=spt_qrd` |
@@ -125,4 +128,6 @@ runner reads.
 | Coverage is line and branch only | Toggle and expression coverage are not collected. |
 | Ready bit checked one cycle loosely | The harness accepts `llr_tenant_ready` high in the cycle of a pick as well as the cycle before, and only the assertion `a_select_ready` holds the RTL to the rule. |
 | Isolation runs release the hog early | The hog's stall ends just before its reset write, so a few hog elements leave before the reset. |
+| CI over its half-hour aim | The last `.ci/run` took 2,771 s on a shared machine. Its time on an idle machine after the compile changes has not been measured. |
+| A store checker cover point is never hit | `c_vec_read_held` (a read at the longest wait of 9 cycles with the writer's queue full) is not reached by any test. The vector credit runs reach a wait of 9 cycles and the full queue, but not both at once. |
 | Egress testbench at some random start states | With `+verilator+seed+6` or `+verilator+seed+8` the egress testbench reports output activity at cycle 0, before the first clock edge of reset. The list runs seed 1, and the cause has not been looked into. |
