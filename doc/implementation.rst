@@ -733,4 +733,7 @@ pessimism of the cell models from a real dependence on an unwritten value.
 ``make netsim-harness`` builds the same test against the netlist in Verilator. It is not part of
 ``make netsim``, and it has not been run to completion.
 
-The netlist simulation has not been run on the current RTL.
+``make netsim`` passes on a one-engine netlist of the RTL before the store's vector write port was
+registered, with the engine netlist of the two-word loader. The reset check ran 275 cycles with
+every control output known, and the replay from X ran 2,640 cycles with every output as in the RTL
+and 64 of 64 beats as in the model. It has not been run on the netlist of the current store.
