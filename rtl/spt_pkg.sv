@@ -334,6 +334,20 @@ package spt_pkg;
     endcase
   endfunction
 
+  // words of an R slot record: header, constants and Rs, so also the first vector word
+  function automatic logic [LoadBeatW-1:0] slot_words(logic [LayerCountW-1:0] layers);
+    unique case (layers)
+      4'd1:    slot_words = 5'd2;
+      4'd2:    slot_words = 5'd3;
+      4'd3:    slot_words = 5'd4;
+      4'd4:    slot_words = 5'd5;
+      4'd5:    slot_words = 5'd6;
+      4'd6:    slot_words = 5'd7;
+      4'd7:    slot_words = 5'd10;
+      default: slot_words = 5'd11;
+    endcase
+  endfunction
+
   // 256-bit words of one element: header, constants, Rs and vector
   function automatic logic [LoadBeatW-1:0] load_words(logic [LayerCountW-1:0] layers);
     unique case (layers)

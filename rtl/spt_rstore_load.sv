@@ -71,20 +71,6 @@ module spt_rstore_load
     logic                 last;
   } load_step_t;
 
-  // slot words of an element: header, constants and Rs
-  function automatic logic [LoadBeatW-1:0] slot_words(logic [LayerCountW-1:0] layers);
-    unique case (layers)
-      4'd1:    slot_words = 5'd2;
-      4'd2:    slot_words = 5'd3;
-      4'd3:    slot_words = 5'd4;
-      4'd4:    slot_words = 5'd5;
-      4'd5:    slot_words = 5'd6;
-      4'd6:    slot_words = 5'd7;
-      4'd7:    slot_words = 5'd10;
-      default: slot_words = 5'd11;
-    endcase
-  endfunction
-
   // source of word index word of an element
   function automatic word_kind_e word_kind(logic [LoadBeatW-1:0] word,
                                            logic [LoadBeatW-1:0] slot_total,

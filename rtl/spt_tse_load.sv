@@ -60,20 +60,6 @@ module spt_tse_load
     return lane;
   endfunction
 
-  // first vector word per layer count
-  function automatic logic [LoadBeatW-1:0] vector_base(logic [LayerCountW-1:0] layers);
-    unique case (layers)
-      4'd1:    vector_base = 5'd2;
-      4'd2:    vector_base = 5'd3;
-      4'd3:    vector_base = 5'd4;
-      4'd4:    vector_base = 5'd5;
-      4'd5:    vector_base = 5'd6;
-      4'd6:    vector_base = 5'd7;
-      4'd7:    vector_base = 5'd10;
-      default: vector_base = 5'd11;
-    endcase
-  endfunction
-
   logic                               beat_mine;
   logic                               beat_header;
   logic             [LayerCountW-1:0] beat_layers;
@@ -107,7 +93,7 @@ module spt_tse_load
   assign beat_header = beat_mine && beat_index == '0;
   assign beat_data = sto_eng_load_i.data;
   assign beat_hdr = spt_load_hdr_t'(beat_data[$bits(spt_load_hdr_t)-1:0]);
-  assign vec_base = vector_base(layers_q);
+  assign vec_base = slot_words(layers_q);
 
   // header
   assign load_tse_hdr_valid_o = beat_header;
