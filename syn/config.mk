@@ -43,6 +43,11 @@ export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
 export TNS_END_PERCENT = 100
 
+# wide input ports registered straight from the pins need extra hold buffers after the clock tree
+ifeq ($(SPT_DESIGN),spt_rstore)
+export PRE_CTS_TCL = $(SPT_ROOT)/syn/pnr_hold_buffers.tcl
+endif
+
 # hold repair aims past zero, because the fast-corner slack moves by a few ps once the routes
 # are extracted and the repair would otherwise stop just short
 export HOLD_SLACK_MARGIN ?= 20
