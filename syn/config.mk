@@ -33,9 +33,10 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 ifeq ($(SPT_DESIGN),spt_llr)
 export CORE_UTILIZATION ?= 18
 endif
-# the egress, the channel tracker and the register file route their wide selects at 40 % with
-# overflow or thousands of violations, so they are spread out
-ifneq ($(filter spt_egress spt_ingress_track spt_csr,$(SPT_DESIGN)),)
+# At 40 % the egress routes with overflow, the channel tracker and the register file end detailed
+# routing with thousands of violations, and the store cannot place the hold buffers of its input
+# pins, so these four are spread out.
+ifneq ($(filter spt_egress spt_ingress_track spt_csr spt_rstore,$(SPT_DESIGN)),)
 export CORE_UTILIZATION ?= 25
 export PLACE_DENSITY ?= 0.45
 endif
