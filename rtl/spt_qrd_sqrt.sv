@@ -38,7 +38,7 @@ module spt_qrd_sqrt
   logic   [    RootW-1:0] root_q;
   logic   [   ShiftW-1:0] bitlen_q;
   logic   [RootNormW-1:0] divisor_q;
-  logic   [     DivW-1:0] multiple_q    [16];
+  logic   [     DivW-1:0] multiple_q   [16];
   logic   [  DivRemW-1:0] div_rem_q;
   logic   [     InvW-1:0] quot_q;
   logic                   root_valid_q;
@@ -46,28 +46,32 @@ module spt_qrd_sqrt
 
   // square-root digit selection
   logic   [   SqrtXW-1:0] sqrt_x;
-  logic   [   SqrtXW-1:0] sqrt_cand     [ 8];
+  logic   [   SqrtXW-1:0] sqrt_cand    [ 8];
   logic   [          2:0] sqrt_digit;
 
-  // the first iteration runs in the start cycle on the incoming norm
-  logic                   sqrt_first;
-  logic   [    NormW-1:0] sqrt_radicand;
-  logic   [ SqrtRemW-1:0] sqrt_rem;
-  logic   [    RootW-1:0] sqrt_root;
-
-  assign sqrt_first    = state_q == StIdle && start_i;
-  assign sqrt_radicand = sqrt_first ? norm_i : radicand_q;
-  assign sqrt_rem      = sqrt_first ? '0 : sqrt_rem_q;
-  assign sqrt_root     = sqrt_first ? '0 : root_q;
-
   always_comb begin
-    sqrt_x = {sqrt_rem, sqrt_radicand[NormW-1-:6]};
+    sqrt_x = {sqrt_rem_q, radicand_q[NormW-1-:6]};
     sqrt_digit = '0;
     sqrt_cand[0] = '0;
     for (int digit = 1; digit < 8; digit++) begin
-      sqrt_cand[digit] = (SqrtXW'(digit) * SqrtXW'(sqrt_root) << 4) + SqrtXW'(digit * digit);
+      sqrt_cand[digit] = (SqrtXW'(digit) * SqrtXW'(root_q) << 4) + SqrtXW'(digit * digit);
       if (sqrt_x >= sqrt_cand[digit]) begin
         sqrt_digit = 3'(digit);
+      end
+    end
+  end
+
+  // The first iteration runs in the start cycle, where the root and the remainder are zero. It is
+  // a table on the top six norm bits, so the start decision does not reach the digit selection.
+  logic [5:0] first_x;
+  logic [2:0] first_digit;
+
+  always_comb begin
+    first_x = norm_i[NormW-1-:6];
+    first_digit = '0;
+    for (int digit = 1; digit < 8; digit++) begin
+      if (first_x >= 6'(digit * digit)) begin
+        first_digit = 3'(digit);
       end
     end
   end
@@ -142,12 +146,17 @@ module spt_qrd_sqrt
 
   always_ff @(posedge clk) begin
     unique case (state_q)
-      StIdle, StSqrt: begin
-        if (state_q == StSqrt || start_i) begin
-          radicand_q <= {sqrt_radicand[NormW-7:0], 6'b000000};
-          sqrt_rem_q <= SqrtRemW'(sqrt_x - sqrt_cand[sqrt_digit]);
-          root_q     <= {sqrt_root[RootW-4:0], sqrt_digit};
+      StIdle: begin
+        if (start_i) begin
+          radicand_q <= {norm_i[NormW-7:0], 6'b000000};
+          sqrt_rem_q <= SqrtRemW'(first_x - 6'(first_digit * first_digit));
+          root_q     <= RootW'(first_digit);
         end
+      end
+      StSqrt: begin
+        radicand_q <= {radicand_q[NormW-7:0], 6'b000000};
+        sqrt_rem_q <= SqrtRemW'(sqrt_x - sqrt_cand[sqrt_digit]);
+        root_q     <= {root_q[RootW-4:0], sqrt_digit};
       end
       StNormalize: begin
         bitlen_q  <= root_bitlen;
