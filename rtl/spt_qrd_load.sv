@@ -138,16 +138,22 @@ module spt_qrd_load
       id_q <= grant_id_i;
     end
     if (state_q == StJob && desc_qrd_rd_valid_i) begin
-      job_q      <= desc_qrd_rd_job_i;
-      layers_q   <= desc_qrd_rd_job_i.desc.layers;
-      sigma_sq_q <= SigmaSqW'(desc_qrd_rd_job_i.sigma) * SigmaSqW'(desc_qrd_rd_job_i.sigma);
-      rd_col_q   <= '0;
-      rd_beat_q  <= '0;
+      job_q     <= desc_qrd_rd_job_i;
+      layers_q  <= desc_qrd_rd_job_i.desc.layers;
+      rd_col_q  <= '0;
+      rd_beat_q <= '0;
     end else if (state_q == StRead) begin
       rd_beat_q <= rd_beat_q + 3'd1;
       if (rd_beat_q == 3'd7) begin
         rd_col_q <= rd_col_q + ColumnW'(1);
       end
+    end
+  end
+
+  // the square is taken from the job register, because the job port arrives late in its cycle
+  always_ff @(posedge clk) begin
+    if (state_q == StRead) begin
+      sigma_sq_q <= SigmaSqW'(job_q.sigma) * SigmaSqW'(job_q.sigma);
     end
   end
 
