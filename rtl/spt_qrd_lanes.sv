@@ -31,7 +31,6 @@ module spt_qrd_lanes
   localparam int unsigned LanesPerGroup = Lanes / Groups;
   localparam int unsigned ShiftedW = LaneSumW - 15;
 
-  typedef logic signed [OperandW-1:0] operand_t;
   typedef logic signed [LaneSumW-1:0] lane_sum_t;
   typedef logic signed [GroupSumW-1:0] group_sum_t;
 
@@ -56,15 +55,16 @@ module spt_qrd_lanes
     end
   endfunction
 
-  // s1 operands, with r also negated so that a dot and an update share the lane sums
+  // s1 operands: a dot takes a, an update conj(r), selected ahead of the register
   logic                            valid_s1;
   spt_qrd_op_t                     op_s1;
   spt_qrd_chunk_t                  a_s1;
   spt_qrd_qchunk_t                 q_s1;
-  logic signed     [QrdEntryW-1:0] r_re_s1;
-  logic signed     [QrdEntryW-1:0] r_im_s1;
-  logic signed     [ OperandW-1:0] r_neg_re_s1;
-  logic signed     [ OperandW-1:0] r_neg_im_s1;
+  logic signed     [QrdEntryW-1:0] x_re_s1   [Lanes];
+  logic signed     [ OperandW-1:0] x_im_s1   [Lanes];
+  logic signed     [ OperandW-1:0] r_conj_im;
+
+  assign r_conj_im = -OperandW'(op_r_i.im);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -76,46 +76,41 @@ module spt_qrd_lanes
 
   always_ff @(posedge clk) begin
     if (op_valid_i) begin
-      op_s1       <= op_i;
-      a_s1        <= ram_rdata_i;
-      q_s1        <= q_chunk_i;
-      r_re_s1     <= op_r_i.re;
-      r_im_s1     <= op_r_i.im;
-      r_neg_re_s1 <= -OperandW'(op_r_i.re);
-      r_neg_im_s1 <= -OperandW'(op_r_i.im);
+      op_s1 <= op_i;
+      a_s1  <= ram_rdata_i;
+      q_s1  <= q_chunk_i;
+      for (int lane = 0; lane < Lanes; lane++) begin
+        if (op_i.op == OpUpdate) begin
+          x_re_s1[lane] <= op_r_i.re;
+          x_im_s1[lane] <= r_conj_im;
+        end else begin
+          x_re_s1[lane] <= ram_rdata_i[lane].re;
+          x_im_s1[lane] <= OperandW'(ram_rdata_i[lane].im);
+        end
+      end
     end
   end
 
-  // s2 lane sums: a dot takes conj(q) a, an update r q plus the rounding half of 2^15
+  // s2 lane sums x conj(q) plus a rounding constant, the same for both operations so that no
+  // select reaches the products. A dot gets conj(q) a. An update gets conj(r q), whose imaginary
+  // part carries 2^14 - 1 so that its shift is the negated shift of the true term.
+  localparam lane_sum_t RoundRe = lane_sum_t'(2 ** 14);
+  localparam lane_sum_t RoundIm = lane_sum_t'(2 ** 14 - 1);
+
   logic           valid_s2;
   spt_qrd_op_t    op_s2;
   spt_qrd_chunk_t a_s2;
-  lane_sum_t      lane_re_s2 [Lanes];
-  lane_sum_t      lane_im_s2 [Lanes];
-  operand_t       x_re       [Lanes] [2];
-  operand_t       x_im       [Lanes] [2];
-  lane_sum_t      lane_re    [Lanes];
-  lane_sum_t      lane_im    [Lanes];
-  lane_sum_t      lane_round;
+  lane_sum_t      lane_re_s2[Lanes];
+  lane_sum_t      lane_im_s2[Lanes];
+  lane_sum_t      lane_re   [Lanes];
+  lane_sum_t      lane_im   [Lanes];
 
   always_comb begin
-    lane_round = (op_s1.op == OpUpdate) ? lane_sum_t'(2 ** 14) : '0;
     for (int lane = 0; lane < Lanes; lane++) begin
-      if (op_s1.op == OpUpdate) begin
-        x_re[lane][0] = OperandW'(r_re_s1);
-        x_re[lane][1] = r_neg_im_s1;
-        x_im[lane][0] = OperandW'(r_im_s1);
-        x_im[lane][1] = r_neg_re_s1;
-      end else begin
-        x_re[lane][0] = OperandW'(a_s1[lane].re);
-        x_re[lane][1] = OperandW'(a_s1[lane].im);
-        x_im[lane][0] = OperandW'(a_s1[lane].im);
-        x_im[lane][1] = OperandW'(a_s1[lane].re);
-      end
-      lane_re[lane] = LaneSumW'(x_re[lane][0]) * LaneSumW'(q_s1[lane].re) +
-          LaneSumW'(x_re[lane][1]) * LaneSumW'(q_s1[lane].im) + lane_round;
-      lane_im[lane] = LaneSumW'(x_im[lane][0]) * LaneSumW'(q_s1[lane].re) -
-          LaneSumW'(x_im[lane][1]) * LaneSumW'(q_s1[lane].im) + lane_round;
+      lane_re[lane] = LaneSumW'(x_re_s1[lane]) * LaneSumW'(q_s1[lane].re) +
+          LaneSumW'(x_im_s1[lane]) * LaneSumW'(q_s1[lane].im) + RoundRe;
+      lane_im[lane] = LaneSumW'(x_im_s1[lane]) * LaneSumW'(q_s1[lane].re) -
+          LaneSumW'(x_re_s1[lane]) * LaneSumW'(q_s1[lane].im) + RoundIm;
     end
   end
 
@@ -168,15 +163,12 @@ module spt_qrd_lanes
 
   always_ff @(posedge clk) begin
     if (valid_s2) begin
-      op_s3 <= op_s2;
-      a_s3  <= a_s2;
-      if (op_s2.op == OpDot) begin
-        group_re_s3 <= group_re;
-        group_im_s3 <= group_im;
-      end else begin
-        term_re_s3 <= lane_re_s2;
-        term_im_s3 <= lane_im_s2;
-      end
+      op_s3       <= op_s2;
+      a_s3        <= a_s2;
+      group_re_s3 <= group_re;
+      group_im_s3 <= group_im;
+      term_re_s3  <= lane_re_s2;
+      term_im_s3  <= lane_im_s2;
     end
   end
 
@@ -195,6 +187,9 @@ module spt_qrd_lanes
   logic signed    [   DotW-1:0] chunk_re;
   logic signed    [   DotW-1:0] chunk_im;
 
+  localparam int signed DotStartRe = 2 ** 14 - int'(Chunks * Lanes) * 2 ** 14;
+  localparam int signed DotStartIm = 2 ** 14 - int'(Chunks * Lanes) * (2 ** 14 - 1);
+
   always_comb begin
     for (int lane = 0; lane < Lanes; lane++) begin
       logic signed [ShiftedW-1:0] shift_re;
@@ -202,11 +197,12 @@ module spt_qrd_lanes
       shift_re = ShiftedW'(term_re_s3[lane] >>> 15);
       shift_im = ShiftedW'(term_im_s3[lane] >>> 15);
       updated[lane].re = sat_entry((QrdEntryW + 3)'(a_s3[lane].re) - (QrdEntryW + 3)'(shift_re));
-      updated[lane].im = sat_entry((QrdEntryW + 3)'(a_s3[lane].im) - (QrdEntryW + 3)'(shift_im));
+      updated[lane].im = sat_entry((QrdEntryW + 3)'(a_s3[lane].im) + (QrdEntryW + 3)'(shift_im));
     end
-    // the first chunk starts the sum at 2^14, so r needs only a shift and a clamp
-    chunk_re = (op_s3.chunk == '0) ? DotW'(2 ** 14) : acc_re_s4;
-    chunk_im = (op_s3.chunk == '0) ? DotW'(2 ** 14) : acc_im_s4;
+    // The first chunk starts the sum at 2^14 less the lane rounding constants of the column, so
+    // r needs only a shift and a clamp.
+    chunk_re = (op_s3.chunk == '0) ? DotW'(DotStartRe) : acc_re_s4;
+    chunk_im = (op_s3.chunk == '0) ? DotW'(DotStartIm) : acc_im_s4;
     for (int group = 0; group < Groups; group++) begin
       chunk_re += DotW'(group_re_s3[group]);
       chunk_im += DotW'(group_im_s3[group]);
