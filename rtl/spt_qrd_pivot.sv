@@ -42,49 +42,71 @@ module spt_qrd_pivot
     end
   end
 
-  // p2 products: squares for the norm, a * inv for q
-  operand_t              x_in     [Terms];
-  operand_t              y_in     [Terms];
-  logic                  norm_s2;
-  logic                  qpass_s2;
-  logic                  last_s2;
-  logic     [ChunkW-1:0] chunk_s2;
-  logic     [ShiftW-1:0] shift_s2;
-  prod_t                 prod_s2  [Terms];
+  // p1 operands: the pivot entries and the reciprocal for q, or the entries twice for the norm
+  operand_t              x_p1     [Terms];
+  operand_t              y_p1     [Terms];
+  logic                  norm_p1;
+  logic                  qpass_p1;
+  logic                  last_p1;
+  logic     [ChunkW-1:0] chunk_p1;
+  logic     [ShiftW-1:0] shift_p1;
 
-  always_comb begin
-    for (int lane = 0; lane < Lanes; lane++) begin
-      if (qpass_valid_i) begin
-        x_in[2*lane]   = OperandW'(piv_q[qpass_chunk_i][lane].re);
-        x_in[2*lane+1] = OperandW'(piv_q[qpass_chunk_i][lane].im);
-        y_in[2*lane]   = OperandW'(signed'({1'b0, qpass_inv_i}));
-        y_in[2*lane+1] = OperandW'(signed'({1'b0, qpass_inv_i}));
-      end else begin
-        x_in[2*lane]   = OperandW'(piv_data_i[lane].re);
-        x_in[2*lane+1] = OperandW'(piv_data_i[lane].im);
-        y_in[2*lane]   = OperandW'(piv_data_i[lane].re);
-        y_in[2*lane+1] = OperandW'(piv_data_i[lane].im);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      norm_p1  <= 1'b0;
+      qpass_p1 <= 1'b0;
+    end else begin
+      norm_p1  <= piv_valid_i && piv_norm_i;
+      qpass_p1 <= qpass_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if ((piv_valid_i && piv_norm_i) || qpass_valid_i) begin
+      last_p1  <= piv_last_i;
+      chunk_p1 <= qpass_chunk_i;
+      shift_p1 <= qpass_shift_i;
+      for (int lane = 0; lane < Lanes; lane++) begin
+        if (qpass_valid_i) begin
+          x_p1[2*lane]   <= piv_q[qpass_chunk_i][lane].re;
+          x_p1[2*lane+1] <= piv_q[qpass_chunk_i][lane].im;
+          y_p1[2*lane]   <= OperandW'(signed'({1'b0, qpass_inv_i}));
+          y_p1[2*lane+1] <= OperandW'(signed'({1'b0, qpass_inv_i}));
+        end else begin
+          x_p1[2*lane]   <= piv_data_i[lane].re;
+          x_p1[2*lane+1] <= piv_data_i[lane].im;
+          y_p1[2*lane]   <= piv_data_i[lane].re;
+          y_p1[2*lane+1] <= piv_data_i[lane].im;
+        end
       end
     end
   end
+
+  // p2 products: squares for the norm, a * inv for q
+  logic               norm_s2;
+  logic               qpass_s2;
+  logic               last_s2;
+  logic  [ChunkW-1:0] chunk_s2;
+  logic  [ShiftW-1:0] shift_s2;
+  prod_t              prod_s2  [Terms];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       norm_s2  <= 1'b0;
       qpass_s2 <= 1'b0;
     end else begin
-      norm_s2  <= piv_valid_i && piv_norm_i;
-      qpass_s2 <= qpass_valid_i;
+      norm_s2  <= norm_p1;
+      qpass_s2 <= qpass_p1;
     end
   end
 
   always_ff @(posedge clk) begin
-    if ((piv_valid_i && piv_norm_i) || qpass_valid_i) begin
-      last_s2  <= piv_last_i;
-      chunk_s2 <= qpass_chunk_i;
-      shift_s2 <= qpass_shift_i;
+    if (norm_p1 || qpass_p1) begin
+      last_s2  <= last_p1;
+      chunk_s2 <= chunk_p1;
+      shift_s2 <= shift_p1;
       for (int term = 0; term < Terms; term++) begin
-        prod_s2[term] <= x_in[term] * y_in[term];
+        prod_s2[term] <= x_p1[term] * y_p1[term];
       end
     end
   end
@@ -150,11 +172,14 @@ module spt_qrd_pivot
 
   assign qcol_valid_o = qcol_pending_s3;
 
-  // p3 and p4 norm accumulation
+  // p3 group sums, p4 chunk sum, p5 norm accumulation
   logic              norm_s3;
   logic              last_s3;
-  logic [GroupW-1:0] group_s3     [Groups];
+  logic [GroupW-1:0] group_s3      [Groups];
   logic [ NormW-1:0] chunk_norm;
+  logic              norm_s4;
+  logic              last_s4;
+  logic [ NormW-1:0] chunk_norm_s4;
   logic [ NormW-1:0] norm_acc_q;
   logic              first_q;
   logic              norm_valid_q;
@@ -162,8 +187,10 @@ module spt_qrd_pivot
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       norm_s3 <= 1'b0;
+      norm_s4 <= 1'b0;
     end else begin
       norm_s3 <= norm_s2;
+      norm_s4 <= norm_s3;
     end
   end
 
@@ -171,6 +198,10 @@ module spt_qrd_pivot
     if (norm_s2) begin
       last_s3  <= last_s2;
       group_s3 <= group_sum;
+    end
+    if (norm_s3) begin
+      last_s4       <= last_s3;
+      chunk_norm_s4 <= chunk_norm;
     end
   end
 
@@ -186,16 +217,16 @@ module spt_qrd_pivot
       first_q      <= 1'b1;
       norm_valid_q <= 1'b0;
     end else begin
-      norm_valid_q <= norm_s3 && last_s3;
-      if (norm_s3) begin
-        first_q <= last_s3;
+      norm_valid_q <= norm_s4 && last_s4;
+      if (norm_s4) begin
+        first_q <= last_s4;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (norm_s3) begin
-      norm_acc_q <= first_q ? chunk_norm : norm_acc_q + chunk_norm;
+    if (norm_s4) begin
+      norm_acc_q <= first_q ? chunk_norm_s4 : norm_acc_q + chunk_norm_s4;
     end
   end
 
