@@ -142,14 +142,15 @@ module spt_qrd_lanes
   group_sum_t     group_re   [Groups];
   group_sum_t     group_im   [Groups];
 
+  // each group is summed as a tree of two adder levels
   always_comb begin
     for (int group = 0; group < Groups; group++) begin
-      group_re[group] = '0;
-      group_im[group] = '0;
-      for (int member = 0; member < LanesPerGroup; member++) begin
-        group_re[group] += GroupSumW'(lane_re_s2[group*LanesPerGroup+member]);
-        group_im[group] += GroupSumW'(lane_im_s2[group*LanesPerGroup+member]);
-      end
+      int first;
+      first = LanesPerGroup * group;
+      group_re[group] = (GroupSumW'(lane_re_s2[first]) + GroupSumW'(lane_re_s2[first+1])) +
+          (GroupSumW'(lane_re_s2[first+2]) + GroupSumW'(lane_re_s2[first+3]));
+      group_im[group] = (GroupSumW'(lane_im_s2[first]) + GroupSumW'(lane_im_s2[first+1])) +
+          (GroupSumW'(lane_im_s2[first+2]) + GroupSumW'(lane_im_s2[first+3]));
     end
   end
 
@@ -172,23 +173,18 @@ module spt_qrd_lanes
     end
   end
 
-  // s4 update result, or the dot accumulated over the chunks of a column
+  // s4 update result, or the dot sum of the chunk
   logic                         wr_valid_s4;
   logic                         piv_valid_s4;
-  logic                         dot_valid_s4;
+  logic                         dot_s4;
   logic           [ColumnW-1:0] col_s4;
   logic           [ ChunkW-1:0] chunk_s4;
   logic                         last_s4;
   logic                         pivot_s4;
   spt_qrd_chunk_t               data_s4;
-  logic signed    [   DotW-1:0] acc_re_s4;
-  logic signed    [   DotW-1:0] acc_im_s4;
+  logic signed    [   DotW-1:0] chunk_re_s4;
+  logic signed    [   DotW-1:0] chunk_im_s4;
   spt_qrd_chunk_t               updated;
-  logic signed    [   DotW-1:0] chunk_re;
-  logic signed    [   DotW-1:0] chunk_im;
-
-  localparam int signed DotStartRe = 2 ** 14 - int'(Chunks * Lanes) * 2 ** 14;
-  localparam int signed DotStartIm = 2 ** 14 - int'(Chunks * Lanes) * (2 ** 14 - 1);
 
   always_comb begin
     for (int lane = 0; lane < Lanes; lane++) begin
@@ -199,40 +195,57 @@ module spt_qrd_lanes
       updated[lane].re = sat_entry((QrdEntryW + 3)'(a_s3[lane].re) - (QrdEntryW + 3)'(shift_re));
       updated[lane].im = sat_entry((QrdEntryW + 3)'(a_s3[lane].im) + (QrdEntryW + 3)'(shift_im));
     end
-    // The first chunk starts the sum at 2^14 less the lane rounding constants of the column, so
-    // r needs only a shift and a clamp.
-    chunk_re = (op_s3.chunk == '0) ? DotW'(DotStartRe) : acc_re_s4;
-    chunk_im = (op_s3.chunk == '0) ? DotW'(DotStartIm) : acc_im_s4;
-    for (int group = 0; group < Groups; group++) begin
-      chunk_re += DotW'(group_re_s3[group]);
-      chunk_im += DotW'(group_im_s3[group]);
-    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wr_valid_s4  <= 1'b0;
       piv_valid_s4 <= 1'b0;
-      dot_valid_s4 <= 1'b0;
+      dot_s4       <= 1'b0;
     end else begin
       wr_valid_s4  <= valid_s3 && op_s3.op == OpUpdate && !op_s3.pivot;
       piv_valid_s4 <= valid_s3 && (op_s3.pivot || op_s3.op == OpCopy);
-      dot_valid_s4 <= valid_s3 && op_s3.op == OpDot && op_s3.last;
+      dot_s4       <= valid_s3 && op_s3.op == OpDot;
     end
   end
 
   always_ff @(posedge clk) begin
     if (valid_s3) begin
-      col_s4   <= op_s3.col;
+      col_s4 <= op_s3.col;
       chunk_s4 <= op_s3.chunk;
-      last_s4  <= op_s3.last;
+      last_s4 <= op_s3.last;
       pivot_s4 <= op_s3.pivot;
-      if (op_s3.op == OpDot) begin
-        acc_re_s4 <= chunk_re;
-        acc_im_s4 <= chunk_im;
-      end else begin
-        data_s4 <= (op_s3.op == OpCopy) ? a_s3 : updated;
-      end
+      data_s4 <= (op_s3.op == OpCopy) ? a_s3 : updated;
+      chunk_re_s4 <= (DotW'(group_re_s3[0]) + DotW'(group_re_s3[1])) +
+          (DotW'(group_re_s3[2]) + DotW'(group_re_s3[3]));
+      chunk_im_s4 <= (DotW'(group_im_s3[0]) + DotW'(group_im_s3[1])) +
+          (DotW'(group_im_s3[2]) + DotW'(group_im_s3[3]));
+    end
+  end
+
+  // s5 dot accumulated over the chunks of a column. The first chunk starts the sum at 2^14 less
+  // the lane rounding constants of the column, so r needs only a shift and a clamp.
+  localparam int signed DotStartRe = 2 ** 14 - int'(Chunks * Lanes) * 2 ** 14;
+  localparam int signed DotStartIm = 2 ** 14 - int'(Chunks * Lanes) * (2 ** 14 - 1);
+
+  logic                      dot_valid_s5;
+  logic        [ColumnW-1:0] col_s5;
+  logic signed [   DotW-1:0] acc_re_s5;
+  logic signed [   DotW-1:0] acc_im_s5;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dot_valid_s5 <= 1'b0;
+    end else begin
+      dot_valid_s5 <= dot_s4 && last_s4;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (dot_s4) begin
+      col_s5    <= col_s4;
+      acc_re_s5 <= ((chunk_s4 == '0) ? DotW'(DotStartRe) : acc_re_s5) + chunk_re_s4;
+      acc_im_s5 <= ((chunk_s4 == '0) ? DotW'(DotStartIm) : acc_im_s5) + chunk_im_s4;
     end
   end
 
@@ -246,9 +259,9 @@ module spt_qrd_lanes
   assign piv_last_o  = last_s4;
   assign piv_data_o  = data_s4;
 
-  assign dot_valid_o = dot_valid_s4;
-  assign dot_col_o   = col_s4;
-  assign dot_r_o.re  = sat_r((DotW - 15)'(acc_re_s4 >>> 15));
-  assign dot_r_o.im  = sat_r((DotW - 15)'(acc_im_s4 >>> 15));
+  assign dot_valid_o = dot_valid_s5;
+  assign dot_col_o   = col_s5;
+  assign dot_r_o.re  = sat_r((DotW - 15)'(acc_re_s5 >>> 15));
+  assign dot_r_o.im  = sat_r((DotW - 15)'(acc_im_s5 >>> 15));
 
 endmodule
