@@ -232,6 +232,12 @@ module spt_qrd_lanes
   logic        [ColumnW-1:0] col_s5;
   logic signed [   DotW-1:0] acc_re_s5;
   logic signed [   DotW-1:0] acc_im_s5;
+  spt_cplx24_t               dot_r_s5;
+  logic signed [   DotW-1:0] acc_re;
+  logic signed [   DotW-1:0] acc_im;
+
+  assign acc_re = ((chunk_s4 == '0) ? DotW'(DotStartRe) : acc_re_s5) + chunk_re_s4;
+  assign acc_im = ((chunk_s4 == '0) ? DotW'(DotStartIm) : acc_im_s5) + chunk_im_s4;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -241,11 +247,16 @@ module spt_qrd_lanes
     end
   end
 
+  // r is clamped here so that the sequencer squares a registered value
   always_ff @(posedge clk) begin
     if (dot_s4) begin
-      col_s5    <= col_s4;
-      acc_re_s5 <= ((chunk_s4 == '0) ? DotW'(DotStartRe) : acc_re_s5) + chunk_re_s4;
-      acc_im_s5 <= ((chunk_s4 == '0) ? DotW'(DotStartIm) : acc_im_s5) + chunk_im_s4;
+      acc_re_s5 <= acc_re;
+      acc_im_s5 <= acc_im;
+    end
+    if (dot_s4 && last_s4) begin
+      col_s5      <= col_s4;
+      dot_r_s5.re <= sat_r((DotW - 15)'(acc_re >>> 15));
+      dot_r_s5.im <= sat_r((DotW - 15)'(acc_im >>> 15));
     end
   end
 
@@ -261,7 +272,6 @@ module spt_qrd_lanes
 
   assign dot_valid_o = dot_valid_s5;
   assign dot_col_o   = col_s5;
-  assign dot_r_o.re  = sat_r((DotW - 15)'(acc_re_s5 >>> 15));
-  assign dot_r_o.im  = sat_r((DotW - 15)'(acc_im_s5 >>> 15));
+  assign dot_r_o     = dot_r_s5;
 
 endmodule

@@ -172,11 +172,17 @@ module spt_qrd_seq
   logic [ColumnW-1:0] pick_col;
   logic               pick_ready;
 
+  // The comparison with the best norm is the sign of norm - sq - best, formed in parallel with the
+  // downdate instead of after it. A clamped norm is zero, below any best other than zero.
   always_comb begin
     logic [NormW:0] diff;
+    logic [NormW+1:0] margin;
+    logic down_lower;
     diff = {1'b0, norm_q[down_col_q]} - (NormW + 1)'(down_sq_q);
+    margin = {2'b00, norm_q[down_col_q]} - (NormW + 2)'(down_sq_q) - {2'b00, best_norm_q};
     down_norm = diff[NormW] ? '0 : diff[NormW-1:0];
-    down_better = down_valid_q && (!best_valid_q || down_norm < best_norm_q);
+    down_lower = diff[NormW] ? best_norm_q != '0 : margin[NormW+1];
+    down_better = down_valid_q && (!best_valid_q || down_lower);
     pick_col = down_better ? down_col_q : best_col_q;
     pick_ready = dots_pending_q == LayerCountW'(down_valid_q);
   end
