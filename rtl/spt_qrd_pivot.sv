@@ -24,9 +24,10 @@ module spt_qrd_pivot
   localparam int unsigned OperandW = QrdEntryW;
   localparam int unsigned ProdW = 2 * OperandW;
   localparam int unsigned Terms = 2 * Lanes;
-  localparam int unsigned Groups = 4;
+  localparam int unsigned Groups = 8;
   localparam int unsigned TermsPerGroup = Terms / Groups;
-  localparam int unsigned GroupW = ProdW + 3;
+  localparam int unsigned GroupW = ProdW + 2;
+  localparam int unsigned HalfW = GroupW + 2;
   localparam int unsigned HalfQW = QW + 1;
   localparam int unsigned QRows = Chunks * Lanes;
 
@@ -42,7 +43,10 @@ module spt_qrd_pivot
     end
   end
 
-  // p1 operands: the pivot entries and the reciprocal for q, or the entries twice for the norm
+  // p1 operands: the pivot entries and the reciprocal for q, or the entries twice for the norm.
+  // The operand and product registers load every cycle, and x and y take separate selects, so
+  // that no single enable or select drives all of them.
+  logic                  norm_in;
   operand_t              x_p1     [Terms];
   operand_t              y_p1     [Terms];
   logic                  norm_p1;
@@ -51,33 +55,41 @@ module spt_qrd_pivot
   logic     [ChunkW-1:0] chunk_p1;
   logic     [ShiftW-1:0] shift_p1;
 
+  assign norm_in = piv_valid_i && piv_norm_i;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       norm_p1  <= 1'b0;
       qpass_p1 <= 1'b0;
     end else begin
-      norm_p1  <= piv_valid_i && piv_norm_i;
+      norm_p1  <= norm_in;
       qpass_p1 <= qpass_valid_i;
     end
   end
 
   always_ff @(posedge clk) begin
-    if ((piv_valid_i && piv_norm_i) || qpass_valid_i) begin
+    if (norm_in || qpass_valid_i) begin
       last_p1  <= piv_last_i;
       chunk_p1 <= qpass_chunk_i;
       shift_p1 <= qpass_shift_i;
-      for (int lane = 0; lane < Lanes; lane++) begin
-        if (qpass_valid_i) begin
-          x_p1[2*lane]   <= piv_q[qpass_chunk_i][lane].re;
-          x_p1[2*lane+1] <= piv_q[qpass_chunk_i][lane].im;
-          y_p1[2*lane]   <= OperandW'(signed'({1'b0, qpass_inv_i}));
-          y_p1[2*lane+1] <= OperandW'(signed'({1'b0, qpass_inv_i}));
-        end else begin
-          x_p1[2*lane]   <= piv_data_i[lane].re;
-          x_p1[2*lane+1] <= piv_data_i[lane].im;
-          y_p1[2*lane]   <= piv_data_i[lane].re;
-          y_p1[2*lane+1] <= piv_data_i[lane].im;
-        end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      if (qpass_valid_i) begin
+        x_p1[2*lane]   <= piv_q[qpass_chunk_i][lane].re;
+        x_p1[2*lane+1] <= piv_q[qpass_chunk_i][lane].im;
+      end else begin
+        x_p1[2*lane]   <= piv_data_i[lane].re;
+        x_p1[2*lane+1] <= piv_data_i[lane].im;
+      end
+      if (norm_in) begin
+        y_p1[2*lane]   <= piv_data_i[lane].re;
+        y_p1[2*lane+1] <= piv_data_i[lane].im;
+      end else begin
+        y_p1[2*lane]   <= OperandW'(signed'({1'b0, qpass_inv_i}));
+        y_p1[2*lane+1] <= OperandW'(signed'({1'b0, qpass_inv_i}));
       end
     end
   end
@@ -105,9 +117,12 @@ module spt_qrd_pivot
       last_s2  <= last_p1;
       chunk_s2 <= chunk_p1;
       shift_s2 <= shift_p1;
-      for (int term = 0; term < Terms; term++) begin
-        prod_s2[term] <= x_p1[term] * y_p1[term];
-      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int term = 0; term < Terms; term++) begin
+      prod_s2[term] <= x_p1[term] * y_p1[term];
     end
   end
 
@@ -132,11 +147,12 @@ module spt_qrd_pivot
         q_value[term] = QW'((HalfQW'(shifted) + HalfQW'(1)) >>> 1);
       end
     end
+    // each group is summed as a tree of two adder levels
     for (int group = 0; group < Groups; group++) begin
-      group_sum[group] = '0;
-      for (int member = 0; member < TermsPerGroup; member++) begin
-        group_sum[group] += GroupW'(prod_s2[group*TermsPerGroup+member]);
-      end
+      int first;
+      first = TermsPerGroup * group;
+      group_sum[group] = (GroupW'(prod_s2[first]) + GroupW'(prod_s2[first+1])) +
+          (GroupW'(prod_s2[first+2]) + GroupW'(prod_s2[first+3]));
     end
   end
 
@@ -172,14 +188,13 @@ module spt_qrd_pivot
 
   assign qcol_valid_o = qcol_pending_s3;
 
-  // p3 group sums, p4 chunk sum, p5 norm accumulation
+  // p3 group sums, p4 half sums, p5 norm accumulation
   logic              norm_s3;
   logic              last_s3;
-  logic [GroupW-1:0] group_s3      [Groups];
-  logic [ NormW-1:0] chunk_norm;
+  logic [GroupW-1:0] group_s3     [Groups];
   logic              norm_s4;
   logic              last_s4;
-  logic [ NormW-1:0] chunk_norm_s4;
+  logic [ HalfW-1:0] half_s4      [     2];
   logic [ NormW-1:0] norm_acc_q;
   logic              first_q;
   logic              norm_valid_q;
@@ -200,15 +215,11 @@ module spt_qrd_pivot
       group_s3 <= group_sum;
     end
     if (norm_s3) begin
-      last_s4       <= last_s3;
-      chunk_norm_s4 <= chunk_norm;
-    end
-  end
-
-  always_comb begin
-    chunk_norm = '0;
-    for (int group = 0; group < Groups; group++) begin
-      chunk_norm += NormW'(group_s3[group]);
+      last_s4 <= last_s3;
+      for (int half = 0; half < 2; half++) begin
+        half_s4[half] <= (HalfW'(group_s3[4*half]) + HalfW'(group_s3[4*half+1])) +
+            (HalfW'(group_s3[4*half+2]) + HalfW'(group_s3[4*half+3]));
+      end
     end
   end
 
@@ -226,7 +237,7 @@ module spt_qrd_pivot
 
   always_ff @(posedge clk) begin
     if (norm_s4) begin
-      norm_acc_q <= first_q ? chunk_norm_s4 : norm_acc_q + chunk_norm_s4;
+      norm_acc_q <= (first_q ? '0 : norm_acc_q) + (NormW'(half_s4[0]) + NormW'(half_s4[1]));
     end
   end
 
