@@ -328,6 +328,41 @@ rotation and the R slot record to the store.
      - 4, 4 x 3
      - tenant has a free slot, and its index
 
+The sequencer issues one chunk of 16 rows a cycle, and the working-matrix read takes one cycle. The
+MAC lanes and the pivot unit are pipelines of registered stages.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - ``spt_qrd_lanes``
+     - ``spt_qrd_pivot``
+   * - 1
+     - chunk a, pivot q and the multiplicand x (a for a dot, conj(r) for an update)
+     - multiplier operands (pivot entries and the reciprocal for q, or each entry twice for the norm)
+   * - 2
+     - x conj(q) per lane, plus 2^14 (real) or 2^14 - 1 (imaginary)
+     - 32 products
+   * - 3
+     - sums of four lanes, and the lane sums kept for an update
+     - q rounded and written, or eight sums of four squares
+   * - 4
+     - update result, written back or to the pivot unit, or the chunk sum of a dot
+     - two half sums
+   * - 5
+     - dot accumulated over the five chunks, r clamped
+     - norm accumulated over the five chunks
+
+For an update x conj(q) is conj(r q), so the lanes add the shifted imaginary part instead of
+subtracting it. Its constant 2^14 - 1 makes that shift the exact negative of rnd(im(r q), 15). A dot
+starts its sum at 2^14 less 80 times the lane constant, which cancels the constants of the column.
+The pivot operand and product registers load every cycle and their flags say which are valid.
+
+The square root takes nine radix-8 iterations, of which the first is a table on the top six norm
+bits in the start cycle, then normalization, the divisor multiples and five radix-16 division steps.
+The sequencer picks the next pivot from the sign of norm - |r|^2 - best, which is formed in parallel
+with the downdated norm.
+
 spt_lvlconst is shared with the reduced-build ingress. It takes one R entry a cycle (``in_diag_i``,
 the entry, the QAM of its column, the regularization variance and 8 user bits) and returns after a
 fixed latency either the scaled off-diagonal entry Rs or the ``spt_layer_const_t`` of a diagonal.
