@@ -109,6 +109,9 @@ module spt_rot
   logic           [           1:0]                load_beat_q;
   spt_tenant_t                                    load_tenant_q;
   logic                                           load_ybuf_q;
+  logic                                           load_ahead;
+  logic                                           load_bus_free;
+  logic           [NumTenants-1:0]                load_hold;
   logic                                           ant_valid_s1;
   logic           [           1:0]                ant_beat_s1;
   logic                                           ant_ybuf_s1;
@@ -116,7 +119,8 @@ module spt_rot
   logic           [  YBuffers-1:0]                ybuf_busy_q;
   logic           [  YBuffers-1:0]                ybuf_loaded_q;
   logic           [  YBuffers-1:0]                ybuf_ready;
-  logic           [  YBuffers-1:0]                ybuf_release;
+  logic           [  YBuffers-1:0]                ybuf_release_q;
+  logic           [  YBuffers-1:0]                ybuf_release_next;
   logic                                           ybuf_free;
   logic                                           ybuf_alloc_q;
 
@@ -134,7 +138,8 @@ module spt_rot
   logic                                           step_valid_q;
   rot_token_t                                     step_token_q;
   logic           [    LayerW-1:0]                step_col_q;
-  logic                                           step_last;
+  logic                                           step_last_q;
+  logic                                           step_last_next;
   logic                                           step_free;
   rot_step_t                                      step;
   logic                                           q_rd_en;
@@ -202,7 +207,7 @@ module spt_rot
       want_release[t] = ((ing_rot_elem_valid_i[t] && head_stale[t]) || head_done[t]) &&
           credit_q[t] != '0 && !cfg_i.tenant_flush[t] && idle_tenant && token_space;
       want_load[t] = ing_rot_elem_valid_i[t] && head_match[t] && credit_q[t] != '0 &&
-          !cfg_i.tenant_flush[t] && !load_active_q && ybuf_free && token_space;
+          !cfg_i.tenant_flush[t] && idle_tenant && load_bus_free && ybuf_free && token_space;
       if (head_stale[t] || head_done[t]) begin
         charge[t] = ChargeW'(1);
       end else if (head_meta[t].layers < MinCharge) begin
@@ -222,6 +227,7 @@ module spt_rot
       .flush_i     (cfg_i.tenant_flush),
       .weight_i    (cfg_i.weight),
       .req_i       (want_release | want_load),
+      .hold_i      (load_hold),
       .charge_i    (charge),
       .gnt_valid_o (gnt_valid),
       .gnt_tenant_o(gnt_tenant)
@@ -249,23 +255,27 @@ module spt_rot
     consume_qbuf = decide_token.free_qbuf ? decide_onehot : '0;
   end
 
-  // antenna beats, the first one in the decision cycle. the pop goes with the last read, so the
-  // decision four cycles later already sees the tenant's next element.
+  // antenna reads come from flops. Between loads, beat 0 of the last loaded tenant's shown element
+  // is read ahead in every cycle, so a grant to that tenant in the same cycle takes it and the
+  // tenant's next element still starts four cycles after the last one. A grant to another tenant
+  // reads its beats in the four cycles after the grant.
+  assign load_bus_free = !load_active_q || load_beat_q == 2'(LastBeat);
+  assign load_ahead = !load_active_q && gnt_tenant == load_tenant_q;
+
+  // the loading tenant shows its next element only after the pop, so it keeps its turn meanwhile
   always_comb begin
-    rot_ing_ant_rd_en_o = 1'b0;
+    load_hold = '0;
+    load_hold[load_tenant_q] = load_active_q;
+  end
+
+  always_comb begin
     rot_ing_ant_rd_tenant_o = load_tenant_q;
     rot_ing_ant_rd_beat_o = load_beat_q;
+    rot_ing_ant_rd_en_o = (load_active_q || ing_rot_elem_valid_i[load_tenant_q]) &&
+        !cfg_i.tenant_flush[load_tenant_q];
     rot_ing_elem_pop_o = '0;
-    if (load_active_q) begin
-      rot_ing_ant_rd_en_o = !cfg_i.tenant_flush[load_tenant_q];
-      if (load_beat_q == 2'(LastBeat)) begin
-        rot_ing_elem_pop_o[load_tenant_q] = !cfg_i.tenant_flush[load_tenant_q];
-      end
-    end else if (decide_load) begin
-      rot_ing_ant_rd_en_o = 1'b1;
-      rot_ing_ant_rd_tenant_o = gnt_tenant;
-      rot_ing_ant_rd_beat_o = '0;
-    end
+    rot_ing_elem_pop_o[load_tenant_q] = load_active_q && load_beat_q == 2'(LastBeat) &&
+        !cfg_i.tenant_flush[load_tenant_q];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -280,7 +290,7 @@ module spt_rot
     end else begin
       if (decide_load) begin
         load_active_q <= 1'b1;
-        load_beat_q   <= 2'd1;
+        load_beat_q   <= load_ahead ? 2'd1 : 2'd0;
         load_tenant_q <= gnt_tenant;
         load_ybuf_q   <= ybuf_alloc_q;
       end else if (load_active_q) begin
@@ -289,7 +299,7 @@ module spt_rot
           load_active_q <= 1'b0;
         end
       end
-      ant_valid_s1 <= decide_load || load_active_q;
+      ant_valid_s1 <= (decide_load && load_ahead) || load_active_q;
       ant_beat_s1  <= load_active_q ? load_beat_q : 2'd0;
       ant_ybuf_s1  <= load_active_q ? load_ybuf_q : ybuf_alloc_q;
     end
@@ -308,11 +318,7 @@ module spt_rot
   // later and the first new beat lands a cycle after that. its steps may start in the cycle of
   // the last beat read for the same reason.
   always_comb begin
-    ybuf_release = '0;
-    if (step_valid_q && step_last && step_token_q.kind == VecKindVector) begin
-      ybuf_release[step_token_q.ybuf] = 1'b1;
-    end
-    ybuf_free  = !ybuf_busy_q[ybuf_alloc_q] || ybuf_release[ybuf_alloc_q];
+    ybuf_free  = !ybuf_busy_q[ybuf_alloc_q] || ybuf_release_q[ybuf_alloc_q];
     ybuf_ready = ybuf_loaded_q;
     if (load_active_q && load_beat_q == 2'(LastBeat)) begin
       ybuf_ready[load_ybuf_q] = 1'b1;
@@ -326,7 +332,7 @@ module spt_rot
       ybuf_alloc_q  <= 1'b0;
     end else begin
       for (int unsigned buffer = 0; buffer < YBuffers; buffer++) begin
-        if (ybuf_release[buffer]) begin
+        if (ybuf_release_q[buffer]) begin
           ybuf_busy_q[buffer]   <= 1'b0;
           ybuf_loaded_q[buffer] <= 1'b0;
         end
@@ -371,23 +377,38 @@ module spt_rot
     end
   end
 
-  // step sequencer, one q column a cycle
-  assign step_last = step_token_q.kind == VecKindRelease ||
-      step_col_q == LayerW'(step_token_q.layers - 1'b1);
-  assign step_free = step_valid_q && step_last && step_token_q.free_qbuf;
-  assign token_pop = token_head_ready && (!step_valid_q || step_last);
+  // step sequencer, one q column a cycle. The last-step flag and the y buffer release are
+  // registered from the step before, to keep the column compare off the decision path.
+  assign step_free = step_valid_q && step_last_q && step_token_q.free_qbuf;
+  assign token_pop = token_head_ready && (!step_valid_q || step_last_q);
+
+  always_comb begin
+    ybuf_release_next = '0;
+    if (step_valid_q && !step_last_q) begin
+      step_last_next = step_col_q == LayerW'(step_token_q.layers - 2'd2);
+      ybuf_release_next[step_token_q.ybuf] = step_last_next;
+    end else begin
+      step_last_next = token_head.kind == VecKindRelease || token_head.layers == LayerCountW'(1);
+      ybuf_release_next[token_head.ybuf] = token_pop && token_head.kind == VecKindVector &&
+          token_head.layers == LayerCountW'(1);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      step_valid_q <= 1'b0;
-      step_col_q   <= '0;
+      step_valid_q   <= 1'b0;
+      step_col_q     <= '0;
+      step_last_q    <= 1'b0;
+      ybuf_release_q <= '0;
     end else begin
-      if (!step_valid_q || step_last) begin
+      if (!step_valid_q || step_last_q) begin
         step_valid_q <= token_pop;
         step_col_q   <= '0;
       end else begin
         step_col_q <= step_col_q + 1'b1;
       end
+      step_last_q    <= step_last_next;
+      ybuf_release_q <= ybuf_release_next;
     end
   end
 
@@ -405,7 +426,7 @@ module spt_rot
     step.elem = step_token_q.elem;
     step.col = step_col_q;
     step.first = step_col_q == '0;
-    step.last = step_last;
+    step.last = step_last_q;
     q_rd_en = step_valid_q && step_token_q.kind == VecKindVector;
     q_rd_addr = {step_token_q.tenant, step_token_q.qbuf, step_col_q};
   end

@@ -9,6 +9,7 @@ module spt_rot_arb
     input  logic        [NumTenants-1:0]              flush_i,
     input  logic        [NumTenants-1:0][WeightW-1:0] weight_i,
     input  logic        [NumTenants-1:0]              req_i,
+    input  logic        [NumTenants-1:0]              hold_i,
     input  logic        [NumTenants-1:0][ChargeW-1:0] charge_i,
     output logic                                      gnt_valid_o,
     output spt_tenant_t                               gnt_tenant_o
@@ -29,13 +30,14 @@ module spt_rot_arb
   logic                         gnt_valid;
   spt_tenant_t                  gnt_tenant;
 
-  // eligibility and refill
+  // eligibility and refill. A held tenant is not granted, but while it keeps a positive deficit
+  // nobody is refilled, as if it were requesting.
   always_comb begin
     for (int unsigned t = 0; t < NumTenants; t++) begin
       positive[t] = deficit_q[t] > deficit_t'(0);
     end
     eligible  = req_i & positive;
-    replenish = |req_i && !(|eligible);
+    replenish = |req_i && !(|eligible) && !(|(hold_i & positive));
     pool      = replenish ? req_i : eligible;
   end
 
@@ -56,22 +58,28 @@ module spt_rot_arb
   assign gnt_valid_o  = gnt_valid;
   assign gnt_tenant_o = gnt_tenant;
 
-  // deficit update
+  // deficit update. Both charged values are formed ahead of the grant, so that the grant only
+  // selects among them.
   always_comb begin
     for (int unsigned t = 0; t < NumTenants; t++) begin
       deficit_t top;
       deficit_t refilled;
+      deficit_t capped;
+      deficit_t kept_charged;
+      deficit_t capped_charged;
+      logic     granted;
       top = deficit_t'(weight_i[t]) * deficit_t'(Quantum);
       refilled = deficit_q[t] + top;
-      deficit_d[t] = deficit_q[t];
-      if (replenish) begin
-        deficit_d[t] = refilled < top ? refilled : top;
-      end
-      if (gnt_valid && gnt_tenant == spt_tenant_t'(t)) begin
-        deficit_d[t] = deficit_d[t] - deficit_t'(charge_i[t]);
-      end
+      capped = refilled < top ? refilled : top;
+      kept_charged = deficit_q[t] - deficit_t'(charge_i[t]);
+      capped_charged = capped - deficit_t'(charge_i[t]);
+      granted = gnt_valid && gnt_tenant == spt_tenant_t'(t);
       if (flush_i[t]) begin
         deficit_d[t] = '0;
+      end else if (replenish) begin
+        deficit_d[t] = granted ? capped_charged : capped;
+      end else begin
+        deficit_d[t] = granted ? kept_charged : deficit_q[t];
       end
     end
   end

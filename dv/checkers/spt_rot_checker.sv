@@ -165,14 +165,27 @@ module spt_rot_checker
   assert property ((want_release & want_load) == '0);
   a_ybuf_free :
   assert property (decide_load |-> ybuf_free);
-  a_beat0_on_decide :
-  assert property (decide_load |-> ant_rd_en && ant_rd_beat == 2'd0 && ant_rd_tenant == gnt_tenant);
+  // a grant to the tenant whose beat 0 is read ahead takes that read, any other starts next cycle
+  a_beat0_ahead :
+  assert property (decide_load && !load_active && gnt_tenant == load_tenant |->
+                   ant_rd_en && ant_rd_beat == 2'd0 && ant_rd_tenant == gnt_tenant);
+  a_beat0_after_decide :
+  assert property (decide_load && (load_active || gnt_tenant != load_tenant) |=>
+                   load_active && ant_rd_beat == 2'd0 && ant_rd_tenant == $past(
+      gnt_tenant
+  ));
   a_beats_consecutive :
-  assert property (ant_rd_en && ant_rd_beat != 2'd3 |=> ant_rd_beat == $past(
+  assert property (load_active && ant_rd_beat != 2'd3 |=> load_active && ant_rd_beat == $past(
       ant_rd_beat
   ) + 2'd1 && ant_rd_tenant == $past(
       ant_rd_tenant
   ) && (ant_rd_en || flush[ant_rd_tenant]));
+  a_read_ahead_beat0 :
+  assert property (ant_rd_en && !load_active |-> ant_rd_beat == 2'd0);
+  a_read_shown :
+  assert property (ant_rd_en |-> elem_valid[ant_rd_tenant] && !flush[ant_rd_tenant]);
+  a_load_no_overlap :
+  assert property (decide_load |-> !load_active || ant_rd_beat == 2'd3);
   a_pop_with_last_beat :
   assert property (|elem_pop |-> $onehot(
       elem_pop

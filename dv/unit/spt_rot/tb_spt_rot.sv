@@ -182,7 +182,7 @@ module tb_spt_rot;
   int model_disagree;
   int first_cycle_writes;
   bit reset_first_cycle;
-  longint decision_cycle[NumTenants];
+  longint start_cycle[NumTenants];
   bit stall_bursts;
   bit tag_wrapped;
 
@@ -524,7 +524,9 @@ module tb_spt_rot;
           errors++;
         end else begin
           ant_rd_data <= ant_beat(ing_q[t][0], int'(ant_rd_beat));
-          if (ant_rd_beat == 2'd0) decision_cycle[t] = cycle;
+          // a beat-0 read can be a look-ahead that no grant takes, so an element counts as
+          // started with its beat-1 read
+          if (ant_rd_beat == 2'd1) start_cycle[t] = cycle;
         end
       end
       for (int t = 0; t < NumTenants; t++) begin
@@ -884,7 +886,7 @@ module tb_spt_rot;
       pop_mode[t] = PopAlways;
       vectors[t] = 0;
       share_cycles[t] = 0;
-      decision_cycle[t] = -1;
+      start_cycle[t] = -1;
     end
     next_tag[3] = 250;
     cfg = '0;
@@ -1072,11 +1074,11 @@ module tb_spt_rot;
       start = cycle;
       repeat (50) @(posedge clk);
       #1;
-      while (decision_cycle[t] != cycle && cycle - start < 5000) begin
+      while (start_cycle[t] != cycle && cycle - start < 5000) begin
         @(posedge clk);
         #1;
       end
-      if (decision_cycle[t] != cycle) begin
+      if (start_cycle[t] != cycle) begin
         $display("ERROR no element of tenant %0d started before its flush", t);
         errors++;
       end
