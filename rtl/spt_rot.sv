@@ -255,9 +255,9 @@ module spt_rot
     consume_qbuf = decide_token.free_qbuf ? decide_onehot : '0;
   end
 
-  // antenna reads come from flops. Between loads, beat 0 of the last loaded tenant's shown element
+  // antenna reads come from flops. between loads, beat 0 of the last loaded tenant's shown element
   // is read ahead in every cycle, so a grant to that tenant in the same cycle takes it and the
-  // tenant's next element still starts four cycles after the last one. A grant to another tenant
+  // tenant's next element still starts four cycles after the last one. a grant to another tenant
   // reads its beats in the four cycles after the grant.
   assign load_bus_free = !load_active_q || load_beat_q == 2'(LastBeat);
   assign load_ahead = !load_active_q && gnt_tenant == load_tenant_q;
@@ -377,7 +377,7 @@ module spt_rot
     end
   end
 
-  // step sequencer, one q column a cycle. The last-step flag and the y buffer release are
+  // step sequencer, one q column a cycle. the last-step flag and the y buffer release are
   // registered from the step before, to keep the column compare off the decision path.
   assign step_free = step_valid_q && step_last_q && step_token_q.free_qbuf;
   assign token_pop = token_head_ready && (!step_valid_q || step_last_q);

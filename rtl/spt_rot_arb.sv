@@ -30,7 +30,7 @@ module spt_rot_arb
   logic                         gnt_valid;
   spt_tenant_t                  gnt_tenant;
 
-  // eligibility and refill. A held tenant is not granted, but while it keeps a positive deficit
+  // eligibility and refill. a held tenant is not granted, but while it keeps a positive deficit
   // nobody is refilled, as if it were requesting.
   always_comb begin
     for (int unsigned t = 0; t < NumTenants; t++) begin
@@ -58,7 +58,7 @@ module spt_rot_arb
   assign gnt_valid_o  = gnt_valid;
   assign gnt_tenant_o = gnt_tenant;
 
-  // deficit update. Both charged values are formed ahead of the grant, so that the grant only
+  // deficit update. both charged values are formed ahead of the grant, so that the grant only
   // selects among them.
   always_comb begin
     for (int unsigned t = 0; t < NumTenants; t++) begin
