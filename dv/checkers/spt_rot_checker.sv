@@ -210,6 +210,12 @@ module spt_rot_checker
   cover property (vec_valid && vec_entry.kind == VecKindVector && vec_entry.slot_last_use);
   c_back_to_back_loads :
   cover property (decide_load ##4 decide_load);
+  c_load_ahead :
+  cover property (decide_load && !load_active && gnt_tenant == load_tenant);
+  c_load_on_pop :
+  cover property (decide_load && load_active);
+  c_read_ahead_dropped :
+  cover property (ant_rd_en && !load_active && !(decide_load && gnt_tenant == load_tenant));
 
 endmodule
 
