@@ -362,7 +362,10 @@ the antenna reads back to back.
 
 The element's last column step and the release of its y buffer are registered one step ahead, so the
 decision reads them from flops, and the arbiter forms each tenant's charged deficit, with and
-without a refill, before the grant selects one of them.
+without a refill, before the grant selects one of them. A tenant whose load is reading cannot be
+granted, but it still blocks the refill while its deficit is positive, as it would if it were
+requesting. Otherwise a tenant with no deficit left could be refilled in the cycle of another
+tenant's pop, and the shares would drift from the weights.
 
 .. list-table::
    :header-rows: 1
