@@ -149,6 +149,9 @@ module spt_desc
   // submit
   sub_state_e                                    sub_state_q;
   spt_tenant_t                                   sub_tenant_q;
+  logic        [ NumTenants-1:0]                 sub_tenant_onehot_q;
+  spt_tag_t                                      sub_tag_q;
+  logic        [ QueueDepth-1:0]                 sub_slot_onehot_q;
   spt_desc_t                                     sub_desc_q;
   logic        [      ClipW-1:0]                 sub_clip_q;
   logic        [      ClipW-1:0]                 sub_threshold_q;
@@ -163,6 +166,7 @@ module spt_desc
   logic                                          sub_accept;
   logic                                          sub_refuse;
   logic                                          sub_write;
+  logic        [ NumTenants-1:0]                 sub_write_tenant;
   logic                                          sub_malformed;
   spt_fault_e                                    sub_fault;
   logic        [    BudgetW-1:0]                 sub_budget_eff;
@@ -246,6 +250,7 @@ module spt_desc
   assign recip_start = sub_state_q == SubCheck && !sub_refuse_q;
   assign sub_write = sub_state_q == SubWrite && !ing_desc_close_valid_i;
   assign sub_malformed = sub_fault_q != FaultNone;
+  assign sub_write_tenant = sub_write ? sub_tenant_onehot_q : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -285,20 +290,26 @@ module spt_desc
     end
   end
 
+  // The tenant and slot selects of the write are decoded a cycle ahead into their own registers,
+  // because a select decoded at the write fed the job ram macros and the queue state from one
+  // unbuffered gate. Each copy holds a different function, so synthesis does not merge them.
   always_ff @(posedge clk) begin
     if (sub_accept) begin
-      sub_tenant_q    <= csr_desc_submit_tenant_i;
-      sub_desc_q      <= csr_desc_submit_desc_i;
-      sub_clip_q      <= cfg_i.clip[csr_desc_submit_tenant_i];
-      sub_threshold_q <= cfg_i.threshold[csr_desc_submit_tenant_i];
-      sub_cap_q       <= cfg_i.budget_cap[csr_desc_submit_tenant_i];
-      sub_refuse_q    <= sub_refuse;
+      sub_tenant_q        <= csr_desc_submit_tenant_i;
+      sub_tenant_onehot_q <= NumTenants'(1) << csr_desc_submit_tenant_i;
+      sub_desc_q          <= csr_desc_submit_desc_i;
+      sub_clip_q          <= cfg_i.clip[csr_desc_submit_tenant_i];
+      sub_threshold_q     <= cfg_i.threshold[csr_desc_submit_tenant_i];
+      sub_cap_q           <= cfg_i.budget_cap[csr_desc_submit_tenant_i];
+      sub_refuse_q        <= sub_refuse;
     end
     if (sub_state_q == SubCheck) begin
       sub_fault_q       <= sub_fault;
       sub_budget_eff_q  <= sub_budget_eff;
       sub_clip_radius_q <= MetricW'(sub_clip_product);
       sub_thr_radius_q  <= MetricW'(sub_thr_product);
+      sub_tag_q         <= next_tag_q[sub_tenant_q];
+      sub_slot_onehot_q <= QueueDepth'(1) << next_tag_q[sub_tenant_q][QueueSlotW-1:0];
     end
   end
 
@@ -334,7 +345,7 @@ module spt_desc
   ) u_job_ram (
       .clk    (clk),
       .wen_i  (sub_write),
-      .waddr_i(entry_of(sub_tenant_q, next_tag_q[sub_tenant_q][QueueSlotW-1:0])),
+      .waddr_i(entry_of(sub_tenant_q, sub_tag_q[QueueSlotW-1:0])),
       .wdata_i(job_wdata),
       .ren_i  (rd_valid_s1_q),
       .raddr_i(rd_entry_s1_q),
@@ -387,7 +398,7 @@ module spt_desc
     close_waddr = entry_of(ing_desc_close_i.tenant, ing_desc_close_i.tag[QueueSlotW-1:0]);
     close_wdata = '{accepted: ing_desc_close_i.accepted, fault: ing_desc_close_i.fault};
     if (sub_write) begin
-      close_waddr = entry_of(sub_tenant_q, next_tag_q[sub_tenant_q][QueueSlotW-1:0]);
+      close_waddr = entry_of(sub_tenant_q, sub_tag_q[QueueSlotW-1:0]);
       close_wdata = '{accepted: '0, fault: sub_fault_q};
     end
   end
@@ -417,11 +428,13 @@ module spt_desc
     sent_count_d  = sent_count_q;
 
     // accepted submit
-    if (sub_write) begin
-      next_tag_d[sub_tenant_q] = next_tag_q[sub_tenant_q] + 1'b1;
-      if (sub_malformed) begin
-        closed_d[sub_tenant_q][next_tag_q[sub_tenant_q][QueueSlotW-1:0]] = 1'b1;
-        malformed_d[sub_tenant_q][next_tag_q[sub_tenant_q][QueueSlotW-1:0]] = 1'b1;
+    for (int unsigned t = 0; t < NumTenants; t++) begin
+      if (sub_write_tenant[t]) begin
+        next_tag_d[t] = next_tag_q[t] + 1'b1;
+        if (sub_malformed) begin
+          closed_d[t]    = closed_q[t] | sub_slot_onehot_q;
+          malformed_d[t] = malformed_q[t] | sub_slot_onehot_q;
+        end
       end
     end
 
@@ -503,8 +516,7 @@ module spt_desc
         done_last_q <= done_pick;
       end
       for (int unsigned t = 0; t < NumTenants; t++) begin
-        flush_done_q[t] <= flush[t] &&
-            !(sub_state_q != SubIdle && sub_tenant_q == spt_tenant_t'(t));
+        flush_done_q[t] <= flush[t] && !(sub_state_q != SubIdle && sub_tenant_onehot_q[t]);
       end
     end
   end
@@ -536,7 +548,7 @@ module spt_desc
     end
     if (sub_write) begin
       fault_tenant_q <= sub_tenant_q;
-      fault_tag_q    <= next_tag_q[sub_tenant_q];
+      fault_tag_q    <= sub_tag_q;
       fault_code_q   <= sub_fault_q;
     end else if (close_take) begin
       fault_tenant_q <= ing_desc_close_i.tenant;
