@@ -153,6 +153,14 @@ answered only after the entry is written.
 The read port grants one request a cycle, round-robin between clients. A malformed job is reported
 closed internally at submit with zero accepted elements.
 
+A submit takes four steps: capture (``SubIdle``), check (``SubCheck``), the reciprocal
+(``SubCompute``) and the entry write (``SubWrite``). The capture also registers a one-hot copy of the
+tenant, and the check registers the tenant's next tag (``sub_tag_q``) and a one-hot copy of its slot
+(``sub_slot_onehot_q``). The write addresses both RAMs and updates the tag counter and the close and
+malformed bits from these registers, so the macro address pins and the queue state are driven from
+flops. The tag cannot change between the check and the write, because only the write advances it.
+The write waits for a cycle without a close from the ingress, because both write the close RAM.
+
 spt_ingress
 -----------
 
