@@ -14,14 +14,13 @@ set sta_recovery_removal_checks_enabled 0
 set model $model_dir/${design}_$corner.lib
 write_timing_model -scene $corner -library_name ${design}_$corner -cell_name $design $model.raw
 
-# Path objects die with the next search, so each delay is read at once. Paths from an input
-# port are left out of the clock-to-output delay, because the model has arcs of their own.
+# path objects die with the next search, so each delay is read at once
 proc arrival {point} {
   return [get_property $point arrival]
 }
 
 proc clocked_delay {port edge delay} {
-  foreach path [find_timing_paths -${edge}_to $port -path_delay $delay -endpoint_path_count 16] {
+  foreach path [find_timing_paths -${edge}_to $port -path_delay $delay] {
     if {![get_property [get_property $path startpoint] is_port]} {
       return [arrival [lindex [get_property $path points] end]]
     }
@@ -52,8 +51,20 @@ foreach port [concat [all_inputs -no_clocks] [all_outputs]] {
 }
 close $table
 
+# An output that an input port also drives often has its longest path from that port, which
+# hid the clocked path from the search, so no spread was found and the model kept its longest
+# delay for hold. The input delays are moved out of reach so that the worst path to an output
+# is always a clocked one. Through delays are measured between arrivals and do not change. The
+# offset is kept small because arrivals are single precision.
+if {$corner eq "BC"} {
+  set data_inputs [all_inputs -no_clocks]
+  set_input_delay -clock clk -max -1e4 $data_inputs
+  set_input_delay -clock clk -min 1e4 $data_inputs
+}
+
 # longest less shortest delay of each output arc of the model, at the fast corner
 set spreads [dict create]
+set unmeasured 0
 set raw [open $model.raw]
 set pin ""
 while {$corner eq "BC" && [gets $raw line] >= 0} {
@@ -72,11 +83,18 @@ while {$corner eq "BC" && [gets $raw line] >= 0} {
       }
       if {$longest ne "" && $shortest ne ""} {
         dict set spreads $pin $related $edge [expr {$longest - $shortest}]
+      } else {
+        puts "no $edge path for the arc from $related to $pin"
+        incr unmeasured
       }
     }
   }
 }
 close $raw
+if {$unmeasured > 0} {
+  puts "model of $design at $corner: $unmeasured output arcs have no measured spread"
+  exit 1
+}
 
 # The model gives each output only its longest clock-to-output delay, which is optimistic for
 # hold. At the fast corner the delay tables are lowered by the spread so that they give the

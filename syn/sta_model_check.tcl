@@ -2,6 +2,9 @@ set design $::env(SPT_DESIGN)
 set corner $::env(SPT_CORNER)
 set model_dir $::env(SPT_MODEL_DIR)
 set tolerance $::env(SPT_MODEL_TOLERANCE)
+
+# the model tables are written to 10 fs
+set rounding 0.01
 source [file dirname [info script]]/sta_libs.tcl
 read_platform $corner
 
@@ -15,9 +18,12 @@ set check [dict get {WC setup BC hold} $corner]
 set property [dict get {setup slack_max hold slack_min} $check]
 set column [dict get {setup 1 hold 2} $check]
 
+# a model slack above the flat slack is optimistic, and one below it by more than the
+# tolerance is needlessly pessimistic
 set ports 0
 set failures 0
-set largest 0.0
+set optimistic 0.0
+set pessimistic 0.0
 set table [open $model_dir/${design}_${corner}_ports.txt]
 while {[gets $table line] >= 0} {
   set name [lindex $line 0]
@@ -32,19 +38,20 @@ while {[gets $table line] >= 0} {
     continue
   }
   if {$flat eq "INF" || $model eq "INF" || $model eq "missing"
-      || abs($model - $flat) > $tolerance} {
+      || $model - $flat > $rounding || $flat - $model > $tolerance} {
     if {$failures < 20} {
       puts "model $check slack at $name is $model ps, flat netlist $flat ps"
     }
     incr failures
     continue
   }
-  set largest [expr {max($largest, abs($model - $flat))}]
+  set optimistic [expr {max($optimistic, $model - $flat)}]
+  set pessimistic [expr {max($pessimistic, $flat - $model)}]
 }
 close $table
 
-puts [format "model check %s %s %s: %d ports, largest difference %.2f ps, tolerance %s ps" \
-  $design $corner $check $ports $largest $tolerance]
+puts [format "model check %s %s %s: %d ports, at most %.3f ps optimistic and %.3f ps pessimistic, tolerance %s ps" \
+  $design $corner $check $ports $optimistic $pessimistic $tolerance]
 if {$ports == 0 || $failures > 0} {
   puts "model check FAIL: $failures ports differ from the flat netlist"
   exit 1
