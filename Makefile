@@ -289,8 +289,8 @@ STA_UNITS_spt_engine := $(STA_ENGINE_UNITS_netlist)
 STA_UNITS_spt_qrd := arb u_arb.* load u_load.* seq u_seq.* lanes u_lanes.* pivot u_pivot.* \
   sqrt u_sqrt.* lvlconst u_lvlconst.* out u_out.* buffers gen_buffer*
 STA_UNITS_spt_rot := arb u_arb.* mac u_mac.* qbuf u_qbuf_ram.*
-STA_UNITS_spt_top_reduced := csr u_core.u_csr.* desc u_core.u_desc.* ingress u_core.u_ingress.* \
-  rstore u_core.u_backend.u_rstore.* sched u_core.u_backend.u_sched.* \
+STA_UNITS_spt_top_reduced := rst_sync u_core.u_rst_sync.* csr u_core.u_csr.* desc u_core.u_desc.* \
+  ingress u_core.u_ingress.* rstore u_core.u_backend.u_rstore.* sched u_core.u_backend.u_sched.* \
   egress u_core.u_backend.u_egress.* $(STA_ENGINE_UNITS_$(STA_ENGINE))
 STA_UNITS_spt_top_array := $(STA_UNITS_spt_top_reduced) $(STA_FRONT_UNITS_$(STA_ENGINE))
 

@@ -84,6 +84,7 @@ proc unit_area {cells} {
   return $total
 }
 
+set covered [dict create]
 puts [format "%-12s %10s %12s %10s %10s" unit cells area_um2 setup_WC hold_BC]
 foreach {unit pattern} $units {
   set cells [get_cells -quiet -hierarchical $pattern]
@@ -91,12 +92,38 @@ foreach {unit pattern} $units {
     puts "unit $unit has no cells matching $pattern"
     exit 1
   }
+  foreach cell $cells {
+    dict set covered [get_full_name $cell] 1
+  }
   set setup [unit_slack $cells max WC]
   set hold [unit_slack $cells min BC]
   puts [format "%-12s %10d %12.1f %10s %10s" $unit [llength $cells] [unit_area $cells] $setup $hold]
+}
+
+# registers and macros of no unit in the table (all_registers counts the macros)
+set other {}
+foreach cell [all_registers -cells] {
+  if {![dict exists $covered [get_full_name $cell]]} {
+    lappend other $cell
+  }
+}
+if {[llength $other] > 0} {
+  set setup [unit_slack $other max WC]
+  set hold [unit_slack $other min BC]
+  puts [format "%-12s %10d %12.1f %10s %10s" other [llength $other] [unit_area $other] $setup $hold]
 }
 
 report_checks -path_delay max -corner WC -group_path_count 20 -format end
 report_checks -path_delay min -corner BC -group_path_count 20 -format end
 report_checks -path_delay max -corner WC -fields {fanout cap slew} -digits 1
 report_checks -path_delay min -corner BC -fields {fanout cap slew} -digits 1
+
+# worst setup and hold path into each unit
+foreach {unit pattern} $units {
+  set cells [get_cells -quiet -hierarchical $pattern]
+  puts "unit $unit worst setup path"
+  report_checks -to $cells -path_delay max -corner WC -fields {fanout cap slew} -digits 1
+  puts "unit $unit worst hold path"
+  report_checks -to $cells -path_delay min -corner BC -fields {fanout cap slew} -digits 1
+}
+
