@@ -31,7 +31,8 @@ Flow targets
    * - ``make sta DESIGN=<design>``
      - setup at the slow corner and hold at the fast corner of a netlist without wires
    * - ``make sta-model``
-     - liberty models of the engine netlist at both corners, checked against the flat netlist
+     - liberty models of ``spt_engine``, ``spt_qrd`` and ``spt_rot`` at both corners, each checked
+       against its flat netlist
    * - ``make pnr DESIGN=<unit>``, ``make pnr``
      - layout of one unit or of every unit, each checked by ``scripts/pnr_report.py``
    * - ``make netsim-synth``
@@ -297,22 +298,33 @@ Timing
 
 ``make sta DESIGN=<design>`` times a netlist without wires with ``syn/sta_stitched.tcl``: setup with
 the RVT SS libraries (WC), hold with the RVT FF libraries (BC), and the port delays of
-``syn/constraint.sdc``. It reports the worst endpoint slack of each unit. Before placement the
+``syn/constraint.sdc``. It reports the worst endpoint slack of each unit and the worst setup and
+hold path into it. Registers and macros that no unit pattern of the Makefile matches are reported
+together as ``other``. Before placement the
 netlist has no buffering, so recovery and removal checks are off and the tree of the synchronized
 reset (``u_rst_sync``) is ideal, as the clock is. That reset is driven by one unbuffered inverter in
 the top, and the layout flow buffers it and times it after placement.
 
-A top is linked against a liberty model of the engine at each corner (``STA_ENGINE=model``), because
-sixteen flat engine netlists need about 16 GB in OpenSTA. ``make sta-model`` writes the models with
-OpenSTA's ``write_timing_model`` (``syn/sta_model.tcl``) and fails unless each model gives the flat
-engine netlist's setup slack at WC and hold slack at BC within 1 ps at every port
-(``syn/sta_model_check.tcl``). The extracted model carries only the longest clock-to-output delay of
-each output, so the BC model has its output delay tables lowered to the shortest path and is used for
-hold only. The models leave out the following, which the flat engine run covers or which is not
-reported:
+A top is linked against a liberty model of each black-box unit at each corner
+(``STA_ENGINE=model``), because sixteen flat engine netlists need about 16 GB in OpenSTA.
+``make sta-model`` writes the models with OpenSTA's ``write_timing_model`` (``syn/sta_model.tcl``)
+and checks each at every port against the unit's flat netlist (``syn/sta_model_check.tcl``), setup
+slack at WC and hold slack at BC. The check fails where the model's slack is larger than the flat
+netlist's by more than 0.01 ps, the rounding of the tables, or smaller by more than
+``STA_MODEL_TOLERANCE`` (1 ps).
 
-- paths inside the engine, timed by ``make sta DESIGN=spt_engine`` on the flat netlist
-- the slew at the engine inputs, because the model's constraints are taken at an ideal input slew
+The extracted model carries only the longest delay of each output arc, which is optimistic for hold.
+The BC model therefore has every output delay table lowered by the difference between the longest
+and the shortest path of its arc, and is used for hold only. The clock-to-output paths are searched
+with the input delays moved out of reach, because an output that an input port also drives has its
+longest path from that port. Without this, the arcs of 10 control outputs of ``spt_qrd`` (such as
+``qrd_sto_slot_wr_en_o``, which ``cfg_i`` also drives) kept their longest delay, up to 96.3 ps above the
+shortest. A model with an output arc whose paths are not found is not written.
+
+The models leave out the following, which the flat unit runs cover or which is not reported:
+
+- paths inside each unit, timed by ``make sta DESIGN=<unit>`` on the flat netlist
+- the slew at the unit inputs, because the model's constraints are taken at an ideal input slew
 - setup at the fast corner
 
 The combinational cells of a flattened netlist lose their unit's name, so the registers and macros

@@ -51,11 +51,9 @@ foreach port [concat [all_inputs -no_clocks] [all_outputs]] {
 }
 close $table
 
-# An output that an input port also drives often has its longest path from that port, which
-# hid the clocked path from the search, so no spread was found and the model kept its longest
-# delay for hold. The input delays are moved out of reach so that the worst path to an output
-# is always a clocked one. Through delays are measured between arrivals and do not change. The
-# offset is kept small because arrivals are single precision.
+# The input delays are moved out of reach, so that the worst path to an output is a clocked one
+# even where an input port also drives it. The offset stays small because arrivals are single
+# precision.
 if {$corner eq "BC"} {
   set data_inputs [all_inputs -no_clocks]
   set_input_delay -clock clk -max -1e4 $data_inputs
