@@ -79,9 +79,9 @@ leaves exactly once, in order, and bit-exact.
        side by side in the engines and the front end
      - Engine-cycle accounting and scheduling
      - ``top_charge_spent``, ``top_no_lending``, ``top_mixed_layers``, ``top_frontend_share``
-   * - output backpressure, global and per tenant
+   * - output backpressure, global and per tenant, and each pick against the ready bit of its cycle
      - Output stream
-     - ``top_backpressure``
+     - ``top_backpressure``, ``top_ready_toggle``
    * - channel stream a job ahead of the antenna stream
      - Input streams
      - ``top_chan_ahead``
@@ -314,6 +314,10 @@ checker assertion ``a_share_bound`` is on in all of them, so a row that rests on
    * - output flow control per tenant and by TREADY, a stalled tenant blocking no other
      - ``top_backpressure``, ``top_isolation``
      - ``top_reduced_backpressure``, ``top_reduced_isolation``
+   * - an element chosen only in a cycle in which its tenant's ready bit is high, with the bits
+       toggling every few cycles
+     - ``top_ready_toggle``
+     - ``top_reduced_ready_toggle``
    * - elements of four output beats
      - ``top_limits_long``
      - ``top_reduced_limits_long``
@@ -544,6 +548,13 @@ its BVALID is high, so while BREADY holds that response back the harness takes t
 the enables. Taking them from the B handshake instead would flag ready bits that the block raised
 correctly, as in ``top_reduced_limits_long``, whose random BREADY holds the first TENANT_EN response
 for two cycles.
+
+On the output side the harness checks every element against the ready bit of its tenant in the cycle
+in which the block chose it. That is the cycle before the element's first beat is on the port, so a
+first beat after a cycle in which ``llr_tenant_ready`` of its TDEST was low fails the test, whatever
+the bit is in the cycle of the beat. ``top_ready_toggle`` and ``top_reduced_ready_toggle`` drive the
+four bits with periods of 2, 3, 5 and 7 cycles, so that a pick made against the bit of the wrong
+cycle finds it low.
 
 Channel stream ahead
 --------------------

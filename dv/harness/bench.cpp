@@ -1041,6 +1041,10 @@ void Bench::sample_sink() {
     for (bool resetting : resetting_) reset_stall_cycles_ += resetting;
     if (packet_.active) ++packet_.stalls;
   }
+  // the pick is made in the cycle before the first beat, against that cycle's ready bits
+  if (valid && !packet_.active && !packet_pending_start_ && !((llr_ready_prev_ >> dest) & 1u)) {
+    fail("element of tenant " + std::to_string(dest) + " started after a cycle with its llr_tenant_ready low");
+  }
   out_hold_ = valid && !tready_now_;
   out_data_ = data;
   out_user_ = user;
@@ -1051,18 +1055,12 @@ void Bench::sample_sink() {
     if (valid && !packet_.active && !packet_pending_start_) {
       packet_pending_start_ = true;
       pending_start_cycle_ = cycle_;
-      if (!((llr_ready_now_ | llr_ready_prev_) >> dest & 1u)) {
-        fail("element of tenant " + std::to_string(dest) + " started while llr_tenant_ready was low");
-      }
     }
     return;
   }
 
   last_progress_ = cycle_;
   if (!packet_.active) {
-    if (!packet_pending_start_ && !((llr_ready_now_ | llr_ready_prev_) >> dest & 1u)) {
-      fail("element of tenant " + std::to_string(dest) + " started while llr_tenant_ready was low");
-    }
     packet_ = Packet();
     packet_.active = true;
     packet_.tenant = int(dest);
