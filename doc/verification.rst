@@ -706,6 +706,13 @@ means it issued past its reorder entries, which fails the test. The run prints t
 fraction that passes. The share of each other tenant in every window and its job latency against the
 same load with the hog idle are held to the specification's limits of 0.95 and 1.10.
 
+At the end of each run the hog is reset by a TENANT_RST write. Its ready bit stays low until the
+first cycle of that reset (the first cycle in which BVALID of the write is high) and is raised in
+the next cycle, while the reset is still in progress, so no hog element can leave before the reset
+and none may be chosen during it. The run prints the number of hog elements that left before the
+reset, which is 0 in every isolation run and in ``top_requirements_hog``. The share and latency are
+measured before the reset and do not depend on it.
+
 The per-tenant table that the harness prints gives two shares. The engine share is the tenant's part
 of the NODES counters over the run, so a hog that spends engine cycles without delivering shows there.
 The delivered share is the tenant's part of the model's node counts of the elements that came out.

@@ -75,6 +75,16 @@ bool wait_reset_release(Bench& bench) {
   return bench.run_until([&] { return !bench.in_reset(); }, 100, "reset release");
 }
 
+// Keep the hog stalled until its reset is in force, so that none of its elements leave before it.
+void reset_stalled_hog(Bench& bench, int hog) {
+  bench.reset_tenant(hog, false);
+  bench.run_until([&] { return bench.reset_cycle(hog) != ~uint64_t(0); }, 200000, "the hog's reset write");
+  std::printf("tenant %d elements out before its reset: %llu\n", hog,
+              (unsigned long long)bench.stats(hog).elements);
+  bench.set_stall(hog, false);
+  bench.axil_settle();
+}
+
 int finish(Bench& bench, const std::string& title) {
   bench.drain(bench.options().max_cycles);
   bench.final_checks();
@@ -172,9 +182,7 @@ int test_random(Bench& bench) {
         },
         opt.max_cycles, "the other tenants' jobs");
     bench.report("while tenant " + std::to_string(opt.hog) + " hogs");
-    bench.reset_tenant(opt.hog, false);
-    bench.set_stall(opt.hog, false);
-    bench.axil_settle();
+    reset_stalled_hog(bench, opt.hog);
   }
   finish(bench, "random run");
   if (opt.require_rate > 0 || opt.require_util > 0) check_throughput(bench, mask);
@@ -676,9 +684,7 @@ int test_isolation(Bench& bench) {
   double worst = worst_share(bench, others, mask, span.first, span.second);
   hog_rob_full(bench, hog, span.first, span.second);
 
-  bench.reset_tenant(hog, false);
-  bench.set_stall(hog, false);
-  bench.axil_settle();
+  reset_stalled_hog(bench, hog);
   finish(bench, "after the hog's reset");
 
   if (opt.require_share > 0 && worst < opt.require_share) {
