@@ -147,14 +147,7 @@ void Bench::global_reset_state() {
   axil_active_ = false;
   for (auto& stream : sources_) {
     for (auto& source : stream) {
-      source.queue.clear();
-      source.job = nullptr;
-      source.beat = 0;
-      source.unit_left = 0;
-      source.unit_index = 0;
-      source.extra_pending = false;
-      source.wrong_sent = false;
-      source.raw.clear();
+      source.drop_all();
       source.gate = nullptr;
       source.unit_gate = nullptr;
     }
@@ -525,17 +518,7 @@ void Bench::reset_started() {
     take_model_events();
     completions_[t].clear();
     enabled_[t] = false;
-    for (auto& stream : sources_) {
-      auto& source = stream[t];
-      source.queue.clear();
-      source.job = nullptr;
-      source.beat = 0;
-      source.unit_left = 0;
-      source.unit_index = 0;
-      source.extra_pending = false;
-      source.wrong_sent = false;
-      source.raw.clear();
-    }
+    for (auto& stream : sources_) stream[t].drop_all();
   }
 }
 
@@ -900,12 +883,7 @@ void Bench::beat_sent(const Beat& beat) {
 
 void Bench::close_on_stream(Source& source, bool gap) {
   if (source.job) source.job->closed[size_t(stream_index(source.stream))] = true;
-  source.job = nullptr;
-  source.beat = 0;
-  source.unit_left = 0;
-  source.unit_index = 0;
-  source.extra_pending = false;
-  source.wrong_sent = false;
+  source.close_job();
   if (gap) source.not_before = cycle_ + kLearnCycles;
   size_t t = size_t(source.tenant);
   bool idle = true;

@@ -270,6 +270,20 @@ class Bench {
       int beats;
     };
     std::deque<Raw> raw;
+
+    void close_job() {
+      job = nullptr;
+      beat = 0;
+      unit_left = 0;
+      unit_index = 0;
+      extra_pending = false;
+      wrong_sent = false;
+    }
+    void drop_all() {
+      close_job();
+      queue.clear();
+      raw.clear();
+    }
   };
 
   struct Beat {
