@@ -874,6 +874,13 @@ tenant's ready bit was high. The sent, counter and reorder-free events are check
 elements that left. The run also holds the egress to the microarchitecture's back-to-back beats and
 to one element every 5 cycles (6 for elements of four beats) for a lone tenant.
 
+The testbench powers up with ``rst_n`` high and pulls it low at the first falling clock edge, so that
+the asynchronous reset acts before the first rising edge. In every cycle in which ``rst_n`` is low,
+TVALID, the sent and counter events and the reorder-free bits must be low. A reset held low from
+time 0 has no falling edge in simulation, and the flops would then keep their random start values
+until the first rising edge, which some seeds show at the ports. The run passes at every seed from
+1 to 10 (``make unit UNIT=spt_egress SEEDS="1 2 3 4 5 6 7 8 9 10"``), and the list runs seed 1.
+
 Tenant resets come at random and at set places: a first beat in the first cycle of the reset, a
 ready bit high only in that cycle, an element held by TREADY, an element half sent, complete
 elements behind a low ready bit, results reaching the egress in the first two cycles of the reset,

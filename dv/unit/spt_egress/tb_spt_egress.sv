@@ -28,9 +28,9 @@ module tb_spt_egress;
   localparam int ResetHeld = 1;
   localparam int ResetHalf = 2;
 
-  logic clk = 1'b0;
-  logic boot_n = 1'b0;
-  logic run_rst_n;
+  logic clk = 1'b1;
+  logic boot_n = 1'b1;
+  logic run_rst_n = 1'b1;
   logic rst_n;
   logic [NumTenants-1:0] flush_bits;
   spt_cfg_t cfg;
@@ -56,6 +56,11 @@ module tb_spt_egress;
   always #1 clk = ~clk;
 
   assign rst_n = boot_n && run_rst_n;
+
+  // Power up with the reset released and assert it at the first falling clock edge. A reset that is
+  // low from time 0 has no falling edge in simulation, so the flops would keep their random start
+  // values until the first rising edge.
+  initial @(negedge clk) boot_n = 1'b0;
 
   always_comb begin
     cfg = '0;
@@ -984,7 +989,14 @@ module tb_spt_egress;
     if (!rst_n) begin
       flush_bits <= '0;
       if (tvalid || sent_valid || rob_free != '0 || elem_out != '0 || exhausted_out != '0) begin
-        fail("output active during reset");
+        fail($sformatf(
+             "output active during reset: TVALID %b, sent %b, reorder free %b, counts %b %b",
+             tvalid,
+             sent_valid,
+             rob_free,
+             elem_out,
+             exhausted_out
+             ));
       end
       clear_rule();
     end else begin
