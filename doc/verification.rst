@@ -709,9 +709,9 @@ same load with the hog idle are held to the specification's limits of 0.95 and 1
 At the end of each run the hog is reset by a TENANT_RST write. Its ready bit stays low until the
 first cycle of that reset (the first cycle in which BVALID of the write is high) and is raised in
 the next cycle, while the reset is still in progress, so no hog element can leave before the reset
-and none may be chosen during it. The run prints the number of hog elements that left before the
-reset, which is 0 in every isolation run and in ``top_requirements_hog``. The share and latency are
-measured before the reset and do not depend on it.
+and none may be chosen during it. ``top_requirements_hog`` and its reduced counterpart end the same
+way. Each run prints the number of hog elements that left before the reset, which is 0 in all eight
+runs of both builds. The share and latency are measured before the reset.
 
 The per-tenant table that the harness prints gives two shares. The engine share is the tenant's part
 of the NODES counters over the run, so a hog that spends engine cycles without delivering shows there.
