@@ -79,9 +79,9 @@ leaves exactly once, in order, and bit-exact.
        side by side in the engines and the front end
      - Engine-cycle accounting and scheduling
      - ``top_charge_spent``, ``top_no_lending``, ``top_mixed_layers``, ``top_frontend_share``
-   * - output backpressure, global and per tenant
+   * - output backpressure, global and per tenant, and each pick against the ready bit of its cycle
      - Output stream
-     - ``top_backpressure``
+     - ``top_backpressure``, ``top_ready_toggle``
    * - channel stream a job ahead of the antenna stream
      - Input streams
      - ``top_chan_ahead``
@@ -314,6 +314,10 @@ checker assertion ``a_share_bound`` is on in all of them, so a row that rests on
    * - output flow control per tenant and by TREADY, a stalled tenant blocking no other
      - ``top_backpressure``, ``top_isolation``
      - ``top_reduced_backpressure``, ``top_reduced_isolation``
+   * - an element chosen only in a cycle in which its tenant's ready bit is high, with the bits
+       toggling every few cycles
+     - ``top_ready_toggle``
+     - ``top_reduced_ready_toggle``
    * - elements of four output beats
      - ``top_limits_long``
      - ``top_reduced_limits_long``
@@ -545,6 +549,13 @@ the enables. Taking them from the B handshake instead would flag ready bits that
 correctly, as in ``top_reduced_limits_long``, whose random BREADY holds the first TENANT_EN response
 for two cycles.
 
+On the output side the harness checks every element against the ready bit of its tenant in the cycle
+in which the block chose it. That is the cycle before the element's first beat is on the port, so a
+first beat after a cycle in which ``llr_tenant_ready`` of its TDEST was low fails the test, whatever
+the bit is in the cycle of the beat. ``top_ready_toggle`` and ``top_reduced_ready_toggle`` drive the
+four bits with periods of 2, 3, 5 and 7 cycles, so that a pick made against the bit of the wrong
+cycle finds it low.
+
 Channel stream ahead
 --------------------
 
@@ -694,6 +705,13 @@ means it issued past its reorder entries, which fails the test. The run prints t
 100,000-cycle windows through which the buffer stays full, and ``--require-rob-full`` sets the least
 fraction that passes. The share of each other tenant in every window and its job latency against the
 same load with the hog idle are held to the specification's limits of 0.95 and 1.10.
+
+At the end of each run the hog is reset by a TENANT_RST write. Its ready bit stays low until the
+first cycle of that reset (the first cycle in which BVALID of the write is high) and is raised in
+the next cycle, while the reset is still in progress, so no hog element can leave before the reset
+and none may be chosen during it. ``top_requirements_hog`` and its reduced counterpart end the same
+way. Each run prints the number of hog elements that left before the reset, which is 0 in all eight
+runs of both builds. The share and latency are measured before the reset.
 
 The per-tenant table that the harness prints gives two shares. The engine share is the tenant's part
 of the NODES counters over the run, so a hog that spends engine cycles without delivering shows there.
@@ -855,6 +873,13 @@ element lost or sent twice, a stalled beat held, and an element started only in 
 tenant's ready bit was high. The sent, counter and reorder-free events are checked against the
 elements that left. The run also holds the egress to the microarchitecture's back-to-back beats and
 to one element every 5 cycles (6 for elements of four beats) for a lone tenant.
+
+The testbench powers up with ``rst_n`` high and pulls it low at the first falling clock edge, so that
+the asynchronous reset acts before the first rising edge. In every cycle in which ``rst_n`` is low,
+TVALID, the sent and counter events and the reorder-free bits must be low. A reset held low from
+time 0 has no falling edge in simulation, and the flops would then keep their random start values
+until the first rising edge, which some seeds show at the ports. The run passes at every seed from
+1 to 10 (``make unit UNIT=spt_egress SEEDS="1 2 3 4 5 6 7 8 9 10"``), and the list runs seed 1.
 
 Tenant resets come at random and at set places: a first beat in the first cycle of the reset, a
 ready bit high only in that cycle, an element held by TREADY, an element half sent, complete
