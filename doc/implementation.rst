@@ -114,10 +114,10 @@ area. A top's figures leave out its sixteen engines.
      - 1.05 GB
      - ``make synth DESIGN=spt_top_array``
    * - ``spt_qrd``
-     - 489,815
-     - 67,413
+     - 497,150
+     - 68,522
      - 24
-     - 1.96 GB
+     - 2.05 GB
      - ``make synth DESIGN=spt_qrd``
    * - ``spt_rot``
      - 517,557
@@ -251,14 +251,17 @@ Every change keeps every output bit. The unit testbenches compare both units wit
      - 618,594
      -
 
-The cycle counts of ``make unit UNIT=spt_qrd`` are unchanged at 187 cycles from group start to the
-last write at 4 layers and rose from 472 to 476 cycles at 8 layers, against the specification's 200
-and 640. ``make unit UNIT=spt_rot`` still rotates one element every max(4, n) cycles.
+``make unit UNIT=spt_qrd`` measures 196 cycles from group start to the last write at 4 layers and
+492 cycles at 8 layers, the same on seeds 1 to 8, against the specification's 200 and 640.
+``make unit UNIT=spt_rot`` still rotates one element every max(4, n) cycles.
 
-Neither unit has been through ``make synth`` to its netlist on the changed RTL, so neither has a
-flow cell count or a timing figure after the change. Three parts of ``spt_qrd`` were synthesized and
-timed alone, each with the port delays of ``syn/constraint.sdc`` on its own ports, which are stricter
-than the paths they have inside the unit.
+``spt_rot`` has not been through ``make synth`` to its netlist on the changed RTL. ``spt_qrd`` has,
+and it is timed whole under Timing below. Each of its parts was also synthesized and timed alone,
+with the port delays of ``syn/constraint.sdc`` on its own ports. These delays are pessimistic where
+another part's flop drives the port, as at ``dot_r_i`` of the sequencer (the lanes' ``dot_r_s5``)
+and ``perm_i`` of the output stage (the sequencer's ``perm_q``). The load's channel read data and
+the arbiter's quantum are inputs of the unit and keep the same delay there. Every part meets setup
+and hold alone.
 
 .. list-table:: Parts of ``spt_qrd`` timed alone (``make synth DESIGN=<part>``, then ``make sta DESIGN=<part>``)
    :header-rows: 1
@@ -266,25 +269,45 @@ than the paths they have inside the unit.
    * - Part
      - Setup WC
      - Hold BC
-     - Worst setup endpoint
+     - Worst setup path
+   * - ``spt_qrd_lanes``
+     - +354.2 ps
+     - +38.5 ps
+     - ``x_re_s1`` to ``lane_re_s2``, the lane product sum
+   * - ``spt_qrd_pivot``
+     - +223.7 ps
+     - +38.5 ps
+     - ``half_s4`` to ``norm_acc_q``, the norm accumulation
+   * - ``spt_qrd_load``
+     - +328.0 ps
+     - +38.5 ps
+     - channel read data input to the squares ``sq_q``
+   * - ``spt_lvlconst``
+     - +1069.4 ps
+     - +38.5 ps
+     - ``rd_s2`` to ``rd_sq_s3``, the squared diagonal
    * - ``spt_qrd_seq``
-     - +261.4 ps
+     - +492.0 ps
      - +38.5 ps
-     - ``down_sq_q``, the squared magnitude of a dot result
+     - ``dot_r_i`` input to ``down_sq_q``, the squared magnitude of a dot result
    * - ``spt_qrd_sqrt``
-     - +109.8 ps
+     - +660.1 ps
      - +38.5 ps
-     - ``sqrt_rem_q``, the partial remainder of the root
+     - ``root_q`` to ``sqrt_rem_q``, one radix-8 root iteration
    * - ``spt_qrd_out``
      - +1462.8 ps
      - +38.5 ps
-     - ``rs_beat_data_q``, the gathered R entries
+     - ``perm_i`` input to ``rs_beat_data_q``, the gathered R entries
+   * - ``spt_qrd_arb``
+     - +729.8 ps
+     - +43.5 ps
+     - ``quantum_i`` input to ``deficit_q``
 
 What remains large is the arithmetic the units are specified with: 64 products of 24 x 16 bits a
 cycle in the QR lanes, 256 products of 16 x 16 bits a cycle in the rotation, and the pivot unit's 32
 products of 24 x 24 bits. The pivot products duplicate the lanes' multipliers. They could be taken
 out by running the norm and the q scaling on the lanes, which are idle while q is scaled, but a norm
-pass on the lanes would cost about five cycles a pivot step, and the 4-layer figure leaves 13 cycles for
+pass on the lanes would cost about five cycles a pivot step, and the 4-layer figure leaves 4 cycles for
 all four steps.
 
 A hierarchical flow synthesis of ``spt_top_array`` keeps ``spt_engine``, ``spt_qrd`` and
@@ -427,64 +450,73 @@ ports with a largest difference of 0.00 ps at both corners. ``STA_ENGINE=netlist
      - Their area (um^2)
      - Setup WC
      - Hold BC
+   * - ``spt_qrd_lanes``
+     - 7,144
+     - 2,604
+     - +57.9 ps
+     - +49.2 ps
+   * - ``spt_qrd_pivot``
+     - 11,596
+     - 4,227
+     - +105.7 ps
+     - +48.0 ps
+   * - ``spt_qrd_load``
+     - 2,107
+     - 768
+     - +129.1 ps
+     - +50.8 ps
    * - ``spt_qrd_sqrt``
      - 447
      - 163
-     - -717.6 ps
-     - +50.1 ps
-   * - ``spt_qrd_lanes``
-     - 6,308
-     - 2,299
-     - -338.3 ps
-     - +45.7 ps
-   * - ``spt_qrd_pivot``
-     - 9,747
-     - 3,553
-     - -336.6 ps
-     - +48.0 ps
-   * - ``spt_qrd_load``
-     - 2,106
-     - 768
-     - -21.6 ps
-     - +50.8 ps
+     - +130.7 ps
+     - +39.2 ps
    * - ``spt_qrd_seq``
      - 1,140
      - 416
-     - +39.8 ps
-     - +38.3 ps
+     - +141.5 ps
+     - +40.3 ps
    * - ``spt_lvlconst``
      - 3,817
      - 1,392
-     - +320.1 ps
+     - +211.6 ps
      - +48.2 ps
    * - ``spt_qrd_arb``
      - 115
      - 44
-     - +425.8 ps
-     - +42.6 ps
+     - +400.9 ps
+     - +44.5 ps
    * - ``spt_qrd_out``
      - 4,566
      - 1,665
-     - +1522.0 ps
-     - +40.1 ps
+     - +1454.3 ps
+     - +41.5 ps
    * - buffers (24 ``fakeregfile_64x64``)
      - 24
      - 5,504
-     - +1466.0 ps
+     - +1493.8 ps
      - +28.2 ps
+   * - ``spt_qrd`` own registers
+     - 241
+     - 88
+     - +1459.3 ps
+     - +45.4 ps
    * - whole unit
-     - 489,815 (all cells)
-     - 67,413
-     - -717.6 ps
+     - 497,150 (all cells)
+     - 68,522
+     - +57.9 ps
      - +28.2 ps
 
-``spt_qrd`` fails setup at its first timing (total negative slack -80,515.3 ps). The reciprocal
-square root, the complex MAC lanes and the pivot's norm and scaling need more pipeline stages, which
-the QR's cycle budgets allow at 8 layers (476 of 640 cycles) but only with 13 cycles to spare at 4
-layers (187 of 200). The array top is synthesized but has not been timed, because the BC model of
-``spt_qrd`` fails ``make sta-model``: at 10 control outputs, such as ``qrd_sto_slot_wr_en_o``, the
-model gives a hold slack up to 96.3 ps larger than the flat netlist, so its output delays are not
-lowered to the shortest path as the engine's are. The WC model passes at all 3,294 ports.
+``spt_qrd`` meets setup with +57.9 ps and hold with +28.2 ps. The worst setup path is the lane
+product sum of ``spt_qrd_lanes``, from ``x_re_s1`` to ``lane_im_s2``, the stage that has +354.2 ps
+when the lanes are synthesized alone. That margin is small for a netlist without wires. Another
+lane stage would delay every dot result and every pivot norm, two cycles a pivot step, and take the
+4-layer QR from 196 to 202 cycles, above the specification's 200. The worst hold path ends at the
+write data of the working-matrix buffers.
+
+The read address of the working-matrix buffers is formed from ``issue_op_q`` in the read cycle, and
+one OAI22x1 drives that address bit at all 24 macros without a buffer (120 fF, 777.0 ps). The path
+still meets setup with +1493.8 ps. The liberty models of this netlist pass ``make sta-model`` at all
+3,294 ports at both corners, with differences of at most 0.001 ps.
 
 ``spt_rot`` alone (``make sta DESIGN=spt_rot``) misses setup by 472.9 ps (total negative slack
 -2,165.1 ps) at its output ``rot_ing_ant_rd_tenant_o``, from the column step register ``step_col_q``
