@@ -258,6 +258,46 @@ module spt_sched_checker
     end
   end
 
+  // Contention from the specification's own terms, reported at every refill that finds an enabled
+  // tenant not contending, so that share measurements can leave out the windows it spoils. The
+  // report gives four bits a tenant: no head element, no free reorder entry, no context available
+  // and no free context in any engine.
+  import "DPI-C" function void spt_sched_refill_idle(input int reasons);
+
+  localparam int unsigned HeldSumW = CtxQuotaW + TenantW;
+
+  logic [HeldSumW-1:0] held_sum;
+  logic                engine_free_q;
+
+  always_comb begin
+    held_sum = '0;
+    for (int unsigned t = 0; t < NumTenants; t++) held_sum += HeldSumW'(held[t]);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      engine_free_q <= 1'b0;
+    end else begin
+      engine_free_q <= held_sum < HeldSumW'(EngineCount * NumContexts);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n && refill) begin
+      int reasons;
+      reasons = 0;
+      for (int unsigned t = 0; t < NumTenants; t++) begin
+        if (cfg.tenant_en[t] && !cfg.tenant_flush[t]) begin
+          if (!head_valid[t]) reasons |= 1 << (4 * t);
+          if (rob_used[t] >= (RobW + 1)'(RobDepth)) reasons |= 2 << (4 * t);
+          if (!context_rule[t]) reasons |= 4 << (4 * t);
+          if (!engine_free_q) reasons |= 8 << (4 * t);
+        end
+      end
+      if (reasons != 0) spt_sched_refill_idle(reasons);
+    end
+  end
+
   c_issue :
   cover property (issue_valid);
   c_rob_full :

@@ -16,8 +16,20 @@ constexpr uint64_t kWatchPeriod = 256;
 constexpr uint64_t kSettleCycles = 10000;
 constexpr uint32_t kTotalContexts = 128;
 constexpr uint32_t kQuotaReset = 32;
+constexpr uint32_t kQuotaChanged = 64;
 constexpr uint32_t kLendLimitReset = 512;
 constexpr int kProbeElements = 64;
+
+// refills at which an enabled tenant was not contending, from the scheduler checker
+struct IdleRefill {
+  uint64_t cycle;
+  uint32_t reasons;
+};
+
+std::vector<IdleRefill> idle_refills;
+const Bench* refill_bench = nullptr;
+
+uint32_t tenant_reasons(uint32_t reasons, int tenant) { return (reasons >> (4 * tenant)) & 0xFu; }
 
 struct TenantConfig {
   int weight;
@@ -132,12 +144,30 @@ struct ShareWindows {
     return nodes + (last.elements[t] - first.elements[t]) * overhead[t];
   }
 
+  // windows in which a refill found a tenant not contending are not backlogged, and are only counted
+  bool backlogged_only = true;
+  size_t spoiled = 0;
+  std::array<std::array<size_t, 4>, kTenants> spoiled_by{};
+
   void measure(const std::vector<CounterSample>& samples, uint64_t start, uint64_t stop, uint64_t length) {
     for (size_t first = 0; first < samples.size(); ++first) {
       if (samples[first].cycle < start) continue;
       size_t last = first;
       while (last < samples.size() && samples[last].cycle < samples[first].cycle + length) ++last;
       if (last >= samples.size() || samples[last].cycle > stop) break;
+      uint32_t idle = 0;
+      for (const auto& refill : idle_refills) {
+        if (refill.cycle >= samples[first].cycle && refill.cycle < samples[last].cycle) idle |= refill.reasons;
+      }
+      if (idle && backlogged_only) {
+        ++spoiled;
+        for (int tenant = 0; tenant < kTenants; ++tenant) {
+          for (int reason = 0; reason < 4; ++reason) {
+            if ((tenant_reasons(idle, tenant) >> reason) & 1u) ++spoiled_by[size_t(tenant)][size_t(reason)];
+          }
+        }
+        continue;
+      }
       ++windows;
       uint64_t all = 0;
       int weights = 0;
@@ -168,8 +198,12 @@ int test_tenant_reconfig(Bench& bench) {
   const uint32_t mask = 0xF;
   const int victim = 1;
   const TenantConfig initial{1, kQuotaReset, opt.clip, opt.threshold, 0xFFFFF};
-  const TenantConfig changed{3, 64, 40, 127, 2000};
+  // the victim's entry of --quotas is its quota after the reconfiguration
+  const uint32_t new_quota = victim < int(opt.quotas.size()) ? uint32_t(opt.quotas[size_t(victim)]) : kQuotaChanged;
+  const TenantConfig changed{3, new_quota, 40, 127, 2000};
   ContextWatch watch(bench, kWatchPeriod);
+  idle_refills.clear();
+  refill_bench = &bench;
 
   for (int tenant = 0; tenant < kTenants; ++tenant) {
     apply(bench, tenant, initial);
@@ -234,6 +268,7 @@ int test_tenant_reconfig(Bench& bench) {
   bench.drain(opt.max_cycles);
   bench.final_checks();
   bench.report("tenant reset and reconfiguration while three tenants run");
+  refill_bench = nullptr;
 
   // share windows while all four are backlogged with the victim's new jobs in flight
   ShareWindows share;
@@ -252,6 +287,9 @@ int test_tenant_reconfig(Bench& bench) {
               (unsigned long long)probe.last_out_cycle, (unsigned long long)start);
   uint64_t stop = ~uint64_t(0);
   for (int tenant = 0; tenant < kTenants; ++tenant) stop = std::min(stop, bench.sources_done_cycle(tenant));
+  ShareWindows every = share;
+  every.backlogged_only = false;
+  every.measure(bench.samples(), start, stop, opt.window);
   share.measure(bench.samples(), start, stop, opt.window);
   uint64_t victim_elements = bench.stats(victim).elements - victim_before;
   uint64_t victim_exhausted = bench.stats(victim).exhausted - exhausted_before;
@@ -265,10 +303,24 @@ int test_tenant_reconfig(Bench& bench) {
     std::printf("tenant %d: weight %d, %.1f%% of the engine cycles over the windows\n", tenant,
                 share.weight[size_t(tenant)], all ? 100.0 * double(share.charged[size_t(tenant)]) / double(all) : 0.0);
   }
-  std::printf("share windows of %llu cycles from cycle %llu to %llu: %zu, worst %.3f of the weighted share "
-              "(tenant %d, window from cycle %llu)\n",
-              (unsigned long long)opt.window, (unsigned long long)start, (unsigned long long)stop, share.windows,
-              share.windows ? share.worst : 0.0, share.worst_tenant, (unsigned long long)share.worst_cycle);
+  static const char* const reason_names[] = {"no head element", "no free reorder entry", "no context available",
+                                              "every engine context held"};
+  for (int tenant = 0; tenant < kTenants; ++tenant) {
+    for (int reason = 0; reason < 4; ++reason) {
+      if (share.spoiled_by[size_t(tenant)][size_t(reason)]) {
+        std::printf("tenant %d not contending at a refill (%s) in %zu windows\n", tenant, reason_names[reason],
+                    share.spoiled_by[size_t(tenant)][size_t(reason)]);
+      }
+    }
+  }
+  std::printf("every window of %llu cycles from cycle %llu to %llu: %zu, worst %.3f of the weighted share (tenant "
+              "%d, window from cycle %llu)\n",
+              (unsigned long long)opt.window, (unsigned long long)start, (unsigned long long)stop, every.windows,
+              every.windows ? every.worst : 0.0, every.worst_tenant, (unsigned long long)every.worst_cycle);
+  std::printf("backlogged windows, with every tenant contending at every refill: %zu of %zu, worst %.3f of the "
+              "weighted share (tenant %d, window from cycle %llu)\n",
+              share.windows, share.windows + share.spoiled, share.windows ? share.worst : 0.0, share.worst_tenant,
+              (unsigned long long)share.worst_cycle);
 
   if (!share.windows) {
     bench.fail("no complete " + std::to_string(opt.window) + "-cycle window with all four tenants backlogged");
@@ -365,3 +417,8 @@ int test_lending(Bench& bench) {
 }
 
 }  // namespace tb
+
+extern "C" void spt_sched_refill_idle(int reasons) {
+  if (!tb::refill_bench) return;
+  tb::idle_refills.push_back(tb::IdleRefill{tb::refill_bench->now(), uint32_t(reasons)});
+}
