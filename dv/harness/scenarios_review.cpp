@@ -52,6 +52,26 @@ uint64_t element_overhead(const Descriptor& desc) {
 
 bool in_mask(uint32_t mask, int tenant) { return (mask >> tenant) & 1u; }
 
+// front-end grants and charges reported by the share checkers of the qr and the rotation
+constexpr int kUnitQrd = 0;
+constexpr int kUnitRotation = 1;
+constexpr int kUnitIngress = 2;
+constexpr int kKindGrant = 0;
+constexpr int kKindCharge = 1;
+constexpr int kKindRelease = 2;
+
+struct FrontendEvent {
+  uint64_t cycle;
+  int unit;
+  int kind;
+  int tenant;
+  int ready;
+  int cycles;
+};
+
+std::vector<FrontendEvent> frontend_events;
+const Bench* frontend_bench = nullptr;
+
 // counter windows
 
 struct Span {
@@ -369,11 +389,11 @@ int test_frontend_share(Bench& bench) {
   struct Shape {
     int layers;
     int group;
-    int qr_cycles;
     int jobs;
   };
-  // the qr charge per group is the requirements' bound for a 64 x n matrix
-  const Shape shapes[] = {{4, 32, 200, opt.jobs}, {8, 96, 640, (opt.jobs + 1) / 2}};
+  const Shape shapes[] = {{4, 32, opt.jobs}, {8, 96, (opt.jobs + 1) / 2}};
+  frontend_events.clear();
+  frontend_bench = &bench;
   enable_tenants(bench, mask);
   bench.set_checking(true);
 
@@ -393,71 +413,145 @@ int test_frontend_share(Bench& bench) {
     }
   }
   close_run(bench, "4-layer and 8-layer tenants");
+  frontend_bench = nullptr;
 
-  double cost[2];
-  for (int tenant = 0; tenant < 2; ++tenant) {
-    const Shape& shape = shapes[tenant];
-    cost[tenant] = double(shape.qr_cycles) / shape.group + std::max(4, shape.layers);
-    std::printf("tenant %d front-end cycles per element: %d qr cycles / G %d + max(4, n) = %d rotation cycles "
-                "= %.3f; load beats %d\n",
-                tenant, shape.qr_cycles, shape.group, std::max(4, shape.layers), cost[tenant],
-                load_beats(shape.layers));
-  }
-  std::printf("each tenant's front-end cycles in a window are its output elements times that figure\n");
-
-  Span span = busy_span(bench, mask);
-  double worst = 1e9;
-  int worst_tenant = -1;
-  uint64_t worst_cycle = 0;
-  size_t windows = each_window(bench, span, opt.window, [&](uint64_t start, const Totals& totals) {
-    double cycles[2];
-    for (int tenant = 0; tenant < 2; ++tenant) cycles[tenant] = double(totals.elements[size_t(tenant)]) * cost[tenant];
-    double half = (cycles[0] + cycles[1]) / 2;
+  // The rotation charges an element max(4, n) cycles and a release entry one. A tenant is ready at a
+  // rotation grant when it has an accepted element not yet granted, a complete Q buffer and a vector
+  // credit; its head may show that element a cycle later than it is accepted.
+  std::array<int64_t, 2> waiting{};
+  std::array<uint64_t, 2> head_missing{};
+  std::array<uint64_t, 2> passed_over{};
+  for (auto& event : frontend_events) {
+    if (event.tenant > 1) continue;
+    if (event.unit == kUnitIngress) {
+      waiting[size_t(event.tenant)] += event.cycles;
+      continue;
+    }
+    if (event.unit != kUnitRotation) continue;
+    uint32_t bits = uint32_t(event.ready);
+    int ready = 0;
     for (int tenant = 0; tenant < 2; ++tenant) {
-      double ratio = half > 0 ? cycles[tenant] / half : 0.0;
-      if (ratio < worst) {
-        worst = ratio;
-        worst_tenant = tenant;
-        worst_cycle = start;
+      bool accepted = waiting[size_t(tenant)] > 0;
+      bool complete = (bits >> (4 + tenant)) & 1u;
+      bool credited = (bits >> (8 + tenant)) & 1u;
+      bool head = (bits >> tenant) & 1u;
+      if (accepted && complete && credited) {
+        ready |= 1 << tenant;
+        if (!head) ++head_missing[size_t(tenant)];
+        if (tenant != event.tenant && event.kind == kKindGrant) ++passed_over[size_t(tenant)];
       }
     }
-  });
+    event.ready = ready | int((bits >> 12) & 0xFu) << 4;
+    if (event.kind == kKindGrant) --waiting[size_t(event.tenant)];
+    event.cycles = event.kind == kKindRelease ? 1 : std::max(4, shapes[event.tenant].layers);
+  }
+  for (int tenant = 0; tenant < 2; ++tenant) {
+    std::printf("rotation tenant %d: ready at %llu grants of the other tenant, with no element at its head at %llu "
+                "grants\n",
+                tenant, (unsigned long long)passed_over[size_t(tenant)], (unsigned long long)head_missing[size_t(tenant)]);
+  }
 
+  Span span = busy_span(bench, mask);
   Totals overall = whole_span(bench, span);
   if (overall.cycles) {
-    double qr = 0, rotation = 0, load = 0, fe[2];
+    double load = 0;
     for (int tenant = 0; tenant < 2; ++tenant) {
-      const Shape& shape = shapes[tenant];
       double elements = double(overall.elements[size_t(tenant)]);
-      qr += elements * shape.qr_cycles / shape.group;
-      rotation += elements * std::max(4, shape.layers);
-      load += elements * load_beats(shape.layers);
-      fe[tenant] = elements * cost[tenant];
+      load += elements * load_beats(shapes[tenant].layers);
+      std::printf("tenant %d (%d layers, G = %d) over the span: %.4g elements/s\n", tenant, shapes[tenant].layers,
+                  shapes[tenant].group, elements / double(overall.cycles) * kClockHz);
     }
-    ShareRecord engine;
-    for (int tenant = 0; tenant < 2; ++tenant) engine.overhead[size_t(tenant)] = element_overhead(specs[tenant].desc);
-    uint64_t charged = std::max<uint64_t>(1, engine.charged(overall, 0) + engine.charged(overall, 1));
-    for (int tenant = 0; tenant < 2; ++tenant) {
-      std::printf("tenant %d over the span: %.4g elements/s, %.1f%% of the engine cycles, %.1f%% of the front-end "
-                  "cycles\n",
-                  tenant, double(overall.elements[size_t(tenant)]) / double(overall.cycles) * kClockHz,
-                  100.0 * double(engine.charged(overall, tenant)) / double(charged),
-                  100.0 * fe[tenant] / (fe[0] + fe[1]));
+    std::printf("span of %llu cycles: load bus busy %.1f%% (estimated, load_beats(n) beats an element)\n",
+                (unsigned long long)overall.cycles, 100.0 * load / double(overall.cycles));
+  }
+
+  // Each unit shares its own cycles, so each is judged alone, in the windows in which both tenants
+  // had their work ready and their downstream resource free at every grant of that unit.
+  for (int unit : {kUnitQrd, kUnitRotation}) {
+    const char* name = unit == kUnitQrd ? "qr" : "rotation";
+    std::array<double, 2> busy{};
+    std::array<uint64_t, 2> grants{};
+    uint64_t both_ready = 0;
+    uint64_t both_requested = 0;
+    uint64_t decisions = 0;
+    for (const auto& event : frontend_events) {
+      if (event.unit != unit || event.tenant > 1 || event.cycle < span.start || event.cycle > span.stop) continue;
+      bool decision = unit == kUnitQrd ? event.kind == kKindGrant : event.kind != kKindCharge;
+      bool service = unit == kUnitQrd ? event.kind == kKindCharge : decision;
+      if (service) busy[size_t(event.tenant)] += event.cycles;
+      if (!decision) continue;
+      ++decisions;
+      ++grants[size_t(event.tenant)];
+      both_ready += (event.ready & 3) == 3;
+      both_requested += (event.ready & 0x30) == 0x30;
     }
-    std::printf("span %llu cycles: qr busy %.1f%%, rotation busy %.1f%%, load bus busy %.1f%% (estimated)\n",
-                (unsigned long long)overall.cycles, 100.0 * qr / double(overall.cycles),
-                100.0 * rotation / double(overall.cycles), 100.0 * load / double(overall.cycles));
-  }
-  if (!windows) {
-    bench.fail("no complete " + std::to_string(opt.window) + "-cycle window while both tenants were backlogged");
-    return bench.errors();
-  }
-  std::printf("front-end share windows of %llu cycles: %zu, worst %.3f of half the total (tenant %d, window "
-              "from cycle %llu)\n",
-              (unsigned long long)opt.window, windows, worst, worst_tenant, (unsigned long long)worst_cycle);
-  if (opt.require_share > 0 && worst < opt.require_share) {
-    bench.fail("tenant " + std::to_string(worst_tenant) + " got " + std::to_string(worst) +
-               " of half the front-end cycles in the window from cycle " + std::to_string(worst_cycle));
+    if (span.stop > span.start && span.stop != ~uint64_t(0)) {
+      double length = double(span.stop - span.start);
+      std::printf("%s over the span: busy %.1f%%, tenant 0 %.1f%% and tenant 1 %.1f%% of its cycles, %llu and %llu "
+                  "grants, both tenants ready at %.1f%% of the grants\n",
+                  name, 100.0 * (busy[0] + busy[1]) / length, 100.0 * busy[0] / std::max(1.0, busy[0] + busy[1]),
+                  100.0 * busy[1] / std::max(1.0, busy[0] + busy[1]), (unsigned long long)grants[0],
+                  (unsigned long long)grants[1], decisions ? 100.0 * double(both_ready) / double(decisions) : 0.0);
+      if (unit == kUnitQrd) {
+        for (int tenant = 0; tenant < 2; ++tenant) {
+          std::printf("qr tenant %d: %.1f compute cycles a group, against the bound of %d\n", tenant,
+                      grants[size_t(tenant)] ? busy[size_t(tenant)] / double(grants[size_t(tenant)]) : 0.0,
+                      shapes[tenant].layers == 4 ? 200 : 640);
+        }
+      } else {
+        std::printf("rotation: both tenants requesting at %.1f%% of the grants, by the unit's own requests\n",
+                    decisions ? 100.0 * double(both_requested) / double(decisions) : 0.0);
+      }
+    }
+
+    size_t windows = 0;
+    size_t counted = 0;
+    double worst = 1e9;
+    int worst_tenant = -1;
+    uint64_t worst_cycle = 0;
+    for (const auto& sample : bench.samples()) {
+      uint64_t start = sample.cycle;
+      uint64_t stop = start + opt.window;
+      if (start < span.start) continue;
+      if (stop > span.stop) break;
+      ++windows;
+      std::array<double, 2> cycles{};
+      bool backlogged = true;
+      for (const auto& event : frontend_events) {
+        if (event.unit != unit || event.tenant > 1 || event.cycle < start || event.cycle >= stop) continue;
+        bool decision = unit == kUnitQrd ? event.kind == kKindGrant : event.kind != kKindCharge;
+        bool service = unit == kUnitQrd ? event.kind == kKindCharge : decision;
+        if (service) cycles[size_t(event.tenant)] += event.cycles;
+        if (decision && (event.ready & 3) != 3) backlogged = false;
+      }
+      if (!backlogged || cycles[0] + cycles[1] <= 0) continue;
+      ++counted;
+      double weights = weight_at(opt, 0) + weight_at(opt, 1);
+      for (int tenant = 0; tenant < 2; ++tenant) {
+        double ratio = cycles[size_t(tenant)] / (cycles[0] + cycles[1]) / (weight_at(opt, tenant) / weights);
+        if (ratio < worst) {
+          worst = ratio;
+          worst_tenant = tenant;
+          worst_cycle = start;
+        }
+      }
+    }
+    if (!counted) {
+      std::printf("%s share: %zu windows of %llu cycles, none with both tenants ready at every grant\n", name, windows,
+                  (unsigned long long)opt.window);
+      bench.fail(std::string("no ") + std::to_string(opt.window) + "-cycle window in which both tenants were ready at " +
+                 "every grant of the " + name + ", so its share is not judged");
+      continue;
+    }
+    std::printf("%s share: %zu windows of %llu cycles, %zu with both tenants ready at every grant, worst %.3f of the "
+                "weighted share (tenant %d, window from cycle %llu)\n",
+                name, windows, (unsigned long long)opt.window, counted, worst, worst_tenant,
+                (unsigned long long)worst_cycle);
+    if (opt.require_share > 0 && worst < opt.require_share) {
+      bench.fail(std::string(name) + ": tenant " + std::to_string(worst_tenant) + " got " + std::to_string(worst) +
+                 " of its weighted share of the " + name + " cycles in the window from cycle " +
+                 std::to_string(worst_cycle));
+    }
   }
   return bench.errors();
 }
@@ -525,3 +619,8 @@ int test_mixed_layers(Bench& bench) {
 }
 
 }  // namespace tb
+
+extern "C" void spt_frontend_event(int unit, int kind, int tenant, int ready, int cycles) {
+  if (!tb::frontend_bench) return;
+  tb::frontend_events.push_back(tb::FrontendEvent{tb::frontend_bench->now(), unit, kind, tenant, ready, cycles});
+}
