@@ -52,7 +52,7 @@ std::vector<std::string> word_list(const std::string& text) {
 
 std::string usage() {
   return "usage: spt_harness [--variant=array|reduced] [--test=NAME] [--tenants=N] [--layers=N]\n"
-         "  [--hog-elems=N] [--hog-jobs=N] [--hog-budget=N]\n"
+         "  [--hog-elems=N] [--hog-jobs=N] [--hog-budget=N] [--victim-elems=N]\n"
          "  [--qam=Q,...] [--snr-db=X] [--budget=N] [--seed=N] [--hog=T] [--list=L] [--sparse=K]\n"
          "  [--group=G] [--elems=N] [--jobs=N] [--backlog=N] [--weights=W,...] [--quotas=Q,...]\n"
          "  [--clip=C] [--threshold=T] [--quantum=Q] [--backpressure=P] [--source-gap=P]\n"
@@ -95,6 +95,7 @@ bool parse_options(int argc, char** argv, Options& options, std::string& error) 
       else if (key == "hog-elems") options.hog_elems = std::stoi(value);
       else if (key == "hog-jobs") options.hog_jobs = std::stoi(value);
       else if (key == "hog-budget") options.hog_budget = uint32_t(std::stoul(value, nullptr, 0));
+      else if (key == "victim-elems") options.victim_elems = std::stoi(value);
       else if (key == "list") options.list = std::stoi(value);
       else if (key == "sparse") options.sparse = std::stoi(value);
       else if (key == "group") options.group = std::stoi(value);

@@ -25,6 +25,7 @@ struct Options {
   int hog_elems = 16;
   int hog_jobs = 2;
   uint32_t hog_budget = 0;
+  int victim_elems = 0;
   int list = 8;
   int sparse = 15;
   int group = 64;

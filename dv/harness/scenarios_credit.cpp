@@ -15,6 +15,7 @@ constexpr int kFeeder = 0;
 constexpr int kVictim = 1;
 constexpr uint32_t kVictimGroup = 16;
 constexpr uint64_t kMinimumHeld = 32;
+constexpr int kQuotaReset = 32;
 
 struct Rewrites {
   uint64_t count = 0;
@@ -28,10 +29,11 @@ struct Rewrites {
 
 std::array<Rewrites, kTenants> rewrites;
 
-// an issued entry waits for the 8-layer element whose load starts in the next cycle, and for a gap
-// cycle when both elements go to one engine
+// An entry issued in the first decision after an 8-layer issue is read load_beats(8) cycles after its
+// issue, behind the whole 8-layer load, and a cycle later when both go to one engine. The bound adds
+// one more cycle for an 8-layer load that itself started a cycle late.
 int read_wait_bound() { return load_beats(kMaxLayers) + 2; }
-int delayed_read_wait() { return load_beats(kMaxLayers) + 1; }
+int delayed_read_wait() { return load_beats(kMaxLayers); }
 
 }  // namespace
 
@@ -64,13 +66,18 @@ int test_vector_credit(Bench& bench) {
   victim.desc.layers = 1;
   victim.desc.qam = qam_field(opt.qam, 1, 64);
   victim.desc.group = kVictimGroup;
+  if (opt.victim_elems > 0) {
+    uint32_t elems = uint32_t(opt.victim_elems);
+    victim.desc.elems = (elems + kVictimGroup - 1) / kVictimGroup * kVictimGroup;
+  }
   if (feeder.desc.layers != uint32_t(kMaxLayers)) bench.fail("the credit test needs --layers=8 for its feeder");
   if (bench.errors()) return bench.errors();
 
   if (opt.quantum >= 0) bench.write(reg::quantum, uint32_t(opt.quantum));
   for (int tenant : {kFeeder, kVictim}) {
     int weight = tenant < int(opt.weights.size()) ? opt.weights[size_t(tenant)] : 1;
-    bench.configure(tenant, weight, 32, opt.clip, opt.threshold, 0xFFFFF);
+    int quota = tenant < int(opt.quotas.size()) ? opt.quotas[size_t(tenant)] : kQuotaReset;
+    bench.configure(tenant, weight, quota, opt.clip, opt.threshold, 0xFFFFF);
   }
   bench.set_enables((1u << kFeeder) | (1u << kVictim));
   bench.axil_settle();
