@@ -153,6 +153,14 @@ answered only after the entry is written.
 The read port grants one request a cycle, round-robin between clients. A malformed job is reported
 closed internally at submit with zero accepted elements.
 
+A submit takes four steps: capture (``SubIdle``), check (``SubCheck``), the reciprocal
+(``SubCompute``) and the entry write (``SubWrite``). The capture also registers a one-hot copy of the
+tenant, and the check registers the tenant's next tag (``sub_tag_q``) and a one-hot copy of its slot
+(``sub_slot_onehot_q``). The write addresses both RAMs and updates the tag counter and the close and
+malformed bits from these registers, so the macro address pins and the queue state are driven from
+flops. The tag cannot change between the check and the write, because only the write advances it.
+The write waits for a cycle without a close from the ingress, because both write the close RAM.
+
 spt_ingress
 -----------
 
@@ -328,6 +336,41 @@ rotation and the R slot record to the store.
      - 4, 4 x 3
      - tenant has a free slot, and its index
 
+The sequencer issues one chunk of 16 rows a cycle, and the working-matrix read takes one cycle. The
+MAC lanes and the pivot unit are pipelines of registered stages.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - ``spt_qrd_lanes``
+     - ``spt_qrd_pivot``
+   * - 1
+     - chunk a, pivot q and the multiplicand x (a for a dot, conj(r) for an update)
+     - multiplier operands (pivot entries and the reciprocal for q, or each entry twice for the norm)
+   * - 2
+     - x conj(q) per lane, plus 2^14 (real) or 2^14 - 1 (imaginary)
+     - 32 products
+   * - 3
+     - sums of four lanes, and the lane sums kept for an update
+     - q rounded and written, or eight sums of four squares
+   * - 4
+     - update result, written back or to the pivot unit, or the chunk sum of a dot
+     - two half sums
+   * - 5
+     - dot accumulated over the five chunks, r clamped
+     - norm accumulated over the five chunks
+
+For an update x conj(q) is conj(r q), so the lanes add the shifted imaginary part instead of
+subtracting it. Its constant 2^14 - 1 makes that shift the exact negative of rnd(im(r q), 15). A dot
+starts its sum at 2^14 less 80 times the lane constant, which cancels the constants of the column.
+The pivot operand and product registers load every cycle and their flags say which are valid.
+
+The square root takes nine radix-8 iterations, of which the first is a table on the top six norm
+bits in the start cycle, then normalization, the divisor multiples and five radix-16 division steps.
+The sequencer picks the next pivot from the sign of norm - |r|^2 - best, which is formed in parallel
+with the downdated norm.
+
 spt_lvlconst is shared with the reduced-build ingress. It takes one R entry a cycle (``in_diag_i``,
 the entry, the QAM of its column, the regularization variance and 8 user bits) and returns after a
 fixed latency either the scaled off-diagonal entry Rs or the ``spt_layer_const_t`` of a diagonal.
@@ -349,6 +392,23 @@ entry carries ``slot_last_use`` on that element.
 A job cut inside a group, or one whose last groups get no elements, has no newer element to retire its
 buffers when it is the tenant's last job, or when the next job has no elements and its matrices wait
 for a Q buffer. A full buffer whose job is older than the ingress done tag is therefore also stale.
+
+The antenna read request and the pop are driven from flops. The four beats of a granted element are
+read in four consecutive cycles, and the element is popped with the beat-3 read. While no load is
+reading, beat 0 of the element shown by the last loaded tenant is read in every cycle. A grant to
+that tenant in such a cycle takes this read, so beats 1 to 3 follow in the next three cycles and one
+tenant alone starts an element every four cycles. A grant to any other tenant reads beats 0 to 3 in
+the four cycles after the grant, and a beat-0 read that no grant takes is dropped. A load may be
+granted in the cycle of the previous beat-3 read, but not to the tenant being popped, because its
+next element is shown only in the following cycle. Two tenants that take turns therefore also keep
+the antenna reads back to back.
+
+The element's last column step and the release of its y buffer are registered one step ahead, so the
+decision reads them from flops, and the arbiter forms each tenant's charged deficit, with and
+without a refill, before the grant selects one of them. A tenant whose load is reading cannot be
+granted, but it still blocks the refill while its deficit is positive, as it would if it were
+requesting. Otherwise a tenant with no deficit left could be refilled in the cycle of another
+tenant's pop, and the shares would drift from the weights.
 
 .. list-table::
    :header-rows: 1
@@ -633,9 +693,10 @@ would otherwise decode all 1,024 flags from the ports.
 Timing contracts
 ----------------
 
-- The rotation reads the first antenna beat of an element in its decision cycle and beats 1 to 3 in
-  the next three cycles, and pops the element with the beat-3 read. The ingress shows its next element
-  in the following cycle and holds the head until it is popped.
+- The rotation reads the four antenna beats of an element in four consecutive cycles and pops the
+  element with the beat-3 read. It may also read beat 0 of a shown element and not go on, and it
+  reads only shown elements. The ingress shows its next element in the following cycle and holds
+  the head until it is popped.
 - ``sto_slot_avail`` and ``sto_slot_next`` change in the cycle after a commit, so a writer does not
   sample them in its own commit cycle. The QR waits three cycles after a pop or a commit before it
   arbitrates the same tenant again.

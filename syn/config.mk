@@ -33,15 +33,21 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 ifeq ($(SPT_DESIGN),spt_llr)
 export CORE_UTILIZATION ?= 18
 endif
-# the egress, the channel tracker and the register file route their wide selects at 40 % with
-# overflow or thousands of violations, so they are spread out
-ifneq ($(filter spt_egress spt_ingress_track spt_csr,$(SPT_DESIGN)),)
+# At 40 % the egress routes with overflow, the channel tracker and the register file end detailed
+# routing with thousands of violations, and the store cannot place the hold buffers of its input
+# pins, so these four are spread out.
+ifneq ($(filter spt_egress spt_ingress_track spt_csr spt_rstore,$(SPT_DESIGN)),)
 export CORE_UTILIZATION ?= 25
 export PLACE_DENSITY ?= 0.45
 endif
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
 export TNS_END_PERCENT = 100
+
+# wide input ports registered straight from the pins need extra hold buffers after the clock tree
+ifeq ($(SPT_DESIGN),spt_rstore)
+export PRE_CTS_TCL = $(SPT_ROOT)/syn/pnr_hold_buffers.tcl
+endif
 
 # hold repair aims past zero, because the fast-corner slack moves by a few ps once the routes
 # are extracted and the repair would otherwise stop just short

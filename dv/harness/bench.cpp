@@ -147,14 +147,7 @@ void Bench::global_reset_state() {
   axil_active_ = false;
   for (auto& stream : sources_) {
     for (auto& source : stream) {
-      source.queue.clear();
-      source.job = nullptr;
-      source.beat = 0;
-      source.unit_left = 0;
-      source.unit_index = 0;
-      source.extra_pending = false;
-      source.wrong_sent = false;
-      source.raw.clear();
+      source.drop_all();
       source.gate = nullptr;
       source.unit_gate = nullptr;
     }
@@ -525,17 +518,7 @@ void Bench::reset_started() {
     take_model_events();
     completions_[t].clear();
     enabled_[t] = false;
-    for (auto& stream : sources_) {
-      auto& source = stream[t];
-      source.queue.clear();
-      source.job = nullptr;
-      source.beat = 0;
-      source.unit_left = 0;
-      source.unit_index = 0;
-      source.extra_pending = false;
-      source.wrong_sent = false;
-      source.raw.clear();
-    }
+    for (auto& stream : sources_) stream[t].drop_all();
   }
 }
 
@@ -900,12 +883,7 @@ void Bench::beat_sent(const Beat& beat) {
 
 void Bench::close_on_stream(Source& source, bool gap) {
   if (source.job) source.job->closed[size_t(stream_index(source.stream))] = true;
-  source.job = nullptr;
-  source.beat = 0;
-  source.unit_left = 0;
-  source.unit_index = 0;
-  source.extra_pending = false;
-  source.wrong_sent = false;
+  source.close_job();
   if (gap) source.not_before = cycle_ + kLearnCycles;
   size_t t = size_t(source.tenant);
   bool idle = true;
@@ -1041,6 +1019,10 @@ void Bench::sample_sink() {
     for (bool resetting : resetting_) reset_stall_cycles_ += resetting;
     if (packet_.active) ++packet_.stalls;
   }
+  // the pick is made in the cycle before the first beat, against that cycle's ready bits
+  if (valid && !packet_.active && !packet_pending_start_ && !((llr_ready_prev_ >> dest) & 1u)) {
+    fail("element of tenant " + std::to_string(dest) + " started after a cycle with its llr_tenant_ready low");
+  }
   out_hold_ = valid && !tready_now_;
   out_data_ = data;
   out_user_ = user;
@@ -1051,18 +1033,12 @@ void Bench::sample_sink() {
     if (valid && !packet_.active && !packet_pending_start_) {
       packet_pending_start_ = true;
       pending_start_cycle_ = cycle_;
-      if (!((llr_ready_now_ | llr_ready_prev_) >> dest & 1u)) {
-        fail("element of tenant " + std::to_string(dest) + " started while llr_tenant_ready was low");
-      }
     }
     return;
   }
 
   last_progress_ = cycle_;
   if (!packet_.active) {
-    if (!packet_pending_start_ && !((llr_ready_now_ | llr_ready_prev_) >> dest & 1u)) {
-      fail("element of tenant " + std::to_string(dest) + " started while llr_tenant_ready was low");
-    }
     packet_ = Packet();
     packet_.active = true;
     packet_.tenant = int(dest);
