@@ -9,14 +9,16 @@ module spt_qrd_share_checker
     input logic        [ NumTenants-1:0] matrix_valid_i,
     input logic        [ NumTenants-1:0] slot_avail_i,
     input logic        [ NumTenants-1:0] qbuf_free_i,
+    input logic        [ NumTenants-1:0] busy_i,
     input logic                          charge_i,
     input spt_tenant_t                   charge_tenant_i,
     input logic        [CycleCountW-1:0] charge_cycles_i,
     input logic                          grant_o,
-    input spt_tenant_t                   grant_tenant_o
+    input spt_tenant_t                   grant_tenant_o,
+    input logic                          refill
 );
 
-  // the front-end share test collects every grant and every charge
+  // the front-end share test collects every grant, charge and refill
   import "DPI-C" function void spt_frontend_event(
     input int unit,
     input int kind,
@@ -28,10 +30,13 @@ module spt_qrd_share_checker
   localparam int unsigned UnitQrd = 0;
   localparam int unsigned KindGrant = 0;
   localparam int unsigned KindCharge = 1;
+  localparam int unsigned KindRefill = 3;
 
   // Q buffers reserved at the grant and given back by the rotation
   logic [NumTenants-1:0][1:0] reserved_q;
   logic [NumTenants-1:0]      ready;
+  logic [NumTenants-1:0]      qbuf_room;
+  logic [NumTenants-1:0]      enabled;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -50,19 +55,28 @@ module spt_qrd_share_checker
 
   always_comb begin
     for (int unsigned t = 0; t < NumTenants; t++) begin
-      ready[t] = tenant_en_i[t] && !tenant_flush_i[t] && matrix_valid_i[t] && slot_avail_i[t] &&
-          reserved_q[t] < 2'(QBuffers);
+      enabled[t] = tenant_en_i[t] && !tenant_flush_i[t];
+      qbuf_room[t] = reserved_q[t] < 2'(QBuffers);
+      ready[t] = enabled[t] && matrix_valid_i[t] && slot_avail_i[t] && qbuf_room[t];
     end
   end
+
+  // the ready bits, then a nibble each for the matrix, the slot, the q buffer room and busy_i
+  logic [5*NumTenants-1:0] status;
+
+  assign status = {busy_i, qbuf_room, slot_avail_i, matrix_valid_i, ready};
 
   always_ff @(posedge clk) begin
     if (rst_n) begin
       if (grant_o) begin
-        spt_frontend_event(UnitQrd, KindGrant, int'(grant_tenant_o), int'(ready), 0);
+        spt_frontend_event(UnitQrd, KindGrant, int'(grant_tenant_o), int'(status), 0);
       end
       if (charge_i) begin
-        spt_frontend_event(UnitQrd, KindCharge, int'(charge_tenant_i), int'(ready),
+        spt_frontend_event(UnitQrd, KindCharge, int'(charge_tenant_i), int'(status),
                            int'(charge_cycles_i));
+      end
+      if (refill) begin
+        spt_frontend_event(UnitQrd, KindRefill, 0, int'(status), int'(enabled));
       end
     end
   end

@@ -16,7 +16,8 @@ module spt_rot_share_checker
     input logic        [NumTenants-1:0] want_release,
     input logic        [NumTenants-1:0] want_load,
     input logic                         gnt_valid,
-    input spt_tenant_t                  gnt_tenant
+    input spt_tenant_t                  gnt_tenant,
+    input logic                         replenish
 );
 
   import "DPI-C" function void spt_frontend_event(
@@ -30,6 +31,7 @@ module spt_rot_share_checker
   localparam int unsigned UnitRot = 1;
   localparam int unsigned KindGrant = 0;
   localparam int unsigned KindRelease = 2;
+  localparam int unsigned KindRefill = 3;
 
   // complete Q buffers and vector credits of each tenant, counted at the unit's ports
   logic [NumTenants-1:0][1:0] complete_q;
@@ -65,15 +67,20 @@ module spt_rot_share_checker
   end
 
   always_ff @(posedge clk) begin
-    if (rst_n && gnt_valid) begin
+    if (rst_n && (gnt_valid || replenish)) begin
       logic [NumTenants-1:0] complete;
       logic [NumTenants-1:0] credited;
       for (int unsigned t = 0; t < NumTenants; t++) begin
         complete[t] = complete_q[t] != '0;
         credited[t] = credit_q[t] != '0;
       end
-      spt_frontend_event(UnitRot, want_release[gnt_tenant] ? KindRelease : KindGrant,
-                         int'(gnt_tenant), int'({requested, credited, complete, head}), 0);
+      if (replenish) begin
+        spt_frontend_event(UnitRot, KindRefill, 0, int'({requested, credited, complete, head}), 0);
+      end
+      if (gnt_valid) begin
+        spt_frontend_event(UnitRot, want_release[gnt_tenant] ? KindRelease : KindGrant,
+                           int'(gnt_tenant), int'({requested, credited, complete, head}), 0);
+      end
     end
   end
 
@@ -93,5 +100,6 @@ bind spt_rot spt_rot_share_checker u_spt_rot_share_checker (
     .want_release   (want_release),
     .want_load      (want_load),
     .gnt_valid      (gnt_valid),
-    .gnt_tenant     (gnt_tenant)
+    .gnt_tenant     (gnt_tenant),
+    .replenish      (u_arb.replenish)
 );

@@ -58,7 +58,7 @@ std::string usage() {
          "  [--clip=C] [--threshold=T] [--quantum=Q] [--backpressure=P] [--source-gap=P]\n"
          "  [--stall=T:PERIOD:LOW] [--max-cycles=N] [--watchdog=N] [--sample-period=N] [--window=N]\n"
          "  [--require-rate=X] [--require-util=X] [--require-share=X] [--require-latency=X]\n"
-         "  [--require-rob-full=X]\n"
+         "  [--require-rob-full=X] [--shapes=LAYERS:GROUP,...] [--judge=qr,rotation]\n"
          "  [--expect-exhausted=0|1] [--sweep=layers,qam,list,sparse] [--dump=PREFIX] [--record=PREFIX]\n"
          "  [--verbose]\n";
 }
@@ -119,6 +119,8 @@ bool parse_options(int argc, char** argv, Options& options, std::string& error) 
       else if (key == "require-latency") options.require_latency = std::stod(value);
       else if (key == "require-rob-full") options.require_rob_full = std::stod(value);
       else if (key == "sweep") options.sweeps = word_list(value);
+      else if (key == "shapes") options.shapes = word_list(value);
+      else if (key == "judge") options.judge = word_list(value);
       else if (key == "dump") options.dump = value;
       else if (key == "record") options.record = value;
       else if (key == "expect-exhausted") options.expect_exhausted = std::stoi(value) != 0;

@@ -51,6 +51,8 @@ struct Options {
   double require_rob_full = 0.0;
   bool expect_exhausted = false;
   std::vector<std::string> sweeps;
+  std::vector<std::string> shapes;
+  std::vector<std::string> judge;
   std::string dump;
   std::string record;
   bool verbose = false;

@@ -59,6 +59,7 @@ constexpr int kUnitIngress = 2;
 constexpr int kKindGrant = 0;
 constexpr int kKindCharge = 1;
 constexpr int kKindRelease = 2;
+constexpr int kKindRefill = 3;
 
 struct FrontendEvent {
   uint64_t cycle;
@@ -382,7 +383,8 @@ int test_lone_tenant(Bench& bench) {
   return bench.errors();
 }
 
-// a 4-layer and an 8-layer tenant of equal weight with the front end as the busy unit
+// two tenants with the front end as the busy unit, a 4-layer and an 8-layer one unless --shapes
+// gives each tenant's layers and group size
 int test_frontend_share(Bench& bench) {
   const Options& opt = bench.options();
   const uint32_t mask = 3;
@@ -391,7 +393,25 @@ int test_frontend_share(Bench& bench) {
     int group;
     int jobs;
   };
-  const Shape shapes[] = {{4, 32, opt.jobs}, {8, 96, (opt.jobs + 1) / 2}};
+  Shape shapes[] = {{4, 32, opt.jobs}, {8, 96, (opt.jobs + 1) / 2}};
+  if (!opt.shapes.empty() && opt.shapes.size() != 2) bench.fail("--shapes needs one layers:group pair a tenant");
+  for (size_t tenant = 0; tenant < opt.shapes.size() && tenant < 2; ++tenant) {
+    const std::string& pair = opt.shapes[tenant];
+    size_t colon = pair.find(':');
+    if (colon == std::string::npos) {
+      bench.fail("bad shape " + pair);
+      continue;
+    }
+    shapes[tenant].layers = std::stoi(pair.substr(0, colon));
+    shapes[tenant].group = std::stoi(pair.substr(colon + 1));
+  }
+  bool judged[2] = {opt.judge.empty(), opt.judge.empty()};
+  for (const auto& unit : opt.judge) {
+    if (unit == "qr") judged[kUnitQrd] = true;
+    else if (unit == "rotation") judged[kUnitRotation] = true;
+    else bench.fail("--judge takes qr and rotation, not " + unit);
+  }
+  if (bench.errors()) return bench.errors();
   frontend_events.clear();
   frontend_bench = &bench;
   enable_tenants(bench, mask);
@@ -416,8 +436,8 @@ int test_frontend_share(Bench& bench) {
   frontend_bench = nullptr;
 
   // The rotation charges an element max(4, n) cycles and a release entry one. A tenant is ready at a
-  // rotation grant when it has an accepted element not yet granted, a complete Q buffer and a vector
-  // credit; its head may show that element a cycle later than it is accepted.
+  // rotation grant or refill when it has an accepted element not yet granted, a complete Q buffer and
+  // a vector credit. Its head may show that element a cycle later than it is accepted.
   std::array<int64_t, 2> waiting{};
   std::array<uint64_t, 2> head_missing{};
   std::array<uint64_t, 2> passed_over{};
@@ -437,7 +457,7 @@ int test_frontend_share(Bench& bench) {
       bool head = (bits >> tenant) & 1u;
       if (accepted && complete && credited) {
         ready |= 1 << tenant;
-        if (!head) ++head_missing[size_t(tenant)];
+        if (!head && event.kind != kKindRefill) ++head_missing[size_t(tenant)];
         if (tenant != event.tenant && event.kind == kKindGrant) ++passed_over[size_t(tenant)];
       }
     }
@@ -466,24 +486,46 @@ int test_frontend_share(Bench& bench) {
   }
 
   // Each unit shares its own cycles, so each is judged alone, in the windows in which both tenants
-  // had their work ready and their downstream resource free at every grant of that unit.
+  // had their work ready and their downstream resource free at every refill of that unit.
+  auto is_decision = [](const FrontendEvent& event) {
+    return event.unit == kUnitQrd ? event.kind == kKindGrant : event.kind == kKindGrant || event.kind == kKindRelease;
+  };
+  auto is_service = [&](const FrontendEvent& event) {
+    return event.unit == kUnitQrd ? event.kind == kKindCharge : is_decision(event);
+  };
   for (int unit : {kUnitQrd, kUnitRotation}) {
     const char* name = unit == kUnitQrd ? "qr" : "rotation";
     std::array<double, 2> busy{};
     std::array<uint64_t, 2> grants{};
-    uint64_t both_ready = 0;
-    uint64_t both_requested = 0;
+    std::array<uint64_t, 2> ready_at_refill{};
+    std::array<std::array<uint64_t, 3>, 2> missing{};
+    std::array<uint64_t, 2> busy_at_refill{};
     uint64_t decisions = 0;
+    uint64_t both_ready = 0;
+    uint64_t refills = 0;
+    uint64_t both_at_refill = 0;
     for (const auto& event : frontend_events) {
       if (event.unit != unit || event.tenant > 1 || event.cycle < span.start || event.cycle > span.stop) continue;
-      bool decision = unit == kUnitQrd ? event.kind == kKindGrant : event.kind != kKindCharge;
-      bool service = unit == kUnitQrd ? event.kind == kKindCharge : decision;
-      if (service) busy[size_t(event.tenant)] += event.cycles;
-      if (!decision) continue;
-      ++decisions;
-      ++grants[size_t(event.tenant)];
-      both_ready += (event.ready & 3) == 3;
-      both_requested += (event.ready & 0x30) == 0x30;
+      if (is_service(event)) busy[size_t(event.tenant)] += event.cycles;
+      if (is_decision(event)) {
+        ++decisions;
+        ++grants[size_t(event.tenant)];
+        both_ready += (event.ready & 3) == 3;
+      }
+      if (event.kind != kKindRefill) continue;
+      ++refills;
+      both_at_refill += (event.ready & 3) == 3;
+      for (int tenant = 0; tenant < 2; ++tenant) {
+        if (unit == kUnitQrd) busy_at_refill[size_t(tenant)] += (event.ready >> (16 + tenant)) & 1;
+        if ((event.ready >> tenant) & 1) {
+          ++ready_at_refill[size_t(tenant)];
+        } else if (unit == kUnitQrd) {
+          // the qr checker gives the matrix, the slot, the q buffer room and busy_i a nibble each
+          for (int reason = 0; reason < 3; ++reason) {
+            missing[size_t(tenant)][size_t(reason)] += !((event.ready >> (4 * (reason + 1) + tenant)) & 1);
+          }
+        }
+      }
     }
     if (span.stop > span.start && span.stop != ~uint64_t(0)) {
       double length = double(span.stop - span.start);
@@ -492,15 +534,18 @@ int test_frontend_share(Bench& bench) {
                   name, 100.0 * (busy[0] + busy[1]) / length, 100.0 * busy[0] / std::max(1.0, busy[0] + busy[1]),
                   100.0 * busy[1] / std::max(1.0, busy[0] + busy[1]), (unsigned long long)grants[0],
                   (unsigned long long)grants[1], decisions ? 100.0 * double(both_ready) / double(decisions) : 0.0);
+      std::printf("%s: %llu refills, both tenants ready at %llu, tenant 0 at %llu and tenant 1 at %llu\n", name,
+                  (unsigned long long)refills, (unsigned long long)both_at_refill,
+                  (unsigned long long)ready_at_refill[0], (unsigned long long)ready_at_refill[1]);
       if (unit == kUnitQrd) {
         for (int tenant = 0; tenant < 2; ++tenant) {
-          std::printf("qr tenant %d: %.1f compute cycles a group, against the bound of %d\n", tenant,
-                      grants[size_t(tenant)] ? busy[size_t(tenant)] / double(grants[size_t(tenant)]) : 0.0,
-                      shapes[tenant].layers == 4 ? 200 : 640);
+          std::printf("qr tenant %d: %.1f compute cycles a group, against the bound of %d; not ready at a refill for "
+                      "want of a matrix %llu, an R slot %llu, a Q buffer %llu times; busy_i high at %llu refills\n",
+                      tenant, grants[size_t(tenant)] ? busy[size_t(tenant)] / double(grants[size_t(tenant)]) : 0.0,
+                      shapes[tenant].layers == 4 ? 200 : 640, (unsigned long long)missing[size_t(tenant)][0],
+                      (unsigned long long)missing[size_t(tenant)][1], (unsigned long long)missing[size_t(tenant)][2],
+                      (unsigned long long)busy_at_refill[size_t(tenant)]);
         }
-      } else {
-        std::printf("rotation: both tenants requesting at %.1f%% of the grants, by the unit's own requests\n",
-                    decisions ? 100.0 * double(both_requested) / double(decisions) : 0.0);
       }
     }
 
@@ -519,10 +564,8 @@ int test_frontend_share(Bench& bench) {
       bool backlogged = true;
       for (const auto& event : frontend_events) {
         if (event.unit != unit || event.tenant > 1 || event.cycle < start || event.cycle >= stop) continue;
-        bool decision = unit == kUnitQrd ? event.kind == kKindGrant : event.kind != kKindCharge;
-        bool service = unit == kUnitQrd ? event.kind == kKindCharge : decision;
-        if (service) cycles[size_t(event.tenant)] += event.cycles;
-        if (decision && (event.ready & 3) != 3) backlogged = false;
+        if (is_service(event)) cycles[size_t(event.tenant)] += event.cycles;
+        if (event.kind == kKindRefill && (event.ready & 3) != 3) backlogged = false;
       }
       if (!backlogged || cycles[0] + cycles[1] <= 0) continue;
       ++counted;
@@ -537,17 +580,18 @@ int test_frontend_share(Bench& bench) {
       }
     }
     if (!counted) {
-      std::printf("%s share: %zu windows of %llu cycles, none with both tenants ready at every grant\n", name, windows,
-                  (unsigned long long)opt.window);
+      std::printf("%s share: %zu windows of %llu cycles, none with both tenants ready at every refill%s\n", name,
+                  windows, (unsigned long long)opt.window, judged[unit] ? "" : ", not judged in this run");
+      if (!judged[unit]) continue;
       bench.fail(std::string("no ") + std::to_string(opt.window) + "-cycle window in which both tenants were ready at " +
-                 "every grant of the " + name + ", so its share is not judged");
+                 "every refill of the " + name + ", so its share is not judged");
       continue;
     }
-    std::printf("%s share: %zu windows of %llu cycles, %zu with both tenants ready at every grant, worst %.3f of the "
-                "weighted share (tenant %d, window from cycle %llu)\n",
+    std::printf("%s share: %zu windows of %llu cycles, %zu with both tenants ready at every refill, worst %.3f of the "
+                "weighted share (tenant %d, window from cycle %llu)%s\n",
                 name, windows, (unsigned long long)opt.window, counted, worst, worst_tenant,
-                (unsigned long long)worst_cycle);
-    if (opt.require_share > 0 && worst < opt.require_share) {
+                (unsigned long long)worst_cycle, judged[unit] ? "" : ", not judged in this run");
+    if (judged[unit] && opt.require_share > 0 && worst < opt.require_share) {
       bench.fail(std::string(name) + ": tenant " + std::to_string(worst_tenant) + " got " + std::to_string(worst) +
                  " of its weighted share of the " + name + " cycles in the window from cycle " +
                  std::to_string(worst_cycle));
