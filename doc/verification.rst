@@ -16,8 +16,8 @@ and the two ``_own_job`` runs, whose seeds are named after what they showed, and
 ``_long_search`` runs, which keep the seed of the sweep run that found the case (see Seed sweeps).
 ``make test VARIANT=array`` and ``make test VARIANT=reduced`` run them.
 Every top-level test in the array list has a counterpart in the reduced list with the prefix
-``top_reduced_``, except ``top_chan_ahead``, ``top_chan_far_ahead`` and ``top_frontend_share``, which
-need the channel stream and the QR and rotation of the array build. ``top_reduced_format``,
+``top_reduced_``, except ``top_chan_ahead``, ``top_chan_far_ahead`` and the three ``top_frontend_share``
+runs, which need the channel stream and the QR and rotation of the array build. ``top_reduced_format``,
 ``top_reduced_record_last``, ``top_reduced_cut_record``, ``top_reduced_cut_slots_full`` and
 ``top_reduced_cut_last_credit`` have no array counterpart, because the array build has no front-end
 stream.
@@ -78,7 +78,8 @@ leaves exactly once, in order, and bit-exact.
    * - shares after a tenant's large-budget elements, without lending, and with 4 and 8 layers
        side by side in the engines and the front end
      - Engine-cycle accounting and scheduling
-     - ``top_charge_spent``, ``top_no_lending``, ``top_mixed_layers``, ``top_frontend_share``
+     - ``top_charge_spent``, ``top_no_lending``, ``top_mixed_layers``, ``top_frontend_share``,
+       ``top_frontend_share_rotation``, ``top_frontend_share_qr``
    * - output backpressure, global and per tenant, and each pick against the ready bit of its cycle
      - Output stream
      - ``top_backpressure``, ``top_ready_toggle``
@@ -92,7 +93,7 @@ leaves exactly once, in order, and bit-exact.
    * - vector room held until the read, with reads of a 1-layer tenant's full queue delayed behind
        8-layer elements on the load bus while its writer waits
      - Input streams
-     - ``top_vector_credit``
+     - ``top_vector_credit``, ``top_vector_credit_small_quota``
    * - clip level changed between jobs, taken from the submit snapshot
      - Jobs
      - ``top_clip_change``
@@ -112,7 +113,7 @@ leaves exactly once, in order, and bit-exact.
        and budget cap, judged by the model, the engine share against the new weight and CTX_HELD
        against the new quota
      - Tenant reset, Engine-cycle accounting and scheduling
-     - ``top_tenant_reconfig``
+     - ``top_tenant_reconfig``, ``top_tenant_reconfig_large_quota``
    * - contexts held against CTX_QUOTA, with idle enabled tenants and with a pool of disabled
        tenants' contexts, read from CTX_HELD during the run
      - Engine-cycle accounting and scheduling, Register map
@@ -246,8 +247,8 @@ checker assertion ``a_share_bound`` is on in all of them, so a row that rests on
      - ``top_overrun``, ``top_backpressure``
      - ``top_reduced_overrun``, ``top_reduced_backpressure``
    * - vector room held until the load reads it
-     - ``top_vector_credit`` (known issue)
-     - ``top_reduced_vector_credit``
+     - ``top_vector_credit`` (known issue), ``top_vector_credit_small_quota``
+     - ``top_reduced_vector_credit``, ``top_reduced_vector_credit_small_quota`` (known issue)
    * - sorted regularized QR and rotation, bit-exact
      - every test
      - none, because the reduced build has neither unit
@@ -262,7 +263,8 @@ checker assertion ``a_share_bound`` is on in all of them, so a row that rests on
      - ``top_chan_far_ahead``
      - none, because the reduced build has no channel stream
    * - front-end time divided by weight between a 4-layer and an 8-layer tenant
-     - ``top_frontend_share`` (known issue)
+     - ``top_frontend_share`` (known issue), ``top_frontend_share_rotation``,
+       ``top_frontend_share_qr`` (known issue)
      - none, because the reduced build has no front end
    * - front-end record format (code 12)
      - none, because the array build has no front-end stream
@@ -366,8 +368,8 @@ checker assertion ``a_share_bound`` is on in all of them, so a row that rests on
      - ``top_corner_mixed_long_search``
      - ``top_reduced_corner_mixed_long_search``
    * - one tenant reset and reconfigured mid-job while three others run
-     - ``top_tenant_reconfig`` (known issue)
-     - ``top_reduced_tenant_reconfig``
+     - ``top_tenant_reconfig`` (known issue), ``top_tenant_reconfig_large_quota``
+     - ``top_reduced_tenant_reconfig`` (known issue), ``top_reduced_tenant_reconfig_large_quota``
    * - early TLAST, missing TLAST and a beat of the next job (codes 8, 9 and 11)
      - ``top_early_last``, ``top_early_last_boundary``, ``top_late_last``, ``top_cut``
      - the same with ``top_reduced_``, and ``top_reduced_cut_record``, which cuts a job
@@ -579,20 +581,18 @@ BOUND.
 Vector credit
 -------------
 
-``top_vector_credit`` and ``top_reduced_vector_credit`` run an 8-layer tenant of weight 4 beside a
-1-layer tenant (G = 16) of weight 1, so that the 1-layer elements issue while an 8-layer element is
+``top_vector_credit`` and ``top_reduced_vector_credit`` run an 8-layer feeder (tenant 0) beside a
+1-layer victim (tenant 1, G = 16), so that the victim's elements issue while an 8-layer element is
 pending on the load bus. The store checker reports every rewrite of a queue place that the load has
 read, with the issue-to-read wait of the entry it held and whether its writer was out of credit at
 the read.
 
-An issued entry is read at most ``load_beats(8)`` + 2 = 9 cycles after its issue, the store's bound,
-and a longer wait fails the test. The wait reaches 9 only when the 1-layer element goes to the
-engine of the 8-layer element ahead of it and the gap cycle is inserted, and is ``load_beats(8)`` +
-1 = 8 cycles otherwise. The engine depends on the contexts in use, so the test counts the reads
-delayed by a whole 8-layer load, at 8 or 9 cycles, and prints the count at 9 apart. Both figures
-come from the load format. At least 32 of these reads must find the writer of the 1-layer tenant out
-of credit. This is the requirement that the test had with the 256-bit bus, whose longest wait of 14
-cycles had no gap cycle in it.
+A read may come at most ``load_beats(8)`` + 2 = 9 cycles after its issue, the store's bound, and a
+longer wait fails the test. A victim element issued just after an 8-layer element is read behind
+the whole 8-layer load, at least ``load_beats(8)`` = 7 cycles after its issue, and 8 or 9 cycles
+when the gap cycle is inserted. The test counts the reads at 7 cycles or more that find the victim's
+writer out of credit and needs at least 32 of them. It prints every wait with the number of reads at
+it, and the count at 9 apart.
 
 While the writer is out of credit its queue is full, so the only place it can write next is the one
 whose entry was issued. A store that handed that place back at the issue would give the writer a
@@ -600,19 +600,156 @@ credit before the read, and the read would then find the writer holding a credit
 would have filled the unread place, which ``a_vec_read_before_rewrite`` flags and which the checker
 does not report as a rewrite after a read. Either way no read counts, and the test fails. The test
 also prints how many of the counted entries were written again sooner after the read than the read
-came after the issue. It is not required, because in the reduced run the front-end source writes
-again no sooner than 29 cycles after such a read.
+came after the issue. It is not required, because in these runs the writers write again no sooner
+than 20 cycles after such a read.
+
+The victim's queue fills only while its writer runs ahead of its issues. With the reset quotas the
+array build's victim issues its elements as fast as the rotation delivers them, so none of the 896
+reads of ``top_vector_credit`` finds the writer out of credit. ``top_vector_credit_small_quota``
+and its reduced counterpart therefore give the feeder CTX_QUOTA 124 and the victim 4, so that no
+context is lent and the victim issues slowly, weights 1 and 4, so that the rotation serves the
+victim first whenever it holds a credit, and victim jobs of 128 elements, a quarter of the feeder's,
+so that the victim's reads fall while the feeder's loads run.
+
+The count used to start at ``load_beats(8)`` + 1 = 8 cycles, on the reasoning that a delayed read
+always includes a gap cycle. With two words a load beat, most delayed reads in the measured runs
+come at 7 cycles, without a gap. The count therefore starts at ``load_beats(8)``, which
+is the delay of a whole 8-layer load. At the old start of 8 cycles ``top_vector_credit_small_quota``
+has 2 counted reads and would fail, and ``top_reduced_vector_credit`` has 44.
+
+.. list-table:: Victim reads with the writer out of credit, by issue-to-read wait
+   :header-rows: 1
+
+   * - Run
+     - Victim reads
+     - Counted (7 cycles or more)
+     - At 8 cycles
+     - At 9 cycles
+     - Longest wait
+     - Result
+   * - ``top_vector_credit``
+     - 896
+     - 0
+     - 0
+     - 0
+     - 8
+     - fails (known issue)
+   * - ``top_vector_credit_small_quota``
+     - 448
+     - 47
+     - 2
+     - 0
+     - 8
+     - passes
+   * - ``top_reduced_vector_credit``
+     - 896
+     - 45
+     - 44
+     - 0
+     - 9
+     - passes
+   * - ``top_reduced_vector_credit_small_quota``
+     - 448
+     - 24
+     - 23
+     - 1
+     - 9
+     - fails (known issue)
+
+In ``top_vector_credit_small_quota`` the victim's writer is out of credit at 228 of the 448 reads,
+at every wait from 2 to 8 cycles. On a copy of the RTL whose store handed the credit back at the
+issue, the same run counted none and failed. The reduced run with
+the same settings reaches a read at the bound of 9 cycles with the writer out of credit, the case of
+the store checker's cover point ``c_vec_read_held``, but counts only 24 reads, because its front-end
+source refills the victim's queue more slowly than the rotation does.
 
 Front-end share
 ---------------
 
-``top_frontend_share`` runs a 4-layer tenant (G = 32) and an 8-layer tenant (G = 96) of equal weight
-with L = 1 and K = 0, so that the QR and the rotation limit the rate. A tenant's front-end cycles in
-a window are its output elements times the QR bound of the requirements over G plus max(4, n), and
-each tenant must get 0.95 of half the total in every 100,000-cycle window in which both are
-backlogged. The 4-layer tenant runs 76 jobs of 576 elements and the 8-layer tenant 38, so that both
-stay backlogged for more than two windows. The load bus figure that the test prints counts
-``load_beats(n)`` beats an element.
+The QR and the rotation each divide their own cycles by weight, so the front-end share tests judge
+each unit alone. ``spt_qrd_share_checker`` reports every grant, charge and refill of the QR, and
+``spt_rot_share_checker`` every grant and refill of the rotation, each with the tenants that were
+ready at it. ``spt_csr_share_checker`` reports the elements that the ingress accepts. The refill
+cycles are the arbiters' own, and the readiness at them is counted at the ports from the rules of
+the interface specification, not taken from the arbiters.
+
+.. list-table:: Readiness and charges of the front-end units
+   :header-rows: 1
+
+   * - Unit
+     - A tenant is ready when it is enabled, not in reset, and
+     - Cycles charged to a tenant
+   * - QR
+     - it has a complete matrix and a free R slot, and fewer than two of its Q buffers are granted and
+       not yet freed by the rotation
+     - the compute cycles of its groups, from the charge port of the QR arbiter
+   * - rotation
+     - an element that the ingress accepted has not yet been granted, one of its Q buffers is complete
+       and it holds a vector credit
+     - max(4, n) for each element granted and one for each release entry
+
+A window of 100,000 cycles is backlogged for a unit when both tenants are ready at every refill of
+that unit within it. This is the rule of the interface specification for the engines, applied to
+each unit in its own cycles. In every backlogged window each tenant must get at least 0.95 of its
+weighted share of the unit's cycles, and a unit that the test judges must have at least one
+backlogged window. ``--judge`` names the units a run judges, both by default, and the others are
+only printed. The QR charge is the one the unit hands its arbiter, so the test checks how the QR
+divides those cycles, and the unit testbench holds the cycles of a group to the bounds of 200 and
+640.
+
+The test used to add each tenant's QR and rotation cycles, estimated from the requirements' QR
+bound over G plus max(4, n) an element, and compare the sums in every window. The interface
+specification defines no such sum, and the sum mixes the cycles of two units that are divided
+separately, so its worst figure of 0.821 bounded nothing. The test now uses the per-unit rule above.
+
+.. list-table:: Front-end share runs (L = 1, K = 0, 576-element jobs, tenant 1 runs half as many jobs)
+   :header-rows: 1
+
+   * - Run
+     - Tenants (layers, G, weight)
+     - Jobs of tenant 0
+     - Judges
+     - Backlogged windows
+     - Worst share
+     - Result
+   * - ``top_frontend_share``
+     - 4, 32, 1 and 8, 96, 1
+     - 76
+     - QR and rotation
+     - QR none of 139, rotation none of 139
+     - none
+     - fails (known issue)
+   * - ``top_frontend_share_rotation``
+     - 4, 64, 1 and 8, 96, 1
+     - 40
+     - rotation
+     - rotation 73 of 73, QR none
+     - rotation 1.000
+     - passes
+   * - ``top_frontend_share_qr``
+     - 4, 32, 2 and 4, 32, 1
+     - 40
+     - QR
+     - QR none of 47, rotation none
+     - none
+     - fails (known issue)
+
+In ``top_frontend_share`` the rotation is the busy unit (100 %). The 8-layer tenant is ready at each
+of its 5,233 refills, the 4-layer tenant at only 2,251. The QR splits its own cycles 51 % to 49 %, and
+51 % of the QR at 198 cycles a group of 32 elements yields 0.082 elements a cycle, which fill only a
+third of the rotation at 4 cycles an element. The rotation gives the 4-layer tenant 30.1 % of its
+cycles. At each of the 109 QR refills one of the two tenants is not ready, in 108 of them for want
+of a free Q buffer. With G = 64 for the 4-layer tenant, ``top_frontend_share_rotation`` keeps both
+tenants ready at all 2,700 rotation refills, and the rotation splits its cycles 50.0 % to 50.0 %.
+On a copy of the RTL whose rotation arbiter charged every element at most 4 cycles, the same run
+failed with 0.667 of the 4-layer tenant's weighted share.
+
+``top_frontend_share_qr`` makes the QR the busy unit (99.3 %) with two 4-layer tenants of weights 2
+and 1. The QR gives tenant 0 only 54.4 % of its cycles rather than two thirds, but tenant 0 lacks a
+free Q buffer at every one of the 65 refills, so no window is backlogged and the split is not judged.
+The rotation is 64.3 % busy and finds neither tenant ready at any of its grants. This run does not
+show what holds tenant 0's Q buffers. No run brings the QR into a backlogged window, so the QR share
+is judged by none.
 
 Cut of an open front-end group
 ------------------------------
@@ -720,23 +857,67 @@ The delivered share is the tenant's part of the model's node counts of the eleme
 Share after a reconfiguration
 -----------------------------
 
-The share target applies to a window only while the tenants it compares are backlogged at the
-engines, that is, while each of them is contending in the sense of the interface specification (an
-element waits at the head of its queue, it has a free reorder entry and a context is available to
-it). The harness cannot see these conditions. In ``top_tenant_reconfig`` and
-``top_reduced_tenant_reconfig`` the windows therefore start 10,000 cycles after the reconfigured
-tenant is enabled again, once the contexts that the others borrowed have drained, and not before its
-first new job has left the output. They end when the first tenant's source has sent its last beat.
+The share target applies to a window only while the tenants it compares are backlogged in the sense
+of the interface specification, that is, while each of them is contending in every cycle in which
+the deficits are refilled. The scheduler checker reports every refill at which an enabled tenant is
+not contending, with the reason (no element at the head of its queue, no free reorder entry, no
+context available to it, or no free context in any engine in the cycle before). It decides this
+from the queue heads, reorder counts, held contexts and register values, not from the scheduler's
+own contention signal. A window that contains such a refill is not judged.
 
-That first job's 0 dB elements run to the new budget cap of 2,000 nodes. While the slowest of them
-holds the tenant's oldest reorder entry, the elements behind it finish and take the other 255
-entries, and the tenant stops contending. The test prints the cycle at which that job left and the
-windows start.
+In the reconfiguration runs the windows start 10,000 cycles after the reconfigured tenant is enabled
+again, once the contexts that the others borrowed have drained, and not before its first new job has
+left the output. That job's 0 dB elements run to the new budget cap of 2,000 nodes. While the
+slowest of them holds the tenant's oldest reorder entry, the elements behind it finish and take the
+other 255 entries, and the tenant stops contending. The windows end when the first tenant's source
+has sent its last beat. The test prints the worst share over every window and over the backlogged
+windows, and fails when no window is backlogged or a backlogged one is below 0.95.
 
-In the later windows the tenant often holds its whole quota of 64 contexts when the deficits are
-refilled. It is not contending then either, and the refill caps its saved credit at one quantum, so
-its 64 contexts rather than its weight set its share. Those windows are still held to 0.95, with
-little margin, which is listed among the known issues.
+The reconfigured tenant (tenant 1) gets weight 3 beside three tenants of weight 1 and CTX_QUOTA 32.
+In ``top_tenant_reconfig`` and ``top_reduced_tenant_reconfig`` its new CTX_QUOTA is 64. It then
+holds all 64 contexts at a refill in every window, so it is not contending there, no window is
+backlogged, and both runs fail. They are listed as known issues. Until the windows were restricted
+to backlogged ones these runs judged every window, and the reduced run passed with 0.953.
+``top_tenant_reconfig_large_quota`` and its reduced counterpart give the tenant CTX_QUOTA 96
+(``--quotas=32,96,32,32``, of which the harness takes the reconfigured tenant's entry). It then holds
+at most 74 or 75 contexts, and every window is backlogged. On a copy of the RTL whose scheduler
+refilled every tenant by QUANTUM whatever its weight, the array run failed. The three tenants of
+weight 1 then held their whole quotas at refills, so no window was backlogged, the worst share over
+every window was 0.554, and ``a_credit`` of the scheduler's deficit checker fired.
+
+.. list-table:: Shares after the reconfiguration, 25,000-cycle windows
+   :header-rows: 1
+
+   * - Run
+     - New CTX_QUOTA
+     - Backlogged windows
+     - Worst over backlogged windows
+     - Worst over every window
+     - Result
+   * - ``top_tenant_reconfig``
+     - 64
+     - 0 of 22
+     - none
+     - 0.951
+     - fails (known issue)
+   * - ``top_reduced_tenant_reconfig``
+     - 64
+     - 0 of 23
+     - none
+     - 0.953
+     - fails (known issue)
+   * - ``top_tenant_reconfig_large_quota``
+     - 96
+     - 20 of 20
+     - 0.990
+     - 0.990
+     - passes
+   * - ``top_reduced_tenant_reconfig_large_quota``
+     - 96
+     - 20 of 20
+     - 0.987
+     - 0.987
+     - passes
 
 Reset runs
 ----------
