@@ -25,6 +25,7 @@ struct Options {
   int hog_elems = 16;
   int hog_jobs = 2;
   uint32_t hog_budget = 0;
+  int victim_elems = 0;
   int list = 8;
   int sparse = 15;
   int group = 64;
@@ -50,6 +51,8 @@ struct Options {
   double require_rob_full = 0.0;
   bool expect_exhausted = false;
   std::vector<std::string> sweeps;
+  std::vector<std::string> shapes;
+  std::vector<std::string> judge;
   std::string dump;
   std::string record;
   bool verbose = false;
