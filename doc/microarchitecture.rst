@@ -393,15 +393,17 @@ A job cut inside a group, or one whose last groups get no elements, has no newer
 buffers when it is the tenant's last job, or when the next job has no elements and its matrices wait
 for a Q buffer. A full buffer whose job is older than the ingress done tag is therefore also stale.
 
-The antenna read request and the pop are driven from flops. The four beats of a granted element are
-read in four consecutive cycles, and the element is popped with the beat-3 read. While no load is
-reading, beat 0 of the element shown by the last loaded tenant is read in every cycle. A grant to
-that tenant in such a cycle takes this read, so beats 1 to 3 follow in the next three cycles and one
-tenant alone starts an element every four cycles. A grant to any other tenant reads beats 0 to 3 in
-the four cycles after the grant, and a beat-0 read that no grant takes is dropped. A load may be
-granted in the cycle of the previous beat-3 read, but not to the tenant being popped, because its
-next element is shown only in the following cycle. Two tenants that take turns therefore also keep
-the antenna reads back to back.
+The antenna read tenant and beat are driven straight from flops. The read enable and the pop are
+formed from the load flops and gated by the loading tenant's flush bit, and between loads the enable
+also follows that tenant's element valid. The four beats of a granted element are read in four
+consecutive cycles, and the element is popped with the beat-3 read. While no load is reading, beat 0
+of the element shown by the last loaded tenant is read in every cycle. A grant to that tenant in
+such a cycle takes this read, so beats 1 to 3 follow in the next three cycles and one tenant alone
+starts an element every four cycles. A grant to any other tenant reads beats 0 to 3 in the four
+cycles after the grant, and a beat-0 read that no grant takes is dropped. A load may be granted in
+the cycle of the previous beat-3 read, but not to the tenant being popped, because its next element
+is shown only in the following cycle. Two tenants that take turns therefore also keep the antenna
+reads back to back.
 
 The element's last column step and the release of its y buffer are registered one step ahead, so the
 decision reads them from flops, and the arbiter forms each tenant's charged deficit, with and
