@@ -120,10 +120,10 @@ area. A top's figures leave out its sixteen engines.
      - 1.96 GB
      - ``make synth DESIGN=spt_qrd``
    * - ``spt_rot``
-     - 517,557
-     - 70,552
+     - 515,916
+     - 70,378
      - 32
-     - 2.28 GB
+     - 2.27 GB
      - ``make synth DESIGN=spt_rot``
    * - ``spt_llr``
      - 23,384
@@ -486,11 +486,77 @@ layers (187 of 200). The array top is synthesized but has not been timed, becaus
 model gives a hold slack up to 96.3 ps larger than the flat netlist, so its output delays are not
 lowered to the shortest path as the engine's are. The WC model passes at all 3,294 ports.
 
-``spt_rot`` alone (``make sta DESIGN=spt_rot``) misses setup by 472.9 ps (total negative slack
--2,165.1 ps) at its output ``rot_ing_ant_rd_tenant_o``, from the column step register ``step_col_q``
-through one INVx1 that drives 35 loads without a buffer. Its MAC lanes (``spt_rot_mac``, 7,460
-registers) meet setup with +335.6 ps, its arbiter with +1.5 ps and its Q buffers with +1231.8 ps, and
-hold is met with +36.4 ps.
+``spt_rot`` meets setup and hold alone, on the netlist of ``make synth DESIGN=spt_rot`` from the RTL
+that drives the antenna read tenant and beat from flops. No path was changed for timing. Its first
+netlist, from earlier RTL, missed setup by 472.9 ps at ``rot_ing_ant_rd_tenant_o``, whose tenant then
+came from the column step register through one INVx1 that drove 35 loads without a buffer.
+
+.. list-table:: Timing of ``spt_rot`` alone (``make sta DESIGN=spt_rot``)
+   :header-rows: 1
+   :widths: 28 24 16 16 16
+
+   * - Part
+     - Registers and macros
+     - Their area (um^2)
+     - Setup WC
+     - Hold BC
+   * - ``spt_rot_mac``
+     - 7,460
+     - 2,719
+     - +379.1 ps
+     - +50.0 ps
+   * - ``spt_rot_arb``
+     - 50
+     - 19
+     - +663.6 ps
+     - +43.9 ps
+   * - Q buffers (32 ``fakeregfile_64x64``)
+     - 32
+     - 7,338
+     - +1231.6 ps
+     - +89.4 ps
+   * - ``spt_rot``, own registers
+     - 5,482
+     - 2,000
+     - +735.5 ps
+     - +41.0 ps
+   * - whole unit
+     - 515,916 (all cells)
+     - 70,378
+     - +379.1 ps
+     - +38.5 ps
+
+The worst path starts at the y buffer select of a step (``step_ybuf_s1``), runs through the
+selection of the 2,048 y bits, which the synthesis buffers, and ends in the lane products
+(``lane_im_s1``). The arbiter's worst path starts at the element tag input (``ing_rot_elem_i``) and
+runs through the head classification and the grant to a deficit.
+
+.. list-table:: Output ports of ``spt_rot`` driven through logic
+   :header-rows: 1
+   :widths: 30 46 24
+
+   * - Output
+     - Logic
+     - Setup WC
+   * - ``rot_ing_elem_pop_o``
+     - last beat of the load, gated by the tenant's flush bit (``cfg_i``)
+     - +1116.1 ps
+   * - ``rot_ing_ant_rd_en_o``
+     - load active or the tenant's element valid, gated by its flush bit
+     - +1132.0 ps
+
+These two are timed from an input port to an output port, with a quarter of the period outside the
+unit at each end. That is stricter than the array top, where the flush bits come from a flop of the
+csr and the element valid from a flop of the ingress through one gate. Every other output comes from
+a flop through at most one inverter, with at least +1787.6 ps.
+
+``spt_rot_arb`` alone (``make synth`` and ``make sta DESIGN=spt_rot_arb``) meets setup with
++1039.1 ps and hold with +51.9 ps, with the port delays on its own ports. The own logic of
+``spt_rot`` with ``spt_rot_mac`` as a black box
+(``make synth-glue DESIGN=spt_rot PNR_PARTS_spt_rot=spt_rot_mac``) meets setup with +926.9 ps and
+hold with +38.5 ps. OpenSTA does not read the parameter list of the black-box instance, so the list
+was removed from that netlist before timing, and the paths into and out of the lanes are not timed
+there.
 
 Layout
 ------
@@ -620,7 +686,7 @@ with the same ports and no parameters, so one layout covers both. ``spt_ingress_
      -
      -
    * - ``spt_rot``
-     - 517,557 with 32 macros
+     - 515,916 with 32 macros
      - past the size
      -
      -
