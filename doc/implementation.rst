@@ -550,6 +550,13 @@ unit at each end. That is stricter than the array top, where the flush bits come
 csr and the element valid from a flop of the ingress through one gate. Every other output comes from
 a flop through at most one inverter, with at least +1787.6 ps.
 
+Apart from the clock, the reset and the Q buffer write inputs, the only nets of 32 pins or more are
+the read address, the read enable and the write enable of the 32 Q buffer macros. They have no
+buffer, because they leave the mapped logic. Each column bit of the read address comes from the step
+counter through one INVx1 that drives 33 or 34 pins (up to 161 fF), with a slew of up to 2,271.8 ps
+and a delay of up to 1,055.6 ps. The paths through these nets meet setup with +1149.4 ps or more,
+and their buffering is left to the layout flow.
+
 ``spt_rot_arb`` alone (``make synth`` and ``make sta DESIGN=spt_rot_arb``) meets setup with
 +1039.1 ps and hold with +51.9 ps, with the port delays on its own ports. The own logic of
 ``spt_rot`` with ``spt_rot_mac`` as a black box
