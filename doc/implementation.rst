@@ -553,8 +553,8 @@ a flop through at most one inverter, with at least +1787.6 ps.
 Apart from the clock, the reset and the Q buffer write inputs, the only nets of 32 pins or more are
 the read address, the read enable and the write enable of the 32 Q buffer macros. They have no
 buffer, because they leave the mapped logic. Each column bit of the read address comes from the step
-counter through one INVx1 that drives 33 or 34 pins (up to 161 fF), with a slew of up to 2,271.8 ps
-and a delay of up to 1,055.6 ps. The paths through these nets meet setup with +1149.4 ps or more,
+counter through one INVx1 that drives 33 or 34 pins (about 161 fF), with a slew of up to 2,272.2 ps
+and a delay of up to 1,055.6 ps. The paths through these nets meet setup with +1121.7 ps or more,
 and their buffering is left to the layout flow.
 
 ``spt_rot_arb`` alone (``make synth`` and ``make sta DESIGN=spt_rot_arb``) meets setup with
