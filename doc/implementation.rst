@@ -488,8 +488,10 @@ lowered to the shortest path as the engine's are. The WC model passes at all 3,2
 
 ``spt_rot`` meets setup and hold alone, on the netlist of ``make synth DESIGN=spt_rot`` from the RTL
 that drives the antenna read tenant and beat from flops. No path was changed for timing. Its first
-netlist, from earlier RTL, missed setup by 472.9 ps at ``rot_ing_ant_rd_tenant_o``, whose tenant then
-came from the column step register through one INVx1 that drove 35 loads without a buffer.
+netlist came from earlier RTL, in which the grant itself drove the antenna read of a granted element
+and the last column step was compared in the same cycle. It missed setup by 472.9 ps at
+``rot_ing_ant_rd_tenant_o``, on a path from the column step register through one INVx1 that drove 35
+loads without a buffer.
 
 .. list-table:: Timing of ``spt_rot`` alone (``make sta DESIGN=spt_rot``)
    :header-rows: 1
