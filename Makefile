@@ -322,10 +322,19 @@ endef
 
 $(foreach unit,$(SYN_BLACKBOXES_spt_top_array),$(eval $(call sta_model_rule,$(unit))))
 
+# A black-box instance keeps the parameters of its RTL, the generate variables of spt_qrd among them,
+# which OpenSTA's netlist reader rejects. Its timing comes from its model, so they are dropped.
+empty :=
+space := $(empty) $(empty)
+STA_STRIP_PARAMETERS = $(if $(SYN_BLACKBOXES),perl -0pi -e \
+  's/^(  (?:$(subst $(space),|,$(strip $(SYN_BLACKBOXES))))) \#\(\n(?:    \.[^\n]*\n)*  \) /$$1 /mg' \
+  build/sta/$(DESIGN).v)
+
 # setup at the slow corner and hold at the fast corner of the stitched netlists, with no wires
 sta: $(if $(STA_MODELS),$(STA_MODEL_LIBS))
 	@mkdir -p build/sta
 	cp $(call syn_netlist,$(SYN_WORK),$(DESIGN),$(SYN_VARIANT)) build/sta/$(DESIGN).v
+	$(STA_STRIP_PARAMETERS)
 	$(STA_ENV) SPT_DESIGN=$(DESIGN) SPT_NETLISTS="$(STA_NETLISTS)" SPT_MODELS="$(STA_MODELS)" \
 	  SPT_RESET_FLOPS="$(STA_RESET_FLOPS)" SPT_UNITS="$(STA_UNITS_$(DESIGN))" sta -exit syn/sta_stitched.tcl 2>&1 | grep -v '^Warning' \
 	  | tee build/sta/$(DESIGN).txt; test $${PIPESTATUS[0]} -eq 0
