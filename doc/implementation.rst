@@ -102,16 +102,16 @@ area. A top's figures leave out its sixteen engines.
      -
      - ``make synth DESIGN=spt_engine``
    * - ``spt_top_reduced`` without its engines
-     - 157,269
-     - 56,336
+     - 157,070
+     - 56,339
      - 254
      - 0.90 GB
      - ``make synth DESIGN=spt_top_reduced``
    * - ``spt_top_array`` without its engines, ``spt_qrd`` and ``spt_rot``
-     - 177,682
-     - 71,500
+     - 179,096
+     - 71,662
      - 304
-     - 1.05 GB
+     - 1.03 GB
      - ``make synth DESIGN=spt_top_array``
    * - ``spt_qrd``
      - 497,150
@@ -138,7 +138,7 @@ area. A top's figures leave out its sixteen engines.
      -
      - ``make synth DESIGN=spt_desc``
 
-The reduced build comes to 16 x 241,020 + 157,269 = 4.01 million cells and about 648,600 um^2.
+The reduced build comes to 16 x 241,020 + 157,070 = 4.01 million cells and about 648,600 um^2.
 
 Synthesis of the front end
 --------------------------
@@ -395,51 +395,49 @@ of each unit are counted here, and whole units are sized in the synthesis and la
    * - ``spt_csr``
      - 2,192
      - 826
-     - +1226.9 ps
-     - +35.2 ps
+     - +1284.1 ps
+     - +36.9 ps
    * - ``spt_desc``
-     - 1,302
-     - 5,080
-     - -49.5 ps
+     - 1,378
+     - 5,107
+     - +793.3 ps
      - +19.2 ps
    * - ``spt_ingress``
      - 7,916
      - 4,049
-     - +232.9 ps
-     - +28.8 ps
+     - +315.1 ps
+     - +25.6 ps
    * - ``spt_rstore``
      - 3,799
      - 11,691
-     - +121.7 ps
+     - +185.4 ps
      - +19.3 ps
    * - ``spt_sched``
      - 1,035
      - 391
-     - +653.1 ps
+     - +855.4 ps
      - +30.9 ps
    * - ``spt_egress``
      - 3,162
      - 21,385
-     - +1103.3 ps
+     - +1103.7 ps
      - +19.6 ps
    * - 16 engine models, at their ports
      - 16
      - 592,442
-     - +1092.6 ps
+     - +1228.5 ps
      - +77.6 ps
    * - whole top
      -
      -
-     - -49.5 ps
+     - +185.4 ps
      - +19.2 ps
 
-The reduced build misses setup by 49.5 ps (total negative slack -204.3 ps) in ``spt_desc``, from the
-submit tenant register ``sub_tenant_q`` to the queue heads ``head_q``. The path runs through one
-INVx1 that drives 55 loads (244.3 fF, 1,578.7 ps) without a buffer. It is a net that the layout flow
-buffers: ``spt_desc`` laid out alone meets setup with +580.1 ps. The store's vector write port, which
-failed with -716.6 ps through the same kind of unbuffered net, is now registered whole, and
-``spt_rstore`` meets setup with +121.7 ps. The engine models passed ``make sta-model`` at all 928
-ports with a largest difference of 0.00 ps at both corners. ``STA_ENGINE=netlist`` has not been run.
+The reduced build meets setup with +185.4 ps and hold with +19.2 ps. The worst setup path ends at
+the store's slot counts (``slot_count_q``). The submit tenant and slot selects of ``spt_desc`` are
+decoded a cycle ahead into their own registers, so no select of the descriptor write starts at a
+single gate with tens of loads. The engine models pass ``make sta-model`` at all 928 ports, with
+differences of at most 0.003 ps. ``STA_ENGINE=netlist`` has not been run.
 
 .. list-table:: Timing of ``spt_qrd`` alone (``make sta DESIGN=spt_qrd``)
    :header-rows: 1
@@ -852,7 +850,7 @@ pessimism of the cell models from a real dependence on an unwritten value.
 ``make netsim-harness`` builds the same test against the netlist in Verilator. It is not part of
 ``make netsim``, and it has not been run to completion.
 
-``make netsim`` passes on a one-engine netlist of the RTL before the store's vector write port was
-registered, with the engine netlist of the two-word loader. The reset check ran 275 cycles with
-every control output known, and the replay from X ran 2,640 cycles with every output as in the RTL
-and 64 of 64 beats as in the model. It has not been run on the netlist of the current store.
+``make netsim-synth`` and ``make netsim`` were run on the current RTL of the reduced build, with the
+engine netlist of ``make synth DESIGN=spt_engine``. The reset check ran 275 cycles with every control
+output known, and the replay from X ran 2,640 cycles with every output as in the RTL and 64 of 64
+beats as in the model.
