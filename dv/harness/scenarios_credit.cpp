@@ -53,6 +53,12 @@ extern "C" void spt_vec_entry_rewritten(int tenant, int read_wait, int rewrite_g
 
 namespace tb {
 
+// reads of a tenant's issued entries after one issue-to-read wait, with the writer holding a credit
+// and out of credit, as counted when their places are written again
+std::array<uint64_t, 2> vector_reads(int tenant, int wait) {
+  return rewrites[size_t(tenant)].waits[size_t(std::clamp(wait, 0, 15))];
+}
+
 // an 8-layer tenant keeps the load bus busy while a 1-layer tenant with a full vector queue issues
 // behind it, so that each of the victim's reads comes as late as the store allows
 int test_vector_credit(Bench& bench) {

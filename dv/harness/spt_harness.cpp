@@ -716,6 +716,7 @@ int test_tenant_reconfig(Bench& bench);
 int test_lending(Bench& bench);
 int test_accuracy(Bench& bench);
 int test_vector_credit(Bench& bench);
+int test_read_held(Bench& bench);
 void add_feature_tests(std::map<std::string, std::function<int(Bench&)>>& tests);
 int test_reset_random(Bench& bench);
 int test_reset_window(Bench& bench);
@@ -773,6 +774,7 @@ int main(int argc, char** argv) {
       {"slots_full", test_slots_full},
       {"accuracy", test_accuracy},
       {"vector_credit", test_vector_credit},
+      {"read_held", test_read_held},
       {"reset_random", test_reset_random},
       {"reset_window", test_reset_window},
       {"axil_overlap", test_axil_overlap},
