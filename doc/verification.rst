@@ -92,7 +92,7 @@ leaves exactly once, in order, and bit-exact.
    * - vector room held until the read, with reads of a 1-layer tenant's full queue delayed behind
        8-layer elements on the load bus while its writer waits
      - Input streams
-     - ``top_vector_credit``
+     - ``top_vector_credit``, ``top_read_held``
    * - clip level changed between jobs, taken from the submit snapshot
      - Jobs
      - ``top_clip_change``
@@ -248,6 +248,9 @@ checker assertion ``a_share_bound`` is on in all of them, so a row that rests on
    * - vector room held until the load reads it
      - ``top_vector_credit`` (known issue)
      - ``top_reduced_vector_credit``
+   * - a read at the store's longest wait of 9 cycles with the writer out of credit
+     - ``top_read_held``
+     - ``top_reduced_read_held``
    * - sorted regularized QR and rotation, bit-exact
      - every test
      - none, because the reduced build has neither unit
@@ -602,6 +605,39 @@ does not report as a rewrite after a read. Either way no read counts, and the te
 also prints how many of the counted entries were written again sooner after the read than the read
 came after the issue. It is not required, because in the reduced run the front-end source writes
 again no sooner than 29 cycles after such a read.
+
+Longest read wait
+-----------------
+
+``top_read_held`` and ``top_reduced_read_held`` reach the store checker's cover point
+``c_vec_read_held``, a read of an issued entry ``load_beats(8)`` + 2 = 9 cycles after its issue
+while the writer holds no credit. The credit runs do not reach it, for two reasons. The wait of 9
+cycles needs the 1-layer element to go to the engine of the pending 8-layer element ahead of it, and
+an issue goes to the engine with the most free contexts, so two issues in a row share an engine
+only when that engine had more free contexts than every other. The ingress of the reduced build also
+keeps a credit in reserve inside a group, so its queue is full only after the last vector of a group
+has taken the last place, and only until the next read.
+
+The test builds both conditions from the rules of the interface specification. A third tenant, the
+wall, has CTX_QUOTA 128 and submits eight rounds of one element with a budget of 2,048 nodes and
+fifteen with 8,192 (4,096 and 12,288 in the array build, whose QR makes the wall fill more slowly).
+They are 8-layer 256-QAM elements at 0 dB with L = K = 16, so every search runs out of budget. While
+none of them has ended, each issue goes to the lowest-indexed of the engines with the most free
+contexts, so the short elements land on engine 0 and the long ones fill engines 1 to 15. The test
+requires a peak CTX_HELD of 128 for the wall, then 120 once the short elements are done, and 120
+again after every burst.
+
+An 8-layer feeder and a 1-layer victim (QPSK, 64 elements a job in groups of 8) wait at CTX_QUOTA 0,
+with LEND_LIMIT 0, while the victim's job fills all 64 places. Its next job is held back at the
+source. A burst writes the feeder's CTX_QUOTA of 2 and then the victim's of 6. Both feeder elements
+issue to engine 0, the second waits on the load bus, and the victim's first issue lands in the cycle
+before that element starts, so it waits for seven beats and the gap cycle. The burst ends when the
+victim's job is out, the quotas return to 0 and the victim's next job fills the queue.
+
+Each of the eight bursts must give one such read, as the store checker reports it when the place is
+written again. Both builds have eight, and no other read at 9 cycles. The coverage data of each run
+counts ``c_vec_read_held`` 9 times, once more than the reports, because no job is left to write the
+place of the last such read again.
 
 Front-end share
 ---------------
