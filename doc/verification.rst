@@ -671,7 +671,7 @@ Longest read wait
 
 ``top_read_held`` and ``top_reduced_read_held`` reach the store checker's cover point
 ``c_vec_read_held``, a read of an issued entry ``load_beats(8)`` + 2 = 9 cycles after its issue
-while the writer holds no credit. The credit runs do not reach it, for two reasons. The wait of 9
+while the writer holds no credit. The credit runs reach it once at most, for two reasons. The wait of 9
 cycles needs the 1-layer element to go to the engine of the pending 8-layer element ahead of it, and
 an issue goes to the engine with the most free contexts, so two issues in a row share an engine
 only when that engine had more free contexts than every other. The ingress of the reduced build also
