@@ -70,41 +70,86 @@ module spt_ingress_ant
     logic [CountW-1:0] count;
   } closed_cover_t;
 
-  ant_state_t [NumTenants-1:0] state_q;
-  logic [NumTenants-1:0][AntSlotW-1:0] wr_slot_q;
-  logic [NumTenants-1:0][AntSlotW-1:0] rd_slot_q;
-  logic [NumTenants-1:0][AntOccW-1:0] occ_q;
-  logic [NumTenants-1:0] room_q;
-  spt_ing_ant_meta_t [NumTenants-1:0][AntBufElems-1:0] meta_q;
+  ant_state_t        [NumTenants-1:0]                       state_q;
+  logic              [NumTenants-1:0][        AntSlotW-1:0] wr_slot_q;
+  logic              [NumTenants-1:0][        AntSlotW-1:0] rd_slot_q;
+  logic              [NumTenants-1:0][         AntOccW-1:0] occ_q;
+  logic              [NumTenants-1:0]                       room_q;
+  spt_ing_ant_meta_t [NumTenants-1:0][     AntBufElems-1:0] meta_q;
 
   // channel counts of jobs that the channel stream closed ahead of the antenna stream
-  closed_cover_t [NumTenants-1:0][ClosedCoverDepth-1:0] closed_q;
-  logic [NumTenants-1:0] closed_insert;
-  logic [NumTenants-1:0] closed_found;
+  closed_cover_t     [NumTenants-1:0][ClosedCoverDepth-1:0] closed_q;
+  logic              [NumTenants-1:0]                       closed_insert;
+  logic              [NumTenants-1:0]                       closed_found;
 
   // beat classification
-  spt_tenant_t beat_tenant;
-  spt_tag_t beat_tag;
-  ant_state_t state;
-  ant_state_t state_next;
+  spt_tenant_t                                              beat_tenant;
+  spt_tag_t                                                 beat_tag;
+  ant_state_t                                               state;
+  ant_state_t                                               state_next;
   // verilator lint_off UNUSEDSIGNAL
   // the stream reads only the counts of its job
-  spt_job_t job;
+  spt_job_t                                                 job;
   // verilator lint_on UNUSEDSIGNAL
-  spt_tag_t job_tag;
-  logic handle;
-  logic cut;
-  logic drop;
-  logic take;
-  logic complete;
-  logic last_elem;
-  logic closing;
-  spt_fault_e close_fault;
-  logic [CountW-1:0] close_count;
-  spt_ing_ant_meta_t meta_new;
+  spt_tag_t                                                 job_tag;
+  logic                                                     handle;
+  logic                                                     cut;
+  logic                                                     drop;
+  logic                                                     take;
+  logic                                                     complete;
+  logic                                                     last_elem;
+  logic                                                     closing;
+  spt_fault_e                                               close_fault;
+  logic              [    CountW-1:0]                       close_count;
+  spt_ing_ant_meta_t                                        meta_new;
 
-  assign beat_tenant = s_axis_ant_tuser_i[InUserW-1:TagW];
-  assign beat_tag = s_axis_ant_tuser_i[TagW-1:0];
+  // input register
+  // The tenant bits fan out to every per-tenant table, so the beat is classified and written a
+  // cycle after it arrives. Enable, reset and the ready bit are sampled at arrival, where the rules
+  // judge them.
+  spt_tenant_t                                              in_tenant;
+  logic              [NumTenants-1:0]                       in_start;
+  logic                                                     beat_valid_q;
+  logic              [  AntDataW-1:0]                       beat_data_q;
+  logic              [   InUserW-1:0]                       beat_user_q;
+  logic                                                     beat_last_q;
+  logic                                                     beat_live_q;
+  logic                                                     beat_room_q;
+
+  assign in_tenant = s_axis_ant_tuser_i[InUserW-1:TagW];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_valid_q <= 1'b0;
+      beat_user_q  <= '0;
+      beat_last_q  <= 1'b0;
+      beat_live_q  <= 1'b0;
+      beat_room_q  <= 1'b0;
+    end else begin
+      beat_valid_q <= s_axis_ant_tvalid_i;
+      if (s_axis_ant_tvalid_i) begin
+        beat_user_q <= s_axis_ant_tuser_i;
+        beat_last_q <= s_axis_ant_tlast_i;
+        beat_live_q <= en_i[in_tenant] && !flush_i[in_tenant];
+        beat_room_q <= room_q[in_tenant];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s_axis_ant_tvalid_i) begin
+      beat_data_q <= s_axis_ant_tdata_i;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned t = 0; t < NumTenants; t++) begin
+      in_start[t] = s_axis_ant_tvalid_i && !s_axis_ant_tlast_i && in_tenant == spt_tenant_t'(t);
+    end
+  end
+
+  assign beat_tenant = beat_user_q[InUserW-1:TagW];
+  assign beat_tag = beat_user_q[TagW-1:0];
 
   always_comb begin
     state = state_q[beat_tenant];
@@ -116,10 +161,11 @@ module spt_ingress_ant
     rec_valid_o = '0;
     rec_o = '0;
 
-    if (s_axis_ant_tvalid_i) begin
-      if (!en_i[beat_tenant] || flush_i[beat_tenant]) begin
-        drop = 1'b1;
-      end else if (cur_valid_i[beat_tenant] && beat_tag == cur_tag_i[beat_tenant]) begin
+    // a beat that arrived just before its tenant's reset goes with the tenant's data, uncounted
+    if (beat_valid_q && !beat_live_q) begin
+      drop = 1'b1;
+    end else if (beat_valid_q && !flush_i[beat_tenant]) begin
+      if (cur_valid_i[beat_tenant] && beat_tag == cur_tag_i[beat_tenant]) begin
         handle = 1'b1;
       end else if (cur_valid_i[beat_tenant] && nxt_valid_i[beat_tenant] &&
                    beat_tag == nxt_tag_i[beat_tenant]) begin
@@ -149,7 +195,7 @@ module spt_ingress_ant
     last_elem = state.elem_p1 == job.desc.elems;
     state_next = state;
     if (handle) begin
-      if (state.beat == '0 && !room_q[beat_tenant]) begin
+      if (state.beat == '0 && !beat_room_q) begin
         drop = 1'b1;
         closing = 1'b1;
         close_fault = FaultOverrun;
@@ -165,9 +211,9 @@ module spt_ingress_ant
         end
         if (complete && last_elem) begin
           closing = 1'b1;
-          close_fault = s_axis_ant_tlast_i ? FaultNone : FaultLateLast;
+          close_fault = beat_last_q ? FaultNone : FaultLateLast;
           close_count = CountW'(state.elem_p1);
-        end else if (s_axis_ant_tlast_i) begin
+        end else if (beat_last_q) begin
           closing = 1'b1;
           close_fault = FaultEarlyLast;
           close_count = CountW'(state.elem) + CountW'(complete);
@@ -322,7 +368,7 @@ module spt_ingress_ant
       .clk(clk),
       .wen_i(take),
       .waddr_i({beat_tenant, wr_slot_q[beat_tenant], state.beat}),
-      .wdata_i(s_axis_ant_tdata_i),
+      .wdata_i(beat_data_q),
       .ren_i(rot_ing_ant_rd_en_i),
       .raddr_i({
         rot_ing_ant_rd_tenant_i, rd_slot_q[rot_ing_ant_rd_tenant_i], rot_ing_ant_rd_beat_i
@@ -364,6 +410,9 @@ module spt_ingress_ant
     logic                                cand_disc;
     logic              [GroupCountW-1:0] group_base;
     logic                                partial_next;
+    logic                                room_held;
+    logic                                room_open;
+    logic                                room_last;
     logic              [ClosedSlotW-1:0] closed_slot;
     logic              [AntBufElems-1:0] waiting;
 
@@ -386,6 +435,12 @@ module spt_ingress_ant
     assign group_base = retire ? head_group_q + GroupCountW'(head_q.last_of_group) : next_group_q;
 
     assign partial_next = here && handle ? state_next.beat != '0 : state_q[t].beat != '0;
+
+    // A beat arriving now reaches the state a cycle late, but an element it starts must already be
+    // counted in the next ready bit. Only the raw valid, tenant and TLAST bits enter this term.
+    assign room_held = occ_next + AntOccW'(partial_next) < AntOccW'(AntBufElems);
+    assign room_open = en_i[t] && room_q[t] && !partial_next;
+    assign room_last = occ_next >= AntOccW'(AntBufElems - 1);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -426,7 +481,7 @@ module spt_ingress_ant
           end
           rd_slot_q[t] <= cand_slot;
           occ_q[t] <= occ_next;
-          room_q[t] <= occ_next + AntOccW'(partial_next) < AntOccW'(AntBufElems);
+          room_q[t] <= room_held && !(in_start[t] && room_open && room_last);
           head_acc_q <= (head_acc_q && !retire) || cand_acc;
           head_disc_q <= cand_disc;
           if (retire) begin
