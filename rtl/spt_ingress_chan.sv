@@ -74,8 +74,52 @@ module spt_ingress_chan
   logic                                                 closing;
   spt_fault_e                                           close_fault;
 
-  assign beat_tenant = s_axis_chan_tuser_i[InUserW-1:TagW];
-  assign beat_tag = s_axis_chan_tuser_i[TagW-1:0];
+  // input register
+  // The beat is classified and written a cycle after it arrives, from flops. Enable, reset and the
+  // ready bit are sampled at arrival, where the rules judge them.
+  spt_tenant_t                                          in_tenant;
+  logic           [NumTenants-1:0]                      in_start;
+  logic                                                 beat_valid_q;
+  logic           [ ChanDataW-1:0]                      beat_data_q;
+  logic           [   InUserW-1:0]                      beat_user_q;
+  logic                                                 beat_last_q;
+  logic                                                 beat_live_q;
+  logic                                                 beat_room_q;
+
+  assign in_tenant = s_axis_chan_tuser_i[InUserW-1:TagW];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_valid_q <= 1'b0;
+      beat_user_q  <= '0;
+      beat_last_q  <= 1'b0;
+      beat_live_q  <= 1'b0;
+      beat_room_q  <= 1'b0;
+    end else begin
+      beat_valid_q <= s_axis_chan_tvalid_i;
+      if (s_axis_chan_tvalid_i) begin
+        beat_user_q <= s_axis_chan_tuser_i;
+        beat_last_q <= s_axis_chan_tlast_i;
+        beat_live_q <= en_i[in_tenant] && !flush_i[in_tenant];
+        beat_room_q <= room_q[in_tenant];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s_axis_chan_tvalid_i) begin
+      beat_data_q <= s_axis_chan_tdata_i;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned t = 0; t < NumTenants; t++) begin
+      in_start[t] = s_axis_chan_tvalid_i && !s_axis_chan_tlast_i && in_tenant == spt_tenant_t'(t);
+    end
+  end
+
+  assign beat_tenant = beat_user_q[InUserW-1:TagW];
+  assign beat_tag = beat_user_q[TagW-1:0];
 
   always_comb begin
     state = state_q[beat_tenant];
@@ -87,10 +131,11 @@ module spt_ingress_chan
     rec_valid_o = '0;
     rec_o = '0;
 
-    if (s_axis_chan_tvalid_i) begin
-      if (!en_i[beat_tenant] || flush_i[beat_tenant]) begin
-        drop = 1'b1;
-      end else if (cur_valid_i[beat_tenant] && beat_tag == cur_tag_i[beat_tenant]) begin
+    // a beat that arrived just before its tenant's reset goes with the tenant's data, uncounted
+    if (beat_valid_q && !beat_live_q) begin
+      drop = 1'b1;
+    end else if (beat_valid_q && !flush_i[beat_tenant]) begin
+      if (cur_valid_i[beat_tenant] && beat_tag == cur_tag_i[beat_tenant]) begin
         handle = 1'b1;
       end else if (cur_valid_i[beat_tenant] && nxt_valid_i[beat_tenant] &&
                    beat_tag == nxt_tag_i[beat_tenant]) begin
@@ -124,7 +169,7 @@ module spt_ingress_chan
     close_fault = FaultNone;
     state_next = state;
     if (handle) begin
-      if (state.beat == '0 && !room_q[beat_tenant]) begin
+      if (state.beat == '0 && !beat_room_q) begin
         drop = 1'b1;
         closing = 1'b1;
         close_fault = FaultOverrun;
@@ -139,8 +184,8 @@ module spt_ingress_chan
         end
         if (complete && last_matrix) begin
           closing = 1'b1;
-          close_fault = s_axis_chan_tlast_i ? FaultNone : FaultLateLast;
-        end else if (s_axis_chan_tlast_i) begin
+          close_fault = beat_last_q ? FaultNone : FaultLateLast;
+        end else if (beat_last_q) begin
           closing = 1'b1;
           close_fault = FaultEarlyLast;
         end
@@ -185,7 +230,7 @@ module spt_ingress_chan
       .clk(clk),
       .wen_i(take),
       .waddr_i({beat_tenant, wr_buf_q[beat_tenant], state.beat}),
-      .wdata_i(s_axis_chan_tdata_i),
+      .wdata_i(beat_data_q),
       .ren_i(qrd_ing_chan_rd_en_i),
       .raddr_i({
         qrd_ing_chan_rd_tenant_i, rd_buf_q[qrd_ing_chan_rd_tenant_i], qrd_ing_chan_rd_addr_i
@@ -205,11 +250,19 @@ module spt_ingress_chan
     logic       pop;
     logic [1:0] occ_next;
     logic       partial_next;
+    logic       room_held;
+    logic       room_open;
+    logic       room_last;
 
     assign here = beat_tenant == spt_tenant_t'(t);
     assign pop = qrd_ing_matrix_pop_i[t] && occ_q[t] != '0 && !flush_i[t];
     assign occ_next = occ_q[t] + 2'(here && take && complete) - 2'(pop);
     assign partial_next = here && handle ? state_next.beat != '0 : state_q[t].beat != '0;
+
+    // a matrix started by the beat arriving now is counted before the beat reaches the state
+    assign room_held = 2'(occ_next) + 2'(partial_next) < 2'(ChanBufMatrices);
+    assign room_open = en_i[t] && room_q[t] && !partial_next;
+    assign room_last = occ_next >= 2'(ChanBufMatrices - 1);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -235,7 +288,7 @@ module spt_ingress_chan
           rd_buf_q[t] <= !rd_buf_q[t];
         end
         occ_q[t]  <= occ_next;
-        room_q[t] <= 2'(occ_next) + 2'(partial_next) < 2'(ChanBufMatrices);
+        room_q[t] <= room_held && !(in_start[t] && room_open && room_last);
       end
     end
 
