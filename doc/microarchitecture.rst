@@ -237,14 +237,33 @@ accepted elements on in order.
      -
      - reduced build only, same signals as the qrd and rot drive into the store
 
+In the array build the antenna and channel streams each pass through an input register (TVALID with
+reset, TDATA, TUSER and TLAST). A beat is classified, written to its buffer and applied to the
+per-tenant state in the cycle after it arrives, so the tenant bits of TUSER, which select among every
+per-tenant table, start from flops. The register also holds the tenant's enable and reset and its
+tenant-ready bit, all sampled in the arrival cycle, and the drop and overrun rules are judged on
+these. A beat whose tenant enters reset while it is in the register is discarded with the
+tenant's data and is not counted in DROPPED, because it arrived before the reset. TREADY stays high out
+of reset, and the reduced build's front-end stream has no input register.
+
+The tenant-ready bit must count a unit whose first beat arrived in the previous cycle, although that
+beat reaches the per-tenant state only now. The bit is therefore computed from the occupancy and the
+partial unit left by the registered beat, and it is also lowered when the arriving beat (TVALID high,
+TLAST low) belongs to the tenant, the tenant is enabled, its bit is high, no unit of the tenant is in
+progress, and one more unit would fill the buffer. Only TVALID, TLAST and the tenant bits of the
+arriving beat enter this term, to keep the input path short. The tag is not looked at, so a first beat
+that is later dropped for an unknown tag can hold the bit low for one cycle, and a beat of the next
+job that cuts a partial unit while also carrying TLAST or arriving as an overrun frees its room one
+cycle later than the state would allow.
+
 An element is handed to the rotation only when it is accepted (its group's matrix is complete in the
 buffer or already taken by the QR). ``last_of_group`` is set on element G-1 of a group and on element
 N-1 of the job. Elements of a group whose matrix will never arrive are discarded when the channel
 stream closes.
 
 ELEMS_IN counts an element in the cycle in which it becomes accepted, not when it is handed on, and
-the count reaches the register one cycle later through ``ing_csr_elem_in_o``, as in the reduced
-build. An antenna beat that completes an element counts it if the channel stream already covers its
+the count reaches the register one cycle later through ``ing_csr_elem_in_o``. In the array build the
+acceptance itself comes one cycle after the beat, because of the input register. An antenna beat that completes an element counts it if the channel stream already covers its
 index. The coverage is the live count of the channel's ingest job or, when the channel stream has
 closed that job, an entry of a table of eight channel counts per tenant. An entry is written at each
 channel close with a nonzero count whose job the antenna stream has not closed, and it is cleared
@@ -264,8 +283,8 @@ A flagged element of a job that the channel stream closes without covering it is
 is discarded when it reaches the head.
 
 The metadata and flag of a completed element reach their tables of 4 x 32 flop entries in the cycle
-after its last beat, from a write register, so the decode of the tenant and slot starts from flops
-and not from TUSER. The head selection and a matrix completion in that cycle read the element from
+after its last beat is classified, from a write register, so the decode of the tenant and slot
+starts from flops. The head selection and a matrix completion in that cycle read the element from
 the write register.
 
 The done tag is the tag of the oldest element in the antenna buffer, or the stream's ingest position
