@@ -361,14 +361,38 @@ module spt_ingress_ant
   end
 
   // antenna buffer
+  // The write port is registered, because the address pins of the 32 macros would load the beat
+  // count of the classification. The rotation reads an element no earlier than two cycles after
+  // its last beat is classified, so the late write is never seen.
+  localparam int unsigned AntAddrW = $clog2(NumTenants * AntBufElems * AntBeatsPerElem);
+
+  logic                ram_wen_q;
+  logic [AntAddrW-1:0] ram_waddr_q;
+  logic [AntDataW-1:0] ram_wdata_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ram_wen_q <= 1'b0;
+    end else begin
+      ram_wen_q <= take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take) begin
+      ram_waddr_q <= {beat_tenant, wr_slot_q[beat_tenant], state.beat};
+      ram_wdata_q <= beat_data_q;
+    end
+  end
+
   spt_ram_1r1w #(
       .Depth(NumTenants * AntBufElems * AntBeatsPerElem),
       .Width(AntDataW)
   ) u_ant_ram (
       .clk(clk),
-      .wen_i(take),
-      .waddr_i({beat_tenant, wr_slot_q[beat_tenant], state.beat}),
-      .wdata_i(beat_data_q),
+      .wen_i(ram_wen_q),
+      .waddr_i(ram_waddr_q),
+      .wdata_i(ram_wdata_q),
       .ren_i(rot_ing_ant_rd_en_i),
       .raddr_i({
         rot_ing_ant_rd_tenant_i, rd_slot_q[rot_ing_ant_rd_tenant_i], rot_ing_ant_rd_beat_i
