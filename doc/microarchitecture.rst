@@ -239,22 +239,27 @@ accepted elements on in order.
 
 In the array build the antenna and channel streams each pass through an input register (TVALID with
 reset, TDATA, TUSER and TLAST). A beat is classified, written to its buffer and applied to the
-per-tenant state in the cycle after it arrives, so the tenant bits of TUSER, which select among every
-per-tenant table, start from flops. The register also holds the tenant's enable and reset and its
-tenant-ready bit, all sampled in the arrival cycle, and the drop and overrun rules are judged on
-these. A beat whose tenant enters reset while it is in the register is discarded with the
-tenant's data and is not counted in DROPPED, because it arrived before the reset. TREADY stays high out
-of reset, and the reduced build's front-end stream has no input register.
+per-tenant state in the cycle after it arrives, so the tenant bits of TUSER, which select among
+every per-tenant table, start from flops. The register also holds the tenant's enable and reset and
+its tenant-ready bit, all sampled in the arrival cycle, and the drop and overrun rules are judged on
+these. A beat whose tenant enters reset while it is in the register is discarded with the tenant's
+data and is not counted in DROPPED, because it arrived before the reset. TREADY stays high out of
+reset, and the reduced build's front-end stream has no input register.
+
+The antenna buffer's write port is registered as well, so the beat count of the classification does
+not drive the address pins of the 32 RAM macros. A beat is therefore written two cycles after it
+arrives. The rotation can read an element at the earliest two cycles after its last beat is
+classified, which is one cycle after that beat is written.
 
 The tenant-ready bit must count a unit whose first beat arrived in the previous cycle, although that
 beat reaches the per-tenant state only now. The bit is therefore computed from the occupancy and the
-partial unit left by the registered beat, and it is also lowered when the arriving beat (TVALID high,
-TLAST low) belongs to the tenant, the tenant is enabled, its bit is high, no unit of the tenant is in
-progress, and one more unit would fill the buffer. Only TVALID, TLAST and the tenant bits of the
-arriving beat enter this term, to keep the input path short. The tag is not looked at, so a first beat
-that is later dropped for an unknown tag can hold the bit low for one cycle, and a beat of the next
-job that cuts a partial unit while also carrying TLAST or arriving as an overrun frees its room one
-cycle later than the state would allow.
+partial unit left by the registered beat, and it is also lowered when the arriving beat (TVALID
+high, TLAST low) belongs to the tenant, the tenant is enabled, its bit is high, no unit of the
+tenant is in progress, and one more unit would fill the buffer. Only TVALID, TLAST and the tenant
+bits of the arriving beat enter this term, to keep the input path short. The tag is not looked at,
+so a first beat that is later dropped for an unknown tag can hold the bit low for one cycle, and a
+beat of the next job that cuts a partial unit while also carrying TLAST or arriving as an overrun
+frees its room one cycle later than the state would allow.
 
 An element is handed to the rotation only when it is accepted (its group's matrix is complete in the
 buffer or already taken by the QR). ``last_of_group`` is set on element G-1 of a group and on element
@@ -263,17 +268,17 @@ stream closes.
 
 ELEMS_IN counts an element in the cycle in which it becomes accepted, not when it is handed on, and
 the count reaches the register one cycle later through ``ing_csr_elem_in_o``. In the array build the
-acceptance itself comes one cycle after the beat, because of the input register. An antenna beat that completes an element counts it if the channel stream already covers its
-index. The coverage is the live count of the channel's ingest job or, when the channel stream has
-closed that job, an entry of a table of eight channel counts per tenant. An entry is written at each
-channel close with a nonzero count whose job the antenna stream has not closed, and it is cleared
-once the antenna ingest position passes it. At most five entries of a tenant are in use. A job after
-the antenna ingest job has sent no element yet, so while it holds an entry its first matrix is still
-in the channel buffer (two matrices) or in a Q buffer (two, reserved when the QR picks the matrix),
-which bounds those jobs to four. The antenna ingest job itself adds one, because its channel stream
-can close short and its last matrix can be used up before the antenna stream closes it. The checker
-of the antenna ingress asserts the bound and prints the peak occupancy over all tenants at the end
-of a simulation.
+acceptance itself comes one cycle after the beat, because of the input register. An antenna beat
+that completes an element counts it if the channel stream already covers its index. The coverage is
+the live count of the channel's ingest job or, when the channel stream has closed that job, an entry
+of a table of eight channel counts per tenant. An entry is written at each channel close with a
+nonzero count whose job the antenna stream has not closed, and it is cleared once the antenna ingest
+position passes it. At most five entries of a tenant are in use. A job after the antenna ingest job
+has sent no element yet, so while it holds an entry its first matrix is still in the channel buffer
+(two matrices) or in a Q buffer (two, reserved when the QR picks the matrix), which bounds those
+jobs to four. The antenna ingest job itself adds one, because its channel stream can close short and
+its last matrix can be used up before the antenna stream closes it. The checker of the antenna
+ingress asserts the bound and prints the peak occupancy over all tenants at the end of a simulation.
 
 An element that is not yet covered keeps a flag in the antenna buffer. When a channel matrix
 completes, the elements it accepts are the flagged ones of its job, in index order, up to the number
