@@ -110,6 +110,12 @@ flop. It is high in a cycle exactly when the tenant's buffer has room for one mo
 unit started before that cycle, the tenant is enabled, and the tenant is not in reset. The first
 beat of a unit that arrives while the bit is low is an overrun (see Errors).
 
+In the array build an antenna or channel bit can also be low for one cycle in two cases, because the
+bit is formed from the valid, TLAST and tenant of a beat in its arrival cycle and not from its tag:
+after a first beat of a unit that is then dropped for its tag, and after a beat of the next job that
+cuts a partial unit while it carries TLAST or arrives as an overrun. The bit is never high without
+room, so a source that starts units only while the bit is high is not affected.
+
 On the front-end stream a rotated vector holds its room in the buffer until the block reads it to
 load the element into an engine. The issue of the element does not free the room, so a load that
 waits behind another element also delays the tenant-ready bit.
@@ -784,7 +790,9 @@ Writing 1 to TENANT_RST[t] starts a reset of tenant t while the others run. From
 until the reset ends, the tenant's ready bits are low, its submits are refused, its input beats are
 dropped, every unit drops the tenant's queued work and data, engine contexts of the tenant are killed
 from the second cycle (expansions in flight are squashed), and no further element of the tenant is
-sent. Completions of its jobs are not reported.
+sent. Completions of its jobs are not reported. A beat that arrived before the next cycle is part
+of the tenant's data, also while the array build's input register still holds it, so it is dropped
+with that data and not counted in DROPPED.
 
 The next cycle is the one in which BVALID of the write is first asserted. An element of the tenant
 that starts in that cycle or earlier is sent in full, however long TREADY holds it, because it was
