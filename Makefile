@@ -259,10 +259,15 @@ ORFS_TOP = $(ORFS) FLOW_VARIANT=$(SYN_VARIANT) \
   $(if $(SYN_BLACKBOXES),SYNTH_BLACKBOXES="$(SYN_BLACKBOXES)") \
   $(if $(SYN_TOP_PARAMS),VERILOG_TOP_PARAMS="$(SYN_TOP_PARAMS)")
 
-# a top stops at its netlist, because the flow's database step cannot read the black-box parameter
+# A top stops at its netlist, because the flow's database step cannot read the black-box parameter.
+# The flow makes each unit's netlist depend on every file of the build's list, so a change anywhere
+# synthesizes the units again. SYN_KEEP_UNITS=1 keeps a unit netlist that exists, for a change that
+# leaves the unit's own RTL alone.
+SYN_KEEP_UNITS ?=
+syn_keep = $(and $(SYN_KEEP_UNITS),$(wildcard $(call syn_netlist,$(UNIT_WORK_$(1)),$(1),base)))
 synth:
-	$(foreach unit,$(SYN_BLACKBOXES),$(MAKE) synth DESIGN=$(unit) SYN_WORK=$(UNIT_WORK_$(unit)) \
-	  SYN_VARIANT=base SYN_TOP_PARAMS= && ) true
+	$(foreach unit,$(SYN_BLACKBOXES),$(if $(call syn_keep,$(unit)),,$(MAKE) synth DESIGN=$(unit) \
+	  SYN_WORK=$(UNIT_WORK_$(unit)) SYN_VARIANT=base SYN_TOP_PARAMS= && )) true
 	$(ORFS_TOP) $(if $(IS_TOP),$(call syn_netlist,$(SYN_WORK),$(DESIGN),$(SYN_VARIANT)),synth)
 
 # the logic of a unit outside its layout parts, with the parts as black boxes
