@@ -56,6 +56,12 @@ Flow targets
    * - ``ENGINE_WORK``
      - ``SYN_WORK``
      - folder of the engine netlist that a top is synthesized and timed around
+   * - ``QRD_WORK``, ``ROT_WORK``
+     - ``SYN_WORK``
+     - folders of the ``spt_qrd`` and ``spt_rot`` netlists of the array top
+   * - ``SYN_KEEP_UNITS``
+     - empty
+     - 1 keeps the unit netlists that exist when a top is synthesized
    * - ``STA_ENGINE``
      - ``model``
      - ``model`` links a top against the engine's liberty models, ``netlist`` against 16 flat netlists
@@ -80,7 +86,10 @@ The full-size design is synthesized hierarchically. ``spt_engine`` (one ``spt_ts
 around it as a black box (``SYNTH_BLACKBOXES=spt_engine``). A top's run stops at its netlist,
 because the flow's database step cannot read the black box's parameter. ``ENGINE_WORK`` names the
 engine's folder when it differs from ``SYN_WORK``, for example
-``make synth DESIGN=spt_top_array SYN_WORK=build/syn_array ENGINE_WORK=build/syn_engine``.
+``make synth DESIGN=spt_top_array SYN_WORK=build/syn_array ENGINE_WORK=build/syn_engine``. The flow
+makes each unit's netlist depend on every file of the build's list, so any change in ``rtl/``
+synthesizes the units again. ``SYN_KEEP_UNITS=1`` keeps the unit netlists that exist, and must only
+be given when the units' own RTL is unchanged.
 
 Cells and area are taken from the synthesis statistics and include the macros at their liberty
 area. A top's figures leave out its sixteen engines.
