@@ -264,9 +264,9 @@ Every change keeps every output bit. The unit testbenches compare both units wit
 492 cycles at 8 layers, the same on seeds 1 to 8, against the specification's 200 and 640.
 ``make unit UNIT=spt_rot`` still rotates one element every max(4, n) cycles.
 
-``spt_rot`` has not been through ``make synth`` to its netlist on the changed RTL. ``spt_qrd`` has,
-and it is timed whole under Timing below. Each of its parts was also synthesized and timed alone,
-with the port delays of ``syn/constraint.sdc`` on its own ports. These delays are pessimistic where
+Both units are synthesized from the current RTL and timed whole under Timing below. Each part of
+``spt_qrd`` was also synthesized and timed alone, with the port delays of ``syn/constraint.sdc`` on
+its own ports. These delays are pessimistic where
 another part's flop drives the port, as at ``dot_r_i`` of the sequencer (the lanes' ``dot_r_s5``)
 and ``perm_i`` of the output stage (the sequencer's ``perm_q``). The load's channel read data and
 the arbiter's quantum are inputs of the unit and keep the same delay there. Every part meets setup
@@ -606,6 +606,83 @@ hold with +38.5 ps. OpenSTA does not read the parameter list of the black-box in
 was removed from that netlist before timing, and the paths into and out of the lanes are not timed
 there.
 
+.. list-table:: Timing of ``spt_top_array`` with the engine, QR and rotation models (``make sta DESIGN=spt_top_array``)
+   :header-rows: 1
+   :widths: 28 24 16 16 16
+
+   * - Unit
+     - Registers and macros
+     - Their area (um^2)
+     - Setup WC
+     - Hold BC
+   * - ``spt_csr``
+     - 2,192
+     - 826
+     - +1272.2 ps
+     - +36.9 ps
+   * - ``spt_desc``
+     - 1,384
+     - 5,110
+     - +968.6 ps
+     - +19.2 ps
+   * - ``spt_ingress``
+     - 9,430
+     - 17,980
+     - +305.5 ps
+     - +7.5 ps
+   * - ``spt_rstore``
+     - 3,960
+     - 11,750
+     - +1014.5 ps
+     - +7.3 ps
+   * - ``spt_sched``
+     - 1,035
+     - 391
+     - +979.0 ps
+     - +30.9 ps
+   * - ``spt_egress``
+     - 3,162
+     - 21,385
+     - +1141.0 ps
+     - +19.6 ps
+   * - 16 engine models, at their ports
+     - 16
+     - 592,442
+     - +1227.5 ps
+     - +77.6 ps
+   * - ``spt_qrd`` model, at its ports
+     - 1
+     - 68,401
+     - +512.1 ps
+     - +80.5 ps
+   * - ``spt_rot`` model, at its ports
+     - 1
+     - 70,287
+     - +719.6 ps
+     - -1.7 ps
+   * - whole top
+     -
+     -
+     - +305.5 ps
+     - -1.7 ps
+
+The array build meets setup with +305.5 ps and misses hold by 1.7 ps (total -3,451.6 ps) at the
+2,048 write-data pins of the Q buffer macros in ``spt_rot``. Those pins are driven straight from the
+output flops of ``spt_qrd`` (``qrd_rot_q_wr_data_o``), whose clock-to-output delay at BC is 48.3 ps
+against a hold time of 50.0 ps in the ``fakeregfile_64x64`` model, with ideal clocks and no wires.
+Each unit alone gives these pins a minimum input delay of a tenth of the period, so neither
+``make sta DESIGN=spt_rot`` nor ``make sta DESIGN=spt_qrd`` sees the path. No logic was added in the
+RTL to delay it, and the hold repair of a layout is left to fix it.
+
+The first timing of the array top missed setup by 704.0 ps in the antenna and channel ingress, where
+every beat was classified, applied to the per-tenant state and written in the cycle it arrived. The
+tenant bits of TUSER fanned out to every per-tenant table through a chain of 13 buffers, and one
+selected state bit drove 36 loads from an INVx1 without a buffer. Both streams now pass through an
+input register, and the antenna buffer's write port is registered as well. The models of
+``spt_engine``, ``spt_qrd`` and ``spt_rot`` pass ``make sta-model`` at all 928, 3,294 and 3,472 ports,
+with differences of at most 0.003 ps. The top was synthesized with ``SYN_KEEP_UNITS=1`` on the unit
+netlists above, whose RTL the ingress change does not touch.
+
 Layout
 ------
 
@@ -614,8 +691,13 @@ Layout
 ``scripts/pnr_report.py``, which passes the unit only with every net routed, no router DRC violation,
 and no negative setup or hold slack at WC or BC on the parasitics extracted from the routes.
 
-Units under about 40,000 cells after synthesis are laid out whole at 40 % utilization. ``spt_llr``
-uses 18 %, because its pins need a longer perimeter than its cells give at 40 %. A larger unit is laid
+Units under about 40,000 cells after synthesis are laid out whole at 40 % utilization and a
+placement density of 0.60. ``spt_llr`` uses 18 %, because its pins need a longer perimeter than its
+cells give at 40 %. ``spt_egress``, ``spt_ingress_track``, ``spt_csr`` and ``spt_rstore`` use 25 %
+and 0.45, because at 40 % the egress routed with overflow, the channel tracker and the register file
+ended detailed routing with thousands of violations, and the store could not place its hold buffers.
+The store also runs ``syn/pnr_hold_buffers.tcl`` ahead of clock-tree synthesis, which lets the hold
+repair add buffers for up to 80 % of its instances. A larger unit is laid
 out by its parts (``PNR_PARTS_<unit>``), each as a design of its own in ``build/pnr/<part>``, and the
 unit fails if any part fails. Its own logic outside the parts is not laid out, and
 ``make synth-glue DESIGN=<unit>`` gives its size. A part synthesized alone keeps every port, so it is
@@ -638,11 +720,11 @@ with the same ports and no parameters, so one layout covers both. ``spt_ingress_
      - DRC
      - Unrouted
    * - ``spt_desc``
-     - 14,583 with 56 macros
-     - 24,093 with 56 macros
-     - 8,142
-     - +580.1 ps
-     - +23.5 ps
+     - 14,853 with 56 macros
+     - 22,825 with 56 macros
+     - 8,027
+     - +439.8 ps
+     - +10.1 ps
      - 0
      - 0
    * - ``spt_llr``
@@ -661,54 +743,38 @@ with the same ports and no parameters, so one layout covers both. ``spt_ingress_
      - +37.4 ps
      - 0
      - 0
+   * - ``spt_rstore``
+     - fails in clock-tree synthesis, see below
+     -
+     -
+     -
+     -
+     -
+     -
    * - ``spt_ingress_chan``
-     - 6,260 with 16 macros
-     - 8,937 with 16 macros
-     - 5,367
-     - +77.2 ps
-     - +38.2 ps
-     - 0
-     - 0
-   * - ``spt_sched``
-     - laid out from earlier RTL, before the load beats of its charge table were halved
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
+     - laid out from the RTL before its input register (+77.2 ps, +38.2 ps), not run since
+     -
+     -
+     -
+     -
+     -
+     -
    * - ``spt_tse_load``
-     - laid out from earlier RTL, before the two-word load beat
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-   * - ``spt_csr``
-     - stopped in detailed routing to free memory for a test run
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-   * - ``spt_ingress_track``
-     - stopped in detailed routing with 8,726 violations left after its first optimization passes
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-   * - ``spt_egress``, ``spt_rstore``, ``spt_ingress_ant``
-     - not run on the current RTL
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
+     - TSE_LOAD_RESULT
+     -
+     -
+     -
+     -
+     -
+     -
+   * - ``spt_egress``, ``spt_ingress_ant``, ``spt_ingress_track``, ``spt_csr``, ``spt_sched``
+     - not laid out from the current RTL
+     -
+     -
+     -
+     -
+     -
+     -
    * - ``spt_tse_pd`` with ``spt_tse_order``
      - 61,346
      - past the size
@@ -726,7 +792,7 @@ with the same ports and no parameters, so one layout covers both. ``spt_ingress_
      -
      -
    * - ``spt_qrd``
-     - 489,815 with 24 macros
+     - 497,150 with 24 macros
      - past the size
      -
      -
@@ -753,6 +819,18 @@ with the same ports and no parameters, so one layout covers both. ``spt_ingress_
 Cells after synthesis come from ``make synth DESIGN=<unit or part>``. The own logic of ``spt_tse``
 outside its three parts is 36,721 cells with 26 ``fakeregfile_32x46`` macros and that of
 ``spt_ingress`` is 800 cells (``make synth-glue``). Neither is laid out.
+
+``spt_rstore`` failed three runs in clock-tree synthesis. Its vector and metadata write ports are
+registered straight from its input pins, and once the clock tree is built the write-data pins of its
+``fakeregfile_32x46`` macros miss hold by up to 491.8 ps at BC, at 4,025 endpoints. The hold repair
+stopped at its buffer limit in the first run (40 %). With ``syn/pnr_hold_buffers.tcl`` it inserted
+9,635 buffers at 40 % and 11,549 at 25 %, and detailed placement could not place 158 of them in the
+last run, so the layout stops there. The same netlist meets hold with +19.3 ps before placement
+(``make sta DESIGN=spt_top_reduced``), where the clock is ideal.
+
+``spt_egress``, ``spt_ingress_ant``, ``spt_ingress_track``, ``spt_csr`` and ``spt_sched`` were not
+run on the current RTL. Detailed routing of one unit takes one to two hours here, and the runs of
+``spt_desc`` and ``spt_tse_load`` came first.
 
 Units past the size
 -------------------
