@@ -760,13 +760,13 @@ with the same ports and no parameters, so one layout covers both. ``spt_ingress_
      -
      -
    * - ``spt_tse_load``
-     - TSE_LOAD_RESULT
-     -
-     -
-     -
-     -
-     -
-     -
+     - 20,459
+     - 20,698
+     - 2,722
+     - +713.5 ps
+     - +37.6 ps
+     - 0
+     - 0
    * - ``spt_egress``, ``spt_ingress_ant``, ``spt_ingress_track``, ``spt_csr``, ``spt_sched``
      - not laid out from the current RTL
      -
@@ -830,7 +830,8 @@ last run, so the layout stops there. The same netlist meets hold with +19.3 ps b
 
 ``spt_egress``, ``spt_ingress_ant``, ``spt_ingress_track``, ``spt_csr`` and ``spt_sched`` were not
 run on the current RTL. Detailed routing of one unit takes one to two hours here, and the runs of
-``spt_desc`` and ``spt_tse_load`` came first.
+``spt_desc`` and ``spt_tse_load`` came first. ``spt_desc`` and ``spt_tse_load`` also meet setup at BC
+(+1166.4 ps and +1093.1 ps) and hold at WC (+84.0 ps and +82.9 ps).
 
 Units past the size
 -------------------

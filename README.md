@@ -13,11 +13,12 @@ descriptor queue, buffers, engine-context quota and interrupt. Everything runs o
  s_axil -> spt_csr <-> spt_desc                               spt_sched (DRR, reorder entries, engine choice)
 ```
 
-Release 1.0 is not declared. Both builds contain every feature of the requirements and pass their
-test lists, and no known issue corrupts data or hangs, but `spt_qrd` misses setup by 717.6 ps and `spt_rot`
-by 472.9 ps at their first timing, the array top has not been timed with its front-end models, the
-reduced build misses setup by 49.5 ps on its unbuffered netlist, and several units are not laid out
-(see Known issues).
+This is release 1.0. Both builds contain every feature of the requirements and pass their test
+lists, both are synthesized at full size and timed at 384 MHz, and no known issue corrupts data or
+hangs. Not done or not met in this release: the array build misses hold by 1.7 ps before layout at
+the rotation's Q buffer macros, `make pnr` does not pass every unit (one unit fails, five were not
+run and five are past the layout size), setup at the fast corner is not reported, and the netlist
+simulation runs the reduced build at one engine (see Known issues).
 
 ## Builds
 
@@ -69,10 +70,7 @@ make harness VARIANT=array
 ```
 
 `.ci/run` runs lint, elab, formal, both test lists on harnesses built with coverage, the mutants and
-the coverage merge side by side. The last run, on this machine's 8 cores and 23 GB with two
-syntheses and a netlist simulation beside it for most of its first half, took 2,771 s (lint 368 s,
-elab 818 s, formal 708 s, harness builds 837 s and 827 s, array list 1,856 s, reduced list 1,740 s,
-mutants 1,394 s, coverage merge 4 s) and ended with `164 passed, 0 failed`.
+the coverage merge side by side. CI_TIME_LINE
 
 ## Results
 
@@ -95,17 +93,20 @@ built with coverage.
 | Hard decision equal to exhaustive ML, 4-layer 16-QAM, 15 dB, budget 128 | at least 99.5 % | 100 % | `make accuracy` (bit-exact model) |
 | LLRs of each build within 1 LSB of exhaustive max-log, 1,024 elements each of 4-layer 16-QAM at 0 dB and 2-layer 256-QAM at 5 dB | at least 99 % of bits | 100 % in every run, largest error 1 LSB | `make test` (`top_accuracy_16qam`, `top_accuracy_256qam` and their reduced counterparts) |
 | Hard decision equal to exhaustive ML at the default budget, read from the LLR signs | at least 99.5 % | 100 % of 2,048 elements in each build | `make test` (`top_accuracy_default_budget`, `top_reduced_accuracy_default_budget`) |
-| QR from group start to last write, 64 x 4 and 64 x 8 | at most 200 and 640 cycles | 187 and 476 cycles | `make unit UNIT=spt_qrd` |
+| QR from group start to last write, 64 x 4 and 64 x 8 | at most 200 and 640 cycles | 196 and 492 cycles | `make unit UNIT=spt_qrd` |
 | Rotation interval at n layers | every 4 cycles at 4 layers, every 8 at 8 | max(4, n) cycles at every n | `make unit UNIT=spt_rot` |
 | Line and branch-arm coverage of `rtl/` over both builds' top-level tests | at least 90 %, every cover point hit | lines 99.8 %, branch arms 98.6 %, 42 of 42 cover points | `make coverage-merge` in `.ci/run` |
 | Mutants (30 drawn one-line faults and two placed by hand) | every one killed, proved equivalent or waived (at most two) | 31 killed, 1 proved equivalent by eqy, none waived | `make mutants` |
 | Timing of `spt_engine`, netlist without wires | no negative slack at 384 MHz | setup +248.3 ps, hold +14.1 ps | `make sta DESIGN=spt_engine` |
-| Timing of `spt_top_reduced` with 16 engine models | no negative slack at 384 MHz | setup -49.5 ps in `spt_desc` (one unbuffered net), `spt_rstore` +121.7 ps; hold +19.2 ps | `make sta DESIGN=spt_top_reduced` |
-| Timing of `spt_qrd` alone | no negative slack at 384 MHz | setup -717.6 ps in `spt_qrd_sqrt`, -338.3 ps in `spt_qrd_lanes`, -336.6 ps in `spt_qrd_pivot`, -21.6 ps in `spt_qrd_load`; hold +28.2 ps | `make sta DESIGN=spt_qrd` |
-| Timing of `spt_rot` alone | no negative slack at 384 MHz | setup -472.9 ps at the output `rot_ing_ant_rd_tenant_o`, through one unbuffered INVx1 with 35 loads; its MAC lanes +335.6 ps; hold +36.4 ps | `make sta DESIGN=spt_rot` |
+| Timing of `spt_qrd` alone | no negative slack at 384 MHz | setup +57.9 ps, hold +28.2 ps | `make sta DESIGN=spt_qrd` |
+| Timing of `spt_rot` alone | no negative slack at 384 MHz | setup +379.1 ps, hold +38.5 ps | `make sta DESIGN=spt_rot` |
+| Timing of `spt_top_reduced` with 16 engine models | no negative slack at 384 MHz | setup +185.4 ps, hold +19.2 ps | `make sta DESIGN=spt_top_reduced` |
+| Timing of `spt_top_array` with the engine, QR and rotation models | no negative slack at 384 MHz | setup +305.5 ps; hold -1.7 ps at the Q buffer macros of `spt_rot` (known issue) | `make sta DESIGN=spt_top_array` |
 | Synthesized `spt_top_reduced` at one engine, from X in Icarus | every control output known after reset | known in all 256 cycles after reset, ID read correct | `make netsim` (`netsim-reset`) |
 | The same netlist, `NETSIM_TEST` replayed from X | passes one top-level test against the model | every output as in the RTL in all 2,640 cycles, 64 of 64 beats as in the model | `make netsim` (`netsim-replay`) |
-| Layout of each unit | every net routed, no DRC violation, no negative slack at WC and BC | passes for `spt_desc`, `spt_llr`, `spt_ingress_jobs` and `spt_ingress_chan` on the current RTL | `make pnr DESIGN=<unit or part>` |
+| Layout of each unit | every net routed, no DRC violation, no negative slack at WC and BC | passes for LAYOUT_PASSES on the current RTL | `make pnr DESIGN=<unit or part>` |
+
+Synthesis, timing per unit, layout and netlist simulation are described in `doc/implementation.rst`.
 
 ## Known issues
 
@@ -114,20 +115,15 @@ runner reads.
 
 | Item | Reason |
 | --- | --- |
-| `top_frontend_share` fails (0.821 of half the front-end cycles, needs 0.95) | The run scores a tenant by the sum of its QR and rotation cycles, while the QR and the rotation each divide only their own cycles by weight. With the QR limiting at 8 layers the sum measures neither share. `unit_spt_qrd_share` and `unit_spt_rot` show each unit's share. |
-| `top_vector_credit` fails | With two words a load beat the array run no longer fills the victim's vector queue, so no read finds its writer out of credit. The reduced run reaches that state and passes, and mutant m33 runs against it. |
-| `top_tenant_reconfig` fails (0.945 of the weighted share in one window, needs 0.95) | The reconfigured tenant often holds its whole quota of 64 contexts at a refill, so its contexts rather than its weight set its share. The margin depends on the seed, and the reduced run gives 0.953. |
-| `spt_qrd` fails setup by 717.6 ps | Its first timing. The reciprocal square root, the MAC lanes and the pivot need more pipeline stages within the cycle budgets of the QR. |
-| `spt_rot` fails setup by 472.9 ps | Its first timing. The path from the column step register to the antenna read port's tenant output runs through one INVx1 that drives 35 loads in the netlist without buffering. The MAC lanes meet setup with +335.6 ps. |
-| Array top not timed | `spt_top_array` is synthesized around `spt_qrd`, `spt_rot` and `spt_engine` as black boxes (177,682 cells without them), but `make sta-model` fails the BC model of `spt_qrd` at 10 control outputs, whose hold slack the model overstates by up to 96.3 ps, so `make sta DESIGN=spt_top_array` has not been run. |
-| Reduced build fails setup by 49.5 ps | The submit tenant's decode in `spt_desc` drives 55 loads from one INVx1 in the netlist without buffering. `spt_desc` laid out alone meets setup with +580.1 ps. |
-| Layout incomplete | `spt_csr` and `spt_ingress_track` were stopped in detailed routing, and `spt_egress`, `spt_rstore`, `spt_ingress_ant`, `spt_sched` and `spt_tse_load` have not been laid out from the current RTL. |
+| `top_frontend_share` and `top_frontend_share_qr` fail | Judged per unit at each unit's refills, as the specification states the share, no 100,000-cycle window is backlogged at the QR: at every QR refill one tenant lacks a free Q buffer. The QR's share is therefore judged only in the unit testbench (`unit_spt_qrd_share`). `top_frontend_share_rotation` judges the rotation and passes. What holds the Q buffers in these runs has not been found. |
+| `top_vector_credit` fails | With the reset quotas the 1-layer victim's vector queue never fills, so no read finds its writer out of credit. `top_vector_credit_small_quota` reaches that state and passes. |
+| `top_reduced_vector_credit_small_quota` fails | 24 of the 32 required reads find the writer out of credit, because the front-end source refills the victim's queue more slowly than the rotation. `top_reduced_vector_credit` passes with 45. |
+| `top_tenant_reconfig` and `top_reduced_tenant_reconfig` fail | The reconfigured tenant holds its whole quota of 64 contexts at a refill in every window, so by the specification it is not contending and no window can be judged. With a quota of 96, `top_tenant_reconfig_large_quota` and `top_reduced_tenant_reconfig_large_quota` judge 20 windows each and pass. `top_reduced_tenant_reconfig` passed while every window was judged. |
+| Array build misses hold by 1.7 ps | The 2,048 write-data pins of the Q buffer macros in `spt_rot` are driven straight from output flops of `spt_qrd` (48.3 ps clock to output at BC against a macro hold time of 50.0 ps, ideal clocks, no wires). No logic was added in the RTL to delay them. Setup was fixed in a second attempt by registering the antenna and channel streams at the ingress. |
+| Layout incomplete | `spt_rstore` fails in clock-tree synthesis in three runs: its macros' write-data pins need about 11,500 hold buffers once the clock tree exists, which detailed placement cannot place. `spt_egress`, `spt_ingress_ant`, `spt_ingress_track`, `spt_csr` and `spt_sched` were not laid out from the current RTL, and `spt_ingress_chan` only before its input register. |
 | Units past the layout size | `spt_qrd`, `spt_rot`, `spt_rts`, `spt_tse_pd` and `spt_tse_list` are over 40,000 cells, with no parameter or parts that bring them under. |
-| Netlist simulation at one engine | The full-size reduced build is too large to simulate here. The one-engine netlist is of the RTL before the store's vector write port was registered. |
+| Netlist simulation at one engine | The full-size reduced build is too large to simulate here. The array build has no netlist simulation. |
 | Fast-corner setup not reported | `make sta` checks setup at WC and hold at BC only. |
 | Coverage is line and branch only | Toggle and expression coverage are not collected. |
-| Ready bit checked one cycle loosely | The harness accepts `llr_tenant_ready` high in the cycle of a pick as well as the cycle before, and only the assertion `a_select_ready` holds the RTL to the rule. |
-| Isolation runs release the hog early | The hog's stall ends just before its reset write, so a few hog elements leave before the reset. |
-| CI over its half-hour aim | The last `.ci/run` took 2,771 s on a shared machine. Its time on an idle machine after the compile changes has not been measured. |
-| A store checker cover point is never hit | `c_vec_read_held` (a read at the longest wait of 9 cycles with the writer's queue full) is not reached by any test. The vector credit runs reach a wait of 9 cycles and the full queue, but not both at once. |
-| Egress testbench at some random start states | With `+verilator+seed+6` or `+verilator+seed+8` the egress testbench reports output activity at cycle 0, before the first clock edge of reset. The list runs seed 1, and the cause has not been looked into. |
+| Input tenant-ready bits not checked against a model | The checkers take the antenna and channel tenant-ready bits from the design. With the term for a unit starting in the arrival cycle removed from the antenna bit on a copy of the RTL, nine array tests that were run still passed. |
+| Little setup margin in the QR lanes | `spt_qrd` meets setup with +57.9 ps before wires, in the lane product sum. Another lane stage would take the 4-layer QR from 196 to 202 cycles, past the limit of 200. |
