@@ -79,15 +79,15 @@ built with coverage.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Aggregate rate at the throughput condition (4 layers, 64-QAM, 20 dB, budget 128, L = 8, K = 15, four tenants backlogged) | at least 48 M elements/s | 60.1 M elements/s; reduced build 59.7 M | `make test` (`top_throughput`, `top_reduced_throughput`) |
-| Engine utilization at that condition | at least 85 % | 88.7 % (mean 90.6 nodes); reduced build 88.9 % | the same |
+| Aggregate rate at the throughput condition (4 layers, 64-QAM, 20 dB, budget 128, L = 8, K = 15, four tenants backlogged) | at least 48 M elements/s | 60.0 M elements/s; reduced build 59.7 M | `make test` (`top_throughput`, `top_reduced_throughput`) |
+| Engine utilization at that condition | at least 85 % | 88.7 % (mean 90.8 nodes); reduced build 88.9 % | the same |
 | Rate at 8 layers, QPSK and 16-QAM, L = 1, K = 0, four tenants backlogged | at least 45 M elements/s | 48.0 M for both (the rotation's 8 cycles an element); reduced build 54.9 M for both (7 load beats an element) | `make test` (`top_throughput_8_qpsk`, `top_throughput_8_16qam` and their reduced counterparts) |
 | Worst share of a tenant beside a stalled hog, 100,000-cycle windows | at least 0.95 of its weighted share | 1.000; reduced build 1.000 | `make test` (`top_isolation`, `top_reduced_isolation`) |
-| Job latency beside the stalled hog against the hog idle | at most 1.10 | 1.004 to 1.012; reduced build 1.026 to 1.034 | the same |
+| Job latency beside the stalled hog against the hog idle | at most 1.10 | 1.007 to 1.017; reduced build 1.026 to 1.034 | the same |
 | The requirements' hog run (`--budget=128 --hog=0`), hog stalled with its 256 reorder entries taken | share at least 0.95, latency at most 1.10 | reorder buffer full in every window, worst share 1.333, latency 0.977 to 0.993; reduced build 1.333, 0.999 to 1.004 | `make test` (`top_requirements_hog_isolation`, `top_reduced_requirements_hog_isolation`) |
 | Worst share with one tenant at budget 65,536, then 128 | at least 0.95 | 1.000; reduced build 1.000 | `make test` (`top_charge_spent`, `top_reduced_charge_spent`) |
 | Worst share of an 8-layer and a 4-layer tenant | at least 0.95 | 1.000; reduced build 1.000 | `make test` (`top_mixed_layers`, `top_reduced_mixed_layers`) |
-| Worst share of a tenant reset and reconfigured, 25,000-cycle windows | at least 0.95 | 0.945 (known issue); reduced build 0.953 | `make test` (`top_tenant_reconfig`, `top_reduced_tenant_reconfig`) |
+| Worst share of a tenant reset and reconfigured to CTX_QUOTA 96, 25,000-cycle windows in which every tenant contends | at least 0.95 | 0.990 in 20 windows; reduced build 0.987 in 20 (at CTX_QUOTA 64 no window can be judged, known issue) | `make test` (`top_tenant_reconfig_large_quota`, `top_reduced_tenant_reconfig_large_quota`) |
 | Job latency of a newly active tenant beside one that holds its full context quota | at most 1.10 | 1.008 | `make test VARIANT=array` (`top_no_lending`) |
 | LLRs within 1 LSB of exhaustive max-log, unlimited budget, L = K = 16, 20,000 elements a condition | at least 99 % of bits | 100 % at every condition | `make accuracy` (bit-exact model) |
 | Hard decision equal to exhaustive ML, 4-layer 16-QAM, 15 dB, budget 128 | at least 99.5 % | 100 % | `make accuracy` (bit-exact model) |
@@ -95,8 +95,8 @@ built with coverage.
 | Hard decision equal to exhaustive ML at the default budget, read from the LLR signs | at least 99.5 % | 100 % of 2,048 elements in each build | `make test` (`top_accuracy_default_budget`, `top_reduced_accuracy_default_budget`) |
 | QR from group start to last write, 64 x 4 and 64 x 8 | at most 200 and 640 cycles | 196 and 492 cycles | `make unit UNIT=spt_qrd` |
 | Rotation interval at n layers | every 4 cycles at 4 layers, every 8 at 8 | max(4, n) cycles at every n | `make unit UNIT=spt_rot` |
-| Line and branch-arm coverage of `rtl/` over both builds' top-level tests | at least 90 %, every cover point hit | lines 99.8 %, branch arms 98.6 %, 42 of 42 cover points | `make coverage-merge` in `.ci/run` |
-| Mutants (30 drawn one-line faults and two placed by hand) | every one killed, proved equivalent or waived (at most two) | 31 killed, 1 proved equivalent by eqy, none waived | `make mutants` |
+| Line and branch-arm coverage of `rtl/` over both builds' top-level tests | at least 90 %, every cover point hit | lines 99.9 %, branch arms 98.7 %, 42 of 42 cover points, every checker cover point hit | `make coverage-merge` in `.ci/run` |
+| Mutants (30 drawn one-line faults and two placed by hand) | every one killed, proved equivalent or waived (at most two) | 30 killed, 1 proved equivalent by eqy (m06), 1 waived (m35, the direction of a round robin that the specification leaves open) | `make mutants` |
 | Timing of `spt_engine`, netlist without wires | no negative slack at 384 MHz | setup +248.3 ps, hold +14.1 ps | `make sta DESIGN=spt_engine` |
 | Timing of `spt_qrd` alone | no negative slack at 384 MHz | setup +57.9 ps, hold +28.2 ps | `make sta DESIGN=spt_qrd` |
 | Timing of `spt_rot` alone | no negative slack at 384 MHz | setup +379.1 ps, hold +38.5 ps | `make sta DESIGN=spt_rot` |
@@ -104,7 +104,7 @@ built with coverage.
 | Timing of `spt_top_array` with the engine, QR and rotation models | no negative slack at 384 MHz | setup +305.5 ps; hold -1.7 ps at the Q buffer macros of `spt_rot` (known issue) | `make sta DESIGN=spt_top_array` |
 | Synthesized `spt_top_reduced` at one engine, from X in Icarus | every control output known after reset | known in all 256 cycles after reset, ID read correct | `make netsim` (`netsim-reset`) |
 | The same netlist, `NETSIM_TEST` replayed from X | passes one top-level test against the model | every output as in the RTL in all 2,640 cycles, 64 of 64 beats as in the model | `make netsim` (`netsim-replay`) |
-| Layout of each unit | every net routed, no DRC violation, no negative slack at WC and BC | passes for LAYOUT_PASSES on the current RTL | `make pnr DESIGN=<unit or part>` |
+| Layout of each unit | every net routed, no DRC violation, no negative slack at WC and BC | passes for `spt_desc`, `spt_tse_load`, `spt_llr` and `spt_ingress_jobs` on the current RTL; `spt_rstore` fails (known issue) | `make pnr DESIGN=<unit or part>` |
 
 Synthesis, timing per unit, layout and netlist simulation are described in `doc/implementation.rst`.
 
