@@ -743,6 +743,14 @@ with the same ports and no parameters, so one layout covers both. ``spt_ingress_
      - +37.4 ps
      - 0
      - 0
+   * - ``spt_sched``
+     - 13,286
+     - 14,123
+     - 1,695
+     - +408.1 ps
+     - +43.4 ps
+     - 0
+     - 0
    * - ``spt_rstore``
      - fails in clock-tree synthesis, see below
      -
@@ -767,7 +775,7 @@ with the same ports and no parameters, so one layout covers both. ``spt_ingress_
      - +37.6 ps
      - 0
      - 0
-   * - ``spt_egress``, ``spt_ingress_ant``, ``spt_ingress_track``, ``spt_csr``, ``spt_sched``
+   * - ``spt_egress``, ``spt_ingress_ant``, ``spt_ingress_track``, ``spt_csr``
      - not laid out from the current RTL
      -
      -
@@ -828,10 +836,10 @@ stopped at its buffer limit in the first run (40 %). With ``syn/pnr_hold_buffers
 last run, so the layout stops there. The same netlist meets hold with +19.3 ps before placement
 (``make sta DESIGN=spt_top_reduced``), where the clock is ideal.
 
-``spt_egress``, ``spt_ingress_ant``, ``spt_ingress_track``, ``spt_csr`` and ``spt_sched`` were not
-run on the current RTL. Detailed routing of one unit takes one to two hours here, and the runs of
-``spt_desc`` and ``spt_tse_load`` came first. ``spt_desc`` and ``spt_tse_load`` also meet setup at BC
-(+1166.4 ps and +1093.1 ps) and hold at WC (+84.0 ps and +82.9 ps).
+``spt_egress``, ``spt_ingress_ant``, ``spt_ingress_track`` and ``spt_csr`` have no finished layout
+of the current RTL. Detailed routing of one unit takes one to two hours here, and the runs of
+``spt_desc``, ``spt_tse_load`` and ``spt_sched`` came first. Those three also meet setup at BC
+(+1166.4 ps, +1093.1 ps and +874.7 ps) and hold at WC (+84.0 ps, +82.9 ps and +97.4 ps).
 
 Units past the size
 -------------------

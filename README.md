@@ -16,9 +16,9 @@ descriptor queue, buffers, engine-context quota and interrupt. Everything runs o
 This is release 1.0. Both builds contain every feature of the requirements and pass their test
 lists, both are synthesized at full size and timed at 384 MHz, and no known issue corrupts data or
 hangs. Not done or not met in this release: the array build misses hold by 1.7 ps before layout at
-the rotation's Q buffer macros, `make pnr` does not pass every unit (one unit fails, five were not
-run and five are past the layout size), setup at the fast corner is not reported, and the netlist
-simulation runs the reduced build at one engine (see Known issues).
+the rotation's Q buffer macros, `make pnr` does not pass every unit (one unit fails, five have no
+finished layout of the current RTL and five are past the layout size), setup at the fast corner is
+not reported, and the netlist simulation runs the reduced build at one engine (see Known issues).
 
 ## Builds
 
@@ -104,7 +104,7 @@ built with coverage.
 | Timing of `spt_top_array` with the engine, QR and rotation models | no negative slack at 384 MHz | setup +305.5 ps; hold -1.7 ps at the Q buffer macros of `spt_rot` (known issue) | `make sta DESIGN=spt_top_array` |
 | Synthesized `spt_top_reduced` at one engine, from X in Icarus | every control output known after reset | known in all 256 cycles after reset, ID read correct | `make netsim` (`netsim-reset`) |
 | The same netlist, `NETSIM_TEST` replayed from X | passes one top-level test against the model | every output as in the RTL in all 2,640 cycles, 64 of 64 beats as in the model | `make netsim` (`netsim-replay`) |
-| Layout of each unit | every net routed, no DRC violation, no negative slack at WC and BC | passes for `spt_desc`, `spt_tse_load`, `spt_llr` and `spt_ingress_jobs` on the current RTL; `spt_rstore` fails (known issue) | `make pnr DESIGN=<unit or part>` |
+| Layout of each unit | every net routed, no DRC violation, no negative slack at WC and BC | passes for `spt_desc`, `spt_tse_load`, `spt_sched`, `spt_llr` and `spt_ingress_jobs` on the current RTL; `spt_rstore` fails (known issue) | `make pnr DESIGN=<unit or part>` |
 
 Synthesis, timing per unit, layout and netlist simulation are described in `doc/implementation.rst`.
 
@@ -120,7 +120,7 @@ runner reads.
 | `top_reduced_vector_credit_small_quota` fails | 24 of the 32 required reads find the writer out of credit, because the front-end source refills the victim's queue more slowly than the rotation. `top_reduced_vector_credit` passes with 45. |
 | `top_tenant_reconfig` and `top_reduced_tenant_reconfig` fail | The reconfigured tenant holds its whole quota of 64 contexts at a refill in every window, so by the specification it is not contending and no window can be judged. With a quota of 96, `top_tenant_reconfig_large_quota` and `top_reduced_tenant_reconfig_large_quota` judge 20 windows each and pass. `top_reduced_tenant_reconfig` passed while every window was judged. |
 | Array build misses hold by 1.7 ps | The 2,048 write-data pins of the Q buffer macros in `spt_rot` are driven straight from output flops of `spt_qrd` (48.3 ps clock to output at BC against a macro hold time of 50.0 ps, ideal clocks, no wires). No logic was added in the RTL to delay them. Setup was fixed in a second attempt by registering the antenna and channel streams at the ingress. |
-| Layout incomplete | `spt_rstore` fails in clock-tree synthesis in three runs: its macros' write-data pins need about 11,500 hold buffers once the clock tree exists, which detailed placement cannot place. `spt_egress`, `spt_ingress_ant`, `spt_ingress_track`, `spt_csr` and `spt_sched` were not laid out from the current RTL, and `spt_ingress_chan` only before its input register. |
+| Layout incomplete | `spt_rstore` fails in clock-tree synthesis in three runs: its macros' write-data pins need about 11,500 hold buffers once the clock tree exists, which detailed placement cannot place. `spt_egress`, `spt_ingress_ant`, `spt_ingress_track` and `spt_csr` have no finished layout of the current RTL, and `spt_ingress_chan` was laid out only before its input register. |
 | Units past the layout size | `spt_qrd`, `spt_rot`, `spt_rts`, `spt_tse_pd` and `spt_tse_list` are over 40,000 cells, with no parameter or parts that bring them under. |
 | Netlist simulation at one engine | The full-size reduced build is too large to simulate here. The array build has no netlist simulation. |
 | Fast-corner setup not reported | `make sta` checks setup at WC and hold at BC only. |
