@@ -50,19 +50,19 @@ simulation. `sw/spt_regs.h` is the register header.
 ## Running
 
 ```
-make lint                  # Verilator -Wall and slang on each build
-make elab                  # Yosys read_slang, no latch, loop, undriven or multiply driven net
-make test VARIANT=array    # unit and top-level tests, closing with "N passed, N failed"
+make lint                        # Verilator -Wall and slang on each build
+make elab                        # Yosys read_slang, no latch, loop, undriven or multiply driven net
+make test VARIANT=array          # unit and top-level tests, closing with "N passed, N failed"
 make test VARIANT=reduced
-make formal                # SymbiYosys proofs of the share bound and the reorder buffers
-make mutants               # one-line RTL faults from dv/mutants/mutants.tsv, each on a copy
-make coverage              # line and branch coverage of rtl/ and the test plan's cover points
-make accuracy              # bit-exact model against exhaustive max-log, 20,000 elements a condition
+make formal                      # SymbiYosys proofs of the share bound and the reorder buffers
+make mutants                     # one-line RTL faults from dv/mutants/mutants.tsv, each on a copy
+make coverage                    # line and branch coverage of rtl/ and the test plan's cover points
+make accuracy                    # bit-exact model against exhaustive max-log, 20,000 elements a condition
 make synth DESIGN=spt_top_array  # full-size netlist around the engine, QR and rotation netlists
 make sta DESIGN=spt_top_array    # setup at WC and hold at BC, before layout
 make pnr DESIGN=spt_desc         # layout of one unit, read by scripts/pnr_report.py
 make netsim-synth && make netsim # the reduced build at one engine, from X in Icarus
-.ci/run                    # what CI runs
+.ci/run                          # what CI runs
 ```
 
 The harness runs the requirements' scenario directly:
