@@ -525,12 +525,8 @@ one OAI22x1 drives that address bit at all 24 macros without a buffer (120 fF, 7
 still meets setup with +1493.8 ps. The liberty models of this netlist pass ``make sta-model`` at all
 3,294 ports at both corners, with differences of at most 0.001 ps.
 
-``spt_rot`` meets setup and hold alone, on the netlist of ``make synth DESIGN=spt_rot`` from the RTL
-that drives the antenna read tenant and beat from flops. No path was changed for timing. Its first
-netlist came from earlier RTL, in which the grant itself drove the antenna read of a granted element
-and the last column step was compared in the same cycle. It missed setup by 472.9 ps at
-``rot_ing_ant_rd_tenant_o``, on a path from the column step register through one INVx1 that drove 35
-loads without a buffer.
+``spt_rot`` meets setup and hold alone. Its antenna read tenant and beat come from flops, so the
+decode of the column step does not reach the read port of the ingress.
 
 .. list-table:: Timing of ``spt_rot`` alone (``make sta DESIGN=spt_rot``)
    :header-rows: 1
@@ -674,11 +670,9 @@ Each unit alone gives these pins a minimum input delay of a tenth of the period,
 ``make sta DESIGN=spt_rot`` nor ``make sta DESIGN=spt_qrd`` sees the path. No logic was added in the
 RTL to delay it, and the hold repair of a layout is left to fix it.
 
-The first timing of the array top missed setup by 704.0 ps in the antenna and channel ingress, where
-every beat was classified, applied to the per-tenant state and written in the cycle it arrived. The
-tenant bits of TUSER fanned out to every per-tenant table through a chain of 13 buffers, and one
-selected state bit drove 36 loads from an INVx1 without a buffer. Both streams now pass through an
-input register, and the antenna buffer's write port is registered as well. The models of
+The antenna and channel streams pass through an input register, and the antenna buffer's write
+port is registered as well, because the tenant bits of TUSER select among every per-tenant table of
+the ingress and synthesis leaves such nets without buffers. The models of
 ``spt_engine``, ``spt_qrd`` and ``spt_rot`` pass ``make sta-model`` at all 928, 3,294 and 3,472 ports,
 with differences of at most 0.003 ps. The top was synthesized with ``SYN_KEEP_UNITS=1`` on the unit
 netlists above, whose RTL the ingress change does not touch.
