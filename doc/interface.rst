@@ -102,37 +102,13 @@ Every input beat carries TUSER = ``{tenant[1:0], tag[7:0]}`` (tenant in bits 9:8
 last beat of a job on that stream. An input TREADY is high whenever the block is out of reset, so
 flow control is per tenant, through the tenant-ready bits.
 
-A unit of input is one element (antenna stream), one channel matrix (channel stream), or one group
-record or one rotated vector (front-end stream). A source may start a unit for tenant t in a cycle
-only when the tenant-ready bit of t is high in that cycle, and must then send the rest of the unit
-(it may pause with TVALID low, and may interleave beats of other tenants). A tenant-ready bit is a
-flop. It is high in a cycle exactly when the tenant's buffer has room for one more unit beyond every
-unit started before that cycle, the tenant is enabled, and the tenant is not in reset. The first
-beat of a unit that arrives while the bit is low is an overrun (see Errors).
-
-In the array build an antenna or channel bit can also be low for one cycle in two cases, because the
-bit is formed from the valid, TLAST and tenant of a beat in its arrival cycle and not from its tag:
-after a first beat of a unit that is then dropped for its tag, and after a beat of the next job that
-cuts a partial unit while it carries TLAST or arrives as an overrun. The bit is never high without
-room, so a source that starts units only while the bit is high is not affected.
-
-On the front-end stream a rotated vector holds its room in the buffer until the block reads it to
-load the element into an engine. The issue of the element does not free the room, so a load that
-waits behind another element also delays the tenant-ready bit.
-
-A group record takes its room in the buffer with its last R row. While its header and R rows
-arrive, the only unit that can start for the tenant is a group record of the next job, whose first
-beat drops the partial record (see Beat handling). The bit is then high exactly when the buffer has
-room for one group record, as between two groups.
-
-A beat of the next job is judged against the tenant-ready bit of its cycle like the first beat of
-any unit, whatever unit the bit was offered for. When the bit is high, the beat is taken as the first
-beat of the next job's first group record, and the ingest job closes with code 11. This holds in the
-middle of a group too, also when every R slot of the tenant is in use or the bit was offered for the
-last vector of a group. The cut group gives back its room only as the block reads its vectors, so the
-new record can find no room when its last R row arrives. The record is then kept whole and takes its
-room as soon as the buffer has it. The bit stays low until the record has its room and the buffer has
-room for one more vector. When the bit is low, the beat is an overrun of the next job (see Errors).
+A unit of input is one element (antenna stream, four beats), one channel matrix (channel stream,
+8n beats for the layer count n of its job), or one group record (1+n beats) or one rotated vector
+(one beat) on the front-end stream. A source may start a unit for tenant t only in a cycle in which
+the tenant-ready bit of t is high, and must then send the rest of the unit. It may pause with TVALID
+low and interleave beats of other tenants. The first beat of a unit that arrives while the bit is
+low is an overrun (see Errors). The R rows of a group record are not judged by the bit. The exact
+rule of each bit follows the stream formats below.
 
 Antenna stream (array build). An element is four beats. Beat k carries receive ports 16k to 16k+15.
 Port 16k+m sits in bits [32m+31:32m], with I in the low half and Q in the high half, each a signed
@@ -171,6 +147,150 @@ A record header whose order is not a permutation, or a diagonal that is zero or 
 format fault of the job (code 12). The fault is taken on the beat that carries it, the record header
 for a bad order and R row k for a bad R[k][k]. The job closes on that beat without committing the
 record, and the later beats of the job are dropped and counted.
+
+
+Tenant-ready bits. Every tenant-ready bit is low while the block is in reset, while its tenant is
+disabled (the bit follows TENANT_EN from the cycle given under Register map), and from the first
+cycle of a tenant reset through the first cycle after it ends. The end of a tenant reset clears
+TENANT_EN, so the bit stays low until the tenant is enabled again. In every other cycle the bit of
+tenant t in cycle c follows the rules below. A beat of t is a cycle in which TVALID is high and
+TUSER names t, and the bit in a beat's cycle is the value on the port in the cycle in which the beat
+arrives. Whether a beat is taken, dropped or closes its job follows Beat handling under Jobs.
+
+Room comes back to a buffer on the release events below. They happen inside the block, and each
+is seen at a port of the ingress unit (spt_ingress), where a testbench can observe it. A tenant
+reset empties every buffer of the tenant, and an event of a tenant in reset has no effect.
+
+.. list-table:: Release events
+   :header-rows: 1
+
+   * - Event
+     - Build
+     - Seen at spt_ingress in cycle r
+     - Counted by the bit from
+   * - the rotation takes the tenant's oldest element
+     - array
+     - ``ing_rot_elem_valid_o[t]`` and ``rot_ing_elem_pop_i[t]`` high
+     - cycle r+1
+   * - an element is discarded because its group's matrix will never arrive
+     - array
+     - ``ing_ant_discard_o[t]`` high
+     - cycle r+1
+   * - the QR takes the tenant's oldest matrix
+     - array
+     - ``ing_qrd_matrix_valid_o[t]`` and ``qrd_ing_matrix_pop_i[t]`` high
+     - cycle r+1
+   * - the store gives back the place of a vector that it has read
+     - reduced
+     - ``sto_vec_pop_i[t]`` high
+     - cycle r+1
+   * - a group record is done, committed or cancelled
+     - reduced
+     - ``ing_fe_record_done_o[t]`` high
+     - cycle r+1
+   * - a release entry is written for a group left open
+     - reduced
+     - ``ing_sto_vec_valid_o`` high, ``ing_sto_vec_tenant_o`` = t, entry kind release
+     - cycle r
+
+Antenna and channel bits (array build). Each beat passes an input register, so it reaches the buffer
+state in the cycle after it arrives, and the bit, a flop, shows the change one cycle later. For
+tenant t and cycle c, U is the number of units that the tenant holds, a partial unit counted as one,
+after every beat of t that arrived in cycle c-2 or earlier and every release event of t in cycle c-1
+or earlier. The capacity is 32 elements on the antenna stream and 2 matrices on the channel stream.
+The bit is high in cycle c exactly when U is less than the capacity and the arriving-beat term does
+not hold. The term holds when all of the following are true:
+
+- a beat of t with TLAST low arrived in cycle c-1;
+- the bit of t was high in cycle c-1;
+- no unit of t is partial in U;
+- U is one less than the capacity.
+
+The term counts a unit that such a beat starts one cycle before U does. It looks only at TVALID,
+TLAST and the tenant of the beat, not at its tag. A beat changes U as follows, from the second cycle
+after its arrival, and every release event lowers U by one.
+
+.. list-table:: Antenna and channel beats and the count U
+   :header-rows: 1
+
+   * - Beat of t
+     - Change of U
+   * - taken as the first beat of a unit, TLAST low
+     - one more, a partial unit
+   * - taken as the last beat of a unit, with or without TLAST
+     - none, the unit is complete
+   * - TLAST on any other beat (early TLAST)
+     - the partial unit, if there is one, is removed, and the beat starts no unit
+   * - tag of the next job (cut)
+     - the partial unit, if there is one, is removed, and the beat is then judged as the first beat
+       of a unit of the next job by the other rows
+   * - first beat of a unit while the bit is low in its cycle (overrun)
+     - none
+   * - dropped on arrival (tenant disabled or in reset, unknown tag)
+     - none
+
+Disabling a tenant changes no count. A partial unit stays partial, and the tenant's beats are
+dropped until it is enabled again. Compared with a count of every beat up to cycle c-1, the bit is
+low in cycle c although there is room in exactly two cases, each for that one cycle:
+
+- The arriving-beat term holds in cycle c, and the beat of cycle c-1 is dropped for its tag.
+- The beat of cycle c-1 removed a partial unit without starting another (an early TLAST, or a beat
+  of the next job that carries TLAST or is an overrun), and U equals the capacity in cycle c, where
+  U still counts the removed unit.
+
+The bit is never high without room, so a source that starts units only while the bit is high is
+not affected by these cycles.
+
+Front-end bit (reduced build). The front-end stream has no input register. A beat is judged and
+applied in its arrival cycle, and the bit of cycle c counts every beat of cycle c-1 or earlier. A
+group record takes one of the tenant's R slots in the store, and every vector and every release
+entry takes one place in the tenant's 64-entry vector queue. The ingress counts the free places as
+credits. The credit count in cycle c is 64, less one for every vector of t taken in cycle c-1 or
+earlier and for every release entry of t seen in cycle c or earlier, plus one for every
+``sto_vec_pop_i[t]`` pulse in cycle c-1 or earlier. A tenant reset returns it to 64. The store gives
+back a vector's place only after it has read the vector to load its element into an engine, so a
+load that waits behind another element also delays the bit.
+
+The tenant's parser is in the header phase at the start of a job, between groups and after every
+close, in the row phase from a taken record header until the last R row, and in the vector phase
+from a taken last R row until the group's last vector. A record is pending from the cycle after its
+last R row is taken through the cycle of its record-done event. A release entry is pending from the
+cycle after its group is left open through the cycle before the entry is seen on the vector port.
+The bit of tenant t is high in cycle c exactly when no record and no release entry of t is pending
+in cycle c and, with the phase as it stands after every beat of cycle c-1 or earlier:
+
+- in the vector phase, at least two credits, or one when the next vector is the last of its group
+  (element G-1 of the group or element N-1 of the job);
+- in the header and row phases, at least one credit, and ``sto_slot_avail_i[t]`` at spt_ingress was
+  high in cycle c-1.
+
+.. list-table:: Front-end beats and the bit
+   :header-rows: 1
+
+   * - Beat of t
+     - Effect
+   * - record header taken (bit high, valid order, TLAST low)
+     - row phase
+   * - last R row taken (positive diagonal, TLAST low)
+     - record pending, vector phase
+   * - vector taken (bit high)
+     - one credit fewer, header phase after the last vector of the group
+   * - close or cut in the vector phase (a vector taken with TLAST that is not the last of its
+       group, an overrun vector, a beat of the next job)
+     - the group is left open. When its record was done in that cycle or earlier, a release entry
+       becomes pending and takes a place in the queue when it is written. Otherwise the record is
+       cancelled and stays pending until its record-done event.
+   * - close or cut in the row phase (TLAST, a format fault, a beat of the next job)
+     - the partial record is dropped
+   * - record header that is an overrun, has a bad order or carries TLAST
+     - none
+
+A beat of the next job is judged by the bit of its cycle as a record header, whatever unit the bit
+was offered for, also in the middle of a group and when every R slot of the tenant is in use. When
+the bit is low, the beat is an overrun of the next job. When it is high, the beat is taken as the
+header of the next job's first record. That record can then find no room when its last R row
+arrives, because the cut group gives back its places only as the store reads its vectors. It is kept
+whole and pending until the store has room for it, and the bit stays low meanwhile.
 
 Output stream
 -------------

@@ -232,6 +232,16 @@ accepted elements on in order.
      - out
      - 4 x 8
      - every job with an older tag has handed its last element to the rotation
+   * - ``ing_ant_discard_o``
+     - out
+     - 4
+     - pulse, oldest element discarded (no matrix will cover it); left open in the core for the
+       testbench
+   * - ``ing_fe_record_done_o``
+     - out
+     - 4
+     - pulse, a group record committed or cancelled (reduced build); left open in the core for the
+       testbench
    * - slot and vector write ports
      - out
      -
@@ -254,12 +264,13 @@ classified, which is one cycle after that beat is written.
 The tenant-ready bit must count a unit whose first beat arrived in the previous cycle, although that
 beat reaches the per-tenant state only now. The bit is therefore computed from the occupancy and the
 partial unit left by the registered beat, and it is also lowered when the arriving beat (TVALID
-high, TLAST low) belongs to the tenant, the tenant is enabled, its bit is high, no unit of the
-tenant is in progress, and one more unit would fill the buffer. Only TVALID, TLAST and the tenant
-bits of the arriving beat enter this term, to keep the input path short. The tag is not looked at,
-so a first beat that is later dropped for an unknown tag can hold the bit low for one cycle, and a
-beat of the next job that cuts a partial unit while also carrying TLAST or arriving as an overrun
-frees its room one cycle later than the state would allow.
+high, TLAST low) belongs to the tenant, its bit is high, no unit of the tenant is in progress, and
+one more unit would fill the buffer. Only TVALID, TLAST and the tenant bits of the arriving beat
+enter this term, to keep the input path short. The two cycles in which the bit is therefore low with
+room, and the release events that return room, are given in the interface specification (Input
+streams). The rotation's pop and an element discarded at the head both retire the head element, so
+both return room, and the discard is brought out on ``ing_ant_discard_o`` because no other port
+shows it.
 
 An element is handed to the rotation only when it is accepted (its group's matrix is complete in the
 buffer or already taken by the QR). ``last_of_group`` is set on element G-1 of a group and on element

@@ -291,6 +291,10 @@ module spt_core
       .qrd_ing_chan_rd_addr_i      (qrd_ing_chan_rd_addr),
       .ing_qrd_chan_rd_data_o      (ing_qrd_chan_rd_data),
       .qrd_ing_matrix_pop_i        (qrd_ing_matrix_pop),
+      // verilator lint_off PINCONNECTEMPTY
+      // room releases that no other port shows, left for the testbench
+      .ing_ant_discard_o           (),
+      // verilator lint_on PINCONNECTEMPTY
       .ing_rot_elem_valid_o        (ing_rot_elem_valid),
       .ing_rot_elem_o              (ing_rot_elem),
       .rot_ing_ant_rd_en_i         (rot_ing_ant_rd_en),
@@ -313,6 +317,9 @@ module spt_core
       .ing_sto_vec_tenant_o        (ing_sto_vec_tenant),
       .ing_sto_vec_entry_o         (ing_sto_vec_entry),
       .sto_vec_pop_i               (sto_vec_pop),
+      // verilator lint_off PINCONNECTEMPTY
+      .ing_fe_record_done_o        (),
+      // verilator lint_on PINCONNECTEMPTY
       .ing_csr_flush_done_o        (ing_csr_flush_done)
   );
 

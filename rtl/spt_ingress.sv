@@ -46,6 +46,7 @@ module spt_ingress
     input  logic           [ ChanBeatW-1:0]                 qrd_ing_chan_rd_addr_i,
     output logic           [ ChanDataW-1:0]                 ing_qrd_chan_rd_data_o,
     input  logic           [NumTenants-1:0]                 qrd_ing_matrix_pop_i,
+    output logic           [NumTenants-1:0]                 ing_ant_discard_o,
     output logic           [NumTenants-1:0]                 ing_rot_elem_valid_o,
     output spt_ing_elem_t  [NumTenants-1:0]                 ing_rot_elem_o,
     input  logic                                            rot_ing_ant_rd_en_i,
@@ -68,6 +69,7 @@ module spt_ingress
     output spt_tenant_t                                     ing_sto_vec_tenant_o,
     output spt_vec_entry_t                                  ing_sto_vec_entry_o,
     input  logic           [NumTenants-1:0]                 sto_vec_pop_i,
+    output logic           [NumTenants-1:0]                 ing_fe_record_done_o,
     // verilator lint_on UNUSEDSIGNAL
     output logic           [NumTenants-1:0]                 ing_csr_flush_done_o
 );
@@ -248,6 +250,7 @@ module spt_ingress
         .rot_ing_elem_pop_i     (rot_ing_elem_pop_i),
         .ing_rot_done_tag_o     (ing_rot_done_tag_o),
         .elem_in_o              (elem_in),
+        .discard_o              (ing_ant_discard_o),
         .idle_o                 (ant_idle)
     );
 
@@ -309,6 +312,7 @@ module spt_ingress
     assign ing_sto_vec_valid_o          = 1'b0;
     assign ing_sto_vec_tenant_o         = '0;
     assign ing_sto_vec_entry_o          = '0;
+    assign ing_fe_record_done_o         = '0;
 
   end else begin : gen_reduced
 
@@ -405,6 +409,8 @@ module spt_ingress
     assign s_axis_chan_tready_o = 1'b0;
     assign ant_tenant_ready_o   = '0;
     assign chan_tenant_ready_o  = '0;
+    assign ing_fe_record_done_o = record_done & ~flush;
+    assign ing_ant_discard_o    = '0;
 
     for (genvar t = 0; t < NumTenants; t++) begin : gen_drop
       assign drop[t]    = 2'(fe_drop[t]);

@@ -51,6 +51,7 @@ module spt_ingress_ant
     input  logic           [NumTenants-1:0]             rot_ing_elem_pop_i,
     output spt_tag_t       [NumTenants-1:0]             ing_rot_done_tag_o,
     output spt_elems_t     [NumTenants-1:0]             elem_in_o,
+    output logic           [NumTenants-1:0]             discard_o,
     output logic           [NumTenants-1:0]             idle_o
 );
 
@@ -613,6 +614,7 @@ module spt_ingress_ant
     assign ing_rot_done_tag_o[t] = done_tag_q;
     assign elem_in_o[t] = spt_elems_t'(here && accept) +
         (chan_cover_i.tenant == spt_tenant_t'(t) ? cover_elems : '0);
+    assign discard_o[t] = head_disc_q && !flush_i[t];
     assign idle_o[t] = occ_q[t] == '0 && state_q[t].beat == '0 && !lookup_pend_q;
 
   end
