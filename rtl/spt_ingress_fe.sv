@@ -323,9 +323,12 @@ module spt_ingress_fe
     assign here = beat_tenant == spt_tenant_t'(t);
     assign release_write = release_found && !vec_write && release_tenant == spt_tenant_t'(t);
 
-    // a closed group gives back its slot, or drops its record before the commit
-    assign release_set = here && ((cut && cut_open) || open_after) && !record_pend_q[t];
-    assign cancel_set = here && ((cut && cut_open) || open_after) && record_pend_q[t];
+    // A closed group gives back its slot, or drops its record before the commit. A record done in
+    // the cycle of the close has already committed, so its slot is released.
+    assign release_set = here && ((cut && cut_open) || open_after) &&
+        (!record_pend_q[t] || record_done_i[t]);
+    assign cancel_set = here && ((cut && cut_open) || open_after) && record_pend_q[t] &&
+        !record_done_i[t];
 
     assign after = here && handle ? state_next : state_q[t];
     assign record_pend_next = (record_pend_q[t] && !record_done_i[t]) || (here && record_complete);
@@ -376,7 +379,7 @@ module spt_ingress_fe
           cancel_q[t] <= 1'b1;
         end
         if (release_set) begin
-          release_slot_q[t] <= group_slot_q[t];
+          release_slot_q[t] <= record_done_i[t] ? record_slot_i : group_slot_q[t];
         end
       end
     end
