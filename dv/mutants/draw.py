@@ -11,7 +11,7 @@ HEADER = ["id", "unit", "file", "line", "old", "new", "operator", "class", "test
 COMMENTS = [
     "# deliberate test bugs: one-line RTL faults applied only to copies under build/mutants",
     "# a row that does not build or whose line is gone is turned into a '# dropped' line and never drawn again",
-    "# m33 and m34 are placed by hand, not drawn, for the vector credit run and the one-quantum cap of the deficit (m33 runs the reduced build's run, because the array build's run no longer fills the victim's queue; m34 is caught by a_cap and a_one_quantum, which fire before a share window of a_share_bound closes)",
+    "# m33, m34 and m36 are placed by hand, not drawn, for the vector credit run, the one-quantum cap of the deficit and the arriving-beat term of the antenna tenant-ready bit (m33 runs the reduced build's run, because the array build's run no longer fills the victim's queue; m34 is caught by a_cap and a_one_quantum, which fire before a share window of a_share_bound closes; m36 is caught by top_ready_bits, which checks every tenant-ready bit against a model of its rule)",
 ]
 
 # the shuffle reads this fixed stream, so a draw over the same RTL gives the same rows
