@@ -247,12 +247,15 @@ accepted elements on in order.
      -
      - reduced build only, same signals as the qrd and rot drive into the store
 
-In the array build the antenna and channel streams each pass through an input register (TVALID with
-reset, TDATA, TUSER and TLAST). A beat is classified, written to its buffer and applied to the
-per-tenant state in the cycle after it arrives, so the tenant bits of TUSER, which select among
-every per-tenant table, start from flops. The register also holds the tenant's enable and reset and
-its tenant-ready bit, all sampled in the arrival cycle, and the drop and overrun rules are judged on
-these. A beat whose tenant enters reset while it is in the register is discarded with the tenant's
+In the array build the antenna and channel streams each pass through an input stage,
+``spt_ingress_input``, one module for both with the data width as a parameter. It registers the beat
+(TVALID with reset, TDATA, TUSER and TLAST), so a beat is classified, written to its buffer and
+applied to the per-tenant state in the cycle after it arrives, and the tenant bits of TUSER, which
+select among every per-tenant table, start from flops. The register also holds the tenant's enable
+and reset and its tenant-ready bit, all sampled in the arrival cycle, and the drop and overrun rules
+are judged on these. The stage then checks the registered tag against the tenant's ingest and next
+job, selects the job the beat belongs to and forms the close record of a cut, and it decodes the
+arriving beat for the term of the tenant-ready bit below. A beat whose tenant enters reset while it is in the register is discarded with the tenant's
 data and is not counted in DROPPED, because it arrived before the reset. TREADY stays high out of
 reset, and the reduced build's front-end stream has no input register.
 

@@ -85,7 +85,6 @@ module spt_ingress_ant
 
   // beat classification
   spt_tenant_t                                              beat_tenant;
-  spt_tag_t                                                 beat_tag;
   ant_state_t                                               state;
   ant_state_t                                               state_next;
   // verilator lint_off UNUSEDSIGNAL
@@ -104,88 +103,58 @@ module spt_ingress_ant
   logic              [    CountW-1:0]                       close_count;
   spt_ing_ant_meta_t                                        meta_new;
 
-  // input register
-  // The tenant bits fan out to every per-tenant table, so the beat is classified and written a
-  // cycle after it arrives. Enable, reset and the ready bit are sampled at arrival, where the rules
-  // judge them.
-  spt_tenant_t                                              in_tenant;
+  // input register and tag check
   logic              [NumTenants-1:0]                       in_start;
-  logic                                                     beat_valid_q;
-  logic              [  AntDataW-1:0]                       beat_data_q;
-  logic              [   InUserW-1:0]                       beat_user_q;
-  logic                                                     beat_last_q;
-  logic                                                     beat_live_q;
-  logic                                                     beat_room_q;
+  // verilator lint_off UNUSEDSIGNAL
+  // the tag and the enable are judged in the input stage
+  spt_ing_beat_t                                            beat;
+  // verilator lint_on UNUSEDSIGNAL
+  logic              [  AntDataW-1:0]                       beat_data;
+  logic                                                     beat_drop;
+  spt_ing_rec_t                                             cut_rec;
 
-  assign in_tenant = s_axis_ant_tuser_i[InUserW-1:TagW];
+  spt_ingress_input #(
+      .DataW(AntDataW)
+  ) u_input (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .en_i           (en_i),
+      .flush_i        (flush_i),
+      .room_i         (room_q),
+      .s_axis_tdata_i (s_axis_ant_tdata_i),
+      .s_axis_tuser_i (s_axis_ant_tuser_i),
+      .s_axis_tlast_i (s_axis_ant_tlast_i),
+      .s_axis_tvalid_i(s_axis_ant_tvalid_i),
+      .cur_valid_i    (cur_valid_i),
+      .cur_tag_i      (cur_tag_i),
+      .cur_job_i      (cur_job_i),
+      .nxt_valid_i    (nxt_valid_i),
+      .nxt_tag_i      (nxt_tag_i),
+      .nxt_job_i      (nxt_job_i),
+      .other_pos_i    (other_pos_i),
+      .cut_count_i    (CountW'(state_q[beat_tenant].elem)),
+      .start_o        (in_start),
+      .beat_o         (beat),
+      .beat_data_o    (beat_data),
+      .handle_o       (handle),
+      .cut_o          (cut),
+      .drop_o         (beat_drop),
+      .job_o          (job),
+      .job_tag_o      (job_tag),
+      .cut_rec_o      (cut_rec)
+  );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      beat_valid_q <= 1'b0;
-      beat_user_q  <= '0;
-      beat_last_q  <= 1'b0;
-      beat_live_q  <= 1'b0;
-      beat_room_q  <= 1'b0;
-    end else begin
-      beat_valid_q <= s_axis_ant_tvalid_i;
-      if (s_axis_ant_tvalid_i) begin
-        beat_user_q <= s_axis_ant_tuser_i;
-        beat_last_q <= s_axis_ant_tlast_i;
-        beat_live_q <= en_i[in_tenant] && !flush_i[in_tenant];
-        beat_room_q <= room_q[in_tenant];
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (s_axis_ant_tvalid_i) begin
-      beat_data_q <= s_axis_ant_tdata_i;
-    end
-  end
-
-  always_comb begin
-    for (int unsigned t = 0; t < NumTenants; t++) begin
-      in_start[t] = s_axis_ant_tvalid_i && !s_axis_ant_tlast_i && in_tenant == spt_tenant_t'(t);
-    end
-  end
-
-  assign beat_tenant = beat_user_q[InUserW-1:TagW];
-  assign beat_tag = beat_user_q[TagW-1:0];
+  assign beat_tenant = beat.tenant;
 
   always_comb begin
     state = state_q[beat_tenant];
-    job = cur_job_i[beat_tenant];
-    job_tag = cur_tag_i[beat_tenant];
-    handle = 1'b0;
-    cut = 1'b0;
-    drop = 1'b0;
+    drop = beat_drop;
     rec_valid_o = '0;
     rec_o = '0;
-
-    // a beat that arrived just before its tenant's reset goes with the tenant's data, uncounted
-    if (beat_valid_q && !beat_live_q) begin
-      drop = 1'b1;
-    end else if (beat_valid_q && !flush_i[beat_tenant]) begin
-      if (cur_valid_i[beat_tenant] && beat_tag == cur_tag_i[beat_tenant]) begin
-        handle = 1'b1;
-      end else if (cur_valid_i[beat_tenant] && nxt_valid_i[beat_tenant] &&
-                   beat_tag == nxt_tag_i[beat_tenant]) begin
-        handle = 1'b1;
-        cut = 1'b1;
-        rec_valid_o[0] = 1'b1;
-        rec_o[0] = '{
-            tenant: beat_tenant,
-            tag: job_tag,
-            fault: FaultCut,
-            second: tag_older(job_tag, other_pos_i[beat_tenant]),
-            count: CountW'(state.elem)
-        };
-        state = Fresh;
-        job = nxt_job_i[beat_tenant];
-        job_tag = nxt_tag_i[beat_tenant];
-      end else begin
-        drop = 1'b1;
-      end
+    if (cut) begin
+      rec_valid_o[0] = 1'b1;
+      rec_o[0] = cut_rec;
+      state = Fresh;
     end
 
     take = 1'b0;
@@ -196,7 +165,7 @@ module spt_ingress_ant
     last_elem = state.elem_p1 == job.desc.elems;
     state_next = state;
     if (handle) begin
-      if (state.beat == '0 && !beat_room_q) begin
+      if (state.beat == '0 && !beat.room) begin
         drop = 1'b1;
         closing = 1'b1;
         close_fault = FaultOverrun;
@@ -212,9 +181,9 @@ module spt_ingress_ant
         end
         if (complete && last_elem) begin
           closing = 1'b1;
-          close_fault = beat_last_q ? FaultNone : FaultLateLast;
+          close_fault = beat.last ? FaultNone : FaultLateLast;
           close_count = CountW'(state.elem_p1);
-        end else if (beat_last_q) begin
+        end else if (beat.last) begin
           closing = 1'b1;
           close_fault = FaultEarlyLast;
           close_count = CountW'(state.elem) + CountW'(complete);
@@ -382,7 +351,7 @@ module spt_ingress_ant
   always_ff @(posedge clk) begin
     if (take) begin
       ram_waddr_q <= {beat_tenant, wr_slot_q[beat_tenant], state.beat};
-      ram_wdata_q <= beat_data_q;
+      ram_wdata_q <= beat_data;
     end
   end
 

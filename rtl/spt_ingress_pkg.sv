@@ -29,6 +29,15 @@ package spt_ingress_pkg;
     logic [CountW-1:0] count;
   } spt_ing_rec_data_t;
 
+  // registered input beat, with the tenant's enable, reset and ready bit sampled at arrival
+  typedef struct packed {
+    spt_tenant_t tenant;
+    spt_tag_t    tag;
+    logic        last;
+    logic        live;
+    logic        room;
+  } spt_ing_beat_t;
+
   // buffered antenna element
   typedef struct packed {
     spt_tag_t              tag;
