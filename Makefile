@@ -51,7 +51,7 @@ LATCH_CELLS := t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$sr
 elab_script = read_slang --top $(1) $(call check_sources,$(1)); hierarchy -check -top $(1); proc; \
   flatten; select -assert-none $(LATCH_CELLS); check -assert
 
-.PHONY: lint lint-format elab test unit harness model accuracy formal synth synth-glue sta pnr flow-home coverage
+.PHONY: lint lint-format elab test unit harness model link-ldpc link accuracy formal synth synth-glue sta pnr flow-home coverage
 .PHONY: $(addprefix lint-,$(CHECK_TARGETS)) $(addprefix elab-,$(CHECK_TARGETS))
 
 lint: lint-format $(addprefix lint-,$(CHECK_TARGETS))
@@ -125,6 +125,16 @@ model:
 	g++ -std=c++17 -O2 -o build/model/test_model dv/model/test_model.cpp dv/model/spt_model.cpp \
 	  dv/model/spt_job_model.cpp dv/model/spt_model_dpi.cpp
 	build/model/test_model
+
+# LDPC codes against their generator, and the 8-bit decoder against the one in double
+LINK := build/link
+link-ldpc:
+	@mkdir -p $(LINK)
+	python3 dv/link/ldpc_base.py | diff -u dv/harness/ldpc_base.inc - \
+	  || { echo "link-ldpc: dv/harness/ldpc_base.inc differs from its generator"; exit 1; }
+	g++ -std=c++17 -O2 -Idv/harness -o $(LINK)/test_ldpc dv/link/test_ldpc.cpp dv/harness/ldpc.cpp \
+	  dv/harness/link_float.cpp dv/harness/stimulus.cpp
+	$(LINK)/test_ldpc
 
 # accuracy of the bit-exact model against exhaustive max-log; the test lists run it with a smaller
 # ACC_COUNT, which checks the first elements of the same draws
