@@ -582,11 +582,15 @@ void Bench::reset_poll(int tenant, bool probe_after) {
 }
 
 Job& Bench::add_job(int tenant, const JobSpec& spec) {
+  return add_job(tenant, spec, gen_.make(spec.desc, spec.channel));
+}
+
+Job& Bench::add_job(int tenant, const JobSpec& spec, JobData data) {
   auto job = std::make_unique<Job>();
   job->tenant = tenant;
   job->index = int(jobs_[size_t(tenant)].size());
   job->spec = spec;
-  job->data = gen_.make(spec.desc, spec.channel);
+  job->data = std::move(data);
   if (kReducedBuild && !job->data.channel.empty()) {
     uint32_t group = spec.desc.group ? spec.desc.group : spec.desc.elems;
     for (size_t index = 0; index < job->data.channel.size(); ++index) {
@@ -983,6 +987,7 @@ void Bench::drive_sink() {
   uint32_t ready = 0;
   for (int tenant = 0; tenant < kTenants; ++tenant) {
     bool low = stalled_[size_t(tenant)];
+    if (consumer_ && !consumer_->ready(tenant, cycle_)) low = true;
     for (const auto& stall : opt_.stalls) {
       if (stall.tenant == tenant && cycle_ % stall.period < stall.low) low = true;
     }
@@ -1146,6 +1151,7 @@ void Bench::packet_done(Packet& packet) {
       stats.bits += sent.size();
     }
     if (!opt_.dump.empty()) job.outputs.push_back({packet.user, packet.bytes});
+    if (consumer_) consumer_->take(tenant, job, job.received, packet.bytes, cycle_);
     ++job.received;
     job.last_out_cycle = cycle_;
     if (expected.last_of_job && job.first_beat_cycle) {

@@ -175,6 +175,16 @@ struct CounterSample {
   std::array<uint64_t, kTenants> elements{};
 };
 
+// model of a tenant's consumer of the output: it drives the tenant's llr_tenant_ready bit each
+// cycle and takes each of the tenant's elements as it leaves
+class OutputConsumer {
+ public:
+  virtual ~OutputConsumer() = default;
+  virtual bool ready(int tenant, uint64_t cycle) = 0;
+  virtual void take(int tenant, const Job& job, uint32_t element, const std::vector<uint8_t>& bytes,
+                    uint64_t cycle) = 0;
+};
+
 struct Dut;
 
 class Bench {
@@ -210,6 +220,8 @@ class Bench {
   void hold_output(bool hold) { hold_output_ = hold; }
   bool output_waiting(int tenant) const { return out_hold_ && int(out_dest_) == tenant; }
   Job& add_job(int tenant, const JobSpec& spec);
+  Job& add_job(int tenant, const JobSpec& spec, JobData data);
+  void set_consumer(OutputConsumer* consumer) { consumer_ = consumer; }
   void send_raw(Stream stream, int tenant, int tag, int beats);
   void hold_stream(Stream stream, int tenant, std::function<bool(const Job&)> gate);
   // called before each later unit of a job that has started on the stream, with the unit's index
@@ -391,6 +403,7 @@ class Bench {
   uint32_t llr_ready_now_ = 0;
   bool tready_now_ = false;
   bool hold_output_ = false;
+  OutputConsumer* consumer_ = nullptr;
 
   std::array<std::vector<std::unique_ptr<Job>>, kTenants> jobs_;
   std::array<size_t, kTenants> next_submit_{};

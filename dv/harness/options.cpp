@@ -40,6 +40,14 @@ uint64_t seed_value(const std::string& text) {
   return hash;
 }
 
+std::vector<double> real_list(const std::string& text) {
+  std::vector<double> values;
+  std::stringstream stream(text);
+  std::string item;
+  while (std::getline(stream, item, ',')) values.push_back(std::stod(item));
+  return values;
+}
+
 std::vector<std::string> word_list(const std::string& text) {
   std::vector<std::string> words;
   std::stringstream stream(text);
@@ -60,6 +68,8 @@ std::string usage() {
          "  [--require-rate=X] [--require-util=X] [--require-share=X] [--require-latency=X]\n"
          "  [--require-rob-full=X] [--shapes=LAYERS:GROUP,...] [--judge=qr,rotation]\n"
          "  [--expect-exhausted=0|1] [--sweep=layers,qam,list,sparse] [--dump=PREFIX] [--record=PREFIX]\n"
+         "  [--code=short|long] [--decoder-rate=X] [--decoder-iterations=N] [--require-float-bler=LOW,HIGH]\n"
+         "  [--compare-budget=N]\n"
          "  [--verbose]\n";
 }
 
@@ -121,6 +131,11 @@ bool parse_options(int argc, char** argv, Options& options, std::string& error) 
       else if (key == "sweep") options.sweeps = word_list(value);
       else if (key == "shapes") options.shapes = word_list(value);
       else if (key == "judge") options.judge = word_list(value);
+      else if (key == "code") options.code = value;
+      else if (key == "decoder-rate") options.decoder_rate = std::stod(value);
+      else if (key == "decoder-iterations") options.decoder_iterations = std::stoi(value);
+      else if (key == "require-float-bler") options.require_float_bler = real_list(value);
+      else if (key == "compare-budget") options.compare_budget = uint32_t(std::stoul(value, nullptr, 0));
       else if (key == "dump") options.dump = value;
       else if (key == "record") options.record = value;
       else if (key == "expect-exhausted") options.expect_exhausted = std::stoi(value) != 0;
@@ -153,6 +168,14 @@ bool parse_options(int argc, char** argv, Options& options, std::string& error) 
       error = "unknown sweep " + sweep;
       return false;
     }
+  }
+  if (!options.require_float_bler.empty() && options.require_float_bler.size() != 2) {
+    error = "--require-float-bler takes a low and a high rate";
+    return false;
+  }
+  if (options.decoder_rate <= 0.0 || options.decoder_iterations < 1) {
+    error = "--decoder-rate and --decoder-iterations must be positive";
+    return false;
   }
   if (options.variant != "array" && options.variant != "reduced") {
     error = "--variant must be array or reduced";

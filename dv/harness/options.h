@@ -53,6 +53,11 @@ struct Options {
   std::vector<std::string> sweeps;
   std::vector<std::string> shapes;
   std::vector<std::string> judge;
+  std::string code = "short";
+  double decoder_rate = 0.05;
+  int decoder_iterations = 20;
+  std::vector<double> require_float_bler;
+  uint32_t compare_budget = 0;
   std::string dump;
   std::string record;
   bool verbose = false;

@@ -119,6 +119,8 @@ Window measure(const std::vector<CounterSample>& samples, uint64_t start, uint64
   return window;
 }
 
+}  // namespace
+
 // span in which every tenant of the mask has output and still has input to send
 std::pair<uint64_t, uint64_t> backlogged_span(Bench& bench, uint32_t mask) {
   uint64_t start = 0;
@@ -154,6 +156,8 @@ int check_throughput(Bench& bench, uint32_t mask) {
   }
   return bench.errors();
 }
+
+namespace {
 
 // tests
 
@@ -592,6 +596,8 @@ int test_refusals(Bench& bench) {
   return finish(bench, "refused submits and dropped beats");
 }
 
+}  // namespace
+
 // windows of the NODES counters in which every other tenant gets its weighted share
 double worst_share(Bench& bench, uint32_t others, uint32_t enabled, uint64_t start, uint64_t stop) {
   const Options& opt = bench.options();
@@ -639,6 +645,8 @@ std::array<double, kTenants> mean_latency(Bench& bench) {
   }
   return means;
 }
+
+namespace {
 
 int test_isolation(Bench& bench) {
   const Options& opt = bench.options();
@@ -718,6 +726,7 @@ int test_accuracy(Bench& bench);
 int test_vector_credit(Bench& bench);
 int test_read_held(Bench& bench);
 void add_feature_tests(std::map<std::string, std::function<int(Bench&)>>& tests);
+void add_link_tests(std::map<std::string, std::function<int(Bench&)>>& tests);
 int test_reset_random(Bench& bench);
 int test_reset_window(Bench& bench);
 int test_axil_overlap(Bench& bench);
@@ -787,6 +796,7 @@ int main(int argc, char** argv) {
     tests[name] = [name](Bench& target) { return test_stream_error(target, name); };
   }
   add_feature_tests(tests);
+  add_link_tests(tests);
   const std::string& test = opt.test;
   auto found = tests.find(test);
   if (found == tests.end()) {

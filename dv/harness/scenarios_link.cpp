@@ -1,0 +1,451 @@
+#include <algorithm>
+#include <array>
+#include <cstdio>
+#include <functional>
+#include <map>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "bench.h"
+#include "ldpc.h"
+#include "link_float.h"
+#include "link_source.h"
+#include "options.h"
+
+namespace tb {
+
+int check_throughput(Bench& bench, uint32_t mask);
+std::pair<uint64_t, uint64_t> backlogged_span(Bench& bench, uint32_t mask);
+double worst_share(Bench& bench, uint32_t others, uint32_t enabled, uint64_t start, uint64_t stop);
+std::array<double, kTenants> mean_latency(Bench& bench);
+double hog_rob_full(Bench& bench, int hog, uint64_t start, uint64_t stop);
+
+namespace {
+
+// the float detector enumerates at most this many hypotheses an element (4-layer 16-QAM, 2-layer 256-QAM)
+constexpr uint64_t kFloatHypotheses = 1u << 16;
+constexpr double kDecoderBurst = 2.0;
+constexpr double kHogSnrDb = 0.0;
+
+struct Block {
+  size_t first = 0;
+  std::vector<uint8_t> info;
+  bool float_error = false;
+};
+
+struct LinkJob {
+  int bits_per_element = 0;
+  bool with_float = false;
+  std::vector<Block> blocks;
+  std::vector<int8_t> llrs;
+  size_t next_block = 0;
+};
+
+struct LinkCounts {
+  uint64_t blocks_sent = 0;
+  uint64_t blocks = 0;
+  uint64_t errors = 0;
+  uint64_t float_blocks = 0;
+  uint64_t float_errors = 0;
+  uint64_t iterations = 0;
+  uint64_t info_bits = 0;
+  uint64_t first_in = 0;
+  uint64_t last_decoded = 0;
+};
+
+// One LDPC decoder per tenant, fed from the output at a set rate. Its ready bit is high while it
+// holds credit for a whole element, and a stalled decoder holds it low.
+class Decoders : public OutputConsumer {
+ public:
+  Decoders(const Options& opt, const LdpcCode& code)
+      : opt_(opt), code_(code), decoder_(code, opt.decoder_iterations) {
+    for (int tenant = 0; tenant < kTenants; ++tenant) {
+      auto& link = tenants_[size_t(tenant)];
+      link.profile.layers = opt.layers;
+      link.profile.qam = opt.qam.empty() ? 4 : opt.qam.front();
+      link.profile.snr_db = opt.snr_db;
+      link.profile.group = uint32_t(opt.group);
+      link.bits.seed(opt.seed * 4 + uint64_t(tenant) + 1);
+    }
+  }
+
+  void set_profile(int tenant, const LinkProfile& profile) { tenants_[size_t(tenant)].profile = profile; }
+  void stall(int tenant, bool stalled) { tenants_[size_t(tenant)].stalled = stalled; }
+  const LinkCounts& counts(int tenant) const { return tenants_[size_t(tenant)].counts; }
+
+  Job& add_job(Bench& bench, int tenant, JobSpec spec, bool with_float);
+
+  bool ready(int tenant, uint64_t) override {
+    auto& link = tenants_[size_t(tenant)];
+    if (link.stalled) return false;
+    link.credit = std::min(kDecoderBurst, link.credit + opt_.decoder_rate);
+    return link.credit >= 1.0;
+  }
+
+  void take(int tenant, const Job& job, uint32_t element, const std::vector<uint8_t>& bytes,
+            uint64_t cycle) override;
+
+  void report(const std::string& title) const;
+
+ private:
+  struct TenantLink {
+    LinkProfile profile;
+    std::unique_ptr<LinkSource> source;
+    std::mt19937_64 bits;
+    bool stalled = false;
+    double credit = 0.0;
+    LinkCounts counts;
+  };
+
+  // true when the decoded information bits differ from the block's
+  bool decode_wrong(const Block& block, const std::vector<int8_t>& llrs, int& iterations) const {
+    std::vector<int8_t> word(llrs.begin() + long(block.first), llrs.begin() + long(block.first) + code_.n());
+    DecodeResult result = decoder_.decode(word);
+    iterations = result.iterations;
+    return !std::equal(block.info.begin(), block.info.end(), result.bits.begin());
+  }
+
+  const Options& opt_;
+  const LdpcCode& code_;
+  LdpcDecoder decoder_;
+  std::array<TenantLink, kTenants> tenants_;
+  std::map<const Job*, LinkJob> jobs_;
+};
+
+// Blocks follow one another through the job's coded bits, element by element, and may cross
+// channel groups. The bits after the last whole block are random filler that no decoder reads.
+Job& Decoders::add_job(Bench& bench, int tenant, JobSpec spec, bool with_float) {
+  auto& link = tenants_[size_t(tenant)];
+  if (!link.source) link.source = std::make_unique<LinkSource>(link.profile, opt_.seed * 4 + uint64_t(tenant));
+  const Descriptor& desc = spec.desc;
+  int bits_per_element = coded_bits(desc);
+  size_t total = size_t(desc.elems) * size_t(bits_per_element);
+  size_t blocks = total / size_t(code_.n());
+  if (!blocks) bench.fail("a job of " + std::to_string(total) + " coded bits holds no block of " + code_.name());
+
+  LinkJob record;
+  record.bits_per_element = bits_per_element;
+  record.with_float = with_float && max_log_hypotheses(desc) <= kFloatHypotheses;
+  std::vector<uint8_t> coded;
+  for (size_t index = 0; index < blocks; ++index) {
+    Block block;
+    block.first = coded.size();
+    block.info.resize(size_t(code_.k()));
+    for (auto& bit : block.info) bit = uint8_t(link.bits() & 1u);
+    auto word = code_.encode(block.info);
+    coded.insert(coded.end(), word.begin(), word.end());
+    record.blocks.push_back(std::move(block));
+  }
+  while (coded.size() < total) coded.push_back(uint8_t(link.bits() & 1u));
+
+  std::vector<std::vector<uint8_t>> bits(desc.elems);
+  for (uint32_t element = 0; element < desc.elems; ++element) {
+    auto first = coded.begin() + long(element) * bits_per_element;
+    bits[element].assign(first, first + bits_per_element);
+  }
+  spec.desc.nvar = link.source->noise(spec.desc);
+  spec.channel.snr_db = link.profile.snr_db;
+  JobData data = link.source->make(spec.desc, bits);
+  uint32_t group = desc.group ? desc.group : desc.elems;
+  if (data.received.size() != desc.elems || data.channel.size() != (desc.elems + group - 1) / group) {
+    bench.fail("the link source gave " + std::to_string(data.received.size()) + " elements and " +
+               std::to_string(data.channel.size()) + " channel groups for a job of " + std::to_string(desc.elems));
+  }
+  data.bits = bits;
+
+  // exhaustive max-log on the same codes, quantized as the output quantizes, through the same decoder
+  if (record.with_float && data.received.size() == desc.elems) {
+    std::vector<int8_t> llrs;
+    for (uint32_t element = 0; element < desc.elems; ++element) {
+      auto values = max_log_llrs(spec.desc, data.channel[element / group], data.received[element]);
+      for (double value : values) llrs.push_back(llr_byte(value, opt_.clip));
+    }
+    for (auto& block : record.blocks) {
+      int iterations = 0;
+      block.float_error = decode_wrong(block, llrs, iterations);
+      ++link.counts.float_blocks;
+      link.counts.float_errors += block.float_error;
+    }
+  }
+  link.counts.blocks_sent += blocks;
+
+  Job& job = bench.add_job(tenant, spec, std::move(data));
+  jobs_[&job] = std::move(record);
+  return job;
+}
+
+void Decoders::take(int tenant, const Job& job, uint32_t, const std::vector<uint8_t>& bytes, uint64_t cycle) {
+  auto& link = tenants_[size_t(tenant)];
+  link.credit -= 1.0;
+  auto found = jobs_.find(&job);
+  if (found == jobs_.end()) return;
+  LinkJob& record = found->second;
+  if (!link.counts.first_in) link.counts.first_in = cycle;
+  for (int bit = 0; bit < record.bits_per_element && bit < int(bytes.size()); ++bit) {
+    record.llrs.push_back(int8_t(bytes[size_t(bit)]));
+  }
+  while (record.next_block < record.blocks.size() &&
+         record.llrs.size() >= record.blocks[record.next_block].first + size_t(code_.n())) {
+    const Block& block = record.blocks[record.next_block++];
+    int iterations = 0;
+    link.counts.errors += decode_wrong(block, record.llrs, iterations);
+    link.counts.iterations += uint64_t(iterations);
+    link.counts.info_bits += uint64_t(code_.k());
+    ++link.counts.blocks;
+    link.counts.last_decoded = cycle;
+  }
+}
+
+void Decoders::report(const std::string& title) const {
+  std::printf("%s: code %s (n %d, k %d), at most %d iterations, %.3f elements a cycle a decoder\n", title.c_str(),
+              code_.name().c_str(), code_.n(), code_.k(), opt_.decoder_iterations, opt_.decoder_rate);
+  std::printf("  %-6s %7s %7s %11s %13s %10s %10s %11s %9s\n", "tenant", "sent", "blocks", "RTL errors",
+              "float errors", "RTL BLER", "float BLER", "iterations", "Mbit/s");
+  for (int tenant = 0; tenant < kTenants; ++tenant) {
+    const LinkCounts& counts = tenants_[size_t(tenant)].counts;
+    if (!counts.blocks_sent) continue;
+    double span = double(counts.last_decoded - counts.first_in);
+    double rate = span > 0 ? double(counts.info_bits) / span * kClockHz / 1e6 : 0.0;
+    char floats[32] = "-";
+    char float_bler[32] = "-";
+    if (counts.float_blocks) {
+      std::snprintf(floats, sizeof floats, "%llu", (unsigned long long)counts.float_errors);
+      std::snprintf(float_bler, sizeof float_bler, "%.4f", double(counts.float_errors) / double(counts.float_blocks));
+    }
+    std::printf("  %-6d %7llu %7llu %11llu %13s %10.4f %10s %11.2f %9.1f\n", tenant,
+                (unsigned long long)counts.blocks_sent, (unsigned long long)counts.blocks,
+                (unsigned long long)counts.errors, floats,
+                counts.blocks ? double(counts.errors) / double(counts.blocks) : 0.0, float_bler,
+                counts.blocks ? double(counts.iterations) / double(counts.blocks) : 0.0, rate);
+  }
+}
+
+uint32_t tenant_mask(int tenants) { return (1u << tenants) - 1; }
+
+void setup(Bench& bench, uint32_t mask) {
+  const Options& opt = bench.options();
+  for (int tenant = 0; tenant < kTenants; ++tenant) {
+    if ((mask >> tenant) & 1u) bench.configure(tenant, 1, 32, opt.clip, opt.threshold, 0xFFFFF);
+  }
+  bench.set_enables(mask);
+  bench.axil_settle();
+}
+
+bool others_idle(Bench& bench, uint32_t others) {
+  for (int tenant = 0; tenant < kTenants; ++tenant) {
+    if (((others >> tenant) & 1u) && !bench.tenant_idle(tenant)) return false;
+  }
+  return true;
+}
+
+// every tenant's blocks at one budget, each job decoded as it leaves
+std::array<LinkCounts, kTenants> link_pass(Bench& bench, uint32_t budget, bool with_float, const std::string& title) {
+  const Options& opt = bench.options();
+  const LdpcCode& code = LdpcCode::get(opt.code);
+  Decoders decoders(opt, code);
+  bench.set_consumer(&decoders);
+  setup(bench, tenant_mask(opt.tenants));
+  for (int job = 0; job < opt.jobs; ++job) {
+    for (int tenant = 0; tenant < opt.tenants; ++tenant) {
+      JobSpec spec = base_spec(opt);
+      spec.desc.budget = budget;
+      decoders.add_job(bench, tenant, spec, with_float);
+    }
+  }
+  bench.drain(opt.max_cycles);
+  bench.final_checks();
+  bench.report(title);
+  decoders.report(title);
+  bench.set_consumer(nullptr);
+
+  std::array<LinkCounts, kTenants> counts;
+  for (int tenant = 0; tenant < kTenants; ++tenant) {
+    counts[size_t(tenant)] = decoders.counts(tenant);
+    const LinkCounts& mine = counts[size_t(tenant)];
+    if (mine.blocks != mine.blocks_sent) {
+      bench.fail("tenant " + std::to_string(tenant) + " decoded " + std::to_string(mine.blocks) + " of " +
+                 std::to_string(mine.blocks_sent) + " blocks");
+    }
+  }
+  return counts;
+}
+
+int test_link(Bench& bench) {
+  const Options& opt = bench.options();
+  auto counts = link_pass(bench, opt.budget, true, "link at budget " + std::to_string(opt.budget));
+
+  uint64_t float_blocks = 0;
+  uint64_t float_errors = 0;
+  for (int tenant = 0; tenant < opt.tenants; ++tenant) {
+    const LinkCounts& mine = counts[size_t(tenant)];
+    std::string who = "tenant " + std::to_string(tenant);
+    if (!mine.float_blocks) {
+      bench.fail(who + " has no block from the floating-point detector to compare with");
+      continue;
+    }
+    float_blocks += mine.float_blocks;
+    float_errors += mine.float_errors;
+    if (double(mine.errors) > 1.1 * double(mine.float_errors) + 2.0) {
+      bench.fail(who + ": " + std::to_string(mine.errors) + " block errors from the RTL's LLRs against " +
+                 std::to_string(mine.float_errors) + " from the floating-point detector, more than 10 % plus two");
+    }
+  }
+  if (opt.require_float_bler.size() == 2 && float_blocks) {
+    double rate = double(float_errors) / double(float_blocks);
+    std::printf("floating-point detector: %llu block errors in %llu blocks, BLER %.4f\n",
+                (unsigned long long)float_errors, (unsigned long long)float_blocks, rate);
+    if (rate < opt.require_float_bler[0] || rate > opt.require_float_bler[1]) {
+      bench.fail("the floating-point detector's BLER " + std::to_string(rate) + " is outside " +
+                 std::to_string(opt.require_float_bler[0]) + " to " + std::to_string(opt.require_float_bler[1]) +
+                 ", so the condition does not test the detector");
+    }
+  }
+
+  // the same blocks again at another budget, reported beside the first pass
+  if (opt.compare_budget) {
+    bench.hold_reset(4);
+    bench.run_until([&] { return !bench.in_reset(); }, 100, "reset release");
+    bench.clear_stats();
+    auto other = link_pass(bench, opt.compare_budget, false, "link at budget " + std::to_string(opt.compare_budget));
+    std::printf("block errors by budget, the same blocks:\n  %-6s %7s %12s %12s %12s\n", "tenant", "blocks",
+                ("budget " + std::to_string(opt.budget)).c_str(), ("budget " + std::to_string(opt.compare_budget)).c_str(),
+                "float");
+    for (int tenant = 0; tenant < opt.tenants; ++tenant) {
+      const LinkCounts& first = counts[size_t(tenant)];
+      const LinkCounts& second = other[size_t(tenant)];
+      std::printf("  %-6d %7llu %12llu %12llu %12llu\n", tenant, (unsigned long long)first.blocks,
+                  (unsigned long long)first.errors, (unsigned long long)second.errors,
+                  (unsigned long long)first.float_errors);
+    }
+  }
+  return bench.errors();
+}
+
+int test_link_throughput(Bench& bench) {
+  const Options& opt = bench.options();
+  uint32_t mask = tenant_mask(opt.tenants);
+  Decoders decoders(opt, LdpcCode::get(opt.code));
+  bench.set_consumer(&decoders);
+  setup(bench, mask);
+  bench.set_checking(true);
+  for (int job = 0; job < opt.jobs; ++job) {
+    for (int tenant = 0; tenant < opt.tenants; ++tenant) decoders.add_job(bench, tenant, base_spec(opt), false);
+  }
+  bench.drain(opt.max_cycles);
+  bench.final_checks();
+  bench.report("link throughput");
+  decoders.report("link throughput");
+  bench.set_consumer(nullptr);
+  for (int tenant = 0; tenant < opt.tenants; ++tenant) {
+    if (decoders.counts(tenant).blocks != decoders.counts(tenant).blocks_sent) {
+      bench.fail("tenant " + std::to_string(tenant) + " decoded " + std::to_string(decoders.counts(tenant).blocks) +
+                 " of " + std::to_string(decoders.counts(tenant).blocks_sent) + " blocks");
+    }
+  }
+  return check_throughput(bench, mask);
+}
+
+// the hog submits rank-deficient jobs at low SNR and its decoder never takes an element
+int test_link_isolation(Bench& bench) {
+  const Options& opt = bench.options();
+  const LdpcCode& code = LdpcCode::get(opt.code);
+  int hog = opt.hog >= 0 ? opt.hog : 0;
+  uint32_t mask = tenant_mask(opt.tenants);
+  uint32_t others = mask & ~(1u << hog);
+  auto add_others = [&](Decoders& decoders) {
+    for (int job = 0; job < opt.jobs; ++job) {
+      for (int tenant = 0; tenant < opt.tenants; ++tenant) {
+        if (tenant != hog) decoders.add_job(bench, tenant, base_spec(opt), false);
+      }
+    }
+  };
+
+  // the same load with the hog idle
+  Decoders quiet(opt, code);
+  bench.set_consumer(&quiet);
+  setup(bench, mask);
+  bench.gen().rng().seed(opt.seed + 1000);
+  add_others(quiet);
+  bench.run_until([&] { return others_idle(bench, others); }, opt.max_cycles, "the load with the hog idle");
+  auto idle = mean_latency(bench);
+  bench.report("hog idle");
+  quiet.report("hog idle");
+
+  bench.hold_reset(4);
+  bench.run_until([&] { return !bench.in_reset(); }, 100, "reset release");
+  bench.clear_stats();
+  Decoders decoders(opt, code);
+  bench.set_consumer(&decoders);
+  LinkProfile hog_profile;
+  hog_profile.layers = opt.layers;
+  hog_profile.qam = opt.qam.empty() ? 4 : opt.qam.front();
+  hog_profile.snr_db = kHogSnrDb;
+  hog_profile.group = uint32_t(opt.group);
+  hog_profile.rank_deficient = true;
+  decoders.set_profile(hog, hog_profile);
+  decoders.stall(hog, true);
+  setup(bench, mask);
+  bench.set_checking(true);
+  bench.gen().rng().seed(opt.seed + 1000);
+  add_others(decoders);
+  for (int job = 0; job < opt.hog_jobs; ++job) {
+    JobSpec spec = base_spec(opt);
+    spec.desc.elems = uint32_t(std::min(opt.elems, opt.hog_elems));
+    spec.desc.budget = opt.hog_budget ? opt.hog_budget : opt.budget;
+    decoders.add_job(bench, hog, spec, false);
+  }
+  bench.run_until([&] { return others_idle(bench, others); }, opt.max_cycles, "the load beside the hog");
+  auto busy = mean_latency(bench);
+  bench.report("hog's decoder stalled");
+  decoders.report("hog's decoder stalled");
+  auto span = backlogged_span(bench, others);
+  double worst = worst_share(bench, others, mask, span.first, span.second);
+  hog_rob_full(bench, hog, span.first, span.second);
+
+  // release the hog's decoder only once its reset is in force, so none of its elements leave
+  bench.reset_tenant(hog, false);
+  bench.run_until([&] { return bench.reset_cycle(hog) != ~uint64_t(0); }, 200000, "the hog's reset write");
+  std::printf("tenant %d elements out before its reset: %llu\n", hog, (unsigned long long)bench.stats(hog).elements);
+  if (bench.stats(hog).elements) bench.fail("the hog's stalled decoder took elements");
+  decoders.stall(hog, false);
+  bench.axil_settle();
+  bench.drain(opt.max_cycles);
+  bench.final_checks();
+  bench.report("after the hog's reset");
+  bench.set_consumer(nullptr);
+
+  for (int tenant = 0; tenant < kTenants; ++tenant) {
+    if (!((others >> tenant) & 1u)) continue;
+    const LinkCounts& counts = decoders.counts(tenant);
+    if (counts.blocks != counts.blocks_sent) {
+      bench.fail("tenant " + std::to_string(tenant) + " decoded " + std::to_string(counts.blocks) + " of " +
+                 std::to_string(counts.blocks_sent) + " blocks beside the hog");
+    }
+  }
+  if (opt.require_share > 0 && worst < opt.require_share) {
+    bench.fail("a tenant got " + std::to_string(worst) + " of its weighted share in a window");
+  }
+  for (int tenant = 0; tenant < kTenants; ++tenant) {
+    if (!((others >> tenant) & 1u)) continue;
+    double ratio = idle[size_t(tenant)] > 0 ? busy[size_t(tenant)] / idle[size_t(tenant)] : 0.0;
+    std::printf("tenant %d job latency %.0f cycles idle hog, %.0f beside the hog, ratio %.3f\n", tenant,
+                idle[size_t(tenant)], busy[size_t(tenant)], ratio);
+    if (opt.require_latency > 0 && (ratio == 0.0 || ratio > opt.require_latency)) {
+      bench.fail("tenant " + std::to_string(tenant) + " latency ratio " + std::to_string(ratio) + " above " +
+                 std::to_string(opt.require_latency));
+    }
+  }
+  return bench.errors();
+}
+
+}  // namespace
+
+void add_link_tests(std::map<std::string, std::function<int(Bench&)>>& tests) {
+  tests["link"] = test_link;
+  tests["link_throughput"] = test_link_throughput;
+  tests["link_isolation"] = test_link_isolation;
+}
+
+}  // namespace tb
