@@ -1,0 +1,60 @@
+#pragma once
+
+#include <array>
+#include <complex>
+#include <cstdint>
+#include <random>
+#include <vector>
+
+#include "stimulus.h"
+
+namespace tb {
+
+using Complex = std::complex<double>;
+
+// OFDM numerology of the link
+constexpr int kFftLog2 = 10;
+constexpr int kFftSize = 1 << kFftLog2;
+constexpr int kFftShift = kFftLog2 / 2;
+constexpr int kCyclicPrefix = 72;
+constexpr int kUsedSubcarriers = 600;
+constexpr int kPilotSpacing = 4;
+constexpr int kPilotsPerSymbol = kUsedSubcarriers / kPilotSpacing;
+constexpr int kDataPerSymbol = kUsedSubcarriers - kPilotsPerSymbol;
+
+int used_bin(int used);
+int data_subcarrier(int data_index);
+inline int pilot_subcarrier(int pilot) { return pilot * kPilotSpacing; }
+Complex pilot_symbol(int symbol, int pilot);
+
+struct Tap {
+  int delay;
+  double power;
+};
+
+const std::vector<Tap>& delay_profile();
+int longest_delay();
+
+// frequency response of per-port, per-layer tap channels, block fading over one job
+class TapChannel {
+ public:
+  TapChannel(int layers, bool rank_one, std::mt19937_64& rng);
+
+  int layers() const { return layers_; }
+  const Complex* taps(int port, int layer) const {
+    return &taps_[(size_t(port) * size_t(layers_) + size_t(layer)) * delay_profile().size()];
+  }
+  Complex response(int port, int layer, int used) const {
+    return response_[(size_t(port) * size_t(layers_) + size_t(layer)) * kUsedSubcarriers + size_t(used)];
+  }
+
+ private:
+  int layers_;
+  std::vector<Complex> taps_;
+  std::vector<Complex> response_;
+};
+
+// unitary inverse DFT of length kFftSize, in place
+void inverse_fft(std::vector<Complex>& values);
+
+}  // namespace tb
