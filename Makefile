@@ -136,6 +136,11 @@ link-ldpc:
 	  dv/harness/link_float.cpp dv/harness/stimulus.cpp
 	$(LINK)/test_ldpc
 
+# long link runs of both builds, outside CI: block errors against the float detector over 512 blocks a
+# build, and the hog beside a stalled decoder over 100,000-cycle windows
+link:
+	SPT_TEST_TIMEOUT=$${SPT_TEST_TIMEOUT:-7200} dv/run_tests.sh dv/tests/link.list
+
 # accuracy of the bit-exact model against exhaustive max-log; the test lists run it with a smaller
 # ACC_COUNT, which checks the first elements of the same draws
 ACC := build/accuracy
