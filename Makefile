@@ -149,6 +149,19 @@ accuracy:
 	set -o pipefail; python3 dv/float/accuracy.py compare --cases $(ACC)/default_budget.cases \
 	  --results $(ACC)/default_budget.res --ml-bound 0.995 | tee $(ACC)/default_budget.txt
 
+# front-end models of the link: the fixed-point FFT against a long-double DFT, then the chain from
+# coded bits to sample and channel codes, detected by zero forcing
+LINK_MODEL_SOURCES = dv/harness/stimulus.cpp $(wildcard dv/harness/link_*.cpp)
+.PHONY: link-models
+link-models:
+	@mkdir -p build/link
+	g++ -std=c++17 -O2 -Wall -Wextra -Idv/harness -o build/link/test_link_fft dv/link/test_link_fft.cpp \
+	  $(LINK_MODEL_SOURCES)
+	g++ -std=c++17 -O2 -Wall -Wextra -Idv/harness -o build/link/test_link_chain dv/link/test_link_chain.cpp \
+	  $(LINK_MODEL_SOURCES)
+	build/link/test_link_fft
+	build/link/test_link_chain
+
 # share bound, deficit accounting and reorder flags unbounded, the whole egress to depth 18
 formal:
 	@mkdir -p build/formal

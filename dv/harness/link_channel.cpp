@@ -18,15 +18,22 @@ uint64_t mix(uint64_t value) {
 
 }  // namespace
 
-// used subcarriers 0 to 299 sit below DC, 300 to 599 above it, and DC stays empty
+// the lower half of the used subcarriers sits below DC and the upper half above it, and DC stays empty
 int used_bin(int used) {
   int frequency = used < kUsedSubcarriers / 2 ? used - kUsedSubcarriers / 2 : used - kUsedSubcarriers / 2 + 1;
   return (frequency + kFftSize) % kFftSize;
 }
 
-int data_subcarrier(int data_index) {
+// Elements fill the data subcarriers upward in even symbols and downward in odd ones, so that a
+// group running into the next symbol stays at the same band edge.
+int data_position(uint64_t element) {
+  int index = int(element % kDataPerSymbol);
+  return (element / kDataPerSymbol) % 2 ? kDataPerSymbol - 1 - index : index;
+}
+
+int data_subcarrier(int position) {
   int per_block = kPilotSpacing - 1;
-  return (data_index / per_block) * kPilotSpacing + data_index % per_block + 1;
+  return (position / per_block) * kPilotSpacing + position % per_block + 1;
 }
 
 Complex pilot_symbol(int symbol, int pilot) {

@@ -1,6 +1,7 @@
 #pragma once
 
 #include <array>
+#include <cmath>
 #include <complex>
 #include <cstdint>
 #include <random>
@@ -13,17 +14,21 @@ namespace tb {
 using Complex = std::complex<double>;
 
 // OFDM numerology of the link
-constexpr int kFftLog2 = 10;
+constexpr int kFftLog2 = 11;
 constexpr int kFftSize = 1 << kFftLog2;
-constexpr int kFftShift = kFftLog2 / 2;
-constexpr int kCyclicPrefix = 72;
-constexpr int kUsedSubcarriers = 600;
+constexpr int kFftShift = 6;
+constexpr int kCyclicPrefix = 144;
+constexpr int kUsedSubcarriers = 1200;
 constexpr int kPilotSpacing = 4;
 constexpr int kPilotsPerSymbol = kUsedSubcarriers / kPilotSpacing;
 constexpr int kDataPerSymbol = kUsedSubcarriers - kPilotsPerSymbol;
 
+// time-domain codes per unit of signal, so that the FFT output is 2^11 codes per unit
+const double kTimeGain = std::ldexp(1.0, 11 + kFftShift) / std::sqrt(double(kFftSize));
+
 int used_bin(int used);
-int data_subcarrier(int data_index);
+int data_position(uint64_t element);
+int data_subcarrier(int position);
 inline int pilot_subcarrier(int pilot) { return pilot * kPilotSpacing; }
 Complex pilot_symbol(int symbol, int pilot);
 

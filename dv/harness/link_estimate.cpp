@@ -16,17 +16,17 @@ GroupEstimator::GroupEstimator(int layers, uint32_t group, uint32_t elements)
   // pilot p carries layer p mod layers, and ties go to the lower subcarrier
   nearest_.assign(size_t(layers) * kDataPerSymbol, 0);
   for (int layer = 0; layer < layers; ++layer) {
-    for (int data = 0; data < kDataPerSymbol; ++data) {
+    for (int position = 0; position < kDataPerSymbol; ++position) {
       int best = -1;
       int best_distance = 0;
       for (int pilot = layer; pilot < kPilotsPerSymbol; pilot += layers) {
-        int distance = std::abs(pilot_subcarrier(pilot) - data_subcarrier(data));
+        int distance = std::abs(pilot_subcarrier(pilot) - data_subcarrier(position));
         if (best < 0 || distance < best_distance) {
           best = pilot;
           best_distance = distance;
         }
       }
-      nearest_[size_t(layer) * kDataPerSymbol + size_t(data)] = best;
+      nearest_[size_t(layer) * kDataPerSymbol + size_t(position)] = best;
     }
   }
 }
@@ -43,10 +43,10 @@ void GroupEstimator::add_symbol(int symbol, const std::vector<Cplx16>& bins) {
   }
 
   uint64_t first = uint64_t(symbol) * kDataPerSymbol;
-  for (int data = 0; data < kDataPerSymbol && first + uint64_t(data) < elements_; ++data) {
-    uint32_t group = uint32_t((first + uint64_t(data)) / group_);
+  for (uint64_t element = first; element < first + kDataPerSymbol && element < elements_; ++element) {
+    uint32_t group = uint32_t(element / group_);
     for (int layer = 0; layer < layers_; ++layer) {
-      const Complex* pilot = &least_squares[size_t(nearest_pilot(layer, data)) * kPorts];
+      const Complex* pilot = &least_squares[size_t(nearest_pilot(layer, data_position(element))) * kPorts];
       Complex* sum = &sum_[(size_t(group) * size_t(layers_) + size_t(layer)) * kPorts];
       for (int port = 0; port < kPorts; ++port) sum[port] += pilot[port];
     }

@@ -16,8 +16,8 @@ class GroupEstimator {
   // bins holds one OFDM symbol's demodulated codes, port by port over the used subcarriers
   void add_symbol(int symbol, const std::vector<Cplx16>& bins);
 
-  int nearest_pilot(int layer, int data_index) const {
-    return nearest_[size_t(layer) * kDataPerSymbol + size_t(data_index)];
+  int nearest_pilot(int layer, int position) const {
+    return nearest_[size_t(layer) * kDataPerSymbol + size_t(position)];
   }
   Complex estimate(uint32_t group, int port, int layer) const;
   std::vector<std::vector<Cplx16>> codes() const;

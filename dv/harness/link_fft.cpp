@@ -7,9 +7,11 @@ namespace tb {
 
 namespace {
 
+// round half away from zero
 int64_t round_shift(int64_t value, int shift) {
   if (shift == 0) return value;
-  return (value + (int64_t(1) << (shift - 1))) >> shift;
+  int64_t half = int64_t(1) << (shift - 1);
+  return value < 0 ? -((half - value) >> shift) : (value + half) >> shift;
 }
 
 int16_t saturate(int64_t value, int& saturations) {

@@ -9,6 +9,20 @@
 
 namespace tb {
 
+namespace {
+
+// round half away from zero, then saturate to 16 bits
+int16_t time_code(double value, uint64_t& saturations) {
+  double scaled = std::round(value * kTimeGain);
+  if (scaled > 32767.0 || scaled < -32768.0) {
+    ++saturations;
+    return int16_t(scaled > 0 ? 32767 : -32768);
+  }
+  return int16_t(scaled);
+}
+
+}  // namespace
+
 LinkSource::LinkSource(const LinkProfile& profile, uint64_t seed) : profile_(profile), rng_(seed) {}
 
 double LinkSource::snr_db() const {
@@ -19,7 +33,7 @@ uint32_t LinkSource::noise(const Descriptor&) const { return noise_code(snr_db()
 
 Complex LinkSource::true_channel(uint32_t element, int port, int layer) const {
   if (!channel_) return {0.0, 0.0};
-  return channel_->response(port, layer, data_subcarrier(int(element % kDataPerSymbol)));
+  return channel_->response(port, layer, data_subcarrier(data_position(element)));
 }
 
 JobData LinkSource::make(const Descriptor& desc, const std::vector<std::vector<uint8_t>>& bits) {
@@ -74,7 +88,7 @@ JobData LinkSource::make(const Descriptor& desc, const std::vector<std::vector<u
       }
       for (int layer = 0; layer < layers; ++layer) {
         auto value = qam_symbol(orders[size_t(layer)], source);
-        grid[size_t(layer) * kUsedSubcarriers + size_t(data_subcarrier(index))] = {value[0], value[1]};
+        grid[size_t(layer) * kUsedSubcarriers + size_t(data_subcarrier(data_position(element)))] = {value[0], value[1]};
         source += qam_bits(layer_qam(desc.qam, layer));
       }
     }
@@ -102,10 +116,8 @@ JobData LinkSource::make(const Descriptor& desc, const std::vector<std::vector<u
           const Complex* taps = channel_->taps(port, layer);
           for (size_t tap = 0; tap < profile.size(); ++tap) value += taps[tap] * stream[-profile[tap].delay];
         }
-        double re = value.real() + normal(rng_);
-        double im = value.imag() + normal(rng_);
-        if (std::fabs(re) * 2048.0 >= 32767.5 || std::fabs(im) * 2048.0 >= 32767.5) ++input_saturations_;
-        samples[size_t(index)] = {sample_code(re), sample_code(im)};
+        samples[size_t(index)] = {time_code(value.real() + normal(rng_), input_saturations_),
+                                  time_code(value.imag() + normal(rng_), input_saturations_)};
       }
 
       output_saturations_ += uint64_t(fft.transform(&samples[kCyclicPrefix], spectrum.data()));
@@ -120,7 +132,7 @@ JobData LinkSource::make(const Descriptor& desc, const std::vector<std::vector<u
       if (element >= desc.elems) break;
       std::vector<Cplx16> received(static_cast<size_t>(kPorts));
       for (int port = 0; port < kPorts; ++port) {
-        received[size_t(port)] = bins[size_t(port) * kUsedSubcarriers + size_t(data_subcarrier(index))];
+        received[size_t(port)] = bins[size_t(port) * kUsedSubcarriers + size_t(data_subcarrier(data_position(element)))];
       }
       data.received.push_back(std::move(received));
     }
