@@ -483,6 +483,230 @@ target, by hand with the list lines of ``top_reduced_accuracy_16qam`` and
 ``top_reduced_accuracy_default_budget`` at ``--elems=1000 --jobs=5`` and the condition's layers, QAM
 order, SNR and clip, and the README gives the result.
 
+Link front end
+--------------
+
+The link runs take their antenna and channel streams from ``LinkSource`` in ``dv/harness``. It maps
+one job's coded bits to QAM on the data subcarriers of OFDM symbols that also carry pilots, passes
+each layer's signal through a tap channel to the 64 receive ports, adds noise, and demodulates every
+port with a fixed-point FFT model. The data subcarriers of the FFT output are the antenna stream, and
+a pilot estimator forms the channel stream, one matrix per group of G elements in the format of
+``Generator::make``. The descriptor sets the layer count, the QAM order of each layer and G. The link
+profile sets the SNR and whether the channel is the rank-deficient one of ``--hog``.
+
+OFDM symbols
+~~~~~~~~~~~~
+
+.. list-table:: Numerology
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Parameter
+     - Value
+   * - FFT size N
+     - 2,048
+   * - Cyclic prefix
+     - 144 samples
+   * - Used subcarriers
+     - 1,200, 600 on each side of DC, DC empty
+   * - Pilot subcarriers
+     - every fourth used subcarrier from the lowest, 300 a symbol
+   * - Data subcarriers
+     - the other 900, one element each
+   * - Channel taps
+     - delays 0, 1, 2, 3, 4 and 6 samples, power falling 5 dB a sample, unit total power
+   * - Noise
+     - complex white Gaussian, variance 10^(-SNR/10) a time sample
+
+Pilot p (0 to 299) carries layer p mod n of an n-layer job, with amplitude sqrt(n), and the other
+layers are silent on it. A pilot subcarrier therefore carries the power of a data subcarrier. The
+pilot symbol is QPSK, taken from a fixed hash of the symbol and pilot index, so the estimator knows
+it without a table.
+
+Element e sits in symbol floor(e/900). Its position within the symbol's data subcarriers counts
+upward in frequency in even symbols and downward in odd ones. Consecutive elements therefore move
+along frequency, and a group that runs into the next symbol stays at the same band edge.
+
+Channel
+~~~~~~~
+
+Each port and layer gets its own taps, drawn as independent complex Gaussians with the power of the
+profile, once a job. The channel is constant over a job's symbols and changes along frequency, with
+an RMS delay spread of 0.79 samples. Every entry of the frequency response has unit average power,
+as in ``Generator::make``. The taps act on the time-domain samples of each layer, including the tail
+of the symbol before. The cyclic prefix is longer than the last tap, so every subcarrier k of the
+FFT output sees exactly H(k) = sum of h_t exp(-j 2 pi k d_t / N). In the rank-deficient case every
+layer of a port shares the taps of layer 0, so all columns of H are equal, and the SNR is the
+profile's or 0 dB, whichever is lower.
+
+Scaling
+~~~~~~~
+
+Data symbols have unit average energy and the inverse transform of the transmitter is unitary, so a
+subcarrier at the FFT output carries the signal and the noise at the levels stated above. The time
+samples are quantized at 2^17 / sqrt(2048) = 2,896.3 codes per unit, rounded half away from zero and
+saturated to 16 bits. The FFT divides by 2^6 at its output, so its codes are 2^11 per unit, the scale
+of the antenna stream. The descriptor's noise code is ``noise_code()`` at the SNR in force, with no
+correction.
+
+.. list-table:: Headroom at 8 layers, per component
+   :header-rows: 1
+   :widths: 30 25 25 20
+
+   * - Point
+     - RMS
+     - Full scale
+     - Headroom
+   * - Time samples
+     - 1.53 (4,434 codes)
+     - 32,767 codes
+     - 17.4 dB
+   * - FFT output
+     - 2.0 (4,096 codes)
+     - 32,767 codes
+     - 18.1 dB
+
+FFT model
+~~~~~~~~~
+
+The FFT is radix-2 decimation in time, with its input in bit-reversed order and no scaling between
+stages. Its words grow to at most 16 + log2 N + 1 bits, 28 bits at 2,048 points. Each twiddle
+W^k = exp(-j 2 pi k / N), k < N/2, is held as two 18-bit signed integers, cos and sin times 2^16,
+rounded half away from zero, so W^0 is exactly 65,536. A butterfly forms t = b W / 2^16, each
+component of the complex product rounded once, half away from zero, and then a + t and a - t. Each
+output component is divided by 2^S, rounded half away from zero and saturated to 16 bits. The link
+runs it at N = 2,048 and S = 6.
+
+``test_link_fft`` compares the model with a direct DFT in long double, divided by 2^S and held to the
+16-bit range. It runs the unitary sizes N = 16, 64, 256 and 1,024 with S = log2(N)/2, and the link's
+N = 2,048 with S = 6, each over the input classes below. Every random class runs at least 4,096
+output components.
+
+.. list-table:: FFT input classes
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Class
+     - Input
+   * - full-scale random
+     - uniform codes over the whole 16-bit range
+   * - full-scale tone
+     - a tone of amplitude 32,767 at a random bin
+   * - alternating
+     - (32767, -32768) and (-32768, 32767) in turn, all power at N/2
+   * - full-scale impulse
+     - (-32768, 32767) at a random sample
+   * - link level
+     - Gaussian codes of 4,434 RMS a component, the 8-layer time samples
+   * - near zero
+     - uniform codes from -2 to 2
+   * - zero
+     - all zero
+
+The bounds come from an error model of the stated arithmetic. Let R be the number of twiddle
+products other than by 1 or -j on the path to one output, T the sum over the stages of the fraction
+of such twiddles, and P the mean square of the exact output per component. Product rounding, output
+rounding and twiddle rounding then give an error variance per component of
+R / (12 4^S) + 1/12 + T 2^-34 P / 6. A class fails when any of these holds:
+
+- its RMS error exceeds 1.2 times the square root of that variance;
+- any component of a transform errs by more than 1.5 codes plus the square root of the whole twiddle
+  error energy of that transform, 2N T 2^-34 P / 6;
+- its mean error exceeds 0.05 codes in magnitude;
+- its count of saturated components is below the count whose exact value lies beyond the 16-bit
+  range by more than the component bound, or above the count within that bound of it.
+
+At N = 2,048, the link-level class measured an RMS error of 0.302 codes against a bound of 0.362,
+and a largest error of 0.811 codes against 3.264 (``make link-models``). The test was also run
+against copies of the model with one fault each, which were not kept: one twiddle conjugated, every
+twiddle taken one index late, the sign of the sine flipped, twiddles scaled by 2^15, products
+truncated, the output truncated, the output rounded half up, one twiddle 8 LSB off, every twiddle
+other than 1 1 LSB off, saturation moved beyond the 16-bit range, and one stage dropping an LSB. Each
+failed the test. A single twiddle 1 LSB off passed, because its error lies within the rounding of
+the twiddles themselves.
+
+Channel estimator
+~~~~~~~~~~~~~~~~~
+
+The estimator works on the FFT output codes. On each pilot it forms the least-squares estimate of
+its layer on every port, the received value times the conjugate pilot symbol over sqrt(n). Each
+element takes, for every layer, the estimate of that layer's nearest pilot in its own symbol, the
+lower subcarrier on a tie. A group's estimate is the mean of these over its elements, quantized to
+the channel stream's codes (value times 2^11, rounded half away from zero and saturated) and sent
+column by column.
+
+Chain test
+~~~~~~~~~~
+
+``test_link_chain`` drives ``LinkSource`` and checks its output without the RTL. Its detector is
+zero forcing on the returned codes, followed by the nearest point of each layer's constellation,
+and it counts a symbol error when the label differs from the bits sent. The figures below are from
+``make link-models``.
+
+.. list-table:: Chain checks
+   :header-rows: 1
+   :widths: 44 32 24
+
+   * - Check
+     - Bound
+     - Measured
+   * - codes with the same seed, and with another seed
+     - equal, and different
+     - both hold
+   * - noise at the FFT output, received minus true H x, 4 layers at 20 dB
+     - within 10 % of 0.01
+     - 0.01003
+   * - signal power a port, 4 layers
+     - within 15 % of 4
+     - 3.891
+   * - true channel about its group mean, G = 64
+     - 0.001 to 0.05
+     - 0.0046 (-23.3 dB)
+   * - estimate about the group's mean true channel at 20 dB
+     - at most 0.003
+     - 0.00044 (-33.5 dB)
+   * - estimate about each element's true channel at 20 dB
+     - at most the channel's variation about its group mean plus 0.003
+     - 0.0051 (-23.0 dB)
+   * - saturated codes, 8-layer 256-QAM at 20 dB, 9,000 elements
+     - none
+     - none, peak sample code 20,487
+   * - 4-layer mixed QPSK to 256-QAM at 30 dB, G = 32
+     - symbol error rate at most 0.001
+     - 0
+   * - rank-deficient profile at 10 dB
+     - runs at 0 dB, equal true columns, mean estimated column correlation at least 0.9
+     - 0.949
+   * - Rayleigh at 0 dB
+     - mean estimated column correlation at most 0.3
+     - 0.135
+
+.. list-table:: Symbol error rate, 4-layer 16-QAM, G = 64, 4,500 elements
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - SNR
+     - From the estimate
+     - From the true channel
+   * - -10 dB
+     - 0.538
+     - 0.334
+   * - -5 dB
+     - 0.135
+     - 0.061
+   * - 0 dB
+     - 0.0030
+     - 0.00044
+   * - 5, 10 and 20 dB
+     - 0
+     - 0
+
+The sweep fails unless the rate at -10 dB is at least 0.01, each step of SNR lowers a nonzero rate,
+and the rate at 20 dB is at most 0.001. One estimate serves a whole group, so the channel's change
+across the group is an error floor that noise does not hide at high SNR. At 30 dB in groups of 64,
+the mixed job of the table above measured a symbol error rate of 0.0051 from the estimate and 0 from
+the true channel. The test prints that figure and sets no bound on it.
+
 Cover points
 ------------
 

@@ -66,6 +66,13 @@ TapChannel::TapChannel(int layers, bool rank_one, std::mt19937_64& rng)
       taps_(size_t(kPorts) * size_t(layers) * delay_profile().size()),
       response_(size_t(kPorts) * size_t(layers) * kUsedSubcarriers) {
   const auto& profile = delay_profile();
+  static const std::vector<Complex> phase = [&] {
+    std::vector<Complex> table;
+    for (int used = 0; used < kUsedSubcarriers; ++used) {
+      for (const auto& tap : profile) table.push_back(std::polar(1.0, -2.0 * kPi * used_bin(used) * tap.delay / kFftSize));
+    }
+    return table;
+  }();
   std::normal_distribution<double> normal(0.0, 1.0);
   for (int port = 0; port < kPorts; ++port) {
     for (int layer = 0; layer < layers; ++layer) {
@@ -82,10 +89,7 @@ TapChannel::TapChannel(int layers, bool rank_one, std::mt19937_64& rng)
       }
       for (int used = 0; used < kUsedSubcarriers; ++used) {
         Complex value = 0.0;
-        for (size_t tap = 0; tap < profile.size(); ++tap) {
-          double angle = -2.0 * kPi * used_bin(used) * profile[tap].delay / kFftSize;
-          value += taps[tap] * Complex(std::cos(angle), std::sin(angle));
-        }
+        for (size_t tap = 0; tap < profile.size(); ++tap) value += taps[tap] * phase[size_t(used) * profile.size() + tap];
         response_[(size_t(port) * size_t(layers) + size_t(layer)) * kUsedSubcarriers + size_t(used)] = value;
       }
     }

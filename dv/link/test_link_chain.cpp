@@ -299,16 +299,24 @@ void headroom() {
         "8-layer 256-QAM at 20 dB over 9,000 elements: no input or output code saturated");
 }
 
+// the wider group is measured only, because its error floor comes from the channel's change across it
 void mixed_orders() {
-  std::mt19937_64 rng(5);
-  LinkProfile profile;
-  profile.snr_db = 30.0;
-  Descriptor desc = descriptor(4, {4, 16, 64, 256}, 2000, 32);
-  LinkSource source(profile, 50);
-  JobData data = source.make(desc, random_bits(desc, rng));
-  ErrorRate rate = symbol_errors(source, data, desc);
-  check(rate.estimated <= 1e-3, format("mixed QPSK to 256-QAM at 30 dB in groups of 32: symbol error rate %.5f, at most 0.001",
-                                       rate.estimated));
+  for (uint32_t group : {32u, 64u}) {
+    std::mt19937_64 rng(5);
+    LinkProfile profile;
+    profile.snr_db = 30.0;
+    Descriptor desc = descriptor(4, {4, 16, 64, 256}, 2000, group);
+    LinkSource source(profile, 50);
+    JobData data = source.make(desc, random_bits(desc, rng));
+    ErrorRate rate = symbol_errors(source, data, desc);
+    std::string text = format("mixed QPSK to 256-QAM at 30 dB in groups of %.0f: symbol error rate %.5f from the estimate, %.5f from the true channel",
+                              group, rate.estimated, rate.genie);
+    if (group == 32) {
+      check(rate.estimated <= 1e-3, text + ", at most 0.001");
+    } else {
+      std::printf("     %s\n", text.c_str());
+    }
+  }
 }
 
 double column_correlation(const JobData& data, int layers) {
