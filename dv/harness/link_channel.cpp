@@ -18,15 +18,22 @@ uint64_t mix(uint64_t value) {
 
 }  // namespace
 
-// used subcarriers 0 to 299 sit below DC, 300 to 599 above it, and DC stays empty
+// the lower half of the used subcarriers sits below DC and the upper half above it, and DC stays empty
 int used_bin(int used) {
   int frequency = used < kUsedSubcarriers / 2 ? used - kUsedSubcarriers / 2 : used - kUsedSubcarriers / 2 + 1;
   return (frequency + kFftSize) % kFftSize;
 }
 
-int data_subcarrier(int data_index) {
+// Elements fill the data subcarriers upward in even symbols and downward in odd ones, so that a
+// group running into the next symbol stays at the same band edge.
+int data_position(uint64_t element) {
+  int index = int(element % kDataPerSymbol);
+  return (element / kDataPerSymbol) % 2 ? kDataPerSymbol - 1 - index : index;
+}
+
+int data_subcarrier(int position) {
   int per_block = kPilotSpacing - 1;
-  return (data_index / per_block) * kPilotSpacing + data_index % per_block + 1;
+  return (position / per_block) * kPilotSpacing + position % per_block + 1;
 }
 
 Complex pilot_symbol(int symbol, int pilot) {
@@ -59,6 +66,13 @@ TapChannel::TapChannel(int layers, bool rank_one, std::mt19937_64& rng)
       taps_(size_t(kPorts) * size_t(layers) * delay_profile().size()),
       response_(size_t(kPorts) * size_t(layers) * kUsedSubcarriers) {
   const auto& profile = delay_profile();
+  static const std::vector<Complex> phase = [&] {
+    std::vector<Complex> table;
+    for (int used = 0; used < kUsedSubcarriers; ++used) {
+      for (const auto& tap : profile) table.push_back(std::polar(1.0, -2.0 * kPi * used_bin(used) * tap.delay / kFftSize));
+    }
+    return table;
+  }();
   std::normal_distribution<double> normal(0.0, 1.0);
   for (int port = 0; port < kPorts; ++port) {
     for (int layer = 0; layer < layers; ++layer) {
@@ -75,10 +89,7 @@ TapChannel::TapChannel(int layers, bool rank_one, std::mt19937_64& rng)
       }
       for (int used = 0; used < kUsedSubcarriers; ++used) {
         Complex value = 0.0;
-        for (size_t tap = 0; tap < profile.size(); ++tap) {
-          double angle = -2.0 * kPi * used_bin(used) * profile[tap].delay / kFftSize;
-          value += taps[tap] * Complex(std::cos(angle), std::sin(angle));
-        }
+        for (size_t tap = 0; tap < profile.size(); ++tap) value += taps[tap] * phase[size_t(used) * profile.size() + tap];
         response_[(size_t(port) * size_t(layers) + size_t(layer)) * kUsedSubcarriers + size_t(used)] = value;
       }
     }
