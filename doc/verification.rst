@@ -339,6 +339,16 @@ checker assertion ``a_share_bound`` is on in all of them, so a row that rests on
    * - isolation target, share and latency beside a stalled hog
      - ``top_isolation``, ``top_requirements_hog_isolation``
      - ``top_reduced_isolation``, ``top_reduced_requirements_hog_isolation``
+   * - a link from coded blocks to decoded blocks, the RTL's block errors at most 10 % plus two above
+       the floating-point detector's at 4-layer 16-QAM and the unlimited budget
+     - ``top_link``
+     - ``top_reduced_link``
+   * - throughput target driven from the link, the LDPC decoders the only output back-pressure
+     - ``top_link_throughput``
+     - ``top_reduced_link_throughput``
+   * - isolation target driven from the link, the hog's output stalled by its decoder
+     - ``top_link_isolation``
+     - ``top_reduced_link_isolation``
    * - rate of a lone tenant (no target in the requirements)
      - ``top_lone_tenant``
      - ``top_reduced_lone_tenant``
@@ -706,6 +716,230 @@ and the rate at 20 dB is at most 0.001. One estimate serves a whole group, so th
 across the group is an error floor that noise does not hide at high SNR. At 30 dB in groups of 64,
 the mixed job of the table above measured a symbol error rate of 0.0051 from the estimate and 0 from
 the true channel. The test prints that figure and sets no bound on it.
+
+Link runs
+---------
+
+The link runs drive both builds from coded blocks. Each tenant has a ``LinkSource`` of its own and an
+LDPC decoder model that takes the tenant's elements from the output stream and decodes them. Every
+element is still compared with the bit-exact model, so a link run passes only when every LLR byte is
+the one the model predicts and the run's own bounds below also hold.
+
+LDPC codes
+~~~~~~~~~~
+
+The project defines two quasi-cyclic codes. ``dv/link/ldpc_base.py`` draws their base matrices from
+fixed seeds and writes them to ``dv/harness/ldpc_base.inc``, which is committed with it. A base entry
+s of 0 or more is the identity of size Z shifted cyclically by s, so check row r of the block joins
+bit (r + s) mod Z of its block column, and an entry of -1 is a zero block.
+
+.. list-table:: Codes
+   :header-rows: 1
+   :widths: 12 8 14 10 10 10 36
+
+   * - Code
+     - Z
+     - Base matrix
+     - n
+     - k
+     - Rate
+     - Degrees of the information columns
+   * - short
+     - 32
+     - 8 x 16
+     - 512
+     - 256
+     - 1/2
+     - two of 6, six of 3
+   * - long
+     - 64
+     - 8 x 32
+     - 2,048
+     - 1,536
+     - 3/4
+     - six of 4, eighteen of 3
+
+The last eight base columns are the parity part. The first of them has shifts 1, 0 and 1 at base
+rows 0, 4 and 7, and parity column j (1 to 7) has the identity at rows j - 1 and j. The sum of all
+block rows therefore gives the first parity block, and the others follow row by row, so the encoder is
+systematic with the information bits first. The generator places each information column on the rows
+that have the fewest entries so far, draws its shifts at random and draws again whenever the column
+would close a 4-cycle.
+
+A block's n coded bits follow one another through a job's elements in LLR byte order (layer 0 b0
+first), element after element, and a block may cross channel groups. The bits after the last whole
+block of a job are random filler that no decoder reads. The runs use jobs of 256 elements, which hold
+exactly 8 short blocks at 4-layer 16-QAM and 12 at 4-layer 64-QAM, so they carry no filler.
+
+Decoder model
+~~~~~~~~~~~~~
+
+The decoder is layered normalized min-sum on the output's LLR bytes (positive favours bit 0, one LSB
+is 0.25 nat). A layer is one base row, and its Z check rows are processed in order.
+
+.. list-table:: Decoder arithmetic
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Quantity
+     - Rule
+   * - posterior of a bit
+     - starts at the LLR byte, signed and saturated to plus or minus 511
+   * - variable-to-check message
+     - posterior minus the row's previous message to that bit (0 in the first iteration), saturated
+       to plus or minus 127
+   * - check-to-variable message
+     - the product of the signs of the row's other inputs, times (3m + 2) >> 2, where m is the least
+       magnitude among the other inputs
+   * - new posterior
+     - variable-to-check message plus the new check-to-variable message, saturated to plus or minus 511
+
+A zero input counts as positive, and of two equal least magnitudes the first is the least and the
+second supplies m for it. After each iteration the hard decisions (a negative posterior is bit 1) are
+tested against every check, and the decoder stops when all of them hold or after 20 iterations
+(``--decoder-iterations``). A block is in error when any of its decoded information bits differs from
+the bits sent.
+
+The floating-point decoder in ``dv/harness/link_float.cpp`` runs the same schedule and stopping rule
+in double, with no saturation, and scales m by exactly 0.75. Truncating (3m >> 2) instead of rounding
+cost the 8-bit decoder about 35 % more block errors than double at 2 dB in the decoder test, which
+is why the product is rounded.
+
+Each decoder takes its tenant's elements at ``--decoder-rate`` elements a cycle, 0.05 unless set
+(19.2 M elements/s at 384 MHz). It gains that much credit every cycle, up to two elements, holds its
+``llr_tenant_ready`` bit high while the credit covers a whole element, and spends one element of
+credit for each element that leaves. A stalled decoder holds the bit low, and ``--hog`` stalls the
+decoder of its tenant. TREADY stays high in the link runs, so the decoders are the only output
+back-pressure. A block is decoded as soon as its last element has left, in no simulated time. The
+decoded throughput is the information bits of the blocks decoded over the cycles from the decoder's
+first element to its last decoded block.
+
+Floating-point detector
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The floating-point detector in ``dv/harness/link_float.cpp`` reads the codes of the job as the harness
+sends them: the group's channel estimate and the element's received samples (codes over 2^11) and the
+descriptor's noise code (over 2^22). It evaluates ||y - Hs||^2 in double for every hypothesis, and a
+bit's max-log LLR is the least metric with the bit at 1 minus the least with the bit at 0, over the
+noise variance. The LLRs are quantized as the output quantizes them, 0.25 nat a step rounded half away
+from zero, clipped at the tenant's CLIP and negated for bit 1, and they go through the same 8-bit
+decoder as the RTL's bytes, so the two block error counts differ only by the detector. In the reduced
+build the block receives R and rotated vectors that the front-end model makes from the same codes. The
+detector runs only where an element has at most 2^16 hypotheses (4-layer 16-QAM, 2-layer 256-QAM).
+Elsewhere the run prints ``-`` in its columns, and no bound rests on it.
+
+Decoder test
+~~~~~~~~~~~~
+
+``link_ldpc`` runs ``make link-ldpc``, which first fails when the committed table differs from the
+generator's output and then runs ``dv/link/test_ldpc.cpp`` without the RTL. The test checks:
+
+- n and k of each code, that every bit is in some check, that 200 random codewords of each code
+  satisfy every check and begin with their information bits, and that one flipped bit breaks a check;
+- 200,000 random rows of 2 to 25 inputs from -127 to 127 through the 8-bit row update and the one in
+  double, every message within half an LSB of double and of the same sign;
+- BPSK over AWGN, with the same quantized LLRs (clip 64) given to the 8-bit decoder and to the one in
+  double: at every point the 8-bit decoder's block errors are at most 10 % plus two above double's,
+  double's block error rate lies from 1 % to 50 % at one point at least, and at the highest point
+  there is no block error and the mean iteration count is below a quarter of the limit;
+- an error-free block decodes in one iteration, and LLRs of noise alone run to the limit without
+  satisfying the checks.
+
+.. list-table:: Block errors of the decoder test (``make link-ldpc``)
+   :header-rows: 1
+   :widths: 14 14 14 18 18 22
+
+   * - Code
+     - Eb/N0
+     - Blocks
+     - 8-bit decoder
+     - Double
+     - Mean iterations (8-bit)
+   * - short
+     - 1 dB
+     - 2,000
+     - 1,198
+     - 1,230
+     - 15.95
+   * - short
+     - 2 dB
+     - 2,000
+     - 121
+     - 124
+     - 6.35
+   * - short
+     - 3 and 4 dB
+     - 2,000 each
+     - 0
+     - 0
+     - 3.10 and 2.17
+   * - long
+     - 2.5 dB
+     - 500
+     - 130
+     - 134
+     - 11.51
+   * - long
+     - 3 dB
+     - 500
+     - 3
+     - 4
+     - 4.87
+   * - long
+     - 3.5 and 4.5 dB
+     - 500 each
+     - 0
+     - 0
+     - 3.15 and 2.01
+
+Runs
+~~~~
+
+Every link run has four tenants of weight 1, G = 64 and clip 64, and uses the short code. The SNR is
+the link source's, per time sample at each receive port. -7.75 dB was chosen because the floating-point
+detector's block error rate there was 17 % over 256 blocks of the source alone, in the middle of the
+1 % to 30 % that the comparison needs. Each run prints, per tenant, the blocks sent and decoded, the
+block errors from the RTL's LLRs and from the floating-point detector, the mean iterations and the
+decoded throughput, beside the harness's table with the LLR mismatches against the model.
+
+.. list-table:: Link runs
+   :header-rows: 1
+   :widths: 22 34 14 30
+
+   * - Test
+     - Condition
+     - Elements
+     - Bound
+   * - ``top_link``, ``top_reduced_link``
+     - 4-layer 16-QAM, -7.75 dB, budget 2^20 - 1, L = 16, K = 16, then the same blocks at budget 128
+     - 1,024 (32 blocks), twice
+     - each tenant's block errors from the RTL at most 1.1 times the floating-point detector's plus
+       two, the floating-point rate over all tenants from 1 % to 30 %, every block decoded; the rate
+       at budget 128 is printed beside the first and not bounded
+   * - ``link_bler``, ``link_reduced_bler`` (``make link``)
+     - the same
+     - 16,384 (512 blocks), twice
+     - the same
+   * - ``top_link_throughput``, ``top_reduced_link_throughput``
+     - 4-layer 64-QAM, 20 dB, budget 128, L = 8, K = 15, all tenants backlogged
+     - 4,096
+     - at least 48 M elements/s, measured as in ``top_throughput``, and every block decoded
+   * - ``top_link_isolation``, ``top_reduced_link_isolation``
+     - the throughput condition for tenants 1 to 3, four jobs each, and tenant 0 hogging with jobs of
+       128 elements on the rank-deficient channel at 0 dB, its decoder stalled
+     - 3,072 beside the hog, and the same with the hog idle
+     - at least 0.95 of the weighted share in every 10,000-cycle window, latency at most 1.10 times
+       the hog-idle run, every other tenant's blocks decoded, no hog element out before its reset
+   * - ``link_isolation``, ``link_reduced_isolation`` (``make link``)
+     - as above with 24 jobs a tenant
+     - 18,432 beside the hog, and the same with the hog idle
+     - the same over 100,000-cycle windows, and the hog's reorder buffer full through at least half
+       of them
+
+The CI runs are kept to a few thousand elements. ``top_link`` therefore judges 32 blocks and the CI
+isolation runs 10,000-cycle windows, while ``make link`` runs the target's windows and 512 blocks in
+each build. It runs ``dv/tests/link.list`` through the same script as ``make test``, with a time
+limit of two hours a line.
 
 Cover points
 ------------
