@@ -67,7 +67,8 @@ class Decoders : public OutputConsumer {
       link.profile.qam = opt.qam.empty() ? 4 : opt.qam.front();
       link.profile.snr_db = opt.snr_db;
       link.profile.group = uint32_t(opt.group);
-      link.bits.seed(opt.seed * 4 + uint64_t(tenant) + 1);
+      std::seed_seq sequence{uint32_t(opt.seed), uint32_t(opt.seed >> 32), uint32_t(tenant), 1u};
+      link.bits.seed(sequence);
     }
   }
 
