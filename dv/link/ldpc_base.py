@@ -1,10 +1,5 @@
 #!/usr/bin/env python3
-"""Base matrices of the link's quasi-cyclic LDPC codes, written as a C++ table.
-
-Each code has a dual-diagonal parity part, so that it encodes by back substitution, and an
-information part whose rows, column degrees and circulant shifts are drawn from a fixed seed with
-every 4-cycle rejected.
-"""
+"""Base matrices of the link's quasi-cyclic LDPC codes, written as a C++ table."""
 
 import argparse
 import sys
