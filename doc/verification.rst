@@ -895,7 +895,8 @@ generator's output and then runs ``dv/link/test_ldpc.cpp`` without the RTL. The 
 Runs
 ~~~~
 
-Every link run has four tenants of weight 1, G = 64 and clip 64, and uses the short code. The SNR is
+Every link run has four tenants of weight 1, G = 64 and clip 64. The throughput runs use the long code
+and the others the short one. The SNR is
 the link source's, per time sample at each receive port. -7.75 dB was chosen because the floating-point
 detector's block error rate there was 17 % over 256 blocks of the source alone, in the middle of the
 1 % to 30 % that the comparison needs. Each run prints, per tenant, the blocks sent and decoded, the
@@ -923,7 +924,8 @@ decoded throughput, beside the harness's table with the LLR mismatches against t
    * - ``top_link_throughput``, ``top_reduced_link_throughput``
      - 4-layer 64-QAM, 20 dB, budget 128, L = 8, K = 15, all tenants backlogged
      - 4,096
-     - at least 48 M elements/s, measured as in ``top_throughput``, and every block decoded
+     - at least 48 M elements/s, measured as in ``top_throughput``, and every block (12 long blocks a
+       tenant) decoded
    * - ``top_link_isolation``, ``top_reduced_link_isolation``
      - the throughput condition for tenants 1 to 3, four jobs each, and tenant 0 hogging with jobs of
        128 elements on the rank-deficient channel at 0 dB, its decoder stalled
