@@ -88,7 +88,7 @@ class Decoders : public OutputConsumer {
   void take(int tenant, const Job& job, uint32_t element, const std::vector<uint8_t>& bytes,
             uint64_t cycle) override;
 
-  void report(const std::string& title) const;
+  void report(const Bench& bench, const std::string& title) const;
 
  private:
   struct TenantLink {
@@ -199,11 +199,11 @@ void Decoders::take(int tenant, const Job& job, uint32_t, const std::vector<uint
   }
 }
 
-void Decoders::report(const std::string& title) const {
+void Decoders::report(const Bench& bench, const std::string& title) const {
   std::printf("%s: code %s (n %d, k %d), at most %d iterations, %.3f elements a cycle a decoder\n", title.c_str(),
               code_.name().c_str(), code_.n(), code_.k(), opt_.decoder_iterations, opt_.decoder_rate);
-  std::printf("  %-6s %7s %7s %11s %13s %10s %10s %11s %9s\n", "tenant", "sent", "blocks", "RTL errors",
-              "float errors", "RTL BLER", "float BLER", "iterations", "Mbit/s");
+  std::printf("  %-6s %7s %7s %11s %13s %10s %10s %11s %9s %9s\n", "tenant", "sent", "blocks", "RTL errors",
+              "float errors", "RTL BLER", "float BLER", "iterations", "Mbit/s", "mismatch");
   for (int tenant = 0; tenant < kTenants; ++tenant) {
     const LinkCounts& counts = tenants_[size_t(tenant)].counts;
     if (!counts.blocks_sent) continue;
@@ -215,11 +215,12 @@ void Decoders::report(const std::string& title) const {
       std::snprintf(floats, sizeof floats, "%llu", (unsigned long long)counts.float_errors);
       std::snprintf(float_bler, sizeof float_bler, "%.4f", double(counts.float_errors) / double(counts.float_blocks));
     }
-    std::printf("  %-6d %7llu %7llu %11llu %13s %10.4f %10s %11.2f %9.1f\n", tenant,
+    std::printf("  %-6d %7llu %7llu %11llu %13s %10.4f %10s %11.2f %9.1f %9llu\n", tenant,
                 (unsigned long long)counts.blocks_sent, (unsigned long long)counts.blocks,
                 (unsigned long long)counts.errors, floats,
                 counts.blocks ? double(counts.errors) / double(counts.blocks) : 0.0, float_bler,
-                counts.blocks ? double(counts.iterations) / double(counts.blocks) : 0.0, rate);
+                counts.blocks ? double(counts.iterations) / double(counts.blocks) : 0.0, rate,
+                (unsigned long long)bench.stats(tenant).mismatches);
   }
 }
 
@@ -258,7 +259,7 @@ std::array<LinkCounts, kTenants> link_pass(Bench& bench, uint32_t budget, bool w
   bench.drain(opt.max_cycles);
   bench.final_checks();
   bench.report(title);
-  decoders.report(title);
+  decoders.report(bench, title);
   bench.set_consumer(nullptr);
 
   std::array<LinkCounts, kTenants> counts;
@@ -337,7 +338,7 @@ int test_link_throughput(Bench& bench) {
   bench.drain(opt.max_cycles);
   bench.final_checks();
   bench.report("link throughput");
-  decoders.report("link throughput");
+  decoders.report(bench, "link throughput");
   bench.set_consumer(nullptr);
   for (int tenant = 0; tenant < opt.tenants; ++tenant) {
     if (decoders.counts(tenant).blocks != decoders.counts(tenant).blocks_sent) {
@@ -372,7 +373,7 @@ int test_link_isolation(Bench& bench) {
   bench.run_until([&] { return others_idle(bench, others); }, opt.max_cycles, "the load with the hog idle");
   auto idle = mean_latency(bench);
   bench.report("hog idle");
-  quiet.report("hog idle");
+  quiet.report(bench, "hog idle");
 
   bench.hold_reset(4);
   bench.run_until([&] { return !bench.in_reset(); }, 100, "reset release");
@@ -400,7 +401,7 @@ int test_link_isolation(Bench& bench) {
   bench.run_until([&] { return others_idle(bench, others); }, opt.max_cycles, "the load beside the hog");
   auto busy = mean_latency(bench);
   bench.report("hog's decoder stalled");
-  decoders.report("hog's decoder stalled");
+  decoders.report(bench, "hog's decoder stalled");
   auto span = backlogged_span(bench, others);
   double worst = worst_share(bench, others, mask, span.first, span.second);
   hog_rob_full(bench, hog, span.first, span.second);

@@ -58,6 +58,7 @@ make formal                      # SymbiYosys proofs of the share bound and the 
 make mutants                     # one-line RTL faults from dv/mutants/mutants.tsv, each on a copy
 make coverage                    # line and branch coverage of rtl/ and the test plan's cover points
 make accuracy                    # bit-exact model against exhaustive max-log, 20,000 elements a condition
+make link                        # long link runs of both builds: LDPC block errors and the hog
 make synth DESIGN=spt_top_array  # full-size netlist around the engine, QR and rotation netlists
 make sta DESIGN=spt_top_array    # setup at WC and hold at BC, before layout
 make pnr DESIGN=spt_desc         # layout of one unit, read by scripts/pnr_report.py
