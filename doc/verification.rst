@@ -938,6 +938,31 @@ decoded throughput, beside the harness's table with the LLR mismatches against t
      - the same over 100,000-cycle windows, and the hog's reorder buffer full through at least half
        of them
 
+.. list-table:: Link results
+   :header-rows: 1
+   :widths: 28 36 36
+
+   * - Test
+     - Array build
+     - Reduced build
+   * - ``top_link``, block errors of 32 from the RTL and from the floating-point detector
+     - 2 and 2 (6.3 %), and 29 at budget 128
+     - 8 and 8 (25.0 %), and 31 at budget 128
+   * - ``top_link_throughput``
+     - 60.3 M elements/s, 88.9 % engine utilization
+     - 59.9 M elements/s, 88.8 %
+   * - ``top_link_isolation``, worst share against the weighted share, latency ratios
+     - 1.193 in 8 windows, 0.981 to 0.998
+     - 1.147 in 9 windows, 1.007 to 1.021
+   * - ``link_isolation`` (``make link``)
+     - 1.333 in 24 windows, 0.975 to 0.991, reorder buffer full in 24 of 24
+     - 1.333 in 25 windows, 0.993 to 1.000, reorder buffer full in 25 of 25
+
+The RTL and the floating-point detector gave the same block errors for every tenant of both
+``top_link`` runs. At budget 128 the same blocks give far more, and the bound would fail them, because
+every element at this SNR spends the whole budget (all 256 elements of each tenant are flagged as
+exhausted).
+
 The CI runs are kept to a few thousand elements. ``top_link`` therefore judges 32 blocks and the CI
 isolation runs 10,000-cycle windows, while ``make link`` runs the target's windows and 512 blocks in
 each build. It runs ``dv/tests/link.list`` through the same script as ``make test``, with a time
