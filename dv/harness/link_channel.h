@@ -1,6 +1,5 @@
 #pragma once
 
-#include <array>
 #include <cmath>
 #include <complex>
 #include <cstdint>
@@ -40,7 +39,7 @@ struct Tap {
 const std::vector<Tap>& delay_profile();
 int longest_delay();
 
-// frequency response of per-port, per-layer tap channels, block fading over one job
+// taps and frequency response of every port and layer, drawn once a job
 class TapChannel {
  public:
   TapChannel(int layers, bool rank_one, std::mt19937_64& rng);
@@ -59,7 +58,7 @@ class TapChannel {
   std::vector<Complex> response_;
 };
 
-// unitary inverse DFT of length kFftSize, in place
+// unitary inverse DFT of a power-of-two length, in place
 void inverse_fft(std::vector<Complex>& values);
 
 }  // namespace tb
