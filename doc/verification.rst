@@ -948,6 +948,10 @@ decoded throughput, beside the harness's table with the LLR mismatches against t
    * - ``top_link``, block errors of 32 from the RTL and from the floating-point detector
      - 2 and 2 (6.3 %), and 29 at budget 128
      - 8 and 8 (25.0 %), and 31 at budget 128
+   * - ``link_bler`` (``make link``), block errors of 512 from the RTL and from the floating-point
+       detector
+     - 69 and 69 (13.5 %), each tenant equal, and 461 (90.0 %) at budget 128
+     - 59 and 59 (11.5 %), each tenant within one block, and 445 (86.9 %) at budget 128
    * - ``top_link_throughput``
      - 60.3 M elements/s, 88.9 % engine utilization
      - 59.9 M elements/s, 88.8 %
@@ -959,7 +963,8 @@ decoded throughput, beside the harness's table with the LLR mismatches against t
      - 1.333 in 25 windows, 0.993 to 1.000, reorder buffer full in 25 of 25
 
 The RTL and the floating-point detector gave the same block errors for every tenant of both
-``top_link`` runs. At budget 128 the same blocks give far more, and the bound would fail them, because
+``top_link`` runs, and in the reduced build's ``link_bler`` one tenant had one more and another one
+fewer. Each ``link_bler`` run took about 20 minutes of CPU time. At budget 128 the same blocks give far more, and the bound would fail them, because
 every element at this SNR spends the whole budget (all 256 elements of each tenant are flagged as
 exhausted).
 
