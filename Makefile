@@ -51,7 +51,7 @@ LATCH_CELLS := t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$sr
 elab_script = read_slang --top $(1) $(call check_sources,$(1)); hierarchy -check -top $(1); proc; \
   flatten; select -assert-none $(LATCH_CELLS); check -assert
 
-.PHONY: lint lint-format elab test unit harness model accuracy formal synth synth-glue sta pnr flow-home coverage
+.PHONY: lint lint-format elab test unit harness model link-ldpc link accuracy formal synth synth-glue sta pnr flow-home coverage
 .PHONY: $(addprefix lint-,$(CHECK_TARGETS)) $(addprefix elab-,$(CHECK_TARGETS))
 
 lint: lint-format $(addprefix lint-,$(CHECK_TARGETS))
@@ -126,6 +126,21 @@ model:
 	  dv/model/spt_job_model.cpp dv/model/spt_model_dpi.cpp
 	build/model/test_model
 
+# LDPC codes against their generator, and the 8-bit decoder against the one in double
+LINK := build/link
+link-ldpc:
+	@mkdir -p $(LINK)
+	python3 dv/link/ldpc_base.py | diff -u dv/harness/ldpc_base.inc - \
+	  || { echo "link-ldpc: dv/harness/ldpc_base.inc differs from its generator"; exit 1; }
+	g++ -std=c++17 -O2 -Idv/harness -o $(LINK)/test_ldpc dv/link/test_ldpc.cpp dv/harness/ldpc.cpp \
+	  dv/harness/link_float.cpp dv/harness/stimulus.cpp
+	$(LINK)/test_ldpc
+
+# long link runs of both builds, outside CI: block errors against the float detector over 512 blocks a
+# build, and the hog beside a stalled decoder over 100,000-cycle windows
+link:
+	SPT_TEST_TIMEOUT=$${SPT_TEST_TIMEOUT:-7200} dv/run_tests.sh dv/tests/link.list
+
 # accuracy of the bit-exact model against exhaustive max-log; the test lists run it with a smaller
 # ACC_COUNT, which checks the first elements of the same draws
 ACC := build/accuracy
@@ -148,6 +163,19 @@ accuracy:
 	  --list 8 --sparse 15 --budget 128
 	set -o pipefail; python3 dv/float/accuracy.py compare --cases $(ACC)/default_budget.cases \
 	  --results $(ACC)/default_budget.res --ml-bound 0.995 | tee $(ACC)/default_budget.txt
+
+# front-end models of the link: the fixed-point FFT against a long-double DFT, then the chain from
+# coded bits to sample and channel codes, detected by zero forcing
+LINK_MODEL_SOURCES = dv/harness/stimulus.cpp dv/harness/ldpc.cpp $(wildcard dv/harness/link_*.cpp)
+.PHONY: link-models
+link-models:
+	@mkdir -p build/link
+	g++ -std=c++17 -O2 -Wall -Wextra -Idv/harness -o build/link/test_link_fft dv/link/test_link_fft.cpp \
+	  $(LINK_MODEL_SOURCES)
+	g++ -std=c++17 -O2 -Wall -Wextra -Idv/harness -o build/link/test_link_chain dv/link/test_link_chain.cpp \
+	  $(LINK_MODEL_SOURCES)
+	build/link/test_link_fft
+	build/link/test_link_chain
 
 # share bound, deficit accounting and reorder flags unbounded, the whole egress to depth 18
 formal:

@@ -339,6 +339,16 @@ checker assertion ``a_share_bound`` is on in all of them, so a row that rests on
    * - isolation target, share and latency beside a stalled hog
      - ``top_isolation``, ``top_requirements_hog_isolation``
      - ``top_reduced_isolation``, ``top_reduced_requirements_hog_isolation``
+   * - a link from coded blocks to decoded blocks, the RTL's block errors at most 10 % plus two above
+       the floating-point detector's at 4-layer 16-QAM and the unlimited budget
+     - ``top_link``
+     - ``top_reduced_link``
+   * - throughput target driven from the link, the LDPC decoders the only output back-pressure
+     - ``top_link_throughput``
+     - ``top_reduced_link_throughput``
+   * - isolation target driven from the link, the hog's output stalled by its decoder
+     - ``top_link_isolation``
+     - ``top_reduced_link_isolation``
    * - rate of a lone tenant (no target in the requirements)
      - ``top_lone_tenant``
      - ``top_reduced_lone_tenant``
@@ -482,6 +492,486 @@ codes. The reduced build was therefore also run at 20,000 elements for every con
 target, by hand with the list lines of ``top_reduced_accuracy_16qam`` and
 ``top_reduced_accuracy_default_budget`` at ``--elems=1000 --jobs=5`` and the condition's layers, QAM
 order, SNR and clip, and the README gives the result.
+
+Link front end
+--------------
+
+The link runs take their antenna and channel streams from ``LinkSource`` in ``dv/harness``. It maps
+one job's coded bits to QAM on the data subcarriers of OFDM symbols that also carry pilots, passes
+each layer's signal through a tap channel to the 64 receive ports, adds noise, and demodulates every
+port with a fixed-point FFT model. The data subcarriers of the FFT output are the antenna stream, and
+a pilot estimator forms the channel stream, one matrix per group of G elements in the format of
+``Generator::make``. The descriptor sets the layer count, the QAM order of each layer and G. The link
+profile sets the SNR and whether the channel is the rank-deficient one of ``--hog``.
+
+OFDM symbols
+~~~~~~~~~~~~
+
+.. list-table:: Numerology
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Parameter
+     - Value
+   * - FFT size N
+     - 2,048
+   * - Cyclic prefix
+     - 144 samples
+   * - Used subcarriers
+     - 1,200, 600 on each side of DC, DC empty
+   * - Pilot subcarriers
+     - every fourth used subcarrier from the lowest, 300 a symbol
+   * - Data subcarriers
+     - the other 900, one element each
+   * - Channel taps
+     - delays 0, 1, 2, 3, 4 and 6 samples, power falling 5 dB a sample, unit total power
+   * - Noise
+     - complex white Gaussian, variance 10^(-SNR/10) a time sample
+
+Pilot p (0 to 299) carries layer p mod n of an n-layer job, with amplitude sqrt(n), and the other
+layers are silent on it. A pilot subcarrier therefore carries the power of a data subcarrier. The
+pilot symbol is QPSK, taken from a fixed hash of the symbol and pilot index, so the estimator knows
+it without a table.
+
+Element e sits in symbol floor(e/900). Its position within the symbol's data subcarriers counts
+upward in frequency in even symbols and downward in odd ones. Consecutive elements therefore move
+along frequency, and a group that runs into the next symbol stays at the same band edge.
+
+Channel
+~~~~~~~
+
+Each port and layer gets its own taps, drawn as independent complex Gaussians with the power of the
+profile, once a job. The channel is constant over a job's symbols and changes along frequency, with
+an RMS delay spread of 0.79 samples. Every entry of the frequency response has unit average power,
+as in ``Generator::make``. The taps act on the time-domain samples of each layer, including the tail
+of the symbol before. The cyclic prefix is longer than the last tap, so every subcarrier k of the
+FFT output sees exactly H(k) = sum of h_t exp(-j 2 pi k d_t / N). In the rank-deficient case every
+layer of a port shares the taps of layer 0, so all columns of H are equal, and the SNR is the
+profile's or 0 dB, whichever is lower.
+
+Scaling
+~~~~~~~
+
+Data symbols have unit average energy and the inverse transform of the transmitter is unitary, so a
+subcarrier at the FFT output carries the signal and the noise at the levels stated above. The time
+samples are quantized at 2^17 / sqrt(2048) = 2,896.3 codes per unit, rounded half away from zero and
+saturated to 16 bits. The FFT divides by 2^6 at its output, so its codes are 2^11 per unit, the scale
+of the antenna stream. The descriptor's noise code is ``noise_code()`` at the SNR in force, with no
+correction.
+
+.. list-table:: Headroom at 8 layers, per component
+   :header-rows: 1
+   :widths: 30 25 25 20
+
+   * - Point
+     - RMS
+     - Full scale
+     - Headroom
+   * - Time samples
+     - 1.53 (4,434 codes)
+     - 32,767 codes
+     - 17.4 dB
+   * - FFT output
+     - 2.0 (4,096 codes)
+     - 32,767 codes
+     - 18.1 dB
+
+FFT model
+~~~~~~~~~
+
+The FFT is radix-2 decimation in time, with its input in bit-reversed order and no scaling between
+stages. Its words grow to at most 16 + log2 N + 1 bits, 28 bits at 2,048 points. Each twiddle
+W^k = exp(-j 2 pi k / N), k < N/2, is held as two 18-bit signed integers, cos and sin times 2^16,
+rounded half away from zero, so W^0 is exactly 65,536. A butterfly forms t = b W / 2^16, each
+component of the complex product rounded once, half away from zero, and then a + t and a - t. Each
+output component is divided by 2^S, rounded half away from zero and saturated to 16 bits. The link
+runs it at N = 2,048 and S = 6.
+
+``test_link_fft`` compares the model with a direct DFT in long double, divided by 2^S and held to the
+16-bit range. It runs the unitary sizes N = 16, 64, 256 and 1,024 with S = log2(N)/2, and the link's
+N = 2,048 with S = 6, each over the input classes below. Every random class runs at least 4,096
+output components.
+
+.. list-table:: FFT input classes
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Class
+     - Input
+   * - full-scale random
+     - uniform codes over the whole 16-bit range
+   * - full-scale tone
+     - a tone of amplitude 32,767 at a random bin
+   * - alternating
+     - (32767, -32768) and (-32768, 32767) in turn, all power at N/2
+   * - full-scale impulse
+     - (-32768, 32767) at a random sample
+   * - link level
+     - Gaussian codes of 4,434 RMS a component, the 8-layer time samples
+   * - near zero
+     - uniform codes from -2 to 2
+   * - zero
+     - all zero
+
+The bounds come from an error model of the stated arithmetic. Let R be the number of twiddle
+products other than by 1 or -j on the path to one output, T the sum over the stages of the fraction
+of such twiddles, and P the mean square of the exact output per component. Product rounding, output
+rounding and twiddle rounding then give an error variance per component of
+R / (12 4^S) + 1/12 + T 2^-34 P / 6. A class fails when any of these holds:
+
+- its RMS error exceeds 1.2 times the square root of that variance;
+- any component of a transform errs by more than 1.5 codes plus the square root of the whole twiddle
+  error energy of that transform, 2N T 2^-34 P / 6;
+- its mean error exceeds 0.05 codes in magnitude;
+- its count of saturated components is below the count whose exact value lies beyond the 16-bit
+  range by more than the component bound, or above the count within that bound of it.
+
+At N = 2,048, the link-level class measured an RMS error of 0.302 codes against a bound of 0.362,
+and a largest error of 0.811 codes against 3.264 (``make link-models``). The test was also run
+against copies of the model with one fault each, which were not kept: one twiddle conjugated, every
+twiddle taken one index late, the sign of the sine flipped, twiddles scaled by 2^15, products
+truncated, the output truncated, the output rounded half up, one twiddle 8 LSB off, every twiddle
+other than 1 1 LSB off, saturation moved beyond the 16-bit range, and one stage dropping an LSB. Each
+failed the test. A single twiddle 1 LSB off passed, because its error lies within the rounding of
+the twiddles themselves.
+
+Channel estimator
+~~~~~~~~~~~~~~~~~
+
+The estimator works on the FFT output codes. On each pilot it forms the least-squares estimate of
+its layer on every port, the received value times the conjugate pilot symbol over sqrt(n). Each
+element takes, for every layer, the estimate of that layer's nearest pilot in its own symbol, the
+lower subcarrier on a tie. A group's estimate is the mean of these over its elements, quantized to
+the channel stream's codes (value times 2^11, rounded half away from zero and saturated) and sent
+column by column.
+
+Chain test
+~~~~~~~~~~
+
+``test_link_chain`` drives ``LinkSource`` and checks its output without the RTL. Its detector is
+zero forcing on the returned codes, followed by the nearest point of each layer's constellation,
+and it counts a symbol error when the label differs from the bits sent. The figures below are from
+``make link-models``.
+
+.. list-table:: Chain checks
+   :header-rows: 1
+   :widths: 44 32 24
+
+   * - Check
+     - Bound
+     - Measured
+   * - codes with the same seed, and with another seed
+     - equal, and different
+     - both hold
+   * - noise at the FFT output, received minus true H x, 4 layers at 20 dB
+     - within 10 % of 0.01
+     - 0.01003
+   * - signal power a port, 4 layers
+     - within 15 % of 4
+     - 3.891
+   * - true channel about its group mean, G = 64
+     - 0.001 to 0.05
+     - 0.0046 (-23.3 dB)
+   * - estimate about the group's mean true channel at 20 dB
+     - at most 0.003
+     - 0.00044 (-33.5 dB)
+   * - estimate about each element's true channel at 20 dB
+     - at most the channel's variation about its group mean plus 0.003
+     - 0.0051 (-23.0 dB)
+   * - saturated codes, 8-layer 256-QAM at 20 dB, 9,000 elements
+     - none
+     - none, peak sample code 20,487
+   * - 4-layer mixed QPSK to 256-QAM at 30 dB, G = 32
+     - symbol error rate at most 0.001
+     - 0
+   * - rank-deficient profile at 10 dB
+     - runs at 0 dB, equal true columns, mean estimated column correlation at least 0.9
+     - 0.949
+   * - Rayleigh at 0 dB
+     - mean estimated column correlation at most 0.3
+     - 0.135
+
+.. list-table:: Symbol error rate, 4-layer 16-QAM, G = 64, 4,500 elements
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - SNR
+     - From the estimate
+     - From the true channel
+   * - -10 dB
+     - 0.538
+     - 0.334
+   * - -5 dB
+     - 0.135
+     - 0.061
+   * - 0 dB
+     - 0.0030
+     - 0.00044
+   * - 5, 10 and 20 dB
+     - 0
+     - 0
+
+The sweep fails unless the rate at -10 dB is at least 0.01, each step of SNR lowers a nonzero rate,
+and the rate at 20 dB is at most 0.001. One estimate serves a whole group, so the channel's change
+across the group is an error floor that noise does not hide at high SNR. At 30 dB in groups of 64,
+the mixed job of the table above measured a symbol error rate of 0.0051 from the estimate and 0 from
+the true channel. The test prints that figure and sets no bound on it.
+
+Link runs
+---------
+
+The link runs drive both builds from coded blocks. Each tenant has a ``LinkSource`` of its own and an
+LDPC decoder model that takes the tenant's elements from the output stream and decodes them. Every
+element is still compared with the bit-exact model, so a link run passes only when every LLR byte is
+the one the model predicts and the run's own bounds below also hold.
+
+LDPC codes
+~~~~~~~~~~
+
+The project defines two quasi-cyclic codes. ``dv/link/ldpc_base.py`` draws their base matrices from
+fixed seeds and writes them to ``dv/harness/ldpc_base.inc``, which is committed with it. A base entry
+s of 0 or more is the identity of size Z shifted cyclically by s, so check row r of the block joins
+bit (r + s) mod Z of its block column, and an entry of -1 is a zero block.
+
+.. list-table:: Codes
+   :header-rows: 1
+   :widths: 12 8 14 10 10 10 36
+
+   * - Code
+     - Z
+     - Base matrix
+     - n
+     - k
+     - Rate
+     - Degrees of the information columns
+   * - short
+     - 32
+     - 8 x 16
+     - 512
+     - 256
+     - 1/2
+     - two of 6, six of 3
+   * - long
+     - 64
+     - 8 x 32
+     - 2,048
+     - 1,536
+     - 3/4
+     - six of 4, eighteen of 3
+
+The last eight base columns are the parity part. The first of them has shifts 1, 0 and 1 at base
+rows 0, 4 and 7, and parity column j (1 to 7) has the identity at rows j - 1 and j. The sum of all
+block rows therefore gives the first parity block, and the others follow row by row, so the encoder is
+systematic with the information bits first. The generator places each information column on the rows
+that have the fewest entries so far, draws its shifts at random and draws again whenever the column
+would close a 4-cycle.
+
+A block's n coded bits follow one another through a job's elements in LLR byte order (layer 0 b0
+first), element after element, and a block may cross channel groups. The bits after the last whole
+block of a job are random filler that no decoder reads. The runs use jobs of 256 elements, which hold
+exactly 8 short blocks at 4-layer 16-QAM and 12 at 4-layer 64-QAM, so they carry no filler.
+
+Decoder model
+~~~~~~~~~~~~~
+
+The decoder is layered normalized min-sum on the output's LLR bytes (positive favours bit 0, one LSB
+is 0.25 nat). A layer is one base row, and its Z check rows are processed in order.
+
+.. list-table:: Decoder arithmetic
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Quantity
+     - Rule
+   * - posterior of a bit
+     - starts at the LLR byte, signed and saturated to plus or minus 511
+   * - variable-to-check message
+     - posterior minus the row's previous message to that bit (0 in the first iteration), saturated
+       to plus or minus 127
+   * - check-to-variable message
+     - the product of the signs of the row's other inputs, times (3m + 2) >> 2, where m is the least
+       magnitude among the other inputs
+   * - new posterior
+     - variable-to-check message plus the new check-to-variable message, saturated to plus or minus 511
+
+A zero input counts as positive, and of two equal least magnitudes the first is the least and the
+second supplies m for it. After each iteration the hard decisions (a negative posterior is bit 1) are
+tested against every check, and the decoder stops when all of them hold or after 20 iterations
+(``--decoder-iterations``). A block is in error when any of its decoded information bits differs from
+the bits sent.
+
+The floating-point decoder in ``dv/harness/link_float.cpp`` runs the same schedule and stopping rule
+in double, with no saturation, and scales m by exactly 0.75. Truncating (3m >> 2) instead of rounding
+cost the 8-bit decoder about 35 % more block errors than double at 2 dB in the decoder test, which
+is why the product is rounded.
+
+Each decoder takes its tenant's elements at ``--decoder-rate`` elements a cycle, 0.05 unless set
+(19.2 M elements/s at 384 MHz). It gains that much credit every cycle, up to two elements, holds its
+``llr_tenant_ready`` bit high while the credit covers a whole element, and spends one element of
+credit for each element that leaves. A stalled decoder holds the bit low, and ``--hog`` stalls the
+decoder of its tenant. TREADY stays high in the link runs, so the decoders are the only output
+back-pressure. A block is decoded as soon as its last element has left, in no simulated time. The
+decoded throughput is the information bits of the blocks decoded over the cycles from the decoder's
+first element to its last decoded block.
+
+Floating-point detector
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The floating-point detector in ``dv/harness/link_float.cpp`` reads the codes of the job as the harness
+sends them: the group's channel estimate and the element's received samples (codes over 2^11) and the
+descriptor's noise code (over 2^22). It evaluates ||y - Hs||^2 in double for every hypothesis, and a
+bit's max-log LLR is the least metric with the bit at 1 minus the least with the bit at 0, over the
+noise variance. The LLRs are quantized as the output quantizes them, 0.25 nat a step rounded half away
+from zero, clipped at the tenant's CLIP and negated for bit 1, and they go through the same 8-bit
+decoder as the RTL's bytes, so the two block error counts differ only by the detector. In the reduced
+build the block receives R and rotated vectors that the front-end model makes from the same codes. The
+detector runs only where an element has at most 2^16 hypotheses (4-layer 16-QAM, 2-layer 256-QAM).
+Elsewhere the run prints ``-`` in its columns, and no bound rests on it.
+
+Decoder test
+~~~~~~~~~~~~
+
+``link_ldpc`` runs ``make link-ldpc``, which first fails when the committed table differs from the
+generator's output and then runs ``dv/link/test_ldpc.cpp`` without the RTL. The test checks:
+
+- n and k of each code, that every bit is in some check, that 200 random codewords of each code
+  satisfy every check and begin with their information bits, and that one flipped bit breaks a check;
+- 200,000 random rows of 2 to 25 inputs from -127 to 127 through the 8-bit row update and the one in
+  double, every message within half an LSB of double and of the same sign;
+- BPSK over AWGN, with the same quantized LLRs (clip 64) given to the 8-bit decoder and to the one in
+  double: at every point the 8-bit decoder's block errors are at most 10 % plus two above double's,
+  double's block error rate lies from 1 % to 50 % at one point at least, and at the highest point
+  there is no block error and the mean iteration count is below a quarter of the limit;
+- an error-free block decodes in one iteration, and LLRs of noise alone run to the limit without
+  satisfying the checks.
+
+.. list-table:: Block errors of the decoder test (``make link-ldpc``)
+   :header-rows: 1
+   :widths: 14 14 14 18 18 22
+
+   * - Code
+     - Eb/N0
+     - Blocks
+     - 8-bit decoder
+     - Double
+     - Mean iterations (8-bit)
+   * - short
+     - 1 dB
+     - 2,000
+     - 1,198
+     - 1,230
+     - 15.95
+   * - short
+     - 2 dB
+     - 2,000
+     - 121
+     - 124
+     - 6.35
+   * - short
+     - 3 and 4 dB
+     - 2,000 each
+     - 0
+     - 0
+     - 3.10 and 2.17
+   * - long
+     - 2.5 dB
+     - 500
+     - 130
+     - 134
+     - 11.51
+   * - long
+     - 3 dB
+     - 500
+     - 3
+     - 4
+     - 4.87
+   * - long
+     - 3.5 and 4.5 dB
+     - 500 each
+     - 0
+     - 0
+     - 3.15 and 2.01
+
+Runs
+~~~~
+
+Every link run has four tenants of weight 1, G = 64 and clip 64. The throughput runs use the long code
+and the others the short one. The SNR is
+the link source's, per time sample at each receive port. -7.75 dB was chosen because the floating-point
+detector's block error rate there was 17 % over 256 blocks of the source alone, in the middle of the
+1 % to 30 % that the comparison needs. Each run prints, per tenant, the blocks sent and decoded, the
+block errors from the RTL's LLRs and from the floating-point detector, the mean iterations and the
+decoded throughput, beside the harness's table with the LLR mismatches against the model.
+
+.. list-table:: Link runs
+   :header-rows: 1
+   :widths: 22 34 14 30
+
+   * - Test
+     - Condition
+     - Elements
+     - Bound
+   * - ``top_link``, ``top_reduced_link``
+     - 4-layer 16-QAM, -7.75 dB, budget 2^20 - 1, L = 16, K = 16, then the same blocks at budget 128
+     - 1,024 (32 blocks), twice
+     - each tenant's block errors from the RTL at most 1.1 times the floating-point detector's plus
+       two, the floating-point rate over all tenants from 1 % to 30 %, every block decoded; the rate
+       at budget 128 is printed beside the first and not bounded
+   * - ``link_bler``, ``link_reduced_bler`` (``make link``)
+     - the same
+     - 16,384 (512 blocks), twice
+     - the same
+   * - ``top_link_throughput``, ``top_reduced_link_throughput``
+     - 4-layer 64-QAM, 20 dB, budget 128, L = 8, K = 15, all tenants backlogged
+     - 4,096
+     - at least 48 M elements/s, measured as in ``top_throughput``, and every block (12 long blocks a
+       tenant) decoded
+   * - ``top_link_isolation``, ``top_reduced_link_isolation``
+     - the throughput condition for tenants 1 to 3, four jobs each, and tenant 0 hogging with jobs of
+       128 elements on the rank-deficient channel at 0 dB, its decoder stalled
+     - 3,072 beside the hog, and the same with the hog idle
+     - at least 0.95 of the weighted share in every 10,000-cycle window, latency at most 1.10 times
+       the hog-idle run, every other tenant's blocks decoded, no hog element out before its reset
+   * - ``link_isolation``, ``link_reduced_isolation`` (``make link``)
+     - as above with 24 jobs a tenant
+     - 18,432 beside the hog, and the same with the hog idle
+     - the same over 100,000-cycle windows, and the hog's reorder buffer full through at least half
+       of them
+
+.. list-table:: Link results
+   :header-rows: 1
+   :widths: 28 36 36
+
+   * - Test
+     - Array build
+     - Reduced build
+   * - ``top_link``, block errors of 32 from the RTL and from the floating-point detector
+     - 2 and 2 (6.3 %), and 29 at budget 128
+     - 8 and 8 (25.0 %), and 31 at budget 128
+   * - ``link_bler`` (``make link``), block errors of 512 from the RTL and from the floating-point
+       detector
+     - 69 and 69 (13.5 %), each tenant equal, and 461 (90.0 %) at budget 128
+     - 59 and 59 (11.5 %), each tenant within one block, and 445 (86.9 %) at budget 128
+   * - ``top_link_throughput``
+     - 60.3 M elements/s, 88.9 % engine utilization
+     - 59.9 M elements/s, 88.8 %
+   * - ``top_link_isolation``, worst share against the weighted share, latency ratios
+     - 1.193 in 8 windows, 0.981 to 0.998
+     - 1.147 in 9 windows, 1.007 to 1.021
+   * - ``link_isolation`` (``make link``)
+     - 1.333 in 24 windows, 0.975 to 0.991, reorder buffer full in 24 of 24
+     - 1.333 in 25 windows, 0.993 to 1.000, reorder buffer full in 25 of 25
+
+The RTL and the floating-point detector gave the same block errors for every tenant of both
+``top_link`` runs, and in the reduced build's ``link_bler`` one tenant had one more and another one
+fewer. Each ``link_bler`` run took about 20 minutes of CPU time. At budget 128 the same blocks give far more, and the bound would fail them, because
+every element at this SNR spends the whole budget (all 256 elements of each tenant are flagged as
+exhausted).
+
+The CI runs are kept to a few thousand elements. ``top_link`` therefore judges 32 blocks and the CI
+isolation runs 10,000-cycle windows, while ``make link`` runs the target's windows and 512 blocks in
+each build. It runs ``dv/tests/link.list`` through the same script as ``make test``, with a time
+limit of two hours a line.
 
 Cover points
 ------------
