@@ -9,6 +9,8 @@ module spt_qrd_share_checker
     input logic        [ NumTenants-1:0] matrix_valid_i,
     input logic        [ NumTenants-1:0] slot_avail_i,
     input logic        [ NumTenants-1:0] qbuf_free_i,
+    input logic                          release_i,
+    input spt_tenant_t                   release_tenant_i,
     input logic        [ NumTenants-1:0] busy_i,
     input logic                          charge_i,
     input spt_tenant_t                   charge_tenant_i,
@@ -32,11 +34,14 @@ module spt_qrd_share_checker
   localparam int unsigned KindCharge = 1;
   localparam int unsigned KindRefill = 3;
 
-  // Q buffers reserved at the grant and given back by the rotation
-  logic [NumTenants-1:0][1:0] reserved_q;
-  logic [NumTenants-1:0]      ready;
-  logic [NumTenants-1:0]      qbuf_room;
-  logic [NumTenants-1:0]      enabled;
+  localparam int unsigned ReservedW = $clog2(QBuffers + 1);
+
+  // Q buffers reserved at the grant and given back by the rotation, or by a group dropped for want
+  // of an R slot before it started
+  logic [NumTenants-1:0][ReservedW-1:0] reserved_q;
+  logic [NumTenants-1:0]                ready;
+  logic [NumTenants-1:0]                qbuf_room;
+  logic [NumTenants-1:0]                enabled;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -46,8 +51,10 @@ module spt_qrd_share_checker
         if (tenant_flush_i[t]) begin
           reserved_q[t] <= '0;
         end else begin
-          reserved_q[t] <= reserved_q[t] + 2'(grant_o && grant_tenant_o == spt_tenant_t'(t)) -
-              2'(qbuf_free_i[t] && reserved_q[t] != '0);
+          reserved_q[t] <= reserved_q[t] +
+              ReservedW'(grant_o && grant_tenant_o == spt_tenant_t'(t)) -
+              ReservedW'(release_i && release_tenant_i == spt_tenant_t'(t)) -
+              ReservedW'(qbuf_free_i[t]);
         end
       end
     end
@@ -56,9 +63,17 @@ module spt_qrd_share_checker
   always_comb begin
     for (int unsigned t = 0; t < NumTenants; t++) begin
       enabled[t] = tenant_en_i[t] && !tenant_flush_i[t];
-      qbuf_room[t] = reserved_q[t] < 2'(QBuffers);
+      qbuf_room[t] = reserved_q[t] < ReservedW'(QBuffers);
       ready[t] = enabled[t] && matrix_valid_i[t] && slot_avail_i[t] && qbuf_room[t];
     end
+  end
+
+  // a buffer is given back only after its grant
+  for (genvar t = 0; t < NumTenants; t++) begin : gen_tenant
+    a_return_after_grant :
+    assert property (@(posedge clk) disable iff (!rst_n || tenant_flush_i[t])
+        qbuf_free_i[t] || (release_i && release_tenant_i == spt_tenant_t'(t)) |->
+        reserved_q[t] != '0);
   end
 
   // the ready bits, then a nibble each for the matrix, the slot, the q buffer room and busy_i
