@@ -320,7 +320,7 @@ module spt_core
   if (!Reduced) begin : g_array
     logic                            qrd_rot_q_wr_en;
     spt_tenant_t                     qrd_rot_q_wr_tenant;
-    logic                            qrd_rot_q_wr_buf;
+    logic           [     QBufW-1:0] qrd_rot_q_wr_buf;
     logic           [    LayerW-1:0] qrd_rot_q_wr_col;
     spt_cplx16_t    [  NumPorts-1:0] qrd_rot_q_wr_data;
     logic                            qrd_rot_q_commit;

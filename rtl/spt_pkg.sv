@@ -44,7 +44,8 @@ package spt_pkg;
   // per-tenant buffers
   localparam int unsigned AntBufElems = 32;
   localparam int unsigned ChanBufMatrices = 2;
-  localparam int unsigned QBuffers = 2;
+  localparam int unsigned QBuffers = 3;
+  localparam int unsigned QBufW = 2;
   localparam int unsigned RSlots = 8;
   localparam int unsigned RSlotW = 3;
   localparam int unsigned VecFifoDepth = 64;

@@ -23,7 +23,7 @@ module spt_qrd
     input  spt_job_t                                    desc_qrd_rd_job_i,
     output logic                                        qrd_rot_q_wr_en_o,
     output spt_tenant_t                                 qrd_rot_q_wr_tenant_o,
-    output logic                                        qrd_rot_q_wr_buf_o,
+    output logic           [     QBufW-1:0]             qrd_rot_q_wr_buf_o,
     output logic           [    LayerW-1:0]             qrd_rot_q_wr_col_o,
     output spt_cplx16_t    [  NumPorts-1:0]             qrd_rot_q_wr_data_o,
     output logic                                        qrd_rot_q_commit_o,
@@ -85,7 +85,7 @@ module spt_qrd
   logic                                        load_buf_q;
   logic                                        seq_done_seen_q;
   logic                                        out_done_seen_q;
-  logic           [ NumTenants-1:0]            qbuf_wptr_q;
+  logic           [ NumTenants-1:0][QBufW-1:0] qbuf_wptr_q;
   logic                                        comp_start;
   logic                                        comp_commit;
   logic                                        comp_quiet;
@@ -201,9 +201,10 @@ module spt_qrd
 
       for (int tenant = 0; tenant < NumTenants; tenant++) begin
         if (cfg_i.tenant_flush[tenant]) begin
-          qbuf_wptr_q[tenant] <= 1'b0;
+          qbuf_wptr_q[tenant] <= '0;
         end else if (charge && comp_tenant_q == TenantW'(tenant)) begin
-          qbuf_wptr_q[tenant] <= !qbuf_wptr_q[tenant];
+          qbuf_wptr_q[tenant] <= qbuf_wptr_q[tenant] == QBufW'(QBuffers - 1) ? '0 :
+              qbuf_wptr_q[tenant] + QBufW'(1);
         end
       end
     end

@@ -25,11 +25,12 @@ module spt_qrd_arb
 );
 
   localparam int unsigned HoldoffW = 2;
+  localparam int unsigned QBufCountW = $clog2(QBuffers + 1);
   localparam int unsigned CreditW = WeightW + QuantumW;
   localparam logic signed [DeficitW-1:0] DeficitMin = {1'b1, {(DeficitW - 1) {1'b0}}};
 
   logic signed [  DeficitW-1:0] deficit_q      [NumTenants];
-  logic        [           1:0] qbuf_count_q   [NumTenants];
+  logic        [QBufCountW-1:0] qbuf_count_q   [NumTenants];
   logic        [  HoldoffW-1:0] holdoff_q      [NumTenants];
   spt_tenant_t                  last_q;
   logic                         grant_q;
@@ -46,8 +47,8 @@ module spt_qrd_arb
   always_comb begin
     for (int tenant = 0; tenant < NumTenants; tenant++) begin
       contend[tenant] = matrix_valid_i[tenant] && slot_avail_i[tenant] &&
-          qbuf_count_q[tenant] < 2'd2 && holdoff_q[tenant] == '0 && !busy_i[tenant] &&
-          !tenant_flush_i[tenant];
+          qbuf_count_q[tenant] < QBufCountW'(QBuffers) && holdoff_q[tenant] == '0 &&
+          !busy_i[tenant] && !tenant_flush_i[tenant];
       credit[tenant] = deficit_q[tenant] > 0;
       held_credit[tenant] = holdoff_q[tenant] != '0 && matrix_valid_i[tenant] && credit[tenant] &&
           !tenant_flush_i[tenant];
@@ -119,8 +120,9 @@ module spt_qrd_arb
         end
 
         qbuf_count_q[tenant] <= qbuf_count_q[tenant] +
-            2'(decide && pick == TenantW'(tenant)) -
-            2'(release_i && release_tenant_i == TenantW'(tenant)) - 2'(qbuf_free_i[tenant]);
+            QBufCountW'(decide && pick == TenantW'(tenant)) -
+            QBufCountW'(release_i && release_tenant_i == TenantW'(tenant)) -
+            QBufCountW'(qbuf_free_i[tenant]);
 
         if (holdoff_set_i[tenant]) begin
           holdoff_q[tenant] <= '1;

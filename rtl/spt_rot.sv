@@ -10,7 +10,7 @@ module spt_rot
 
     input  logic                            qrd_rot_q_wr_en_i,
     input  spt_tenant_t                     qrd_rot_q_wr_tenant_i,
-    input  logic                            qrd_rot_q_wr_buf_i,
+    input  logic           [     QBufW-1:0] qrd_rot_q_wr_buf_i,
     input  logic           [    LayerW-1:0] qrd_rot_q_wr_col_i,
     input  spt_cplx16_t    [  NumPorts-1:0] qrd_rot_q_wr_data_i,
     input  logic                            qrd_rot_q_commit_i,
@@ -35,8 +35,9 @@ module spt_rot
     output logic [NumTenants-1:0] rot_csr_flush_done_o
 );
 
-  localparam int unsigned QAddrW = TenantW + 1 + LayerW;
-  localparam int unsigned QDepth = NumTenants * QBuffers * MaxLayers;
+  // the buffer index takes two address bits, so the fourth buffer of each tenant is never used
+  localparam int unsigned QAddrW = TenantW + QBufW + LayerW;
+  localparam int unsigned QDepth = 1 << QAddrW;
   localparam int unsigned QDataW = NumPorts * $bits(spt_cplx16_t);
   localparam int unsigned CreditW = VecFifoW + 1;
   localparam int unsigned TokenDepth = 4;
@@ -48,6 +49,10 @@ module spt_rot
   localparam int unsigned LastBeat = AntBeatsPerElem - 1;
   localparam logic [LayerCountW-1:0] MinCharge = LayerCountW'(AntBeatsPerElem);
 
+  function automatic logic [QBufW-1:0] next_qbuf(logic [QBufW-1:0] index);
+    next_qbuf = index == QBufW'(QBuffers - 1) ? '0 : index + QBufW'(1);
+  endfunction
+
   typedef enum logic [1:0] {
     QbufEmpty    = 2'd0,
     QbufFull     = 2'd1,
@@ -57,7 +62,7 @@ module spt_rot
   typedef struct packed {
     spt_vec_kind_e          kind;
     spt_tenant_t            tenant;
-    logic                   qbuf;
+    logic [QBufW-1:0]       qbuf;
     logic                   ybuf;
     logic [LayerCountW-1:0] layers;
     logic [RSlotW-1:0]      slot;
@@ -81,9 +86,9 @@ module spt_rot
   // per-tenant state
   qbuf_state_e    [NumTenants-1:0][ QBuffers-1:0] qbuf_state_q;
   spt_qbuf_meta_t [NumTenants-1:0][ QBuffers-1:0] qbuf_meta_q;
-  logic           [NumTenants-1:0]                qbuf_wptr_q;
-  logic           [NumTenants-1:0]                qbuf_dptr_q;
-  logic           [NumTenants-1:0]                qbuf_fptr_q;
+  logic           [NumTenants-1:0][    QBufW-1:0] qbuf_wptr_q;
+  logic           [NumTenants-1:0][    QBufW-1:0] qbuf_dptr_q;
+  logic           [NumTenants-1:0][    QBufW-1:0] qbuf_fptr_q;
   logic           [NumTenants-1:0][  CreditW-1:0] credit_q;
   logic           [NumTenants-1:0][InflightW-1:0] inflight_q;
   logic           [NumTenants-1:0]                flush_done_q;
@@ -526,22 +531,22 @@ module spt_rot
       for (int unsigned t = 0; t < NumTenants; t++) begin
         if (cfg_i.tenant_flush[t]) begin
           qbuf_state_q[t] <= {QBuffers{QbufEmpty}};
-          qbuf_wptr_q[t]  <= 1'b0;
-          qbuf_dptr_q[t]  <= 1'b0;
-          qbuf_fptr_q[t]  <= 1'b0;
+          qbuf_wptr_q[t]  <= '0;
+          qbuf_dptr_q[t]  <= '0;
+          qbuf_fptr_q[t]  <= '0;
           credit_q[t]     <= CreditW'(VecFifoDepth);
         end else begin
           if (qrd_rot_q_commit_i && qrd_rot_q_commit_tenant_i == spt_tenant_t'(t)) begin
             qbuf_state_q[t][qbuf_wptr_q[t]] <= QbufFull;
-            qbuf_wptr_q[t] <= !qbuf_wptr_q[t];
+            qbuf_wptr_q[t] <= next_qbuf(qbuf_wptr_q[t]);
           end
           if (consume_qbuf[t]) begin
             qbuf_state_q[t][qbuf_dptr_q[t]] <= QbufConsumed;
-            qbuf_dptr_q[t] <= !qbuf_dptr_q[t];
+            qbuf_dptr_q[t] <= next_qbuf(qbuf_dptr_q[t]);
           end
           if (step_free && step_token_q.tenant == spt_tenant_t'(t)) begin
             qbuf_state_q[t][qbuf_fptr_q[t]] <= QbufEmpty;
-            qbuf_fptr_q[t] <= !qbuf_fptr_q[t];
+            qbuf_fptr_q[t] <= next_qbuf(qbuf_fptr_q[t]);
           end
           credit_q[t] <= credit_q[t] - CreditW'(decide_onehot[t]) + CreditW'(sto_vec_pop_i[t]);
         end

@@ -27,7 +27,7 @@ module spt_ingress_ant_checker
 );
 
   // channel-count table occupancy against its bound
-  localparam int unsigned ClosedCoverBound = 5;
+  localparam int unsigned ClosedCoverBound = ChanBufMatrices + QBuffers + 1;
   localparam int unsigned ClosedCountW = $clog2(ClosedCoverDepth + 1);
 
   logic [NumTenants-1:0][ClosedCountW-1:0] closed_used;

@@ -1,20 +1,20 @@
 module spt_qrd_arb_checker
   import spt_pkg::*;
 (
-    input logic                         clk,
-    input logic                         rst_n,
-    input logic        [NumTenants-1:0] tenant_flush_i,
-    input logic        [NumTenants-1:0] matrix_valid_i,
-    input logic        [NumTenants-1:0] slot_avail_i,
-    input logic        [NumTenants-1:0] busy_i,
-    input logic                         load_idle_i,
-    input logic        [NumTenants-1:0] qbuf_free_i,
-    input logic                         decide,
-    input spt_tenant_t                  pick,
-    input logic        [NumTenants-1:0] contend,
-    input logic                         grant_o,
-    input spt_tenant_t                  grant_tenant_o,
-    input logic        [           1:0] qbuf_count_q  [NumTenants]
+    input logic                                   clk,
+    input logic                                   rst_n,
+    input logic        [          NumTenants-1:0] tenant_flush_i,
+    input logic        [          NumTenants-1:0] matrix_valid_i,
+    input logic        [          NumTenants-1:0] slot_avail_i,
+    input logic        [          NumTenants-1:0] busy_i,
+    input logic                                   load_idle_i,
+    input logic        [          NumTenants-1:0] qbuf_free_i,
+    input logic                                   decide,
+    input spt_tenant_t                            pick,
+    input logic        [          NumTenants-1:0] contend,
+    input logic                                   grant_o,
+    input spt_tenant_t                            grant_tenant_o,
+    input logic        [$clog2(QBuffers + 1)-1:0] qbuf_count_q  [NumTenants]
 );
 
   // a grant goes to a contending tenant while the load stage is idle, and the stage takes it
@@ -28,11 +28,11 @@ module spt_qrd_arb_checker
       grant_tenant_o
   )]);
 
-  // at most two q buffers a tenant, and a buffer is freed only after it was granted
+  // no grant beyond a tenant's q buffers, and a buffer is freed only after it was granted
+  assert property (@(posedge clk) disable iff (!rst_n) decide |-> qbuf_count_q[pick] < QBuffers);
   for (genvar t = 0; t < NumTenants; t++) begin : gen_tenant
-    assert property (@(posedge clk) disable iff (!rst_n) qbuf_count_q[t] <= 2'd2);
     assert property (@(posedge clk) disable iff (!rst_n)
-        qbuf_free_i[t] && !tenant_flush_i[t] |-> qbuf_count_q[t] != 2'd0);
+        qbuf_free_i[t] && !tenant_flush_i[t] |-> qbuf_count_q[t] != '0);
   end
 
 endmodule

@@ -7,15 +7,15 @@ module spt_rot_checker
 
     input logic                                               q_wr_en,
     input spt_tenant_t                                        q_wr_tenant,
-    input logic                                               q_wr_buf,
+    input logic           [     QBufW-1:0]                    q_wr_buf,
     input logic                                               q_commit,
     input spt_tenant_t                                        q_commit_tenant,
     input spt_qbuf_meta_t                                     q_commit_meta,
     input logic           [NumTenants-1:0]                    qbuf_free,
     input logic           [NumTenants-1:0][QBuffers-1:0][1:0] qbuf_state,
-    input logic           [NumTenants-1:0]                    qbuf_wptr,
-    input logic           [NumTenants-1:0]                    qbuf_dptr,
-    input logic           [NumTenants-1:0]                    qbuf_fptr,
+    input logic           [NumTenants-1:0][   QBufW-1:0]      qbuf_wptr,
+    input logic           [NumTenants-1:0][   QBufW-1:0]      qbuf_dptr,
+    input logic           [NumTenants-1:0][   QBufW-1:0]      qbuf_fptr,
     input logic           [NumTenants-1:0][  VecFifoW:0]      credit,
     input logic           [NumTenants-1:0][         3:0]      inflight,
 
@@ -42,7 +42,7 @@ module spt_rot_checker
     input logic                         token_pop,
     input logic                         step_free,
     input spt_tenant_t                  step_tenant,
-    input logic                         step_qbuf,
+    input logic        [     QBufW-1:0] step_qbuf,
     input logic        [NumTenants-1:0] retire,
 
     input logic                            vec_valid,
@@ -130,7 +130,11 @@ module spt_rot_checker
     a_done_not_offered :
     assert property (elem_valid[t] && !flush[t] |-> !head_done[t] || !head_match[t]);
     a_buffer_state_known :
-    assert property (qbuf_state[t][0] != 2'd3 && qbuf_state[t][1] != 2'd3);
+    assert property (qbuf_state[t][0] != 2'd3 && qbuf_state[t][1] != 2'd3 &&
+                     qbuf_state[t][2] != 2'd3);
+    a_pointer_range :
+    assert property (qbuf_wptr[t] < QBufW'(QBuffers) && qbuf_dptr[t] < QBufW'(QBuffers) &&
+                     qbuf_fptr[t] < QBufW'(QBuffers));
 
     // head element held until popped
     a_head_stable :

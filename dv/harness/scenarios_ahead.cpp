@@ -17,8 +17,11 @@ constexpr int kClosedEarlyEvery = 4;
 constexpr uint64_t kStuckCycles = 1200;
 
 // jobs whose channel stream closed while their antenna stream is open, as the antenna ingress's
-// table of channel counts can hold them
-constexpr int kAheadBound = 5;
+// table of channel counts can hold them: one matrix each in the channel buffer and the Q buffers,
+// and the antenna stream's own job
+constexpr int kChannelMatrices = 2;
+constexpr int kQBuffers = 3;
+constexpr int kAheadBound = kChannelMatrices + kQBuffers + 1;
 
 struct Point {
   int job = 0;

@@ -105,7 +105,7 @@ module tb_spt_qrd;
   spt_job_t desc_job;
   logic q_wr_en;
   spt_tenant_t q_wr_tenant;
-  logic q_wr_buf;
+  logic [QBufW-1:0] q_wr_buf;
   logic [LayerW-1:0] q_wr_col;
   spt_cplx16_t [NumPorts-1:0] q_wr_data;
   logic q_commit;
@@ -263,7 +263,7 @@ module tb_spt_qrd;
   assign desc_job   = desc_pipe_job[1];
 
   // rotation model: q buffers in ring order, freed after a random delay
-  logic [NumPorts*32-1:0] qmem[NumTenants][2][MaxLayers];
+  logic [NumPorts*32-1:0] qmem[NumTenants][QBuffers][MaxLayers];
   int qbuf_wptr[NumTenants];
   int qbuf_used[NumTenants];
   longint qfree_time[NumTenants][$];
@@ -408,8 +408,8 @@ module tb_spt_qrd;
       $display("ERROR cycle %0d: tenant %0d slot meta mismatch", cycle, t);
       errors++;
     end
-    if (qbuf_used[t] >= 2) begin
-      $display("ERROR cycle %0d: tenant %0d commits a third Q buffer", cycle, t);
+    if (qbuf_used[t] >= QBuffers) begin
+      $display("ERROR cycle %0d: tenant %0d commits with all its Q buffers held", cycle, t);
       errors++;
     end
     if (slot_used[t] >= RSlots) begin
@@ -451,7 +451,7 @@ module tb_spt_qrd;
       if (from_grant > lat_grant_max[g.n]) lat_grant_max[g.n] = from_grant;
       lat_count[g.n]++;
     end
-    qbuf_wptr[t] = 1 - qbuf_wptr[t];
+    qbuf_wptr[t] = (qbuf_wptr[t] + 1) % QBuffers;
     qbuf_used[t]++;
     qfree_time[t].push_back(cycle + longint'($urandom_range(free_delay_max, 1)));
     slot_wptr[t] = (slot_wptr[t] + 1) % RSlots;
