@@ -261,13 +261,14 @@ checker assertion ``a_share_bound`` is on in all of them, so a row that rests on
    * - channel stream a job ahead of the antenna stream
      - ``top_chan_ahead``
      - none, because the reduced build has no channel stream
-   * - channel stream as far ahead as its ready bit allows, at most five jobs closed on the channel
+   * - channel stream as far ahead as its ready bit allows, at most six jobs closed on the channel
        stream and open on the antenna stream
      - ``top_chan_far_ahead``
      - none, because the reduced build has no channel stream
-   * - front-end time divided by weight between a 4-layer and an 8-layer tenant
+   * - front-end time divided by weight between a 4-layer and an 8-layer tenant, and between two
+       4-layer tenants of weights 2 and 1
      - ``top_frontend_share`` (known issue), ``top_frontend_share_rotation``,
-       ``top_frontend_share_qr`` (known issue)
+       ``top_frontend_share_qr``
      - none, because the reduced build has no front end
    * - front-end record format (code 12)
      - none, because the array build has no front-end stream
@@ -570,14 +571,14 @@ two groups and an early TLAST on the last beat of its first matrix (code 8), and
 pauses after that group. The harness holds each tenant's antenna stream at the start of every job
 and at that pause, and lets it go one step once the tenant's ``chan_tenant_ready`` bit has been low
 for 1,200 cycles while channel beats wait to be sent. The channel stream therefore runs as far ahead
-as its ready bit allows. Two matrices wait in the channel buffer and two in the Q buffers, and while
+as its ready bit allows. Two matrices wait in the channel buffer and three in the Q buffers, and while
 the antenna stream pauses inside a job closed early, that job holds no matrix and one more job can
 close on the channel stream.
 
 In every cycle the harness counts, per tenant, the jobs whose channel stream has closed and whose
-antenna stream has not, as seen at the ports. The test fails when a count exceeds five, the bound
+antenna stream has not, as seen at the ports. The test fails when a count exceeds six, the bound
 that the microarchitecture gives for the antenna ingress's table of channel counts, and when no
-tenant reaches five. The list line also requires the line ``ingress_ant channel-count table peak N
+tenant reaches six. The list line also requires the line ``ingress_ant channel-count table peak N
 of BOUND`` that the antenna ingress checker prints at the end of the run, and fails when N is above
 BOUND.
 
@@ -716,8 +717,8 @@ the interface specification, not taken from the arbiters.
      - A tenant is ready when it is enabled, not in reset, and
      - Cycles charged to a tenant
    * - QR
-     - it has a complete matrix and a free R slot, and fewer than two of its Q buffers are granted and
-       not yet freed by the rotation
+     - it has a complete matrix and a free R slot, and fewer than three of its Q buffers are granted
+       and not yet freed by the rotation or released by a group dropped for want of an R slot
      - the compute cycles of its groups, from the charge port of the QR arbiter
    * - rotation
      - an element that the ingress accepted has not yet been granted, one of its Q buffers is complete
@@ -752,7 +753,7 @@ separately, so its worst figure of 0.821 bounded nothing. The test now uses the 
      - 4, 32, 1 and 8, 96, 1
      - 76
      - QR and rotation
-     - QR none of 139, rotation none of 139
+     - QR none of 172, rotation none of 172
      - none
      - fails (known issue)
    * - ``top_frontend_share_rotation``
@@ -766,26 +767,28 @@ separately, so its worst figure of 0.821 bounded nothing. The test now uses the 
      - 4, 32, 2 and 4, 32, 1
      - 40
      - QR
-     - QR none of 47, rotation none
-     - none
-     - fails (known issue)
+     - QR 105 of 105, rotation none
+     - QR 0.990
+     - passes
 
-In ``top_frontend_share`` the rotation is the busy unit (100 %). The 8-layer tenant is ready at each
-of its 5,233 refills, the 4-layer tenant at only 2,251. The QR splits its own cycles 51 % to 49 %, and
-51 % of the QR at 198 cycles a group of 32 elements yields 0.082 elements a cycle, which fill only a
-third of the rotation at 4 cycles an element. The rotation gives the 4-layer tenant 30.1 % of its
-cycles. At each of the 109 QR refills one of the two tenants is not ready, in 108 of them for want
-of a free Q buffer. With G = 64 for the 4-layer tenant, ``top_frontend_share_rotation`` keeps both
-tenants ready at all 2,700 rotation refills, and the rotation splits its cycles 50.0 % to 50.0 %.
-On a copy of the RTL whose rotation arbiter charged every element at most 4 cycles, the same run
-failed with 0.667 of the 4-layer tenant's weighted share.
+``top_frontend_share_qr`` makes the QR the busy unit (99.0 %) with two 4-layer tenants of weights 2
+and 1. Both tenants are ready at all 66 QR refills, and the QR gives tenant 0 66.6 % of its cycles.
+The rotation is 64.0 % busy and is not judged. With two Q buffers a tenant the same run gave tenant 0
+only 54.4 %, and tenant 0 had no free Q buffer at any of the 65 QR refills. The rotation took every
+one of its groups at the commit and freed it 134 cycles later, so only the QR's own pipeline held the
+buffer. A buffer is reserved at the grant, waits for the group ahead of it in the compute, and is then
+computed and rotated, which together take longer than two groups (Microarchitecture, spt_rot).
 
-``top_frontend_share_qr`` makes the QR the busy unit (99.3 %) with two 4-layer tenants of weights 2
-and 1. The QR gives tenant 0 only 54.4 % of its cycles rather than two thirds, but tenant 0 lacks a
-free Q buffer at every one of the 65 refills, so no window is backlogged and the split is not judged.
-The rotation is 64.3 % busy and finds neither tenant ready at any of its grants. This run does not
-show what holds tenant 0's Q buffers. No run brings the QR into a backlogged window, so the QR share
-is judged by none.
+In ``top_frontend_share`` each tenant is limited by a different unit, so neither unit has a
+backlogged window. The rotation is busy (100 %) and gives the 8-layer tenant 61.6 % of its cycles,
+because the 4-layer tenant is ready at only 3,277 of its 5,241 refills. That tenant is limited by
+the QR, which gives it 60.2 % of the QR cycles at 198 cycles a group of 32 elements, 38.4 % of the
+rotation. The 8-layer tenant's groups wait for the rotation, so it has no free Q buffer at 156 of the
+158 QR refills. The shapes and the weights decide this, because one WEIGHT divides both units, and no
+buffer count makes both tenants wait at the same unit. ``top_frontend_share_rotation`` uses G = 64
+for the 4-layer tenant, so that both tenants wait at the rotation, and it keeps both tenants ready
+at all 2,702 rotation refills. On a copy of the RTL whose rotation arbiter charged every element at
+most 4 cycles, that run failed with 0.667 of the 4-layer tenant's weighted share.
 
 Cut of an open front-end group
 ------------------------------

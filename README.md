@@ -121,7 +121,7 @@ runner reads.
 
 | Item | Reason |
 | --- | --- |
-| `top_frontend_share` and `top_frontend_share_qr` fail | Judged per unit at each unit's refills, as the specification states the share, no 100,000-cycle window is backlogged at the QR: at every QR refill one tenant lacks a free Q buffer. The QR's share is therefore judged only in the unit testbench (`unit_spt_qrd_share`). `top_frontend_share_rotation` judges the rotation and passes. What holds the Q buffers in these runs has not been found. |
+| `top_frontend_share` fails | Judged per unit at each unit's refills, as the specification states the share, no 100,000-cycle window is backlogged at either unit, because its 4-layer tenant (G = 32) is limited by the QR and its 8-layer tenant by the rotation. `top_frontend_share_qr` judges the QR (worst 0.990 of the weighted share) and `top_frontend_share_rotation` the rotation (1.000), and both pass. |
 | `top_vector_credit` fails | With the reset quotas the 1-layer victim's vector queue never fills, so no read finds its writer out of credit. `top_vector_credit_small_quota` reaches that state and passes. |
 | `top_reduced_vector_credit_small_quota` fails | 24 of the 32 required reads find the writer out of credit, because the front-end source refills the victim's queue more slowly than the rotation. `top_reduced_vector_credit` passes with 45. |
 | `top_tenant_reconfig` and `top_reduced_tenant_reconfig` fail | The reconfigured tenant holds its whole quota of 64 contexts at a refill in every window, so by the specification it is not contending and no window can be judged. With a quota of 96, `top_tenant_reconfig_large_quota` and `top_reduced_tenant_reconfig_large_quota` judge 20 windows each and pass. `top_reduced_tenant_reconfig` passed while every window was judged. |
