@@ -172,6 +172,7 @@ harness:
 	  -CFLAGS -I$(CURDIR)/dv/model -CFLAGS -I$(CURDIR)/dv/harness \
 	  -CFLAGS -DSPT_VARIANT_$(VARIANT) --top-module spt_top_$(VARIANT) \
 	  dv/harness/spt_harness.vlt -f $(call build_list,spt_top_$(VARIANT)) $(wildcard dv/checkers/*.sv) \
+	  $(wildcard dv/harness/*.sv) \
 	  $(HARNESS_SOURCES) \
 	  --Mdir $(HARNESS_DIR_$(VARIANT)) -o spt_harness
 
@@ -378,6 +379,8 @@ netsim-macros:
 	python3 dv/netlist/check_macros.py --platform $(FLOW_HOME)/platforms/asap7 $(MACRO_MODELS)
 
 # one top-level test of the harness against the model
+# The netlist has no release probe, so its tenant-ready bits are left to the RTL run of netsim-record,
+# which checks them against the model, and to the replay, which compares the netlist's with it.
 netsim-harness: netsim-macros
 	@mkdir -p $(NETSIM)
 	rm -f $(NETSIM)/obj/spt_harness $(NETSIM)/harness.log
@@ -387,7 +390,7 @@ netsim-harness: netsim-macros
 	  $(NETSIM_NETLISTS) $(CELL_MODELS) $(MACRO_MODELS) $(HARNESS_SOURCES) \
 	  --Mdir $(NETSIM)/obj -o spt_harness > $(NETSIM)/harness_build.log 2>&1 \
 	  || { tail -20 $(NETSIM)/harness_build.log; exit 1; }
-	$(NETSIM)/obj/spt_harness --variant=reduced $(NETSIM_TEST) | tee $(NETSIM)/harness.log; \
+	$(NETSIM)/obj/spt_harness --variant=reduced $(NETSIM_TEST) --ready-bits=off | tee $(NETSIM)/harness.log; \
 	  test $${PIPESTATUS[0]} -eq 0
 	@grep -q '^PASS' $(NETSIM)/harness.log || { echo "netsim: no PASS line"; exit 1; }
 

@@ -5,6 +5,7 @@
 #include <cstdio>
 #include <utility>
 
+#include "ready_model.h"
 #include "verilated.h"
 
 #if VM_COVERAGE
@@ -89,6 +90,10 @@ Bench::Bench(const Options& options)
   dut_->context->randSeed(int(options.seed & 0x7FFFFFFF));
   dut_->context->fatalOnError(false);
   dut_->top = std::make_unique<Top>(dut_->context.get(), "spt");
+  ready_ = std::make_unique<ReadyModel>(kReducedBuild, [this](const std::string& message) {
+    if (opt_.ready_bits) fail(message);
+  });
+  attach_ready_probe(ready_.get());
   backlog_ = options.backlog;
   for (int stream = 0; stream < kStreams; ++stream) {
     for (int tenant = 0; tenant < kTenants; ++tenant) {
@@ -113,6 +118,7 @@ Bench::Bench(const Options& options)
 
 Bench::~Bench() {
   if (dut_ && dut_->top) dut_->top->final();
+  attach_ready_probe(nullptr);
 #if VM_COVERAGE
   const char* coverage_file = std::getenv("SPT_COVERAGE_FILE");
   if (dut_ && dut_->context) dut_->context->coveragep()->write(coverage_file ? coverage_file : "coverage.dat");
@@ -193,10 +199,12 @@ void Bench::step() {
     top->rst_n = 1;
   }
 
+  ready_->begin_cycle(*top, in_reset_);
   drive_axil();
   drive_streams();
   drive_sink();
   top->eval();
+  ready_->sample(*top);
 #if defined(SPT_VARIANT_reduced)
   if (recorder_ && recorder_->open()) recorder_->cycle(*top);
 #endif
@@ -211,6 +219,7 @@ void Bench::step() {
   top->clk = 1;
   top->eval();
   dut_->context->timeInc(1);
+  ready_->clock();
   ++cycle_;
 
   if (rst_low_ > 0) {
@@ -615,6 +624,10 @@ void Bench::hold_units(Stream stream, int tenant, std::function<bool(const Job&,
   source(stream, tenant).unit_gate = std::move(gate);
 }
 
+void Bench::drive_stream_directly(Stream stream, std::function<void(StreamBeat&)> driver) {
+  stream_drivers_[size_t(stream_index(stream))] = std::move(driver);
+}
+
 void Bench::submit_next(int tenant) {
   size_t t = size_t(tenant);
   if (submitting_[t] || resetting_[t] || next_submit_[t] >= jobs_[t].size()) return;
@@ -668,9 +681,11 @@ void Bench::on_submit(Job& job, uint32_t resp) {
          std::to_string(expected_tag_[t]));
   }
   expected_tag_[t] = (expected_tag_[t] + 1) & 0xFF;
+  ready_->submit(job.tenant, job.outcome.tag, job.spec.desc, job.outcome.fault != 0);
   job.submitted = true;
   job.ready_cycle = cycle_ + kLearnCycles;
   note(who + " tag " + std::to_string(job.outcome.tag) + " fault " + std::to_string(job.outcome.fault));
+  if (job.spec.scenario_driven) return;
   if (job.outcome.fault != 0 && (!job.spec.send_when_malformed || job.data.received.empty())) return;
   if (kReducedBuild) {
     source(Stream::frontend, job.tenant).queue.push_back(&job);
@@ -849,6 +864,8 @@ void Bench::beat_sent(const Beat& beat) {
     case Beat::extra:
       close_on_stream(source, true);
       return;
+    case Beat::direct:
+      return;
     case Beat::normal:
       break;
   }
@@ -899,7 +916,21 @@ void Bench::drive_streams() {
   for (int stream = 0; stream < kStreams; ++stream) {
     Beat& beat = pending_[size_t(stream)];
     if (in_reset_) beat.valid = false;
-    if (!in_reset_ && !beat.valid && gen_.uniform() >= opt_.source_gap) {
+    auto& driver = stream_drivers_[size_t(stream)];
+    if (!in_reset_ && !beat.valid && driver) {
+      StreamBeat direct;
+      driver(direct);
+      if (direct.valid) {
+        beat = Beat();
+        beat.valid = true;
+        beat.kind = Beat::direct;
+        beat.source = &sources_[size_t(stream)][size_t(direct.tenant & 3)];
+        beat.tag = direct.tag & 0xFF;
+        beat.last = direct.last;
+        beat.words = direct.words;
+      }
+    }
+    if (!in_reset_ && !beat.valid && !driver && gen_.uniform() >= opt_.source_gap) {
       int start = int(gen_.below(kTenants));
       for (int offset = 0; offset < kTenants && !beat.valid; ++offset) {
         Source& candidate = sources_[size_t(stream)][size_t((start + offset) % kTenants)];
@@ -950,6 +981,7 @@ void Bench::sample_streams() {
     Beat& beat = pending_[size_t(stream)];
     if (beat.valid && tready) {
       beat.valid = false;
+      if (opt_.ready_bits) beat.ready_bit = (ready_->expected(Stream(stream)) >> beat.source->tenant) & 1u;
       beat_sent(beat);
     }
   }
@@ -1314,6 +1346,15 @@ void Bench::sample_counters() {
 }
 
 // end of run
+
+void Bench::finish_ready() {
+  if (!opt_.ready_bits) {
+    std::printf("tenant-ready bits not checked (--ready-bits=off)\n");
+    return;
+  }
+  if (!ready_->probed()) fail("the tenant-ready model saw no release probe, so the ready bits were not checked");
+  if (opt_.ready_cases && opt_.test != "ready_bits") ready_->print_cases();
+}
 
 bool Bench::tenant_idle(int tenant) const {
   size_t t = size_t(tenant);

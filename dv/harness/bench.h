@@ -85,6 +85,16 @@ struct JobSpec {
   Injection chan;
   Injection frontend;
   bool send_when_malformed = false;
+  bool scenario_driven = false;
+};
+
+// one input beat of a stream driven by a scenario
+struct StreamBeat {
+  bool valid = false;
+  int tenant = 0;
+  int tag = 0;
+  bool last = false;
+  std::array<uint32_t, 16> words{};
 };
 
 // descriptor fields from the command line; layers take empty_order when no QAM order is given
@@ -176,6 +186,7 @@ struct CounterSample {
 };
 
 struct Dut;
+class ReadyModel;
 
 class Bench {
  public:
@@ -214,6 +225,8 @@ class Bench {
   void hold_stream(Stream stream, int tenant, std::function<bool(const Job&)> gate);
   // called before each later unit of a job that has started on the stream, with the unit's index
   void hold_units(Stream stream, int tenant, std::function<bool(const Job&, uint32_t)> gate);
+  // the driver is called once a cycle and may fill the beat; the stream's sources then send nothing
+  void drive_stream_directly(Stream stream, std::function<void(StreamBeat&)> driver);
   void set_checking(bool on) { sample_counters_ = on; }
   void clear_stats() { stats_.fill(TenantStats()); }
 
@@ -238,6 +251,8 @@ class Bench {
   bool reduced() const;
   Generator& gen() { return gen_; }
   const Options& options() const { return opt_; }
+  ReadyModel& ready_model() { return *ready_; }
+  void finish_ready();
 
   // end of run: drain, then counters, completions and the fault log
   bool drain(uint64_t limit);
@@ -294,7 +309,7 @@ class Bench {
     bool last = false;
     bool unit_start = false;
     bool ready_bit = false;
-    enum Kind { normal, extra, wrong, raw } kind = normal;
+    enum Kind { normal, extra, wrong, raw, direct } kind = normal;
     bool closes = false;
     bool overrun = false;
   };
@@ -346,6 +361,7 @@ class Bench {
   Options opt_;
   std::unique_ptr<Dut> dut_;
   std::unique_ptr<Recorder> recorder_;
+  std::unique_ptr<ReadyModel> ready_;
   ModelPort model_;
   Generator gen_;
   uint64_t cycle_ = 0;
@@ -378,6 +394,7 @@ class Bench {
 
   std::array<std::array<Source, kTenants>, 3> sources_;
   std::array<Beat, 3> pending_;
+  std::array<std::function<void(StreamBeat&)>, 3> stream_drivers_;
   std::array<uint32_t, 3> ready_now_{};
 
   Packet packet_;

@@ -60,7 +60,7 @@ std::string usage() {
          "  [--require-rate=X] [--require-util=X] [--require-share=X] [--require-latency=X]\n"
          "  [--require-rob-full=X] [--shapes=LAYERS:GROUP,...] [--judge=qr,rotation]\n"
          "  [--expect-exhausted=0|1] [--sweep=layers,qam,list,sparse] [--dump=PREFIX] [--record=PREFIX]\n"
-         "  [--verbose]\n";
+         "  [--ready-cases] [--ready-bits=on|off] [--verbose]\n";
 }
 
 bool parse_options(int argc, char** argv, Options& options, std::string& error) {
@@ -69,6 +69,10 @@ bool parse_options(int argc, char** argv, Options& options, std::string& error) 
     if (arg.rfind("+verilator", 0) == 0) continue;
     if (arg == "--verbose") {
       options.verbose = true;
+      continue;
+    }
+    if (arg == "--ready-cases") {
+      options.ready_cases = true;
       continue;
     }
     if (arg == "--help") {
@@ -123,7 +127,13 @@ bool parse_options(int argc, char** argv, Options& options, std::string& error) 
       else if (key == "judge") options.judge = word_list(value);
       else if (key == "dump") options.dump = value;
       else if (key == "record") options.record = value;
-      else if (key == "expect-exhausted") options.expect_exhausted = std::stoi(value) != 0;
+      else if (key == "ready-bits") {
+        if (value != "on" && value != "off") {
+          error = "--ready-bits must be on or off";
+          return false;
+        }
+        options.ready_bits = value == "on";
+      } else if (key == "expect-exhausted") options.expect_exhausted = std::stoi(value) != 0;
       else if (key == "stall") {
         StallPattern stall;
         if (!stall_pattern(value, stall)) {

@@ -55,6 +55,8 @@ struct Options {
   std::vector<std::string> judge;
   std::string dump;
   std::string record;
+  bool ready_cases = false;
+  bool ready_bits = true;
   bool verbose = false;
 };
 

@@ -727,6 +727,7 @@ int test_collisions(Bench& bench);
 int test_chan_far_ahead(Bench& bench);
 int test_cut_slots_full(Bench& bench);
 int test_cut_last_credit(Bench& bench);
+int test_ready_bits(Bench& bench);
 
 }  // namespace tb
 
@@ -781,6 +782,7 @@ int main(int argc, char** argv) {
       {"reset_counters", test_reset_counters},
       {"reset_counters_inflight", test_reset_counters_inflight},
       {"collisions", test_collisions},
+      {"ready_bits", test_ready_bits},
   };
   for (const char* kind : {"early_last", "early_last_boundary", "late_last", "cut", "wrong_tag", "overrun"}) {
     std::string name = kind;
@@ -794,6 +796,7 @@ int main(int argc, char** argv) {
     return 1;
   }
   found->second(bench);
+  bench.finish_ready();
   int errors = bench.errors();
   std::printf("%s %s: %d errors (%d assertion failures), %llu cycles\n", errors ? "FAIL" : "PASS", test.c_str(),
               errors, bench.assertion_failures(), (unsigned long long)bench.now());

@@ -1,0 +1,48 @@
+module spt_ready_probe
+  import spt_pkg::*;
+(
+    input logic           [NumTenants-1:0] ing_rot_elem_valid_o,
+    input logic           [NumTenants-1:0] rot_ing_elem_pop_i,
+    input logic           [NumTenants-1:0] ing_ant_discard_o,
+    input logic           [NumTenants-1:0] ing_qrd_matrix_valid_o,
+    input logic           [NumTenants-1:0] qrd_ing_matrix_pop_i,
+    input logic           [NumTenants-1:0] sto_vec_pop_i,
+    input logic           [NumTenants-1:0] ing_fe_record_done_o,
+    input logic                            ing_sto_vec_valid_o,
+    input spt_tenant_t                     ing_sto_vec_tenant_o,
+    input spt_vec_entry_t                  ing_sto_vec_entry_o,
+    input logic           [NumTenants-1:0] sto_slot_avail_i
+);
+
+  import "DPI-C" function void spt_ready_probe_attach();
+  import "DPI-C" function void spt_ready_levels(
+    input int ant_pop,
+    input int ant_discard,
+    input int chan_pop,
+    input int vec_pop,
+    input int record_done,
+    input int release_entry,
+    input int slot_avail
+  );
+
+  logic [NumTenants-1:0] release_entry;
+
+  always_comb begin
+    release_entry = '0;
+    if (ing_sto_vec_valid_o && ing_sto_vec_entry_o.kind == VecKindRelease) begin
+      release_entry[ing_sto_vec_tenant_o] = 1'b1;
+    end
+  end
+
+  initial spt_ready_probe_attach();
+
+  // the harness reads the levels between the evaluations of a cycle's two clock edges
+  always_comb begin
+    spt_ready_levels(int'(ing_rot_elem_valid_o & rot_ing_elem_pop_i), int'(ing_ant_discard_o),
+                     int'(ing_qrd_matrix_valid_o & qrd_ing_matrix_pop_i), int'(sto_vec_pop_i),
+                     int'(ing_fe_record_done_o), int'(release_entry), int'(sto_slot_avail_i));
+  end
+
+endmodule
+
+bind spt_ingress spt_ready_probe u_spt_ready_probe (.*);
