@@ -243,9 +243,9 @@ checker assertion ``a_share_bound`` is on in all of them, so a row that rests on
    * - job tags past 255 and queue slots reused, with 300 jobs of one tenant
      - ``top_tag_wrap``
      - ``top_reduced_tag_wrap``
-   * - per-tenant input buffers and tenant-ready bits
-     - ``top_overrun``, ``top_backpressure``
-     - ``top_reduced_overrun``, ``top_reduced_backpressure``
+   * - per-tenant input buffers and the rule of every tenant-ready bit
+     - every test, ``top_ready_bits``, ``top_overrun``, ``top_backpressure``
+     - every test, ``top_reduced_ready_bits``, ``top_reduced_overrun``, ``top_reduced_backpressure``
    * - vector room held until the load reads it
      - ``top_vector_credit`` (known issue), ``top_vector_credit_small_quota``
      - ``top_reduced_vector_credit``, ``top_reduced_vector_credit_small_quota`` (known issue)
@@ -545,14 +545,59 @@ layers, the two classes of rotation cost.
 Tenant-ready bits
 -----------------
 
-In every cycle the harness checks that the tenant-ready bits of a disabled tenant, and of a tenant
-from the first cycle of its reset (the cycle in which BVALID of the TENANT_RST write is first high),
-are low. ``top_reset_counters`` also requires the bit to be high in the cycle before, so that the
-check of the first cycle is not empty. A TENANT_EN write acts from the first cycle in which
-its BVALID is high, so while BREADY holds that response back the harness takes the written mask as
-the enables. Taking them from the B handshake instead would flag ready bits that the block raised
-correctly, as in ``top_reduced_limits_long``, whose random BREADY holds the first TENANT_EN response
-for two cycles.
+The harness predicts every input tenant-ready bit (``ant_tenant_ready`` and ``chan_tenant_ready`` of
+the array build, ``fe_tenant_ready`` of the reduced build) in every cycle of every top-level test, from
+a model of the rule in the interface specification (Input streams, Tenant-ready bits). The first
+cycle in which a bit on the port differs fails the test with the cycle, tenant, stream, and the
+expected and seen values. The model takes what a source sees at the ports: every input beat with its
+tenant, tag and TLAST (and the record header order and R diagonals on the front-end stream),
+TENANT_EN and TENANT_RST writes from the first cycle of their BVALID, the end of a tenant reset from a
+TENANT_RST read that returns 0, and ``rst_n``. It classifies the beats against the submits that the
+job model accepts. The release events come from ``spt_ready_probe``, a harness module bound into
+spt_ingress that hands the ports named in the specification to the model in every cycle. The job
+model judges an overrun by the model's bit, not by the bit on the port. ``--ready-cases`` prints how
+many tenant cycles each case of the rule decided and how often each event of the rule was seen. A
+run in which the probe never reported fails. The netlist run of ``make netsim`` has no probe and
+passes ``--ready-bits=off``, because the RTL run of that target checks the bits and its replay
+compares the netlist's bits with them.
+
+The checkers bound into the ingress take the ready flop only as the premise of the beat handling
+that the specification judges by the bit of the beat's cycle, or check the flop against the buffer
+state, so none of them supplies an expected value of a bit.
+
+``top_ready_bits`` and ``top_reduced_ready_bits`` drive the input streams themselves, for tenant 0
+beside an enabled idle tenant 1, and fail when a case of the rule is never reached. In the array
+build the elements of a job wait in the antenna buffer while its matrices are held back, and its
+matrices wait in the channel buffer once the QR holds two for elements that have not come. Each of
+the two streams then runs these steps:
+
+- the buffer filled one unit short, a first beat with another tag (the first one-cycle case), the
+  last unit (the arriving-beat term), and the room given back as the other stream lets the units go;
+- TLAST on a first beat one unit short of full;
+- a partial unit in a full buffer cut by the next job's first beat, which is an overrun (the second
+  one-cycle case);
+- a cut whose beat carries TLAST, and a cut that starts a unit of the next job;
+- an overrun of a full buffer;
+- the tenant disabled in mid-unit, with a beat dropped while it is disabled;
+- a tenant reset in mid-unit, a beat in its first cycle, and the register accesses of the first
+  cycles after it ends.
+
+In the reduced build the tenant cannot issue (CTX_QUOTA and LEND_LIMIT 0), so the store gives back
+no place and no slot until a step lets the tenant issue again. The steps spend every credit with a
+group of 64 vectors, stop a group of 96 one credit short of its next vector, take every R slot with
+eight one-vector jobs, cut an open group after its record is done (a release entry) and while the
+record is pending (a cancelled record), cut a record in its row phase, and send a header with TLAST,
+a header with another tag, an overrun header, a disable in the row phase and a tenant reset in the
+vector phase.
+
+The older check stays as well: in every cycle the bits of a disabled tenant, and of a tenant from the
+first cycle of its reset (the cycle in which BVALID of the TENANT_RST write is first high), must be
+low. ``top_reset_counters`` also requires the bit to be high in the cycle before, so that the check
+of the first cycle is not empty. A TENANT_EN write acts from the first cycle in which its BVALID is
+high, so while BREADY holds that response back the harness takes the written mask as the enables.
+Taking them from the B handshake instead would flag ready bits that the block raised correctly, as
+in ``top_reduced_limits_long``, whose random BREADY holds the first TENANT_EN response for two
+cycles.
 
 On the output side the harness checks every element against the ready bit of its tenant in the cycle
 in which the block chose it. That is the cycle before the element's first beat is on the port, so a

@@ -238,7 +238,7 @@ void ReadyModel::sample(const ReadyTop& top) {
       count(Stream(stream), why);
     }
     expected_[size_t(stream)] = bits;
-    uint32_t wrong = seen[size_t(stream)] ^ bits;
+    uint32_t wrong = powered_ ? seen[size_t(stream)] ^ bits : 0;
     for (int tenant = 0; tenant < 4 && wrong; ++tenant) {
       if (!has(wrong, tenant) || ++mismatches_ > 10) continue;
       ReadyCase why = ReadyCase::room;
@@ -257,6 +257,10 @@ void ReadyModel::sample(const ReadyTop& top) {
             std::to_string(int(has(bits, tenant))) + " (" + detail + ")");
     }
   }
+  // The ready flops can still hold their random start value in the first cycle after power-up,
+  // before the first clock edge, as the bench allows for every output in reset, so that one cycle
+  // is not compared.
+  powered_ = true;
   if (in_reset_) return;
 
   // control port handshakes

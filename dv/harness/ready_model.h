@@ -173,6 +173,7 @@ class ReadyModel {
   Failure fail_;
   bool probed_ = false;
   bool in_reset_ = true;
+  bool powered_ = false;
   uint64_t mismatches_ = 0;
 
   std::array<Tenant, 4> tenants_;

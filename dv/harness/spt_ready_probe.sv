@@ -10,7 +10,10 @@ module spt_ready_probe
     input logic           [NumTenants-1:0] ing_fe_record_done_o,
     input logic                            ing_sto_vec_valid_o,
     input spt_tenant_t                     ing_sto_vec_tenant_o,
+    // verilator lint_off UNUSEDSIGNAL
+    // only the kind of an entry is looked at
     input spt_vec_entry_t                  ing_sto_vec_entry_o,
+    // verilator lint_on UNUSEDSIGNAL
     input logic           [NumTenants-1:0] sto_slot_avail_i
 );
 
@@ -25,7 +28,12 @@ module spt_ready_probe
     input int slot_avail
   );
 
+  logic [NumTenants-1:0] ant_pop;
+  logic [NumTenants-1:0] chan_pop;
   logic [NumTenants-1:0] release_entry;
+
+  assign ant_pop  = ing_rot_elem_valid_o & rot_ing_elem_pop_i;
+  assign chan_pop = ing_qrd_matrix_valid_o & qrd_ing_matrix_pop_i;
 
   always_comb begin
     release_entry = '0;
@@ -38,9 +46,8 @@ module spt_ready_probe
 
   // the harness reads the levels between the evaluations of a cycle's two clock edges
   always_comb begin
-    spt_ready_levels(int'(ing_rot_elem_valid_o & rot_ing_elem_pop_i), int'(ing_ant_discard_o),
-                     int'(ing_qrd_matrix_valid_o & qrd_ing_matrix_pop_i), int'(sto_vec_pop_i),
-                     int'(ing_fe_record_done_o), int'(release_entry), int'(sto_slot_avail_i));
+    spt_ready_levels(32'(ant_pop), 32'(ing_ant_discard_o), 32'(chan_pop), 32'(sto_vec_pop_i),
+                     32'(ing_fe_record_done_o), 32'(release_entry), 32'(sto_slot_avail_i));
   end
 
 endmodule
