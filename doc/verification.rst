@@ -557,7 +557,9 @@ job model accepts. The release events come from ``spt_ready_probe``, a harness m
 spt_ingress that hands the ports named in the specification to the model in every cycle. The job
 model judges an overrun by the model's bit, not by the bit on the port. ``--ready-cases`` prints how
 many tenant cycles each case of the rule decided and how often each event of the rule was seen. A
-run in which the probe never reported fails. The netlist run of ``make netsim`` has no probe and
+run in which the probe never reported fails. The first cycle after power-up is not compared, because
+the ready flops can still hold their random start value before the first clock edge, as the harness
+allows for every output in reset. The netlist run of ``make netsim`` has no probe and
 passes ``--ready-bits=off``, because the RTL run of that target checks the bits and its replay
 compares the netlist's bits with them.
 
