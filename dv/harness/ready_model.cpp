@@ -553,15 +553,6 @@ void ReadyModel::frontend_beat(const Beat& beat) {
   }
 }
 
-bool ReadyModel::unit_start(const Job& job, Stream stream) const {
-  uint32_t beats = job.beats[size_t(stream)];
-  switch (stream) {
-    case Stream::antenna: return beats % 4 == 0;
-    case Stream::channel: return beats % (8 * job.desc.layers) == 0;
-    default: return job.position == 0 || job.position > job.desc.layers;
-  }
-}
-
 uint32_t ReadyModel::group_size(const Job& job, uint32_t group) const {
   uint32_t size = job.desc.group ? job.desc.group : job.desc.elems;
   uint32_t first = group * size;

@@ -88,7 +88,6 @@ class ReadyModel {
   uint32_t units_used(Stream stream, int tenant) const;
   bool resetting(int tenant) const { return tenants_[size_t(tenant)].resetting; }
   uint64_t cases(Stream stream, ReadyCase item) const { return cases_[size_t(stream)][size_t(item)]; }
-  uint64_t mismatches() const { return mismatches_; }
   void print_cases() const;
 
  private:
@@ -115,7 +114,6 @@ class ReadyModel {
     bool beat_open = false;
     bool high = false;
     bool freed = false;
-    bool started = false;
     bool removed = false;
     bool dropped_tag = false;
   };
@@ -125,7 +123,6 @@ class ReadyModel {
     Phase phase = Phase::header;
     int credits = 64;
     bool record_pending = false;
-    bool record_done = false;
     bool release_pending = false;
     bool slot_avail = false;
     bool next_last = false;
@@ -149,8 +146,6 @@ class ReadyModel {
     std::array<uint32_t, 8> words{};
   };
 
-  enum class Fate { dropped, unknown, taken, overrun };
-
   void clear();
   void clear_tenant(Tenant& tenant);
   void write_taken(uint32_t addr, uint32_t data);
@@ -162,7 +157,6 @@ class ReadyModel {
   void array_beat(Stream stream, const Beat& beat);
   void frontend_beat(const Beat& beat);
   Job* ingest_job(Tenant& tenant, Stream stream, const Beat& beat, Job** cut);
-  bool unit_start(const Job& job, Stream stream) const;
   uint32_t job_beats(const Job& job, Stream stream) const;
   uint32_t group_size(const Job& job, uint32_t group) const;
   bool next_vector_last(const Job& job) const;
