@@ -69,8 +69,7 @@ std::string usage() {
          "  [--require-rob-full=X] [--shapes=LAYERS:GROUP,...] [--judge=qr,rotation]\n"
          "  [--expect-exhausted=0|1] [--sweep=layers,qam,list,sparse] [--dump=PREFIX] [--record=PREFIX]\n"
          "  [--code=short|long] [--decoder-rate=X] [--decoder-iterations=N] [--require-float-bler=LOW,HIGH]\n"
-         "  [--compare-budget=N]\n"
-         "  [--verbose]\n";
+         "  [--compare-budget=N] [--ready-cases] [--ready-bits=on|off] [--verbose]\n";
 }
 
 bool parse_options(int argc, char** argv, Options& options, std::string& error) {
@@ -79,6 +78,10 @@ bool parse_options(int argc, char** argv, Options& options, std::string& error) 
     if (arg.rfind("+verilator", 0) == 0) continue;
     if (arg == "--verbose") {
       options.verbose = true;
+      continue;
+    }
+    if (arg == "--ready-cases") {
+      options.ready_cases = true;
       continue;
     }
     if (arg == "--help") {
@@ -138,7 +141,13 @@ bool parse_options(int argc, char** argv, Options& options, std::string& error) 
       else if (key == "compare-budget") options.compare_budget = uint32_t(std::stoul(value, nullptr, 0));
       else if (key == "dump") options.dump = value;
       else if (key == "record") options.record = value;
-      else if (key == "expect-exhausted") options.expect_exhausted = std::stoi(value) != 0;
+      else if (key == "ready-bits") {
+        if (value != "on" && value != "off") {
+          error = "--ready-bits must be on or off";
+          return false;
+        }
+        options.ready_bits = value == "on";
+      } else if (key == "expect-exhausted") options.expect_exhausted = std::stoi(value) != 0;
       else if (key == "stall") {
         StallPattern stall;
         if (!stall_pattern(value, stall)) {

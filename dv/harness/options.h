@@ -60,6 +60,8 @@ struct Options {
   uint32_t compare_budget = 0;
   std::string dump;
   std::string record;
+  bool ready_cases = false;
+  bool ready_bits = true;
   bool verbose = false;
 };
 
