@@ -91,26 +91,50 @@ module spt_qrd_lanes
     end
   end
 
-  // s2 lane sums x conj(q) plus a rounding constant, the same for both operations so that no
-  // select reaches the products. A dot gets conj(q) a. An update gets conj(r q), whose imaginary
-  // part carries 2^14 - 1 so that its shift is the negated shift of the true term.
-  localparam lane_sum_t RoundRe = lane_sum_t'(2 ** 14);
-  localparam lane_sum_t RoundIm = lane_sum_t'(2 ** 14 - 1);
+  // s2 the four products of x conj(q), each in two halves split at bit 8 of q, so that no
+  // carry-propagate sum follows a full product in one stage. A dot gets conj(q) a, an update
+  // conj(r q).
+  localparam int unsigned PartW = QrdEntryW + 10;
+  localparam int unsigned Parts = 8;
+
+  typedef logic signed [PartW-1:0] part_t;
+
+  // half products of a lane: x.re q.re, x.im q.im, x.im q.re and x.re q.im, low half first
+  typedef enum int unsigned {
+    ReReLow,
+    ReReHigh,
+    ImImLow,
+    ImImHigh,
+    ImReLow,
+    ImReHigh,
+    ReImLow,
+    ReImHigh
+  } part_e;
 
   logic           valid_s2;
   spt_qrd_op_t    op_s2;
   spt_qrd_chunk_t a_s2;
-  lane_sum_t      lane_re_s2[Lanes];
-  lane_sum_t      lane_im_s2[Lanes];
-  lane_sum_t      lane_re   [Lanes];
-  lane_sum_t      lane_im   [Lanes];
+  part_t          part_s2  [Lanes][Parts];
+  part_t          part     [Lanes][Parts];
 
   always_comb begin
     for (int lane = 0; lane < Lanes; lane++) begin
-      lane_re[lane] = LaneSumW'(x_re_s1[lane]) * LaneSumW'(q_s1[lane].re) +
-          LaneSumW'(x_im_s1[lane]) * LaneSumW'(q_s1[lane].im) + RoundRe;
-      lane_im[lane] = LaneSumW'(x_im_s1[lane]) * LaneSumW'(q_s1[lane].re) -
-          LaneSumW'(x_re_s1[lane]) * LaneSumW'(q_s1[lane].im) + RoundIm;
+      logic signed [8:0] q_re_low;
+      logic signed [8:0] q_im_low;
+      logic signed [7:0] q_re_high;
+      logic signed [7:0] q_im_high;
+      q_re_low = signed'({1'b0, q_s1[lane].re[7:0]});
+      q_im_low = signed'({1'b0, q_s1[lane].im[7:0]});
+      q_re_high = q_s1[lane].re[15:8];
+      q_im_high = q_s1[lane].im[15:8];
+      part[lane][ReReLow] = PartW'(x_re_s1[lane]) * PartW'(q_re_low);
+      part[lane][ReReHigh] = PartW'(x_re_s1[lane]) * PartW'(q_re_high);
+      part[lane][ImImLow] = PartW'(x_im_s1[lane]) * PartW'(q_im_low);
+      part[lane][ImImHigh] = PartW'(x_im_s1[lane]) * PartW'(q_im_high);
+      part[lane][ImReLow] = PartW'(x_im_s1[lane]) * PartW'(q_re_low);
+      part[lane][ImReHigh] = PartW'(x_im_s1[lane]) * PartW'(q_re_high);
+      part[lane][ReImLow] = PartW'(x_re_s1[lane]) * PartW'(q_im_low);
+      part[lane][ReImHigh] = PartW'(x_re_s1[lane]) * PartW'(q_im_high);
     end
   end
 
@@ -124,14 +148,32 @@ module spt_qrd_lanes
 
   always_ff @(posedge clk) begin
     if (valid_s1) begin
-      op_s2      <= op_s1;
-      a_s2       <= a_s1;
-      lane_re_s2 <= lane_re;
-      lane_im_s2 <= lane_im;
+      op_s2   <= op_s1;
+      a_s2    <= a_s1;
+      part_s2 <= part;
     end
   end
 
-  // s3 update term, or dot group sums of conj(q) a
+  // s3 lane sums plus a rounding constant, the same for both operations so that no select reaches
+  // the sums. The imaginary part of an update carries 2^14 - 1 so that its shift is the negated
+  // shift of the true term. The dot group sums are taken from the halves directly.
+  localparam lane_sum_t RoundRe = lane_sum_t'(2 ** 14);
+  localparam lane_sum_t RoundIm = lane_sum_t'(2 ** 14 - 1);
+  localparam group_sum_t GroupRoundRe = group_sum_t'(LanesPerGroup * 2 ** 14);
+  localparam group_sum_t GroupRoundIm = group_sum_t'(LanesPerGroup * (2 ** 14 - 1));
+
+  // each sum is written as one chain from its constant, so that synthesis forms one carry-save
+  // tree per sum and shares no partial sum between a lane and its group
+  function automatic lane_sum_t lane_real(input part_t parts[Parts]);
+    lane_real = RoundRe + LaneSumW'(parts[ReReLow]) + (LaneSumW'(parts[ReReHigh]) <<< 8) +
+        LaneSumW'(parts[ImImLow]) + (LaneSumW'(parts[ImImHigh]) <<< 8);
+  endfunction
+
+  function automatic lane_sum_t lane_imag(input part_t parts[Parts]);
+    lane_imag = RoundIm + LaneSumW'(parts[ImReLow]) + (LaneSumW'(parts[ImReHigh]) <<< 8) -
+        LaneSumW'(parts[ReImLow]) - (LaneSumW'(parts[ReImHigh]) <<< 8);
+  endfunction
+
   logic           valid_s3;
   spt_qrd_op_t    op_s3;
   spt_qrd_chunk_t a_s3;
@@ -139,18 +181,27 @@ module spt_qrd_lanes
   lane_sum_t      term_im_s3 [ Lanes];
   group_sum_t     group_re_s3[Groups];
   group_sum_t     group_im_s3[Groups];
+  lane_sum_t      lane_re    [ Lanes];
+  lane_sum_t      lane_im    [ Lanes];
   group_sum_t     group_re   [Groups];
   group_sum_t     group_im   [Groups];
 
-  // each group is summed as a tree of two adder levels
   always_comb begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      lane_re[lane] = lane_real(part_s2[lane]);
+      lane_im[lane] = lane_imag(part_s2[lane]);
+    end
     for (int group = 0; group < Groups; group++) begin
-      int first;
-      first = LanesPerGroup * group;
-      group_re[group] = (GroupSumW'(lane_re_s2[first]) + GroupSumW'(lane_re_s2[first+1])) +
-          (GroupSumW'(lane_re_s2[first+2]) + GroupSumW'(lane_re_s2[first+3]));
-      group_im[group] = (GroupSumW'(lane_im_s2[first]) + GroupSumW'(lane_im_s2[first+1])) +
-          (GroupSumW'(lane_im_s2[first+2]) + GroupSumW'(lane_im_s2[first+3]));
+      group_re[group] = GroupRoundRe;
+      group_im[group] = GroupRoundIm;
+      for (int lane = LanesPerGroup * group; lane < LanesPerGroup * (group + 1); lane++) begin
+        group_re[group] = group_re[group] + GroupSumW'(part_s2[lane][ReReLow]) +
+            (GroupSumW'(part_s2[lane][ReReHigh]) <<< 8) + GroupSumW'(part_s2[lane][ImImLow]) +
+            (GroupSumW'(part_s2[lane][ImImHigh]) <<< 8);
+        group_im[group] = group_im[group] + GroupSumW'(part_s2[lane][ImReLow]) +
+            (GroupSumW'(part_s2[lane][ImReHigh]) <<< 8) - GroupSumW'(part_s2[lane][ReImLow]) -
+            (GroupSumW'(part_s2[lane][ReImHigh]) <<< 8);
+      end
     end
   end
 
@@ -168,8 +219,8 @@ module spt_qrd_lanes
       a_s3        <= a_s2;
       group_re_s3 <= group_re;
       group_im_s3 <= group_im;
-      term_re_s3  <= lane_re_s2;
-      term_im_s3  <= lane_im_s2;
+      term_re_s3  <= lane_re;
+      term_im_s3  <= lane_im;
     end
   end
 
