@@ -94,13 +94,21 @@ module spt_qrd_pivot
     end
   end
 
-  // p2 products: squares for the norm, a * inv for q
+  // p2 products in two halves, split at bit 12 of y: squares for the norm, a * inv for q
+  localparam int unsigned SplitW = 12;
+  localparam int unsigned LowW = OperandW + SplitW + 1;
+  localparam int unsigned HighW = ProdW - SplitW;
+
+  typedef logic signed [LowW-1:0] low_t;
+  typedef logic signed [HighW-1:0] high_t;
+
   logic               norm_s2;
   logic               qpass_s2;
   logic               last_s2;
   logic  [ChunkW-1:0] chunk_s2;
   logic  [ShiftW-1:0] shift_s2;
-  prod_t              prod_s2  [Terms];
+  low_t               low_s2   [Terms];
+  high_t              high_s2  [Terms];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -122,23 +130,64 @@ module spt_qrd_pivot
 
   always_ff @(posedge clk) begin
     for (int term = 0; term < Terms; term++) begin
-      prod_s2[term] <= x_p1[term] * y_p1[term];
+      logic signed [SplitW:0] y_low;
+      logic signed [OperandW-SplitW-1:0] y_high;
+      y_low  = signed'({1'b0, y_p1[term][SplitW-1:0]});
+      y_high = y_p1[term][OperandW-1:SplitW];
+      low_s2[term]  <= LowW'(x_p1[term]) * LowW'(y_low);
+      high_s2[term] <= HighW'(x_p1[term]) * HighW'(y_high);
     end
   end
 
-  // p3 q rounding or norm group sums
+  // p3 q products, or norm group sums of the halves
+  prod_t              prod     [ Terms];
+  logic  [GroupW-1:0] group_sum[Groups];
+
+  always_comb begin
+    for (int term = 0; term < Terms; term++) begin
+      prod[term] = ProdW'(low_s2[term]) + (ProdW'(high_s2[term]) <<< SplitW);
+    end
+    for (int group = 0; group < Groups; group++) begin
+      group_sum[group] = '0;
+      for (int term = TermsPerGroup * group; term < TermsPerGroup * (group + 1); term++) begin
+        group_sum[group] += GroupW'(low_s2[term]) + (GroupW'(high_s2[term]) <<< SplitW);
+      end
+    end
+  end
+
+  logic               qpass_s3;
+  logic  [ChunkW-1:0] chunk_s3;
+  logic  [ShiftW-1:0] shift_s3;
+  prod_t              prod_s3  [Terms];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      qpass_s3 <= 1'b0;
+    end else begin
+      qpass_s3 <= qpass_s2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (qpass_s2) begin
+      chunk_s3 <= chunk_s2;
+      shift_s3 <= shift_s2;
+      prod_s3  <= prod;
+    end
+  end
+
+  // p4 q rounding
   // The product is shifted by one bit less than the q shift, and the rounding half is then a one
   // added at bit 0. The value is clamped before that add, so that the add is only QW + 1 bits wide.
-  logic signed [    QW-1:0] q_value   [ Terms];
-  logic        [GroupW-1:0] group_sum [Groups];
+  logic signed [    QW-1:0] q_value   [Terms];
   logic        [ShiftW-1:0] pre_shift;
 
-  assign pre_shift = shift_s2 - ShiftW'(1);
+  assign pre_shift = shift_s3 - ShiftW'(1);
 
   always_comb begin
     for (int term = 0; term < Terms; term++) begin
       prod_t shifted;
-      shifted = prod_s2[term] >>> pre_shift;
+      shifted = prod_s3[term] >>> pre_shift;
       if (shifted >= prod_t'(2 ** QW - 1)) begin
         q_value[term] = {1'b0, {(QW - 1) {1'b1}}};
       end else if (shifted <= -prod_t'(2 ** QW + 2)) begin
@@ -147,33 +196,26 @@ module spt_qrd_pivot
         q_value[term] = QW'((HalfQW'(shifted) + HalfQW'(1)) >>> 1);
       end
     end
-    // each group is summed as a tree of two adder levels
-    for (int group = 0; group < Groups; group++) begin
-      int first;
-      first = TermsPerGroup * group;
-      group_sum[group] = (GroupW'(prod_s2[first]) + GroupW'(prod_s2[first+1])) +
-          (GroupW'(prod_s2[first+2]) + GroupW'(prod_s2[first+3]));
-    end
   end
 
   // q register, rows 72 to 79 stay zero because their pivot rows are zero
   spt_cplx16_t q_q             [QRows];
-  logic        qcol_pending_s3;
+  logic        qcol_pending_s4;
 
   always_ff @(posedge clk) begin
-    if (qpass_s2) begin
+    if (qpass_s3) begin
       for (int lane = 0; lane < Lanes; lane++) begin
-        q_q[32'(chunk_s2)*Lanes+lane].re <= q_value[2*lane];
-        q_q[32'(chunk_s2)*Lanes+lane].im <= q_value[2*lane+1];
+        q_q[32'(chunk_s3)*Lanes+lane].re <= q_value[2*lane];
+        q_q[32'(chunk_s3)*Lanes+lane].im <= q_value[2*lane+1];
       end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      qcol_pending_s3 <= 1'b0;
+      qcol_pending_s4 <= 1'b0;
     end else begin
-      qcol_pending_s3 <= qpass_s2 && chunk_s2 == ChunkW'(Chunks - 1);
+      qcol_pending_s4 <= qpass_s3 && chunk_s3 == ChunkW'(Chunks - 1);
     end
   end
 
@@ -186,7 +228,7 @@ module spt_qrd_pivot
     end
   end
 
-  assign qcol_valid_o = qcol_pending_s3;
+  assign qcol_valid_o = qcol_pending_s4;
 
   // p3 group sums, p4 half sums, p5 norm accumulation
   logic              norm_s3;

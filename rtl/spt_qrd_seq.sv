@@ -43,7 +43,21 @@ module spt_qrd_seq
     output logic                                        perm_valid_o
 );
 
-  localparam int unsigned SqW = 2 * RW;
+  // squares of r in two halves, split at bit 12 of the second factor
+  localparam int unsigned SplitW = 12;
+  localparam int unsigned DownHalfW = RW + SplitW + 1;
+
+  typedef logic signed [DownHalfW-1:0] down_half_t;
+
+  function automatic down_half_t square_low(input logic signed [RW-1:0] value);
+    square_low = DownHalfW'(value) * DownHalfW'(signed'({1'b0, value[SplitW-1:0]}));
+  endfunction
+
+  function automatic down_half_t square_high(input logic signed [RW-1:0] value);
+    logic signed [RW-SplitW-1:0] high;
+    high = value[RW-1:SplitW];
+    square_high = DownHalfW'(value) * DownHalfW'(high);
+  endfunction
 
   typedef enum logic [2:0] {
     StIdle,
@@ -91,18 +105,48 @@ module spt_qrd_seq
   // issue register feeding the ram read and the pivot unit
   logic        issue_valid;
   spt_qrd_op_t issue_op;
-  logic        issue_qpass;
   logic        issue_valid_q;
   spt_qrd_op_t issue_op_q;
   spt_cplx24_t issue_r_q;
-  logic        issue_qpass_q;
   logic        chunk_last;
 
   assign chunk_last = chunk_q == ChunkW'(Chunks - 1);
 
+  // The q pass runs on its own counter, one chunk a cycle from the cycle in which the reciprocal is
+  // seen. The dots of the step start QpassLead cycles after it, the earliest cycle in which each dot
+  // chunk still finds its q chunk written when the lanes take it.
+  localparam int unsigned QpassLead = 3;
+
+  logic              qpass_start;
+  logic              qpass_active_q;
+  logic [ChunkW-1:0] qpass_chunk_q;
+  logic              issue_qpass;
+  logic [ChunkW-1:0] issue_qpass_chunk;
+  logic              issue_qpass_q;
+  logic [ChunkW-1:0] issue_qpass_chunk_q;
+
+  assign qpass_start = state_q == StWaitInv && (inv_valid_q || sqrt_done_i);
+  assign issue_qpass = qpass_start || qpass_active_q;
+  assign issue_qpass_chunk = qpass_active_q ? qpass_chunk_q : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      qpass_active_q <= 1'b0;
+      qpass_chunk_q  <= '0;
+    end else if (qpass_start) begin
+      qpass_active_q <= 1'b1;
+      qpass_chunk_q  <= ChunkW'(1);
+    end else if (qpass_active_q) begin
+      qpass_chunk_q <= qpass_chunk_q + ChunkW'(1);
+      if (qpass_chunk_q == ChunkW'(Chunks - 1)) begin
+        qpass_active_q <= 1'b0;
+        qpass_chunk_q  <= '0;
+      end
+    end
+  end
+
   always_comb begin
     issue_valid    = 1'b0;
-    issue_qpass    = 1'b0;
     issue_op.op    = OpDot;
     issue_op.col   = iter_col;
     issue_op.chunk = chunk_q;
@@ -114,7 +158,6 @@ module spt_qrd_seq
         issue_op.op  = OpCopy;
         issue_op.col = pivot_q;
       end
-      StQpass: issue_qpass = 1'b1;
       StDot:   issue_valid = 1'b1;
       StUpdate: begin
         issue_valid = 1'b1;
@@ -141,9 +184,12 @@ module spt_qrd_seq
   end
 
   always_ff @(posedge clk) begin
-    if (issue_valid || issue_qpass) begin
+    if (issue_valid) begin
       issue_op_q <= issue_op;
       issue_r_q  <= r_col_q[issue_op.col];
+    end
+    if (issue_qpass) begin
+      issue_qpass_chunk_q <= issue_qpass_chunk;
     end
     if (issue_valid_q) begin
       op_o   <= issue_op_q;
@@ -154,23 +200,24 @@ module spt_qrd_seq
   assign rd_en_o       = issue_valid_q;
   assign rd_addr_o     = buffer_addr(issue_op_q.col, issue_op_q.chunk);
   assign qpass_valid_o = issue_qpass_q;
-  assign qpass_chunk_o = issue_op_q.chunk;
+  assign qpass_chunk_o = issue_qpass_chunk_q;
   assign qpass_inv_o   = sqrt_inv_i;
   assign qpass_shift_o = sqrt_shift_i;
   assign q_rd_chunk_o  = op_o.chunk;
 
   // norm downdate and running least-norm pick in column order
-  logic               down_valid_q;
-  logic [ColumnW-1:0] down_col_q;
-  logic [    SqW-1:0] down_sq_q;
-  logic               best_valid_q;
-  logic [ColumnW-1:0] best_col_q;
-  logic [  NormW-1:0] best_norm_q;
-  logic [  NormW-1:0] down_norm;
+  logic                     down_valid_q;
+  logic       [ColumnW-1:0] down_col_q;
+  down_half_t               down_re_q    [2];
+  down_half_t               down_im_q    [2];
+  logic                     best_valid_q;
+  logic       [ColumnW-1:0] best_col_q;
+  logic       [  NormW-1:0] best_norm_q;
+  logic       [  NormW-1:0] down_norm;
 
-  logic               down_better;
-  logic [ColumnW-1:0] pick_col;
-  logic               pick_ready;
+  logic                     down_better;
+  logic       [ColumnW-1:0] pick_col;
+  logic                     pick_ready;
 
   // The comparison with the best norm is the sign of norm - sq - best, formed in parallel with the
   // downdate instead of after it. A clamped norm is zero, below any best other than zero.
@@ -178,8 +225,12 @@ module spt_qrd_seq
     logic [NormW:0] diff;
     logic [NormW+1:0] margin;
     logic down_lower;
-    diff = {1'b0, norm_q[down_col_q]} - (NormW + 1)'(down_sq_q);
-    margin = {2'b00, norm_q[down_col_q]} - (NormW + 2)'(down_sq_q) - {2'b00, best_norm_q};
+    diff = {1'b0, norm_q[down_col_q]} - (NormW + 1)'(down_re_q[0]) -
+        ((NormW + 1)'(down_re_q[1]) << SplitW) - (NormW + 1)'(down_im_q[0]) -
+        ((NormW + 1)'(down_im_q[1]) << SplitW);
+    margin = {2'b00, norm_q[down_col_q]} - (NormW + 2)'(down_re_q[0]) -
+        ((NormW + 2)'(down_re_q[1]) << SplitW) - (NormW + 2)'(down_im_q[0]) -
+        ((NormW + 2)'(down_im_q[1]) << SplitW) - {2'b00, best_norm_q};
     down_norm = diff[NormW] ? '0 : diff[NormW-1:0];
     down_lower = diff[NormW] ? best_norm_q != '0 : margin[NormW+1];
     down_better = down_valid_q && (!best_valid_q || down_lower);
@@ -198,7 +249,10 @@ module spt_qrd_seq
   always_ff @(posedge clk) begin
     if (dot_valid_i) begin
       down_col_q <= dot_col_i;
-      down_sq_q <= SqW'(dot_r_i.re * dot_r_i.re) + SqW'(dot_r_i.im * dot_r_i.im);
+      down_re_q[0] <= square_low(dot_r_i.re);
+      down_re_q[1] <= square_high(dot_r_i.re);
+      down_im_q[0] <= square_low(dot_r_i.im);
+      down_im_q[1] <= square_high(dot_r_i.im);
       r_col_q[dot_col_i] <= dot_r_i;
     end
   end
@@ -264,7 +318,7 @@ module spt_qrd_seq
           end
         end
         StWaitInv: begin
-          if (inv_valid_q || sqrt_done_i) begin
+          if (qpass_start) begin
             inv_valid_q <= 1'b0;
             state_q     <= StQpass;
             chunk_q     <= '0;
@@ -272,7 +326,7 @@ module spt_qrd_seq
         end
         StQpass: begin
           chunk_q <= chunk_q + ChunkW'(1);
-          if (chunk_last) begin
+          if (chunk_q == ChunkW'(QpassLead - 2)) begin
             chunk_q <= '0;
             iter_q  <= remaining_q;
             if (remaining_q == '0) begin
@@ -328,12 +382,17 @@ module spt_qrd_seq
     end
   end
 
+  // The load-time values are taken in every idle cycle, because the start decision arrives late
+  // from the unit's ports. Only the order and the layer count, which the slot record still reads
+  // after the group, wait for the start.
   always_ff @(posedge clk) begin
+    if (state_q == StIdle) begin
+      qam_q   <= start_qam_i;
+      norm_q  <= start_norm_i;
+      pivot_q <= start_pivot_i;
+    end
     if (state_q == StIdle && start_i) begin
       layers_q  <= start_layers_i;
-      qam_q     <= start_qam_i;
-      norm_q    <= start_norm_i;
-      pivot_q   <= start_pivot_i;
       perm_q    <= '0;
       perm_q[0] <= start_pivot_i;
     end
@@ -350,9 +409,10 @@ module spt_qrd_seq
     end
   end
 
-  // square roots: the first pivot uses its load-time norm, later ones the recomputed norm
+  // square roots: the first pivot uses its load-time norm, later ones the recomputed norm, which
+  // never arrives while idle
   assign sqrt_start_o = (state_q == StIdle && start_i) || norm_valid_i;
-  assign sqrt_norm_o  = (state_q == StIdle && start_i) ? start_norm_i[start_pivot_i] : norm_i;
+  assign sqrt_norm_o  = (state_q == StIdle) ? start_norm_i[start_pivot_i] : norm_i;
 
   always_ff @(posedge clk) begin
     if (state_q == StIdle && start_i) begin

@@ -19,6 +19,9 @@ module spt_qrd_seq_checker
 );
 
   localparam logic [2:0] StIdle = 3'd0;
+  localparam logic [2:0] StWaitInv = 3'd2;
+  localparam logic [2:0] StQpass = 3'd3;
+  localparam logic [2:0] StDot = 3'd4;
   localparam logic [2:0] StPick = 3'd5;
   localparam logic [2:0] StFinish = 3'd7;
 
@@ -26,8 +29,13 @@ module spt_qrd_seq_checker
   assert property (@(posedge clk) disable iff (!rst_n) start_i |-> state_q == StIdle);
   assert property (@(posedge clk) disable iff (!rst_n) done_o |-> $past(state_q) == StFinish);
 
-  // the lanes and the q pass take one issue slot a cycle
-  assert property (@(posedge clk) disable iff (!rst_n) !(issue_valid_q && issue_qpass_q));
+  // the q pass starts from the wait and runs under the first dots of the step or into the finish
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue_qpass_q |-> state_q == StQpass || state_q == StDot || state_q == StFinish);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue_qpass_q && $past(
+      state_q
+  ) == StWaitInv |-> state_q == StQpass && !issue_valid_q);
   assert property (@(posedge clk) disable iff (!rst_n)
       state_q == StIdle |-> !issue_valid_q || $past(
       state_q
