@@ -44,21 +44,25 @@ module spt_qrd_sqrt
   logic                   root_valid_q;
   logic                   done_q;
 
-  // square-root digit selection
+  // Square-root digit selection. Every candidate remainder is formed, and the digit is the largest
+  // one whose remainder is not negative, so that no subtraction follows the selection.
   logic   [   SqrtXW-1:0] sqrt_x;
-  logic   [   SqrtXW-1:0] sqrt_cand    [ 8];
+  logic   [     SqrtXW:0] sqrt_diff    [ 8];
   logic   [          2:0] sqrt_digit;
+  logic   [ SqrtRemW-1:0] sqrt_rem;
 
   always_comb begin
     sqrt_x = {sqrt_rem_q, radicand_q[NormW-1-:6]};
     sqrt_digit = '0;
-    sqrt_cand[0] = '0;
+    sqrt_diff[0] = {1'b0, sqrt_x};
     for (int digit = 1; digit < 8; digit++) begin
-      sqrt_cand[digit] = (SqrtXW'(digit) * SqrtXW'(root_q) << 4) + SqrtXW'(digit * digit);
-      if (sqrt_x >= sqrt_cand[digit]) begin
+      sqrt_diff[digit] = {1'b0, sqrt_x} - ((SqrtXW + 1)'(digit) * (SqrtXW + 1)'(root_q) << 4) -
+          (SqrtXW + 1)'(digit * digit);
+      if (!sqrt_diff[digit][SqrtXW]) begin
         sqrt_digit = 3'(digit);
       end
     end
+    sqrt_rem = sqrt_diff[sqrt_digit][SqrtRemW-1:0];
   end
 
   // The first iteration runs in the start cycle, where the root and the remainder are zero. It is
@@ -88,18 +92,23 @@ module spt_qrd_sqrt
     end
   end
 
-  // division digit selection
-  logic [DivW-1:0] div_x;
-  logic [     3:0] div_digit;
+  // division digit selection, in the same way
+  logic [   DivW-1:0] div_x;
+  logic [     DivW:0] div_diff  [16];
+  logic [        3:0] div_digit;
+  logic [DivRemW-1:0] div_rem;
 
   always_comb begin
-    div_x     = {div_rem_q, 4'b0000};
-    div_digit = '0;
+    div_x       = {div_rem_q, 4'b0000};
+    div_digit   = '0;
+    div_diff[0] = {1'b0, div_x};
     for (int digit = 1; digit < 16; digit++) begin
-      if (div_x >= multiple_q[digit]) begin
+      div_diff[digit] = {1'b0, div_x} - {1'b0, multiple_q[digit]};
+      if (!div_diff[digit][DivW]) begin
         div_digit = 4'(digit);
       end
     end
+    div_rem = div_diff[div_digit][DivRemW-1:0];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -146,16 +155,15 @@ module spt_qrd_sqrt
 
   always_ff @(posedge clk) begin
     unique case (state_q)
+      // loaded in every idle cycle, so that the late start decision only moves the state
       StIdle: begin
-        if (start_i) begin
-          radicand_q <= {norm_i[NormW-7:0], 6'b000000};
-          sqrt_rem_q <= SqrtRemW'(first_x - 6'(first_digit * first_digit));
-          root_q     <= RootW'(first_digit);
-        end
+        radicand_q <= {norm_i[NormW-7:0], 6'b000000};
+        sqrt_rem_q <= SqrtRemW'(first_x - 6'(first_digit * first_digit));
+        root_q     <= RootW'(first_digit);
       end
       StSqrt: begin
         radicand_q <= {radicand_q[NormW-7:0], 6'b000000};
-        sqrt_rem_q <= SqrtRemW'(sqrt_x - sqrt_cand[sqrt_digit]);
+        sqrt_rem_q <= sqrt_rem;
         root_q     <= {root_q[RootW-4:0], sqrt_digit};
       end
       StNormalize: begin
@@ -170,7 +178,7 @@ module spt_qrd_sqrt
         quot_q    <= '0;
       end
       StDivide: begin
-        div_rem_q <= DivRemW'(div_x - multiple_q[div_digit]);
+        div_rem_q <= div_rem;
         quot_q    <= {quot_q[InvW-5:0], div_digit};
       end
       default: ;
