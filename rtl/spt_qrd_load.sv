@@ -61,10 +61,13 @@ module spt_qrd_load
   assign flush_now = flush_i[tenant_q];
   assign read_last = rd_beat_q == 3'd7 && LayerCountW'(rd_col_q) == layers_q - LayerCountW'(1);
 
-  // read beat pipeline: data, squares, column sum
+  // read beat pipeline: data, registered beat, squares, beat sum, column sum
   logic                            data_valid_q;
   logic [  ColumnW-1:0]            data_col_q;
   logic [          2:0]            data_beat_q;
+  logic                            beat_valid_q;
+  logic                            beat_last_q;
+  logic [  ColumnW-1:0]            beat_col_q;
   logic                            sq_valid_q;
   logic                            sq_last_q;
   logic [  ColumnW-1:0]            sq_col_q;
@@ -78,7 +81,8 @@ module spt_qrd_load
   logic [MaxLayers-1:0][NormW-1:0] norm_q;
   logic                            pipe_busy;
 
-  assign pipe_busy = data_valid_q || sq_valid_q || sum_valid_q || norm_valid_q;
+  assign pipe_busy = data_valid_q || beat_valid_q || sq_valid_q || beat_sum_valid_q || sum_valid_q ||
+      norm_valid_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -213,31 +217,45 @@ module spt_qrd_load
     end
   end
 
-  // column norms
+  // column norms, squared from a registered copy of the beat because the read data arrives late
+  spt_cplx16_t [RowsPerChanBeat-1:0] beat_codes_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      beat_valid_q <= 1'b0;
       sq_valid_q   <= 1'b0;
       sum_valid_q  <= 1'b0;
       norm_valid_q <= 1'b0;
     end else begin
-      sq_valid_q   <= data_valid_q;
-      sum_valid_q  <= sq_valid_q && sq_last_q;
+      beat_valid_q <= data_valid_q;
+      sq_valid_q   <= beat_valid_q;
+      sum_valid_q  <= beat_sum_valid_q && beat_sum_last_q;
       norm_valid_q <= sum_valid_q;
     end
   end
 
   always_ff @(posedge clk) begin
     if (data_valid_q) begin
-      sq_col_q  <= data_col_q;
-      sq_last_q <= data_beat_q == 3'd7;
+      beat_col_q   <= data_col_q;
+      beat_last_q  <= data_beat_q == 3'd7;
+      beat_codes_q <= beat_codes;
+    end
+    if (beat_valid_q) begin
+      sq_col_q  <= beat_col_q;
+      sq_last_q <= beat_last_q;
       for (int row = 0; row < RowsPerChanBeat; row++) begin
-        sq_q[2*row]   <= SquareW'(beat_codes[row].re * beat_codes[row].re);
-        sq_q[2*row+1] <= SquareW'(beat_codes[row].im * beat_codes[row].im);
+        sq_q[2*row]   <= SquareW'(beat_codes_q[row].re * beat_codes_q[row].re);
+        sq_q[2*row+1] <= SquareW'(beat_codes_q[row].im * beat_codes_q[row].im);
       end
     end
   end
 
+  // beat sum of the 16 squares, then the column sum a cycle later
   logic [BeatSumW-1:0] beat_sum;
+  logic                beat_sum_valid_q;
+  logic                beat_sum_last_q;
+  logic [ ColumnW-1:0] beat_sum_col_q;
+  logic [BeatSumW-1:0] beat_sum_q;
   logic [ ColSumW-1:0] col_acc_q;
   logic                col_first_q;
 
@@ -250,21 +268,37 @@ module spt_qrd_load
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      col_first_q <= 1'b1;
-    end else if (state_q == StJob) begin
-      // a flushed load can stop inside a column, so every load starts a fresh column sum
-      col_first_q <= 1'b1;
-    end else if (sq_valid_q) begin
-      col_first_q <= sq_last_q;
+      beat_sum_valid_q <= 1'b0;
+    end else begin
+      beat_sum_valid_q <= sq_valid_q;
     end
   end
 
   always_ff @(posedge clk) begin
     if (sq_valid_q) begin
-      col_acc_q <= col_first_q ? ColSumW'(beat_sum) : col_acc_q + ColSumW'(beat_sum);
-      if (sq_last_q) begin
-        sum_col_q <= sq_col_q;
-        sum_q     <= col_first_q ? ColSumW'(beat_sum) : col_acc_q + ColSumW'(beat_sum);
+      beat_sum_last_q <= sq_last_q;
+      beat_sum_col_q  <= sq_col_q;
+      beat_sum_q      <= beat_sum;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      col_first_q <= 1'b1;
+    end else if (state_q == StJob) begin
+      // a flushed load can stop inside a column, so every load starts a fresh column sum
+      col_first_q <= 1'b1;
+    end else if (beat_sum_valid_q) begin
+      col_first_q <= beat_sum_last_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (beat_sum_valid_q) begin
+      col_acc_q <= col_first_q ? ColSumW'(beat_sum_q) : col_acc_q + ColSumW'(beat_sum_q);
+      if (beat_sum_last_q) begin
+        sum_col_q <= beat_sum_col_q;
+        sum_q     <= col_first_q ? ColSumW'(beat_sum_q) : col_acc_q + ColSumW'(beat_sum_q);
       end
     end
   end
