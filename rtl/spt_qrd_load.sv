@@ -68,10 +68,13 @@ module spt_qrd_load
   logic                            beat_valid_q;
   logic                            beat_last_q;
   logic [  ColumnW-1:0]            beat_col_q;
+  logic                            beat_sum_valid_q;
+  logic                            beat_sum_last_q;
+  logic [  ColumnW-1:0]            beat_sum_col_q;
   logic                            sq_valid_q;
   logic                            sq_last_q;
   logic [  ColumnW-1:0]            sq_col_q;
-  logic [  SquareW-1:0]            sq_q         [2*RowsPerChanBeat];
+  logic [  SquareW-1:0]            sq_q             [2*RowsPerChanBeat];
   logic                            sum_valid_q;
   logic [  ColumnW-1:0]            sum_col_q;
   logic [  ColSumW-1:0]            sum_q;
@@ -252,9 +255,6 @@ module spt_qrd_load
 
   // beat sum of the 16 squares, then the column sum a cycle later
   logic [BeatSumW-1:0] beat_sum;
-  logic                beat_sum_valid_q;
-  logic                beat_sum_last_q;
-  logic [ ColumnW-1:0] beat_sum_col_q;
   logic [BeatSumW-1:0] beat_sum_q;
   logic [ ColSumW-1:0] col_acc_q;
   logic                col_first_q;
