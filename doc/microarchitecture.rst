@@ -361,7 +361,9 @@ rotation and the R slot record to the store.
      - tenant has a free slot, and its index
 
 The sequencer issues one chunk of 16 rows a cycle, and the working-matrix read takes one cycle. The
-MAC lanes and the pivot unit are pipelines of registered stages.
+MAC lanes and the pivot unit are pipelines of registered stages. No stage holds a whole product and
+its carry-propagate sum. Each product is split into two halves at a bit of its narrower operand, and
+the halves are added in the next stage, inside the sum that the stage forms anyway.
 
 .. list-table::
    :header-rows: 1
@@ -373,14 +375,15 @@ MAC lanes and the pivot unit are pipelines of registered stages.
      - chunk a, pivot q and the multiplicand x (a for a dot, conj(r) for an update)
      - multiplier operands (pivot entries and the reciprocal for q, or each entry twice for the norm)
    * - 2
-     - x conj(q) per lane, plus 2^14 (real) or 2^14 - 1 (imaginary)
-     - 32 products
+     - the four products of x conj(q) per lane, each in halves for bits 0 to 7 and 8 to 15 of q
+     - 32 products in two halves, for bits 0 to 11 and 12 to 23 of the second operand
    * - 3
-     - sums of four lanes, and the lane sums kept for an update
-     - q rounded and written, or eight sums of four squares
+     - lane sums plus 2^14 (real) or 2^14 - 1 (imaginary), kept for an update, and sums of four
+       lanes
+     - the 32 q products, or eight sums of four squares
    * - 4
      - update result, written back or to the pivot unit, or the chunk sum of a dot
-     - two half sums
+     - q rounded and written, or two half sums
    * - 5
      - dot accumulated over the five chunks, r clamped
      - norm accumulated over the five chunks
@@ -392,8 +395,22 @@ The pivot operand and product registers load every cycle and their flags say whi
 
 The square root takes nine radix-8 iterations, of which the first is a table on the top six norm
 bits in the start cycle, then normalization, the divisor multiples and five radix-16 division steps.
-The sequencer picks the next pivot from the sign of norm - |r|^2 - best, which is formed in parallel
-with the downdated norm.
+Each iteration and each division step forms the remainder of every digit at once and keeps the
+largest digit whose remainder is not negative. The operand registers of the square root load in
+every idle cycle, and so do the sequencer's copies of the load-time norms, QAM orders and first
+pivot, because the group start depends on the tenant's flush bit and slot availability at the
+unit's ports. The sequencer picks the next pivot from the sign of norm - |r|^2 - best, which is
+formed in parallel with the downdated norm. The squares of r are registered in halves, split at
+bit 12, and both sums subtract the halves directly.
+
+A pivot step runs as follows. The pivot column is updated first and its norm follows the update
+through the pivot unit. The square root and the reciprocal of that norm run while the other columns
+are updated. The q pass starts in the cycle in which the reciprocal is seen and issues one chunk a
+cycle on a counter of its own. The dots of the step start three cycles after the first q chunk, so
+they overlap the q pass and each dot chunk still finds its q chunk written when the lanes take it.
+A dot never reads a column before its update is written, because dots and updates run in the same
+column order at one chunk a cycle. The first dot issues at least eight cycles after the first non-pivot
+update, and an updated chunk can be read six cycles after its update issues.
 
 spt_lvlconst is shared with the reduced-build ingress. It takes one R entry a cycle (``in_diag_i``,
 the entry, the QAM of its column, the regularization variance and 8 user bits) and returns after a
