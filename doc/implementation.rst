@@ -122,7 +122,7 @@ area. A top's figures leave out its sixteen engines.
      - 304
      - 1.03 GB
      - ``make synth DESIGN=spt_top_array``
-   * - ``spt_qrd``
+   * - ``spt_qrd``, earlier RTL
      - 497,150
      - 68,522
      - 24
@@ -260,8 +260,8 @@ Every change keeps every output bit. The unit testbenches compare both units wit
      - 618,594
      -
 
-``make unit UNIT=spt_qrd`` measures 196 cycles from group start to the last write at 4 layers and
-492 cycles at 8 layers, the same on seeds 1 to 8, against the specification's 200 and 640.
+``make unit UNIT=spt_qrd`` measures 187 cycles from group start to the last write at 4 layers and
+471 cycles at 8 layers, the same on seeds 1 to 16, against the specification's 200 and 640.
 ``make unit UNIT=spt_rot`` still rotates one element every max(4, n) cycles.
 
 Both units are synthesized from the current RTL and timed whole under Timing below. Each part of
@@ -269,8 +269,10 @@ Both units are synthesized from the current RTL and timed whole under Timing bel
 its own ports. These delays are pessimistic where
 another part's flop drives the port, as at ``dot_r_i`` of the sequencer (the lanes' ``dot_r_s5``)
 and ``perm_i`` of the output stage (the sequencer's ``perm_q``). The load's channel read data and
-the arbiter's quantum are inputs of the unit and keep the same delay there. Every part meets setup
-and hold alone.
+the arbiter's quantum are inputs of the unit and keep the same delay there. The lanes, the pivot
+unit, the load, the sequencer and the square root were pipelined after the runs marked as earlier
+RTL, as described under Setup margin of the QR unit below. The lanes and the pivot unit are past
+50,000 cells alone and have not been synthesized again.
 
 .. list-table:: Parts of ``spt_qrd`` timed alone (``make synth DESIGN=<part>``, then ``make sta DESIGN=<part>``)
    :header-rows: 1
@@ -279,28 +281,28 @@ and hold alone.
      - Setup WC
      - Hold BC
      - Worst setup path
-   * - ``spt_qrd_lanes``
+   * - ``spt_qrd_lanes``, earlier RTL
      - +354.2 ps
      - +38.5 ps
      - ``x_re_s1`` to ``lane_re_s2``, the lane product sum
-   * - ``spt_qrd_pivot``
+   * - ``spt_qrd_pivot``, earlier RTL
      - +223.7 ps
      - +38.5 ps
      - ``half_s4`` to ``norm_acc_q``, the norm accumulation
    * - ``spt_qrd_load``
-     - +328.0 ps
+     - +1036.0 ps
      - +38.5 ps
-     - channel read data input to the squares ``sq_q``
+     - ``col_acc_q`` to itself, the column sum
    * - ``spt_lvlconst``
      - +1069.4 ps
      - +38.5 ps
      - ``rd_s2`` to ``rd_sq_s3``, the squared diagonal
    * - ``spt_qrd_seq``
-     - +492.0 ps
+     - +587.3 ps
      - +38.5 ps
-     - ``dot_r_i`` input to ``down_sq_q``, the squared magnitude of a dot result
+     - ``dot_r_i`` input to ``down_re_q``, the low half of the square of a dot result
    * - ``spt_qrd_sqrt``
-     - +660.1 ps
+     - +1303.3 ps
      - +38.5 ps
      - ``root_q`` to ``sqrt_rem_q``, one radix-8 root iteration
    * - ``spt_qrd_out``
@@ -316,8 +318,8 @@ What remains large is the arithmetic the units are specified with: 64 products o
 cycle in the QR lanes, 256 products of 16 x 16 bits a cycle in the rotation, and the pivot unit's 32
 products of 24 x 24 bits. The pivot products duplicate the lanes' multipliers. They could be taken
 out by running the norm and the q scaling on the lanes, which are idle while q is scaled, but a norm
-pass on the lanes would cost about five cycles a pivot step, and the 4-layer figure leaves 4 cycles for
-all four steps.
+pass on the lanes would cost about five cycles a pivot step, and the 4-layer figure leaves 13 cycles
+for all four steps.
 
 A hierarchical flow synthesis of ``spt_top_array`` keeps ``spt_engine``, ``spt_qrd`` and
 ``spt_rot`` as black boxes, each synthesized once on its own (``ENGINE_WORK``, ``QRD_WORK`` and
@@ -448,7 +450,7 @@ decoded a cycle ahead into their own registers, so no select of the descriptor w
 single gate with tens of loads. The engine models pass ``make sta-model`` at all 928 ports, with
 differences of at most 0.003 ps. ``STA_ENGINE=netlist`` has not been run.
 
-.. list-table:: Timing of ``spt_qrd`` alone (``make sta DESIGN=spt_qrd``)
+.. list-table:: Timing of ``spt_qrd`` alone on the earlier RTL (``make sta DESIGN=spt_qrd``)
    :header-rows: 1
    :widths: 28 24 16 16 16
 
@@ -513,17 +515,53 @@ differences of at most 0.003 ps. ``STA_ENGINE=netlist`` has not been run.
      - +57.9 ps
      - +28.2 ps
 
-``spt_qrd`` meets setup with +57.9 ps and hold with +28.2 ps. The worst setup path is the lane
-product sum of ``spt_qrd_lanes``, from ``x_re_s1`` to ``lane_im_s2``, the stage that has +354.2 ps
-when the lanes are synthesized alone. That margin is small for a netlist without wires. Another
-lane stage would delay every dot result and every pivot norm, two cycles a pivot step, and take the
-4-layer QR from 196 to 202 cycles, above the specification's 200. The worst hold path ends at the
-write data of the working-matrix buffers.
+On the earlier RTL ``spt_qrd`` met setup with +57.9 ps and hold with +28.2 ps. The worst setup path
+was the lane product sum of ``spt_qrd_lanes``, from ``x_re_s1`` to ``lane_im_s2``, the stage that
+had +354.2 ps when the lanes were synthesized alone, and the worst hold path ended at the write data
+of the working-matrix buffers. ``make sta DESIGN=spt_qrd`` has not been run on the current RTL.
 
-The read address of the working-matrix buffers is formed from ``issue_op_q`` in the read cycle, and
-one OAI22x1 drives that address bit at all 24 macros without a buffer (120 fF, 777.0 ps). The path
-still meets setup with +1493.8 ps. The liberty models of this netlist pass ``make sta-model`` at all
-3,294 ports at both corners, with differences of at most 0.001 ps.
+In that netlist the read address of the working-matrix buffers is formed from ``issue_op_q`` in the
+read cycle, and one OAI22x1 drives that address bit at all 24 macros without a buffer (120 fF,
+777.0 ps). The path still met setup with +1493.8 ps. The liberty models of this netlist pass
+``make sta-model`` at all 3,294 ports at both corners, with differences of at most 0.001 ps.
+
+Setup margin of the QR unit
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``spt_qrd`` is past the layout size, so its slack before wires must also carry the wire delay that
+no run here measures. It is pipelined for a setup margin of a tenth of the period (260 ps) at WC
+before layout. In the earlier netlist every part with long arithmetic came out between +57.9 ps and
++211.6 ps, well below its slack alone, so the synthesis of the flat unit does not keep the margin
+that a part shows alone. Each stage that formed a full product and its carry-propagate sum, or a
+long selection followed by a subtraction, was therefore cut:
+
+- The lanes register the four products of x conj(q) of each lane in halves, split at bit 8 of q,
+  and form the lane sums and the dot group sums from the halves in the next stage, each as one
+  carry-save tree. The dot and update latencies are unchanged.
+- The pivot unit registers its 32 products in halves, split at bit 12 of the second operand. The
+  norm group sums take the halves directly. The q products are summed in a stage of their own and
+  rounded in the next, which delays q by one cycle.
+- The sequencer registers the two squares of a dot result in halves, which the downdate and the
+  pivot comparison subtract directly.
+- The square root and the divider form the remainder of every digit at once and select one, instead
+  of subtracting the selected multiple.
+- The load squares a registered copy of the channel beat, because the read data arrives a quarter
+  period into the cycle, and registers the beat sum ahead of the column sum.
+- The square root's operands and the sequencer's load-time norms, QAM orders and first pivot load
+  in every idle cycle. Only the state moves on the group start, which depends on the flush bits and
+  slot availability at the unit's ports.
+
+The schedule wins back the q cycle and more. The q pass starts in the cycle in which the reciprocal
+is seen, and the dots of the step start three cycles later, under the q pass, where they used to wait
+for its end. This saves three cycles in every pivot step with dots, nine at 4 layers and 21 at 8.
+Every result is unchanged, and ``make unit UNIT=spt_qrd`` compares each group with the bit-exact
+model.
+
+The parts synthesized alone since the change are in the table of parts under Synthesis of the front
+end. ``spt_lvlconst`` is unchanged, and its squared diagonal and scale products (24 x 24 and
+24 x 17 bits, each with its sum in one stage) are now the longest products of the unit that are not
+split. Whether the flat unit keeps 260 ps is not known until ``make synth DESIGN=spt_qrd`` and
+``make sta DESIGN=spt_qrd`` are run on the current RTL.
 
 ``spt_rot`` meets setup and hold alone. Its antenna read tenant and beat come from flops, so the
 decode of the column step does not reach the read port of the ingress.
@@ -857,16 +895,16 @@ section above gives their generic sizes.
      - 793
      - ``make synth DESIGN=spt_rot_arb``
    * - ``spt_qrd_load``
-     - 36,696
+     - 38,749
      - ``make synth DESIGN=spt_qrd_load``
    * - ``spt_lvlconst``
      - 31,782
      - ``make synth DESIGN=spt_lvlconst``
    * - ``spt_qrd_seq``
-     - 15,722
+     - 16,577
      - ``make synth DESIGN=spt_qrd_seq``
    * - ``spt_qrd_sqrt``
-     - 9,832
+     - 11,182
      - ``make synth DESIGN=spt_qrd_sqrt``
    * - ``spt_qrd_arb``
      - 3,275
