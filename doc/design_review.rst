@@ -8,7 +8,8 @@ are faults of the RTL. Cases 16 and 17 were found by the random reset runs and b
 close rules, case 18 by a seed sweep and case 19 by a test of the counters read during a tenant
 reset. Cases 20 to 22 were found by reading the RTL and the test results against the plan. After cases 16 and 17, the flush, abort and close paths of the ingress, QR, rotation and
 store were read for further state that a tenant reset or an early close leaves half-updated, and
-that reading found no other fault.
+that reading found no other fault. Case 23 was found by tracing a Q buffer through a top-level
+share run, and case 24 while the exact rule of the tenant-ready bits was written.
 Each fault below is fixed in the specification or the RTL, and the last column names the test or
 run that covers it, or says that none exists yet.
 
@@ -226,3 +227,19 @@ run that covers it, or says that none exists yet.
        and the round-robin order exactly.
      - ``unit_spt_egress_rotation``, the pick-rule assertions of ``spt_egress_checker`` and
        the egress proof in ``make formal``
+   * - 23
+     - A QR group reserves its Q buffer at the grant, one group ahead of its compute, and the
+       rotation frees it 8 cycles after the group's last element, so a buffer is held for more
+       than two QR groups (478 cycles on average at 64 x 4). With weights 2 and 1 the heavier
+       tenant had no free Q buffer at every QR refill and got 54.4 % of the QR instead of 66.7 %.
+     - medium
+     - Each tenant has three Q buffers in ``spt_rot``.
+     - ``top_frontend_share_qr`` (worst 0.990 of the weighted share) and the buffer assertions of
+       ``spt_rot_checker`` and ``spt_qrd_arb_checker``
+   * - 24
+     - In the reduced build a front-end group is closed by an overrun vector or a beat of the next
+       job in the cycle in which its group record commits. Neither a release entry nor a cancel
+       was made, so the committed R slot stayed in use until a tenant reset.
+     - medium
+     - A group closed in the cycle of its record's commit gets a release entry for the new slot.
+     - RECORD_CLOSE_TEST
