@@ -727,6 +727,7 @@ int test_collisions(Bench& bench);
 int test_chan_far_ahead(Bench& bench);
 int test_cut_slots_full(Bench& bench);
 int test_cut_last_credit(Bench& bench);
+int test_record_close(Bench& bench);
 
 }  // namespace tb
 
@@ -758,6 +759,7 @@ int main(int argc, char** argv) {
       {"chan_far_ahead", test_chan_far_ahead},
       {"cut_slots_full", test_cut_slots_full},
       {"cut_last_credit", test_cut_last_credit},
+      {"record_close", test_record_close},
       {"clip_change", test_clip_change},
       {"corner", test_corner},
       {"refusals", test_refusals},
