@@ -98,6 +98,7 @@ int test_record_close(Bench& bench) {
   // an overrun vector in the record-done cycle, until every R slot would have leaked once
   uint32_t hits = 0;
   uint32_t attempts = 0;
+  uint32_t overruns = 0;
   while (hits < kCloses && attempts < kAttempts && !bench.errors()) {
     ++attempts;
     JobSpec spec = one_group;
@@ -118,6 +119,7 @@ int test_record_close(Bench& bench) {
                 (unsigned long long)sent, (unsigned long long)(done ? done->cycle : 0),
                 hit ? "hit" : "missed");
     if (!job.overran) continue;
+    ++overruns;
 
     if (job.received != 0) {
       bench.fail(what + ": " + std::to_string(job.received) + " elements out of a job closed on its first vector");
@@ -142,6 +144,8 @@ int test_record_close(Bench& bench) {
   }
   bench.expect_read(page + reg::last_done, (1u << 31) | uint32_t(last.outcome.tag),
                     "LAST_DONE after the job that follows the closes", kRecordMask);
+  bench.expect_read(page + reg::faults, overruns, "FAULTS after the closes");
+  bench.expect_read(page + reg::dropped, overruns, "DROPPED after the closes");
 
   bench.drain(opt.max_cycles);
   bench.final_checks();
