@@ -819,6 +819,23 @@ vectors were sent (51, 59, 62 or 63) and B all of its elements, after A and equa
 LAST_DONE, LAST_FAULT, FAULTS and the fault log must show code 11 for A and no fault of B. The
 watchdog fails a run that stops.
 
+``top_reduced_record_close`` closes a group in exactly the cycle in which its record is done. The
+group is then left open with its record committed, so a release entry must give back its R slot.
+A checker bound to spt_ingress reports every ``ing_fe_record_done_o`` event to the harness by DPI,
+with whether a beat of the tenant arrived in that cycle and the tenant-ready bit of that cycle. A
+clean job of one group (4 layers, G = 32) first gives the number of cycles from the first offer of
+the group's first vector to its record-done event. Each later job of one group sends its record and
+holds its first vector for exactly that many cycles. The bit is low while the record is pending, so
+the vector is an overrun and closes the job with code 10. A close is a hit when the checker reports
+the record-done event and the vector in one cycle. The test closes jobs until it has 8 hits, one for
+each R slot of the tenant, in at most 16 jobs, prints the count and fails with fewer. Each closed
+job must deliver no element and leave LAST_FAULT at code 10 with its tag. A job of 10 groups must
+then complete with every element equal to the model, and FAULTS and DROPPED must read one for each
+close. A slot lost at every close leaves the tenant no R slot for that job, so its first record
+header never finds the bit high and the watchdog fails the run. A beat of the next job in the
+record-done cycle would itself be an overrun, which the harness cannot send, so that close is not
+tested.
+
 Register port
 -------------
 
