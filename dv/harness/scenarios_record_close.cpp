@@ -89,6 +89,8 @@ int test_record_close(Bench& bench) {
   const RecordDone* first = offered ? done_from(offered) : nullptr;
   if (!first || probe.received != one_group.desc.elems) {
     bench.fail("no record-done event or not every element out for the clean job");
+    bench.hold_units(Stream::frontend, kTenant, nullptr);
+    record_bench = nullptr;
     return bench.errors();
   }
   latency = first->cycle - offered;
@@ -129,6 +131,7 @@ int test_record_close(Bench& bench) {
     bench.axil_settle();
   }
   target = nullptr;
+  bench.hold_units(Stream::frontend, kTenant, nullptr);
   std::printf("record-done cycle hit %u times in %u closes, %u required\n", hits, attempts, kCloses);
   if (hits < kCloses) {
     bench.fail("record-done cycle hit " + std::to_string(hits) + " times, fewer than " + std::to_string(kCloses));
