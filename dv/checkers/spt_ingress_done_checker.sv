@@ -1,15 +1,15 @@
 module spt_ingress_done_checker
   import spt_pkg::*;
 (
-    input logic                         clk,
-    input logic                         rst_n,
+    input logic                  clk,
+    input logic                  rst_n,
     // verilator lint_off UNUSEDSIGNAL
     // only the tenant field of TUSER is read
-    input logic        [   InUserW-1:0] s_axis_fe_tuser_i,
+    input logic [   InUserW-1:0] s_axis_fe_tuser_i,
     // verilator lint_on UNUSEDSIGNAL
-    input logic                         s_axis_fe_tvalid_i,
-    input logic        [NumTenants-1:0] fe_tenant_ready_o,
-    input logic        [NumTenants-1:0] ing_fe_record_done_o
+    input logic                  s_axis_fe_tvalid_i,
+    input logic [NumTenants-1:0] fe_tenant_ready_o,
+    input logic [NumTenants-1:0] ing_fe_record_done_o
 );
 
   // the directed record test aims a close at the record-done cycle and counts its hits here
