@@ -242,4 +242,4 @@ run that covers it, or says that none exists yet.
        was made, so the committed R slot stayed in use until a tenant reset.
      - medium
      - A group closed in the cycle of its record's commit gets a release entry for the new slot.
-     - RECORD_CLOSE_TEST
+     - ``top_reduced_record_close``, which fails by the watchdog on the RTL before the fix
