@@ -282,7 +282,8 @@ STA_ENGINE ?= model
 STA_MODEL := build/sta/model
 STA_MODEL_TOLERANCE ?= 1.0
 STA_MODEL_UNITS = $(or $(SYN_BLACKBOXES),$(SYN_BLACKBOXES_spt_top_array))
-STA_MODEL_LIBS = $(foreach unit,$(STA_MODEL_UNITS),$(STA_MODEL)/$(unit)_WC.lib $(STA_MODEL)/$(unit)_BC.lib)
+STA_MODEL_LIBS = $(foreach unit,$(STA_MODEL_UNITS),$(foreach corner,WC BC,$(foreach delay,max min,\
+  $(STA_MODEL)/$(unit)_$(corner)_$(delay).lib)))
 STA_ENGINE_UNITS_model := engine *u_engine
 STA_ENGINE_UNITS_netlist := tse u_tse.* rts u_rts.* llr u_llr.*
 STA_FRONT_UNITS_model := qrd *u_qrd rot *u_rot
@@ -304,25 +305,26 @@ STA_RESET_FLOPS = $(if $(IS_TOP),*u_rst_sync.rst_n_o*)
 
 STA_NETLISTS = build/sta/$(DESIGN).v $(strip $(if $(filter netlist,$(STA_ENGINE)),\
   $(foreach unit,$(SYN_BLACKBOXES),$(call syn_netlist,$(UNIT_WORK_$(unit)),$(unit),base))))
-STA_MODELS = $(strip $(if $(filter model,$(STA_ENGINE)),\
-  $(foreach unit,$(SYN_BLACKBOXES),WC $(STA_MODEL)/$(unit)_WC.lib BC $(STA_MODEL)/$(unit)_BC.lib)))
+STA_MODELS = $(strip $(if $(filter model,$(STA_ENGINE)),$(foreach unit,$(SYN_BLACKBOXES),\
+  $(foreach corner,WC BC,$(foreach delay,max min,$(corner) $(delay) $(STA_MODEL)/$(unit)_$(corner)_$(delay).lib)))))
 STA_ENV = SPT_SDC=$(CURDIR)/syn/constraint.sdc SPT_MODEL_DIR=$(STA_MODEL) \
   SPT_MODEL_TOLERANCE=$(STA_MODEL_TOLERANCE)
 
 .PHONY: sta-model
 
-# models of each black-box unit at each corner, each checked against its flat netlist at its ports
+# a setup and a hold model of each black-box unit at each corner, checked against its flat netlist at
+# its ports
 sta-model: $(STA_MODEL_LIBS)
 
 define sta_model_rule
-$(STA_MODEL)/$(1)_%.lib: $(call syn_netlist,$(UNIT_WORK_$(1)),$(1),base)
+$(STA_MODEL)/$(1)_%_max.lib $(STA_MODEL)/$(1)_%_min.lib: $(call syn_netlist,$(UNIT_WORK_$(1)),$(1),base)
 	@mkdir -p $(STA_MODEL)
 	$$(STA_ENV) SPT_DESIGN=$(1) SPT_CORNER=$$* SPT_NETLISTS=$$< sta -exit syn/sta_model.tcl 2>&1 \
 	  | grep -v '^Warning' > $(STA_MODEL)/$(1)_$$*.txt; test $$$${PIPESTATUS[0]} -eq 0 \
-	  || { rm -f $$@; tail -5 $(STA_MODEL)/$(1)_$$*.txt; exit 1; }
+	  || { rm -f $(STA_MODEL)/$(1)_$$*_*.lib; tail -5 $(STA_MODEL)/$(1)_$$*.txt; exit 1; }
 	$$(STA_ENV) SPT_DESIGN=$(1) SPT_CORNER=$$* sta -exit syn/sta_model_check.tcl 2>&1 \
 	  | grep -v '^Warning' | tee $(STA_MODEL)/$(1)_$$*_check.txt; test $$$${PIPESTATUS[0]} -eq 0 \
-	  || { rm -f $$@; exit 1; }
+	  || { rm -f $(STA_MODEL)/$(1)_$$*_*.lib; exit 1; }
 endef
 
 $(foreach unit,$(SYN_BLACKBOXES_spt_top_array),$(eval $(call sta_model_rule,$(unit))))
@@ -335,7 +337,9 @@ STA_STRIP_PARAMETERS = $(if $(SYN_BLACKBOXES),perl -0pi -e \
   's/^(  (?:$(subst $(space),|,$(strip $(SYN_BLACKBOXES))))) \#\(\n(?:    \.[^\n]*\n)*  \) /$$1 /mg' \
   build/sta/$(DESIGN).v)
 
-# setup at the slow corner and hold at the fast corner of the stitched netlists, with no wires
+# setup and hold at both corners of the stitched netlists, with no wires; each of the four checks
+# must report a slack of zero or more
+STA_CHECKS := setup WC|hold WC|setup BC|hold BC
 sta: $(if $(STA_MODELS),$(STA_MODEL_LIBS))
 	@mkdir -p build/sta
 	cp $(call syn_netlist,$(SYN_WORK),$(DESIGN),$(SYN_VARIANT)) build/sta/$(DESIGN).v
@@ -343,7 +347,13 @@ sta: $(if $(STA_MODELS),$(STA_MODEL_LIBS))
 	$(STA_ENV) SPT_DESIGN=$(DESIGN) SPT_NETLISTS="$(STA_NETLISTS)" SPT_MODELS="$(STA_MODELS)" \
 	  SPT_RESET_FLOPS="$(STA_RESET_FLOPS)" SPT_UNITS="$(STA_UNITS_$(DESIGN))" sta -exit syn/sta_stitched.tcl 2>&1 | grep -v '^Warning' \
 	  | tee build/sta/$(DESIGN).txt; test $${PIPESTATUS[0]} -eq 0
-	@grep -q '^hold BC worst slack' build/sta/$(DESIGN).txt || { echo "sta: no timing result"; exit 1; }
+	@awk -v checks='$(STA_CHECKS)' 'BEGIN { count = split(checks, wanted, "|") } \
+	  /^(setup|hold) (WC|BC) worst slack / { check = $$1 " " $$2; seen[check]++; \
+	    if (NF == 8 && $$5 ~ /^-?[0-9]+\.[0-9]$$/ && $$6 == "ps" && $$7 == "at") slack[check] = $$5 } \
+	  END { for (i = 1; i <= count; i++) { check = wanted[i]; \
+	      if (seen[check] != 1 || !(check in slack)) { print "sta: " check " not reported"; failed = 1 } \
+	      else if (slack[check] ~ /^-/) { print "sta: " check " slack " slack[check] " ps"; failed = 1 } } \
+	    print "sta $(DESIGN): " (failed ? "FAIL" : "PASS"); exit failed }' build/sta/$(DESIGN).txt
 
 # netlist simulation of the reduced build at NETSIM_ENGINES engines, on the platform's cell models
 NETSIM_ENGINES ?= 1

@@ -11,7 +11,7 @@ link_design $design
 read_sdc $::env(SPT_SDC)
 set sta_recovery_removal_checks_enabled 0
 
-set model $model_dir/${design}_$corner.lib
+set model $model_dir/${design}_$corner
 write_timing_model -scene $corner -library_name ${design}_$corner -cell_name $design $model.raw
 
 # path objects die with the next search, so each delay is read at once
@@ -54,18 +54,16 @@ close $table
 # The input delays are moved out of reach, so that the worst path to an output is a clocked one
 # even where an input port also drives it. The offset stays small because arrivals are single
 # precision.
-if {$corner eq "BC"} {
-  set data_inputs [all_inputs -no_clocks]
-  set_input_delay -clock clk -max -1e4 $data_inputs
-  set_input_delay -clock clk -min 1e4 $data_inputs
-}
+set data_inputs [all_inputs -no_clocks]
+set_input_delay -clock clk -max -1e4 $data_inputs
+set_input_delay -clock clk -min 1e4 $data_inputs
 
-# longest less shortest delay of each output arc of the model, at the fast corner
+# longest less shortest delay of each output arc of the model
 set spreads [dict create]
 set unmeasured 0
 set raw [open $model.raw]
 set pin ""
-while {$corner eq "BC" && [gets $raw line] >= 0} {
+while {[gets $raw line] >= 0} {
   if {[regexp {^\s*pin\("([^"]+)"\)} $line -> pin]} {
   } elseif {[regexp {^\s*related_pin\s*:\s*"([^"]+)"} $line -> related]} {
   } elseif {[regexp {^\s*timing_type\s*:\s*(\w+)} $line -> type]
@@ -95,14 +93,21 @@ if {$unmeasured > 0} {
 }
 
 # The model gives each output only its longest clock-to-output delay, which is optimistic for
-# hold. At the fast corner the delay tables are lowered by the spread so that they give the
-# shortest delay instead, and that model is used for hold checks only.
+# hold. The hold model has its delay tables lowered by the spread so that they give the shortest
+# delay instead, and the setup model keeps them.
 set raw [open $model.raw]
-set out [open $model w]
+set setup_model [open ${model}_max.lib w]
+set hold_model [open ${model}_min.lib w]
 set pin ""
 set related ""
 set edge ""
 while {[gets $raw line] >= 0} {
+  if {[regexp {^(\s*library\s*\()([^)]*)(\).*)$} $line -> head name tail]} {
+    puts $setup_model "$head${name}_max$tail"
+    puts $hold_model "$head${name}_min$tail"
+    continue
+  }
+  puts $setup_model $line
   if {[regexp {^\s*pin\("([^"]+)"\)} $line -> pin]} {
     set edge ""
   } elseif {[regexp {^\s*related_pin\s*:\s*"([^"]+)"} $line -> related]} {
@@ -120,10 +125,11 @@ while {[gets $raw line] >= 0} {
     }
     set line "$head[join $lowered ,]$tail"
   }
-  puts $out $line
+  puts $hold_model $line
 }
 close $raw
-close $out
+close $setup_model
+close $hold_model
 file delete $model.raw
 
 # a wrapper that links the model under the same port names
@@ -151,4 +157,4 @@ dict for {name width} $widths {
 puts $wrapper "  $design u_model ([join $connections {, }]);"
 puts $wrapper "endmodule"
 close $wrapper
-puts "model of $design at $corner written to $model"
+puts "models of $design at $corner written to ${model}_max.lib and ${model}_min.lib"

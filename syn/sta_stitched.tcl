@@ -3,9 +3,9 @@ set units $::env(SPT_UNITS)
 source [file dirname [info script]]/sta_libs.tcl
 read_platform {WC BC}
 
-# engine timing models, one a corner, in place of the engine netlist
-foreach {corner model} $::env(SPT_MODELS) {
-  read_liberty -corner $corner $model
+# timing models of the black-box units, one for setup and one for hold at each corner
+foreach {corner delay model} $::env(SPT_MODELS) {
+  read_liberty -corner $corner -$delay $model
 }
 
 foreach netlist $::env(SPT_NETLISTS) {
@@ -48,10 +48,12 @@ foreach pattern $::env(SPT_RESET_FLOPS) {
   }
 }
 
+set checks {setup WC max hold WC min setup BC max hold BC min}
+
 # path objects die with the next search, so each slack is read at once
 proc unit_slack {cells delay corner} {
   set worst ""
-  foreach path [find_timing_paths -to $cells -path_delay $delay -corner $corner -group_path_count 1] {
+  foreach path [find_timing_paths -to $cells -path_delay $delay -scenes $corner -group_path_count 1] {
     set slack [get_property $path slack]
     if {$worst eq "" || $slack < $worst} {
       set worst $slack
@@ -63,11 +65,25 @@ proc unit_slack {cells delay corner} {
   return [format %.1f $worst]
 }
 
+# worst slack and endpoint of each check, which make sta parses
 puts "design $design"
-puts "setup WC worst slack [format %.1f [worst_slack -max -corner WC]] ps"
-puts "setup WC total negative slack [format %.1f [total_negative_slack -max -corner WC]] ps"
-puts "hold BC worst slack [format %.1f [worst_slack -min -corner BC]] ps"
-puts "hold BC total negative slack [format %.1f [total_negative_slack -min -corner BC]] ps"
+foreach {check corner delay} $checks {
+  set worst ""
+  foreach path [find_timing_paths -path_delay $delay -scenes $corner -group_path_count 1] {
+    set slack [get_property $path slack]
+    if {$worst eq "" || $slack < $worst} {
+      set worst $slack
+      set endpoint [get_full_name [get_property $path endpoint]]
+    }
+  }
+  if {$worst eq ""} {
+    puts "$check $corner worst slack none"
+  } else {
+    puts [format "%s %s worst slack %.1f ps at %s" $check $corner $worst $endpoint]
+  }
+  puts [format "%s %s total negative slack %.1f ps" $check $corner \
+    [total_negative_slack -$delay -scene $corner]]
+}
 
 # cells, liberty area and worst endpoint slack of each unit
 set areas [dict create]
@@ -85,7 +101,16 @@ proc unit_area {cells} {
 }
 
 set covered [dict create]
-puts [format "%-12s %10s %12s %10s %10s" unit cells area_um2 setup_WC hold_BC]
+puts [format "%-12s %10s %12s %10s %10s %10s %10s" unit cells area_um2 setup_WC hold_WC setup_BC \
+  hold_BC]
+proc unit_row {unit cells} {
+  global checks
+  set row [format "%-12s %10d %12.1f" $unit [llength $cells] [unit_area $cells]]
+  foreach {check corner delay} $checks {
+    append row [format " %10s" [unit_slack $cells $delay $corner]]
+  }
+  puts $row
+}
 foreach {unit pattern} $units {
   set cells [get_cells -quiet -hierarchical $pattern]
   if {[llength $cells] == 0} {
@@ -95,9 +120,7 @@ foreach {unit pattern} $units {
   foreach cell $cells {
     dict set covered [get_full_name $cell] 1
   }
-  set setup [unit_slack $cells max WC]
-  set hold [unit_slack $cells min BC]
-  puts [format "%-12s %10d %12.1f %10s %10s" $unit [llength $cells] [unit_area $cells] $setup $hold]
+  unit_row $unit $cells
 }
 
 # registers and macros of no unit in the table (all_registers counts the macros)
@@ -108,22 +131,23 @@ foreach cell [all_registers -cells] {
   }
 }
 if {[llength $other] > 0} {
-  set setup [unit_slack $other max WC]
-  set hold [unit_slack $other min BC]
-  puts [format "%-12s %10d %12.1f %10s %10s" other [llength $other] [unit_area $other] $setup $hold]
+  unit_row other $other
 }
 
-report_checks -path_delay max -corner WC -group_path_count 20 -format end
-report_checks -path_delay min -corner BC -group_path_count 20 -format end
-report_checks -path_delay max -corner WC -fields {fanout cap slew} -digits 1
-report_checks -path_delay min -corner BC -fields {fanout cap slew} -digits 1
+foreach {check corner delay} $checks {
+  puts "$check $corner worst endpoints"
+  report_checks -path_delay $delay -scenes $corner -group_path_count 20 -format end
+}
+foreach {check corner delay} $checks {
+  puts "$check $corner worst path"
+  report_checks -path_delay $delay -scenes $corner -fields {fanout cap slew} -digits 1
+}
 
-# worst setup and hold path into each unit
+# worst setup and hold path into each unit, over both corners
 foreach {unit pattern} $units {
   set cells [get_cells -quiet -hierarchical $pattern]
   puts "unit $unit worst setup path"
-  report_checks -to $cells -path_delay max -corner WC -fields {fanout cap slew} -digits 1
+  report_checks -to $cells -path_delay max -fields {fanout cap slew} -digits 1
   puts "unit $unit worst hold path"
-  report_checks -to $cells -path_delay min -corner BC -fields {fanout cap slew} -digits 1
+  report_checks -to $cells -path_delay min -fields {fanout cap slew} -digits 1
 }
-
