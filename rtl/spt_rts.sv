@@ -62,10 +62,10 @@ module spt_rts
   logic            [   ListCountW-1:0] scan_index_q;
   spt_lambda_row_t                     acc_q;
   logic            [      BitPosW-1:0] bit_q;
-  logic            [ BitPositions-1:0] ml_labels_q      [NumContexts];
-  logic            [ BitPositions-1:0] class1_q         [NumContexts];
-  logic            [ BitPositions-1:0] class2_q         [NumContexts];
-  logic            [      SparseW-1:0] selected_q       [NumContexts];
+  logic            [ BitPositions-1:0] ml_labels_q       [NumContexts];
+  logic            [ BitPositions-1:0] class1_q          [NumContexts];
+  logic            [ BitPositions-1:0] class2_q          [NumContexts];
+  logic            [      SparseW-1:0] selected_q        [NumContexts];
 
   logic            [  NumContexts-1:0] request;
   logic                                pick_valid;
@@ -75,14 +75,14 @@ module spt_rts
   // lambda memory ports
   logic                                ram_ren;
   logic            [     ContextW-1:0] ram_raddr;
-  logic                                ram_ren_b        [  RamGroups];
-  logic            [     ContextW-1:0] ram_raddr_b      [  RamGroups];
-  logic            [     ContextW-1:0] ram_ctx_q        [  RamGroups];
+  logic                                ram_ren_b         [  RamGroups];
+  logic            [     ContextW-1:0] ram_raddr_b       [  RamGroups];
+  logic            [     ContextW-1:0] ram_ctx_q         [  RamGroups];
   logic            [     ContextW-1:0] ram_ctx;
   logic            [PaddedLambdaW-1:0] ram_rdata_padded;
   spt_lambda_row_t                     ram_rdata;
-  logic                                ram_wen          [  RamGroups];
-  logic            [     ContextW-1:0] ram_waddr        [  RamGroups];
+  logic                                ram_wen           [  RamGroups];
+  logic            [     ContextW-1:0] ram_waddr         [  RamGroups];
   spt_lambda_row_t                     ram_wdata;
   logic            [PaddedLambdaW-1:0] ram_wdata_padded;
 
@@ -108,7 +108,9 @@ module spt_rts
 
   logic            [     ContextW-1:0] ctx;
   logic            [  LayerCountW-1:0] layers;
-  logic            [ BitPositions-1:0] valid_positions;
+  logic            [ BitPositions-1:0] valid_positions_q;
+  logic            [      RadiusW-1:0] class2_limit_q;
+  logic            [      RadiusW-1:0] reach_q;
   logic            [      MetricW-1:0] lambda_ml;
   spt_lambda_row_t                     scan_row;
   logic            [ BitPositions-1:0] scan_differ;
@@ -118,7 +120,6 @@ module spt_rts
   logic            [      BitPosW-1:0] next_bit;
   logic                                finish;
 
-  logic            [      RadiusW-1:0] reach;
   spt_lambda_t                         start_lambda;
   logic            [      RadiusW-1:0] start_radius;
   logic            [       LayerW-1:0] start_layer;
@@ -130,9 +131,20 @@ module spt_rts
 
   assign ctx = seq_ctx_q;
   assign layers = tse_hdr_i[ctx].job.layers;
-  assign valid_positions = position_valid(layers, tse_qam_i[ctx]);
   assign lambda_ml = tse_best_i[ctx];
   assign seq_kill = tse_kill_i[ctx];
+
+  // context constants, a cycle behind the context
+  // They are first used two cycles after the pick, and neither the header nor the list of a context
+  // in its init or start phase changes, so the lag is never seen. The class-2 test compares with
+  // lambda_ML + thr_radius, which equals the test on the difference because the sum cannot overflow.
+  always_ff @(posedge clk) begin
+    if (state_q != RtsIdle) begin
+      valid_positions_q <= position_valid(layers, tse_qam_i[ctx]);
+      class2_limit_q    <= {1'b0, lambda_ml} + {1'b0, tse_hdr_i[ctx].job.thr_radius};
+      reach_q           <= {1'b0, lambda_ml} + {1'b0, tse_hdr_i[ctx].job.clip_radius};
+    end
+  end
 
   // round-robin over contexts waiting for the sequencer
   always_comb begin
@@ -284,7 +296,7 @@ module spt_rts
   // list entries fold into the counter-hypotheses
   assign scan_differ = (path_labels(
       tse_rts_list_rd_path_i, tse_qam_i[ctx]
-  ) ^ ml_labels_q[ctx]) & valid_positions;
+  ) ^ ml_labels_q[ctx]) & valid_positions_q;
 
   always_comb begin
     scan_row = acc_q;
@@ -298,11 +310,9 @@ module spt_rts
   // candidate classes
   always_comb begin
     for (int i = 0; i < BitPositions; i++) begin
-      logic [MetricW:0] gap;
-      gap = {1'b0, acc_q[i].metric} - {1'b0, lambda_ml};
-      acc_class1[i] = valid_positions[i] && acc_q[i].missing;
-      acc_class2[i] = valid_positions[i] && !acc_q[i].missing &&
-          (gap[MetricW] || gap[MetricW-1:0] < tse_hdr_i[ctx].job.thr_radius);
+      acc_class1[i] = valid_positions_q[i] && acc_q[i].missing;
+      acc_class2[i] = valid_positions_q[i] && !acc_q[i].missing &&
+          {1'b0, acc_q[i].metric} < class2_limit_q;
     end
   end
 
@@ -313,9 +323,8 @@ module spt_rts
       pending_bits == '0;
 
   // constrained search setup
-  assign reach = {1'b0, lambda_ml} + {1'b0, tse_hdr_i[ctx].job.clip_radius};
   assign start_lambda = ram_rdata[bit_q];
-  assign start_radius = start_lambda.missing || {1'b0, start_lambda.metric} >= reach ? reach :
+  assign start_radius = start_lambda.missing || {1'b0, start_lambda.metric} >= reach_q ? reach_q :
       {1'b0, start_lambda.metric};
   assign start_layer = LayerW'(MaxLayers - 1) - bit_q[5:3];
   assign start_part = bit_q[2];
