@@ -29,10 +29,11 @@ Flow targets
    * - ``make synth-glue DESIGN=<unit>``
      - netlist of a unit's own logic, with its layout parts as black boxes
    * - ``make sta DESIGN=<design>``
-     - setup at the slow corner and hold at the fast corner of a netlist without wires
+     - setup and hold at the slow and the fast corner of a netlist without wires, failing on a
+       missing or negative slack
    * - ``make sta-model``
-     - liberty models of ``spt_engine``, ``spt_qrd`` and ``spt_rot`` at both corners, each checked
-       against its flat netlist
+     - a setup and a hold liberty model of ``spt_engine``, ``spt_qrd`` and ``spt_rot`` at each
+       corner, each checked against its flat netlist
    * - ``make pnr DESIGN=<unit>``, ``make pnr``
      - layout of one unit or of every unit, each checked by ``scripts/pnr_report.py``
    * - ``make netsim-synth``
@@ -105,10 +106,10 @@ area. A top's figures leave out its sixteen engines.
      - Peak memory
      - Target
    * - ``spt_engine`` (one of 16)
-     - 241,020
-     - 37,014
+     - 231,258
+     - 35,793
      - 79
-     -
+     - 1.19 GB
      - ``make synth DESIGN=spt_engine``
    * - ``spt_top_reduced`` without its engines
      - 157,070
@@ -147,7 +148,7 @@ area. A top's figures leave out its sixteen engines.
      -
      - ``make synth DESIGN=spt_desc``
 
-The reduced build comes to 16 x 241,020 + 157,070 = 4.01 million cells and about 648,600 um^2.
+The reduced build comes to 16 x 231,258 + 157,070 = 3.86 million cells and about 629,000 um^2.
 
 Synthesis of the front end
 --------------------------
@@ -328,26 +329,31 @@ liberty model of each at both corners and checks it against its flat netlist at 
 Timing
 ------
 
-``make sta DESIGN=<design>`` times a netlist without wires with ``syn/sta_stitched.tcl``: setup with
-the RVT SS libraries (WC), hold with the RVT FF libraries (BC), and the port delays of
-``syn/constraint.sdc``. It reports the worst endpoint slack of each unit and the worst setup and
-hold path into it. Registers and macros that no unit pattern of the Makefile matches are reported
-together as ``other``. Before placement the
+``make sta DESIGN=<design>`` times a netlist without wires with ``syn/sta_stitched.tcl`` at two
+corners, the RVT SS libraries (WC) and the RVT FF libraries (BC), with the port delays of
+``syn/constraint.sdc``. It checks setup and hold at each corner and prints, for each of the four
+checks, the worst slack and its endpoint on one line (``setup WC worst slack 248.3 ps at <pin>``).
+The target fails when any of these four lines is missing or cannot be parsed, or when any slack is
+negative. It also reports the worst endpoint slack of each unit in all four checks and the worst
+setup and hold path into it. Registers and macros that no unit pattern of the Makefile matches are
+reported together as ``other``. Before placement the
 netlist has no buffering, so recovery and removal checks are off and the tree of the synchronized
 reset (``u_rst_sync``) is ideal, as the clock is. That reset is driven by one unbuffered inverter in
 the top, and the layout flow buffers it and times it after placement.
 
 A top is linked against a liberty model of each black-box unit at each corner
 (``STA_ENGINE=model``), because sixteen flat engine netlists need about 16 GB in OpenSTA.
-``make sta-model`` writes the models with OpenSTA's ``write_timing_model`` (``syn/sta_model.tcl``)
-and checks each at every port against the unit's flat netlist (``syn/sta_model_check.tcl``), setup
-slack at WC and hold slack at BC. The check fails where the model's slack is larger than the flat
-netlist's by more than 0.01 ps, the rounding of the tables, or smaller by more than
-``STA_MODEL_TOLERANCE`` (1 ps).
+``make sta-model`` writes the models with OpenSTA's ``write_timing_model`` (``syn/sta_model.tcl``),
+two at each corner, and checks them at every port against the unit's flat netlist
+(``syn/sta_model_check.tcl``), the setup model in setup slack and the hold model in hold slack. The
+check fails where the model's slack is larger than the flat netlist's by more than 0.01 ps, the
+rounding of the tables, or smaller by more than ``STA_MODEL_TOLERANCE`` (1 ps). A top reads the
+setup model of each corner with ``read_liberty -max`` and the hold model with ``read_liberty -min``.
 
 The extracted model carries only the longest delay of each output arc, which is optimistic for hold.
-The BC model therefore has every output delay table lowered by the difference between the longest
-and the shortest path of its arc, and is used for hold only. The clock-to-output paths are searched
+The hold model (``<unit>_<corner>_min.lib``) therefore has every output delay table lowered by the
+difference between the longest and the shortest path of its arc at its corner, and the setup model
+(``<unit>_<corner>_max.lib``) keeps the extracted tables. The clock-to-output paths are searched
 with the input delays moved out of reach, because an output that an input port also drives has its
 longest path from that port. Without this, the arcs of 10 control outputs of ``spt_qrd`` (such as
 ``qrd_sto_slot_wr_en_o``, which ``cfg_i`` also drives) kept their longest delay, up to 96.3 ps above the
@@ -357,40 +363,67 @@ The models leave out the following, which the flat unit runs cover or which is n
 
 - paths inside each unit, timed by ``make sta DESIGN=<unit>`` on the flat netlist
 - the slew at the unit inputs, because the model's constraints are taken at an ideal input slew
-- setup at the fast corner
 
 The combinational cells of a flattened netlist lose their unit's name, so the registers and macros
 of each unit are counted here, and whole units are sized in the synthesis and layout tables.
 
 .. list-table:: Timing of ``spt_engine`` (``make sta DESIGN=spt_engine``)
    :header-rows: 1
-   :widths: 28 24 16 16 16
+   :widths: 22 20 14 11 11 11 11
 
    * - Unit
      - Registers and macros
      - Their area (um^2)
      - Setup WC
+     - Hold WC
+     - Setup BC
      - Hold BC
    * - ``spt_tse``
-     - 15,767
-     - 8,245
-     - +285.7 ps
-     - +14.1 ps
+     - 15,775
+     - 8,248
+     - +289.2 ps
+     - +78.8 ps
+     - +1392.1 ps
+     - +14.0 ps
    * - ``spt_rts``
-     - 4,322
-     - 5,867
-     - +248.3 ps
-     - +19.7 ps
+     - 4,428
+     - 5,905
+     - +402.5 ps
+     - +67.2 ps
+     - +1558.9 ps
+     - +17.9 ps
    * - ``spt_llr``
      - 3,039
      - 1,108
-     - +359.0 ps
+     - +388.8 ps
+     - +96.7 ps
+     - +1550.9 ps
      - +46.1 ps
    * - whole engine
-     - 241,020 (all cells)
-     - 37,014
-     - +248.3 ps
-     - +14.1 ps
+     - 231,258 (all cells)
+     - 35,793
+     - +289.2 ps
+     - +67.2 ps
+     - +1392.1 ps
+     - +14.0 ps
+
+The engine is held to at least a tenth of the period (260.4 ps) of setup slack at WC before layout,
+to leave room for the wires. Its worst setup path is the product stage of ``spt_tse_pd``, from the
+row read data to the partial sums (``high_sum_s2``). Its worst hold path at BC ends at a write-data
+pin of the context row macros (``u_row_even_ram``), which the loader's flops drive directly, and its
+worst hold path at WC ends at the row valid of ``spt_rts`` (``rts_llr_row_valid_o``).
+
+The worst path was in ``spt_rts`` at +248.3 ps on the previous netlist. It started at the
+sequencer's context (``seq_ctx_q``), selected ``lambda_ml`` and ``thr_radius`` from the eight
+contexts, and ran through a 37-bit subtraction and a comparison at each of the 64 bit positions into
+the class registers (``class2_q``). The sequencer now registers ``lambda_ml + thr_radius``,
+``lambda_ml + clip_radius`` and the valid bit positions once its context is picked, and each
+position compares its metric with the one sum. The two class tests are equal because the 37-bit sum
+cannot overflow. The registers are first read two cycles after the pick, and neither the header nor
+the list of a context in its init or start phase changes, so no result or cycle moves.
+``make unit UNIT=spt_engine`` prints the same cycle count for every scenario and the same phase
+counts as before the change, and ``top_bringup``, ``top_qam_64``, ``top_accuracy_16qam`` and
+``top_throughput`` pass on the array harness. The engine lost 9,762 cells.
 
 .. list-table:: Timing of ``spt_top_reduced`` with 16 engine models (``make sta DESIGN=spt_top_reduced``)
    :header-rows: 1
@@ -880,11 +913,9 @@ rotation rate needs at 64 ports. A module parameter for the lane count of ``spt_
 ``spt_qrd_lanes`` and ``spt_qrd_pivot``, with the package value as its default, would let each be
 laid out at a reduced size, and the rest of each unit by parts.
 
-``spt_rts`` has no sub-modules. Its candidate classes (a subtraction and a threshold comparison for
-each of the 64 bit positions) and its list scan with the working row (``acc_q``) are the largest
-groups of logic, and a sub-module for each would bring it under the size. The class test can also be
-written as one comparison per position, the metric against ``lambda_ml`` plus ``thr_radius`` formed
-once per context. The two tests are equal because the 37-bit sum cannot overflow.
+``spt_rts`` has no sub-modules. Its candidate classes (a comparison for each of the 64 bit
+positions) and its list scan with the working row (``acc_q``) are the largest groups of logic, and a
+sub-module for each would bring it under the size.
 
 In ``spt_tse_pd`` a cut between pipeline stages 2 and 3 (the products of the R row and the fixed
 symbols, their partial sums and the residual ahead of it) gives two parts and costs no cycle. In
