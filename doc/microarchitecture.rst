@@ -232,17 +232,30 @@ accepted elements on in order.
      - out
      - 4 x 8
      - every job with an older tag has handed its last element to the rotation
+   * - ``ing_ant_discard_o``
+     - out
+     - 4
+     - pulse, oldest element discarded (no matrix will cover it); left open in the core for the
+       testbench
+   * - ``ing_fe_record_done_o``
+     - out
+     - 4
+     - pulse, a group record committed or cancelled (reduced build); left open in the core for the
+       testbench
    * - slot and vector write ports
      - out
      -
      - reduced build only, same signals as the qrd and rot drive into the store
 
-In the array build the antenna and channel streams each pass through an input register (TVALID with
-reset, TDATA, TUSER and TLAST). A beat is classified, written to its buffer and applied to the
-per-tenant state in the cycle after it arrives, so the tenant bits of TUSER, which select among
-every per-tenant table, start from flops. The register also holds the tenant's enable and reset and
-its tenant-ready bit, all sampled in the arrival cycle, and the drop and overrun rules are judged on
-these. A beat whose tenant enters reset while it is in the register is discarded with the tenant's
+In the array build the antenna and channel streams each pass through an input stage,
+``spt_ingress_input``, one module for both with the data width as a parameter. It registers the beat
+(TVALID with reset, TDATA, TUSER and TLAST), so a beat is classified, written to its buffer and
+applied to the per-tenant state in the cycle after it arrives, and the tenant bits of TUSER, which
+select among every per-tenant table, start from flops. The register also holds the tenant's enable
+and reset and its tenant-ready bit, all sampled in the arrival cycle, and the drop and overrun rules
+are judged on these. The stage then checks the registered tag against the tenant's ingest and next
+job, selects the job the beat belongs to and forms the close record of a cut, and it decodes the
+arriving beat for the term of the tenant-ready bit below. A beat whose tenant enters reset while it is in the register is discarded with the tenant's
 data and is not counted in DROPPED, because it arrived before the reset. TREADY stays high out of
 reset, and the reduced build's front-end stream has no input register.
 
@@ -254,12 +267,13 @@ classified, which is one cycle after that beat is written.
 The tenant-ready bit must count a unit whose first beat arrived in the previous cycle, although that
 beat reaches the per-tenant state only now. The bit is therefore computed from the occupancy and the
 partial unit left by the registered beat, and it is also lowered when the arriving beat (TVALID
-high, TLAST low) belongs to the tenant, the tenant is enabled, its bit is high, no unit of the
-tenant is in progress, and one more unit would fill the buffer. Only TVALID, TLAST and the tenant
-bits of the arriving beat enter this term, to keep the input path short. The tag is not looked at,
-so a first beat that is later dropped for an unknown tag can hold the bit low for one cycle, and a
-beat of the next job that cuts a partial unit while also carrying TLAST or arriving as an overrun
-frees its room one cycle later than the state would allow.
+high, TLAST low) belongs to the tenant, its bit is high, no unit of the tenant is in progress, and
+one more unit would fill the buffer. Only TVALID, TLAST and the tenant bits of the arriving beat
+enter this term, to keep the input path short. The two cycles in which the bit is therefore low with
+room, and the release events that return room, are given in the interface specification (Input
+streams). The rotation's pop and an element discarded at the head both retire the head element, so
+both return room, and the discard is brought out on ``ing_ant_discard_o`` because no other port
+shows it.
 
 An element is handed to the rotation only when it is accepted (its group's matrix is complete in the
 buffer or already taken by the QR). ``last_of_group`` is set on element G-1 of a group and on element
