@@ -351,7 +351,7 @@ sta: $(if $(STA_MODELS),$(STA_MODEL_LIBS))
 	  /^(setup|hold) (WC|BC) worst slack / { check = $$1 " " $$2; seen[check]++; \
 	    if (NF == 8 && $$5 ~ /^-?[0-9]+\.[0-9]$$/ && $$6 == "ps" && $$7 == "at") slack[check] = $$5 } \
 	  END { for (i = 1; i <= count; i++) { check = wanted[i]; \
-	      if (seen[check] != 1 || !(check in slack)) { print "sta: " check " not reported"; failed = 1 } \
+	      if (seen[check] != 1 || !(check in slack)) { print "sta: " check " missing or unparsed"; failed = 1 } \
 	      else if (slack[check] ~ /^-/) { print "sta: " check " slack " slack[check] " ps"; failed = 1 } } \
 	    print "sta $(DESIGN): " (failed ? "FAIL" : "PASS"); exit failed }' build/sta/$(DESIGN).txt
 
