@@ -425,6 +425,10 @@ the list of a context in its init or start phase changes, so no result or cycle 
 counts as before the change, and ``top_bringup``, ``top_qam_64``, ``top_accuracy_16qam`` and
 ``top_throughput`` pass on the array harness. The engine lost 9,762 cells.
 
+The tops and ``spt_qrd`` below were timed before ``make sta`` checked both corners and before the
+change to ``spt_rts``, with setup at WC and hold at BC only. Their hold at WC and setup at BC have not
+been measured, and the tops have not been timed against the engine netlist above.
+
 .. list-table:: Timing of ``spt_top_reduced`` with 16 engine models (``make sta DESIGN=spt_top_reduced``)
    :header-rows: 1
    :widths: 28 24 16 16 16
