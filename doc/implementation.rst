@@ -133,7 +133,7 @@ area. A top's figures leave out its sixteen engines.
      - 515,916
      - 70,378
      - 32
-     - 2.27 GB
+     - 2.22 GB
      - ``make synth DESIGN=spt_rot``
    * - ``spt_llr``
      - 23,384
@@ -567,38 +567,53 @@ decode of the column step does not reach the read port of the ingress.
 
 .. list-table:: Timing of ``spt_rot`` alone (``make sta DESIGN=spt_rot``)
    :header-rows: 1
-   :widths: 28 24 16 16 16
+   :widths: 22 20 14 11 11 11 11
 
    * - Part
      - Registers and macros
      - Their area (um^2)
      - Setup WC
+     - Hold WC
+     - Setup BC
      - Hold BC
    * - ``spt_rot_mac``
      - 7,460
      - 2,719
      - +379.1 ps
+     - +101.7 ps
+     - +1437.3 ps
      - +50.0 ps
    * - ``spt_rot_arb``
      - 50
      - 19
      - +663.6 ps
+     - +93.3 ps
+     - +1341.3 ps
      - +43.9 ps
    * - Q buffers (32 ``fakeregfile_64x64``)
      - 32
      - 7,338
      - +1231.6 ps
+     - +210.4 ps
+     - +1613.4 ps
      - +89.4 ps
    * - ``spt_rot``, own registers
      - 5,482
      - 2,000
      - +735.5 ps
+     - +86.6 ps
+     - +1370.2 ps
      - +41.0 ps
    * - whole unit
      - 515,916 (all cells)
      - 70,378
      - +379.1 ps
+     - +80.3 ps
+     - +1210.9 ps
      - +38.5 ps
+
+The whole unit's worst hold path at both corners ends at the output ``rot_csr_flush_done_o``, and
+its worst setup path at BC ends at the output ``rot_ing_elem_pop_o``.
 
 The worst path starts at the y buffer select of a step (``step_ybuf_s1``), runs through the
 selection of the 2,048 y bits, which the synthesis buffers, and ends in the lane products
