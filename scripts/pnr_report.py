@@ -26,11 +26,14 @@ def read_signoff(path):
             raise ReportError(f"{path}:{number}: cannot parse '{line}'")
         corner, delay, slack, count_key, count, area_key, area = match.groups()
         if corner:
-            figures[f"slack {corner} {delay}"] = None if slack == "none" else float(slack)
+            key, value = f"slack {corner} {delay}", None if slack == "none" else float(slack)
         elif count_key:
-            figures[count_key] = int(count)
+            key, value = count_key, int(count)
         else:
-            figures[area_key] = float(area)
+            key, value = area_key, float(area)
+        if key in figures:
+            raise ReportError(f"{path}:{number}: second '{key}' line")
+        figures[key] = value
     return figures
 
 
