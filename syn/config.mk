@@ -20,7 +20,14 @@ export ADDER_MAP_FILE :=
 export ADDITIONAL_LEFS = $(sort $(wildcard $(PLATFORM_DIR)/lef/fakeram7_*.lef $(PLATFORM_DIR)/lef/fakeregfile_*.lef))
 export ADDITIONAL_LIBS = $(sort $(wildcard $(PLATFORM_DIR)/lib/NLDM/fakeram7_*.lib $(PLATFORM_DIR)/lib/NLDM/fakeregfile_*.lib))
 export GDS_ALLOW_EMPTY = fake.*
-export MACRO_PLACE_HALO = 2 2
+# The store's 88 register-file macros are small and take their clock pins on one vertical edge.
+# With the common halo they pack into arrays without rows between them, so the clock buffers of
+# their pins were legalized up to 144 um away. The wider horizontal halo leaves rows beside the pins.
+ifeq ($(SPT_DESIGN),spt_rstore)
+export MACRO_PLACE_HALO = 6 2
+export MACRO_ROWS_HALO_X = 1
+endif
+export MACRO_PLACE_HALO ?= 2 2
 
 # corners
 export CORNER = WC
@@ -47,6 +54,14 @@ export TNS_END_PERCENT = 100
 # wide input ports registered straight from the pins need extra hold buffers after the clock tree
 ifeq ($(SPT_DESIGN),spt_rstore)
 export PRE_CTS_TCL = $(SPT_ROOT)/syn/pnr_hold_buffers.tcl
+endif
+
+# Every input of the store meets hold only if the clock tree is short at the fast corner, so the
+# clock pin is placed at the middle of an edge and every macro gets a leaf buffer of its own.
+ifeq ($(SPT_DESIGN),spt_rstore)
+export PRE_IO_PLACEMENT_TCL = $(SPT_ROOT)/syn/pnr_clock_pin.tcl
+export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -macro_clustering_size 2 \
+  -macro_clustering_max_diameter 5
 endif
 
 # hold repair aims past zero, because the fast-corner slack moves by a few ps once the routes
