@@ -690,8 +690,7 @@ placement density of 0.60. ``spt_llr`` uses 18 %, because its pins need a longer
 cells give at 40 %. ``spt_egress``, ``spt_ingress_track``, ``spt_csr`` and ``spt_rstore`` use 25 %
 and 0.45, because at 40 % the egress routed with overflow, the channel tracker and the register file
 ended detailed routing with thousands of violations, and the store could not place its hold buffers.
-The store also runs ``syn/pnr_hold_buffers.tcl`` ahead of clock-tree synthesis, which lets the hold
-repair add buffers for up to 80 % of its instances. A larger unit is laid
+The store has its own macro halo, clock pin and clock-tree settings, given below. A larger unit is laid
 out by its parts (``PNR_PARTS_<unit>``), each as a design of its own in ``build/pnr/<part>``, and the
 unit fails if any part fails. Its own logic outside the parts is not laid out, and
 ``make synth-glue DESIGN=<unit>`` gives its size. A part synthesized alone keeps every port, so it is
@@ -703,7 +702,7 @@ with the same ports and no parameters, so one layout covers both. ``spt_ingress_
 
 .. list-table:: Layout of the units and parts (``make pnr DESIGN=<unit or part>``)
    :header-rows: 1
-   :widths: 20 20 14 12 10 10 8 6
+   :widths: 18 16 13 10 8 8 8 8 6 5
 
    * - Unit or part
      - Cells after synthesis
@@ -711,6 +710,8 @@ with the same ports and no parameters, so one layout covers both. ``spt_ingress_
      - Area (um^2)
      - Setup WC
      - Hold BC
+     - Setup BC
+     - Hold WC
      - DRC
      - Unrouted
    * - ``spt_desc``
@@ -719,6 +720,8 @@ with the same ports and no parameters, so one layout covers both. ``spt_ingress_
      - 8,027
      - +439.8 ps
      - +10.1 ps
+     - +1166.4 ps
+     - +84.0 ps
      - 0
      - 0
    * - ``spt_llr``
@@ -727,6 +730,8 @@ with the same ports and no parameters, so one layout covers both. ``spt_ingress_
      - 3,653
      - +384.2 ps
      - +43.5 ps
+     - not recorded
+     - not recorded
      - 0
      - 0
    * - ``spt_ingress_jobs``
@@ -735,6 +740,8 @@ with the same ports and no parameters, so one layout covers both. ``spt_ingress_
      - 3,341
      - +624.2 ps
      - +37.4 ps
+     - not recorded
+     - not recorded
      - 0
      - 0
    * - ``spt_sched``
@@ -743,12 +750,16 @@ with the same ports and no parameters, so one layout covers both. ``spt_ingress_
      - 1,695
      - +408.1 ps
      - +43.4 ps
+     - +874.7 ps
+     - +97.4 ps
      - 0
      - 0
    * - ``spt_rstore``
-     - fails in clock-tree synthesis, see below
+     - 28,837 with 88 macros
+     - 44,538 with 88 macros after clock-tree synthesis, not routed
      -
-     -
+     - +211.4 ps after clock-tree synthesis
+     - +20.0 ps after clock-tree synthesis
      -
      -
      -
@@ -761,16 +772,22 @@ with the same ports and no parameters, so one layout covers both. ``spt_ingress_
      -
      -
      -
+     -
+     -
    * - ``spt_tse_load``
      - 20,459
      - 20,698
      - 2,722
      - +713.5 ps
      - +37.6 ps
+     - +1093.1 ps
+     - +82.9 ps
      - 0
      - 0
    * - ``spt_egress``, ``spt_ingress_ant``, ``spt_ingress_track``, ``spt_csr``
      - not laid out from the current RTL
+     -
+     -
      -
      -
      -
@@ -785,9 +802,13 @@ with the same ports and no parameters, so one layout covers both. ``spt_ingress_
      -
      -
      -
+     -
+     -
    * - ``spt_tse_list``
      - 43,339 with 1 macro
      - past the size
+     -
+     -
      -
      -
      -
@@ -801,9 +822,13 @@ with the same ports and no parameters, so one layout covers both. ``spt_ingress_
      -
      -
      -
+     -
+     -
    * - ``spt_rot``
      - 515,916 with 32 macros
      - past the size
+     -
+     -
      -
      -
      -
@@ -817,23 +842,117 @@ with the same ports and no parameters, so one layout covers both. ``spt_ingress_
      -
      -
      -
+     -
+     -
 
 Cells after synthesis come from ``make synth DESIGN=<unit or part>``. The own logic of ``spt_tse``
 outside its three parts is 36,721 cells with 26 ``fakeregfile_32x46`` macros and that of
 ``spt_ingress`` is 800 cells (``make synth-glue``). Neither is laid out.
 
-``spt_rstore`` failed three runs in clock-tree synthesis. Its vector and metadata write ports are
-registered straight from its input pins, and once the clock tree is built the write-data pins of its
-``fakeregfile_32x46`` macros miss hold by up to 491.8 ps at BC, at 4,025 endpoints. The hold repair
-stopped at its buffer limit in the first run (40 %). With ``syn/pnr_hold_buffers.tcl`` it inserted
-9,635 buffers at 40 % and 11,549 at 25 %, and detailed placement could not place 158 of them in the
-last run, so the layout stops there. The same netlist meets hold with +19.3 ps before placement
-(``make sta DESIGN=spt_top_reduced``), where the clock is ideal.
-
 ``spt_egress``, ``spt_ingress_ant``, ``spt_ingress_track`` and ``spt_csr`` have no finished layout
 of the current RTL. Detailed routing of one unit takes one to two hours here, and the runs of
 ``spt_desc``, ``spt_tse_load`` and ``spt_sched`` came first. Those three also meet setup at BC
 (+1166.4 ps, +1093.1 ps and +874.7 ps) and hold at WC (+84.0 ps, +82.9 ps and +97.4 ps).
+
+Clock tree of the store
+-----------------------
+
+``spt_rstore`` holds 88 register-file macros (72 ``fakeregfile_32x46`` and 16
+``fakeregfile_128x64``). Each is small and has its ``rclk`` and ``wclk`` pins next to each other on
+one vertical edge, and each of those pins loads the clock with 25 fF, against 0.5 fF for the clock pin
+of a flop. Clock-tree synthesis takes all 176 macro clock pins as sinks and builds them a tree of
+their own beside the register tree. The vector write port is registered (``vec_push_data_q``) and
+the slot write data go to their macros straight from the input pins.
+
+Earlier layouts of the store stopped in clock-tree synthesis, with the write-data pins of the
+macros missing hold by up to 491.8 ps at BC and a hold repair of 11,549 buffers that detailed
+placement could not place. The flow's ``cts`` target was run with the variables of
+``make pnr DESIGN=spt_rstore`` and ``SKIP_CTS_REPAIR_TIMING=1``, and OpenSTA was run on its result
+with placement parasitics. The table gives the hold endpoints below zero at BC, before the change
+below and after it, both without the repair.
+
+.. list-table:: Hold endpoints of the store below zero at BC after clock-tree synthesis
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - Path
+     - Endpoints before
+     - Worst before
+     - Endpoints after
+     - Worst after
+   * - flop to macro write pin
+     - 1,665
+     - -491.8 ps
+     - 768
+     - -186.5 ps
+   * - input pin to macro write pin
+     - 1,184
+     - -432.7 ps
+     - 707
+     - -179.8 ps
+   * - input pin to flop
+     - 682
+     - -212.3 ps
+     - 511
+     - -108.1 ps
+   * - ``rst_n`` to flop (removal)
+     - 123
+     - -159.7 ps
+     - 50
+     - -74.3 ps
+
+Before the change, the worst path ran from ``vec_push_data_q[322]`` to ``wdata_in[0]`` of the vector
+macro in row 0 and column 7.
+
+.. list-table:: Worst hold path of the store at BC before the change
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Step
+     - Time
+   * - clock arrival at the launching flop
+     - 393.7 ps
+   * - clock to output of the flop (``DFFHQx4``) and wire to the macro
+     - 76.2 ps
+   * - data arrival at ``wdata_in[0]``
+     - 469.9 ps
+   * - clock arrival at ``wclk``, slew 830.7 ps
+     - 915.2 ps
+   * - of which the wire from the macro's leaf buffer
+     - 349.4 ps
+   * - clock reconvergence pessimism
+     - -3.5 ps
+   * - hold time of ``wdata_in`` in the ``fakeregfile_32x46`` model
+     - 50.0 ps
+   * - slack
+     - -491.8 ps
+
+The hold constraint of ``wdata_in`` in the liberty model is a 2 x 2 table over clock and data slews
+of 9 ps and 227 ps, with every entry 50 ps, so it gives 50 ps at any slew and is not the cause. The
+macro clock pins are sinks of the tree, so they are not missed either. The cause is the macro
+placement. The macros were packed into arrays along the die edges, 4 um apart, and the platform
+cuts the cell rows 2 um around each macro, so no row was left between them. Detailed placement
+moved the leaf buffers that clock-tree synthesis had put at the macro clock pins out of the arrays,
+by up to 144.6 um, and each of those wires then carried 50 fF of pin load. The register tree has no
+such wires, so the macro clock arrived about 520 ps after the clock of the flops that write the
+macros. The clock pin was also placed at a corner of the die, 243 um from the root of the tree.
+
+The store now uses a horizontal macro halo of 6 um (``MACRO_PLACE_HALO = 6 2``) and starts its rows
+1 um from each macro (``MACRO_ROWS_HALO_X = 1``), which leaves rows about 10 um wide beside the clock
+pins. Each macro gets a leaf buffer of its own (``CTS_ARGS`` with ``-macro_clustering_size 2`` and
+``-macro_clustering_max_diameter 5``), and ``syn/pnr_clock_pin.tcl`` places the clock pin at the
+middle of the top edge. After clock-tree synthesis the largest move of detailed placement is
+3.0 um, and the clock arrives at the flop of the worst path at 317.6 ps at BC instead of 393.7 ps.
+
+The hold misses are not gone. The macro tree ends in buffers that each drive up to 14 leaf buffers
+along the die edges, so the macro of the worst path still gets its clock at 523.4 ps, and the
+register tree is longer than the minimum input delay of 260.4 ps. The hold repair of the flow's
+``cts`` target inserts 7,463 buffers for 2,725 endpoints, with detailed placement moving no cell by
+more than 7.2 um, and the store then meets hold at BC with +20.0 ps and setup at WC with +211.4 ps.
+This is still just over the resizer's default cap of 20 % of the 37,075 instances, so
+``syn/pnr_hold_buffers.tcl`` stays. A run with a buffer every 25 um in the tree (``-distance_between_buffers 25``) brought the
+flop-to-macro misses down to 124 at -68.5 ps, but made the register tree 14 buffers deep and its
+latency 451 ps, which raised the misses from the input pins, so it was not kept.
 
 Units past the size
 -------------------
