@@ -756,7 +756,7 @@ with the same ports and no parameters, so one layout covers both. ``spt_ingress_
      - 0
    * - ``spt_rstore``
      - 28,837 with 88 macros
-     - 44,538 with 88 macros after clock-tree synthesis, not routed
+     - 44,538 with 88 macros after clock-tree synthesis, stopped in global routing
      -
      - +211.4 ps after clock-tree synthesis
      - +20.0 ps after clock-tree synthesis
@@ -784,8 +784,38 @@ with the same ports and no parameters, so one layout covers both. ``spt_ingress_
      - +82.9 ps
      - 0
      - 0
-   * - ``spt_egress``, ``spt_ingress_ant``, ``spt_ingress_track``, ``spt_csr``
-     - not laid out from the current RTL
+   * - ``spt_csr``
+     - 13,863
+     - 15,308
+     - 2,052
+     - +954.0 ps
+     - +36.8 ps
+     - +1142.3 ps
+     - +81.9 ps
+     - 0
+     - 0
+   * - ``spt_ingress_track``
+     - 18,638
+     - detailed routing ran out of memory, see below
+     -
+     - +425.1 ps after global routing
+     - +27.4 ps after global routing
+     -
+     -
+     -
+     -
+   * - ``spt_egress``
+     - 31,554 with 96 macros
+     - stopped in global routing, see below
+     -
+     - -0.3 ps after clock-tree synthesis
+     -
+     -
+     - -423.1 ps after clock-tree synthesis
+     -
+     -
+   * - ``spt_ingress_ant``
+     - not laid out since its input stage became shared
      -
      -
      -
@@ -849,27 +879,33 @@ Cells after synthesis come from ``make synth DESIGN=<unit or part>``. The own lo
 outside its three parts is 36,721 cells with 26 ``fakeregfile_32x46`` macros and that of
 ``spt_ingress`` is 800 cells (``make synth-glue``). Neither is laid out.
 
-``spt_egress``, ``spt_ingress_ant``, ``spt_ingress_track`` and ``spt_csr`` have no finished layout
-of the current RTL. Detailed routing of one unit takes one to two hours here, and the runs of
-``spt_desc``, ``spt_tse_load`` and ``spt_sched`` came first. Those three also meet setup at BC
-(+1166.4 ps, +1093.1 ps and +874.7 ps) and hold at WC (+84.0 ps, +82.9 ps and +97.4 ps).
+``spt_csr`` passes ``make pnr DESIGN=spt_csr``. ``spt_ingress_track`` reached detailed routing,
+where the router was stopped for lack of memory at 30 % of its first pass, with 1,665 violations at
+that point. Its figures in the table come from the report of global routing. ``spt_egress`` was
+stopped in global routing, which was still removing overflow. After clock-tree synthesis it missed
+setup at WC by 0.3 ps and hold at WC by 423.1 ps, at a flop fed from an input pin, and its hold
+repair gave up after 241 buffers. Its clock tree has the fault found in the store (below). The
+flow's clock skew report has a macro clock pin at 930.9 ps, a register leaf buffer sits behind a
+wire of 160.2 ps, and detailed placement after clock-tree synthesis moved cells by up to 145.9 um.
+The store's macro halo has not been tried on the egress. ``spt_ingress_ant`` and
+``spt_ingress_chan`` have not been laid out since their input register became one shared module.
 
 Clock tree of the store
 -----------------------
 
 ``spt_rstore`` holds 88 register-file macros (72 ``fakeregfile_32x46`` and 16
 ``fakeregfile_128x64``). Each is small and has its ``rclk`` and ``wclk`` pins next to each other on
-one vertical edge, and each of those pins loads the clock with 25 fF, against 0.5 fF for the clock pin
-of a flop. Clock-tree synthesis takes all 176 macro clock pins as sinks and builds them a tree of
-their own beside the register tree. The vector write port is registered (``vec_push_data_q``) and
+one vertical edge, and each of those pins loads the clock with 25 fF, against 0.5 fF for the clock
+pin of a flop. Clock-tree synthesis takes all 176 macro clock pins as sinks and builds them a tree
+of their own beside the register tree. The vector write port is registered (``vec_push_data_q``) and
 the slot write data go to their macros straight from the input pins.
 
-Earlier layouts of the store stopped in clock-tree synthesis, with the write-data pins of the
-macros missing hold by up to 491.8 ps at BC and a hold repair of 11,549 buffers that detailed
-placement could not place. The flow's ``cts`` target was run with the variables of
-``make pnr DESIGN=spt_rstore`` and ``SKIP_CTS_REPAIR_TIMING=1``, and OpenSTA was run on its result
-with placement parasitics. The table gives the hold endpoints below zero at BC, before the change
-below and after it, both without the repair.
+Earlier layouts of the store stopped in clock-tree synthesis, with the write-data pins of the macros
+missing hold by up to 491.8 ps at BC and a hold repair of 11,549 buffers, of which detailed
+placement could not place 158. The flow's ``cts`` target was run with the variables of ``make pnr
+DESIGN=spt_rstore`` and ``SKIP_CTS_REPAIR_TIMING=1``, and OpenSTA was run on its result with
+placement parasitics. The table gives the hold endpoints below zero at BC, before the change below
+and after it, both without the repair.
 
 .. list-table:: Hold endpoints of the store below zero at BC after clock-tree synthesis
    :header-rows: 1
@@ -938,11 +974,11 @@ such wires, so the macro clock arrived about 520 ps after the clock of the flops
 macros. The clock pin was also placed at a corner of the die, 243 um from the root of the tree.
 
 The store now uses a horizontal macro halo of 6 um (``MACRO_PLACE_HALO = 6 2``) and starts its rows
-1 um from each macro (``MACRO_ROWS_HALO_X = 1``), which leaves rows about 10 um wide beside the clock
-pins. Each macro gets a leaf buffer of its own (``CTS_ARGS`` with ``-macro_clustering_size 2`` and
-``-macro_clustering_max_diameter 5``), and ``syn/pnr_clock_pin.tcl`` places the clock pin at the
-middle of the top edge. After clock-tree synthesis the largest move of detailed placement is
-3.0 um, and the clock arrives at the flop of the worst path at 317.6 ps at BC instead of 393.7 ps.
+1 um from each macro (``MACRO_ROWS_HALO_X = 1``), which leaves rows about 10 um wide beside the
+clock pins. Each macro gets a leaf buffer of its own (``CTS_ARGS`` with ``-macro_clustering_size 2``
+and ``-macro_clustering_max_diameter 5``), and ``syn/pnr_clock_pin.tcl`` places the clock pin at the
+middle of the top edge. After clock-tree synthesis the largest move of detailed placement is 3.0 um,
+and the flop that launches the worst path gets its clock at 317.6 ps at BC, against 393.7 ps before.
 
 The hold misses are not gone. The macro tree ends in buffers that each drive up to 14 leaf buffers
 along the die edges, so the macro of the worst path still gets its clock at 523.4 ps, and the
@@ -950,9 +986,11 @@ register tree is longer than the minimum input delay of 260.4 ps. The hold repai
 ``cts`` target inserts 7,463 buffers for 2,725 endpoints, with detailed placement moving no cell by
 more than 7.2 um, and the store then meets hold at BC with +20.0 ps and setup at WC with +211.4 ps.
 This is still just over the resizer's default cap of 20 % of the 37,075 instances, so
-``syn/pnr_hold_buffers.tcl`` stays. A run with a buffer every 25 um in the tree (``-distance_between_buffers 25``) brought the
-flop-to-macro misses down to 124 at -68.5 ps, but made the register tree 14 buffers deep and its
-latency 451 ps, which raised the misses from the input pins, so it was not kept.
+``syn/pnr_hold_buffers.tcl`` stays. A run with a buffer every 25 um in the tree
+(``-distance_between_buffers 25``) brought the flop-to-macro misses down to 124 at -68.5 ps, but
+made the register tree 14 buffers deep and its latency 451 ps, which raised the misses from the
+input pins, so it was not kept. The layout with the change was stopped in global routing, which was
+removing overflow, to leave memory to another layout, so the store has no routed result yet.
 
 Units past the size
 -------------------
