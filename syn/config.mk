@@ -51,15 +51,12 @@ export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
 export TNS_END_PERCENT = 100
 
-# wide input ports registered straight from the pins need extra hold buffers after the clock tree
-ifeq ($(SPT_DESIGN),spt_rstore)
-export PRE_CTS_TCL = $(SPT_ROOT)/syn/pnr_hold_buffers.tcl
-endif
-
-# Every input of the store meets hold only if the clock tree is short at the fast corner, so the
-# clock pin is placed at the middle of an edge and every macro gets a leaf buffer of its own.
+# The store's clock tree is longer than its minimum input delay at the fast corner, so the clock
+# pin is placed at the middle of an edge and the wide input ports still need extra hold buffers.
+# Every macro gets a leaf buffer of its own beside its clock pins.
 ifeq ($(SPT_DESIGN),spt_rstore)
 export PRE_IO_PLACEMENT_TCL = $(SPT_ROOT)/syn/pnr_clock_pin.tcl
+export PRE_CTS_TCL = $(SPT_ROOT)/syn/pnr_hold_buffers.tcl
 export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -macro_clustering_size 2 \
   -macro_clustering_max_diameter 5
 endif
