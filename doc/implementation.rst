@@ -756,7 +756,7 @@ with the same ports and no parameters, so one layout covers both. ``spt_ingress_
      - 0
    * - ``spt_rstore``
      - 28,837 with 88 macros
-     - 44,538 with 88 macros after clock-tree synthesis, stopped in global routing
+     - 44,538 placed instances after clock-tree synthesis, stopped in global routing
      -
      - +211.4 ps after clock-tree synthesis
      - +20.0 ps after clock-tree synthesis
