@@ -18,6 +18,7 @@ constexpr int kTenant = 0;
 constexpr int kOther = 1;
 constexpr uint32_t kAntennaElements = 32;
 constexpr uint32_t kChannelMatrices = 2;
+constexpr uint32_t kQBuffers = 3;
 constexpr uint64_t kSettle = 12;
 constexpr uint64_t kQrSettle = 400;
 constexpr uint64_t kFlushLimit = 20000;
@@ -199,12 +200,12 @@ class ReadyBits {
   }
 
   // the other stream holds the units back: elements wait for their matrix, and a matrix waits
-  // for a free Q buffer once the QR holds two for elements that have not come
+  // for a free Q buffer once the QR holds all three for elements that have not come
   uint32_t capacity(Stream stream) const { return stream == Stream::antenna ? kAntennaElements : kChannelMatrices; }
   Stream other(Stream stream) const { return stream == Stream::antenna ? Stream::channel : Stream::antenna; }
 
   // units of the stream needed to leave `used` units in its buffer
-  uint32_t fill_units(Stream stream, uint32_t used) const { return stream == Stream::antenna ? used : used + 2; }
+  uint32_t fill_units(Stream stream, uint32_t used) const { return stream == Stream::antenna ? used : used + kQBuffers; }
 
   void fill(const Job& job, Stream stream, uint32_t used, const std::string& what) {
     feed_.units(job, stream, fill_units(stream, used));
