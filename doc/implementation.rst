@@ -600,8 +600,10 @@ end. ``spt_lvlconst`` is unchanged, and its squared diagonal and scale products 
 split. Whether the flat unit keeps 260 ps is not known until ``make synth DESIGN=spt_qrd`` and
 ``make sta DESIGN=spt_qrd`` are run on the current RTL.
 
-``spt_rot`` meets setup and hold alone. Its antenna read tenant and beat come from flops, so the
-decode of the column step does not reach the read port of the ingress.
+``spt_rot`` met setup and hold alone on the RTL with two Q buffers a tenant, which the table
+below gives. The third Q buffer changed its Q RAM to 32 ``fakeregfile_128x64`` macros addressed as
+4 x 4 x 8 columns, and the unit has not been synthesized or timed since. Its antenna read tenant and
+beat come from flops, so the decode of the column step does not reach the read port of the ingress.
 
 .. list-table:: Timing of ``spt_rot`` alone (``make sta DESIGN=spt_rot``)
    :header-rows: 1
@@ -752,8 +754,10 @@ there.
      - +305.5 ps
      - -1.7 ps
 
-The array build meets setup with +305.5 ps and misses hold by 1.7 ps (total -3,451.6 ps) at the
-2,048 write-data pins of the Q buffer macros in ``spt_rot``. Those pins are driven straight from the
+These figures come from the RTL before the input stage of the ingress became one shared module,
+before the third Q buffer and before the pipelining of ``spt_qrd``. The array top has not been
+synthesized or timed since. On that RTL the array build met setup with +305.5 ps and missed hold
+by 1.7 ps (total -3,451.6 ps) at the 2,048 write-data pins of the Q buffer macros in ``spt_rot``. Those pins are driven straight from the
 output flops of ``spt_qrd`` (``qrd_rot_q_wr_data_o``), whose clock-to-output delay at BC is 48.3 ps
 against a hold time of 50.0 ps in the ``fakeregfile_64x64`` model, with ideal clocks and no wires.
 Each unit alone gives these pins a minimum input delay of a tenth of the period, so neither
