@@ -112,8 +112,8 @@ area. A top's figures leave out its sixteen engines.
      - 1.19 GB
      - ``make synth DESIGN=spt_engine``
    * - ``spt_top_reduced`` without its engines
-     - 157,070
-     - 56,339
+     - 158,361
+     - 56,483
      - 254
      - 0.90 GB
      - ``make synth DESIGN=spt_top_reduced``
@@ -427,65 +427,82 @@ the list of a context in its init or start phase changes, so no result or cycle 
 counts as before the change, and ``top_bringup``, ``top_qam_64``, ``top_accuracy_16qam`` and
 ``top_throughput`` pass on the array harness. The engine lost 9,762 cells.
 
-The tops and ``spt_qrd`` below were timed before ``make sta`` checked both corners and before the
-change to ``spt_rts``, with setup at WC and hold at BC only. Their hold at WC and setup at BC have not
-been measured, and the tops have not been timed against the engine netlist above.
+The array top and ``spt_qrd`` below were timed before ``make sta`` checked both corners, with setup
+at WC and hold at BC only, and on earlier RTL.
 
 .. list-table:: Timing of ``spt_top_reduced`` with 16 engine models (``make sta DESIGN=spt_top_reduced``)
    :header-rows: 1
-   :widths: 28 24 16 16 16
+   :widths: 24 14 14 12 12 12 12
 
    * - Unit
      - Registers and macros
      - Their area (um^2)
      - Setup WC
+     - Hold WC
+     - Setup BC
      - Hold BC
    * - ``spt_csr``
      - 2,192
      - 826
-     - +1284.1 ps
-     - +36.9 ps
+     - +1253.2 ps
+     - +77.9 ps
+     - +1825.5 ps
+     - +35.9 ps
    * - ``spt_desc``
      - 1,378
      - 5,107
-     - +793.3 ps
+     - +860.6 ps
+     - +79.1 ps
+     - +1772.4 ps
      - +19.2 ps
    * - ``spt_ingress``
      - 7,916
      - 4,049
-     - +315.1 ps
-     - +25.6 ps
+     - +130.5 ps
+     - +66.9 ps
+     - +1111.7 ps
+     - +28.3 ps
    * - ``spt_rstore``
      - 3,799
      - 11,691
-     - +185.4 ps
+     - +192.3 ps
+     - +92.2 ps
+     - +1118.0 ps
      - +19.3 ps
    * - ``spt_sched``
      - 1,035
      - 391
-     - +855.4 ps
+     - +868.6 ps
+     - +67.5 ps
+     - +1776.8 ps
      - +30.9 ps
    * - ``spt_egress``
      - 3,162
      - 21,385
-     - +1103.7 ps
+     - +933.3 ps
+     - +67.2 ps
+     - +1620.3 ps
      - +19.6 ps
    * - 16 engine models, at their ports
      - 16
-     - 592,442
-     - +1228.5 ps
-     - +77.6 ps
+     - 573,093
+     - +1138.1 ps
+     - +160.4 ps
+     - +1904.2 ps
+     - +77.7 ps
    * - whole top
-     -
-     -
-     - +185.4 ps
+     - 
+     - 
+     - +130.5 ps
+     - +66.9 ps
+     - +1111.7 ps
      - +19.2 ps
 
-The reduced build meets setup with +185.4 ps and hold with +19.2 ps. The worst setup path ends at
-the store's slot counts (``slot_count_q``). The submit tenant and slot selects of ``spt_desc`` are
-decoded a cycle ahead into their own registers, so no select of the descriptor write starts at a
-single gate with tens of loads. The engine models pass ``make sta-model`` at all 928 ports, with
-differences of at most 0.003 ps. ``STA_ENGINE=netlist`` has not been run.
+The reduced build meets setup with +130.5 ps and hold with +19.2 ps. The worst setup path ends at
+the front-end room flops of the ingress (``u_fe.room_o``), which the close of a group in the cycle
+of its record's commit now also reaches. The top was synthesized with ``SYN_KEEP_UNITS=1`` around
+the engine netlist above, and the engine models pass ``make sta-model`` at all 928 ports at both
+corners, with differences of at most 0.003 ps. ``STA_ENGINE=netlist`` has not been run.
 
 .. list-table:: Timing of ``spt_qrd`` alone on the earlier RTL (``make sta DESIGN=spt_qrd``)
    :header-rows: 1

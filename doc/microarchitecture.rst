@@ -413,7 +413,7 @@ Each iteration and each division step forms the remainder of every digit at once
 largest digit whose remainder is not negative. The operand registers of the square root load in
 every idle cycle, and so do the sequencer's copies of the load-time norms, QAM orders and first
 pivot, because the group start depends on the tenant's flush bit and slot availability at the
-unit's ports. The sequencer picks the next pivot from the sign of norm - |r|^2 - best, which is
+unit's ports. The sequencer picks the next pivot from the sign of norm - ``|r|^2`` - best, which is
 formed in parallel with the downdated norm. The squares of r are registered in halves, split at
 bit 12, and both sums subtract the halves directly.
 

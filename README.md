@@ -14,11 +14,11 @@ descriptor queue, buffers, engine-context quota and interrupt. Everything runs o
 ```
 
 This is release 1.0. Both builds contain every feature of the requirements and pass their test
-lists, both are synthesized at full size and timed at 384 MHz, and no known issue corrupts data or
-hangs. Not done or not met in this release: the array build misses hold by 1.7 ps before layout at
-the rotation's Q buffer macros, `make pnr` does not pass every unit (one unit fails, five have no
-finished layout of the current RTL and five are past the layout size), setup at the fast corner is
-not reported, and the netlist simulation runs the reduced build at one engine (see Known issues).
+lists, and no known issue corrupts data or hangs. The release criteria that are not met: `make pnr`
+passes for six units only (the rest fail, have no finished layout of the current RTL or are past the
+layout size), `spt_qrd`, `spt_rot` and the array top have not been synthesized or timed since their
+last RTL change, and the netlist simulation runs the reduced build at one engine on an earlier RTL
+(see Known issues).
 
 ## Builds
 
@@ -60,7 +60,7 @@ make coverage                    # line and branch coverage of rtl/ and the test
 make accuracy                    # bit-exact model against exhaustive max-log, 20,000 elements a condition
 make link                        # long link runs of both builds: LDPC block errors and the hog
 make synth DESIGN=spt_top_array  # full-size netlist around the engine, QR and rotation netlists
-make sta DESIGN=spt_top_array    # setup at WC and hold at BC, before layout
+make sta DESIGN=spt_top_array    # setup and hold at WC and BC, before layout
 make pnr DESIGN=spt_desc         # layout of one unit, read by scripts/pnr_report.py
 make netsim-synth && make netsim # the reduced build at one engine, from X in Icarus
 .ci/run                          # what CI runs
@@ -98,21 +98,25 @@ built with coverage.
 | Job latency of a newly active tenant beside one that holds its full context quota | at most 1.10 | 1.008 | `make test VARIANT=array` (`top_no_lending`) |
 | LLRs within 1 LSB of exhaustive max-log, unlimited budget, L = K = 16, 20,000 elements a condition | at least 99 % of bits | 100 % at every condition | `make accuracy` (bit-exact model) |
 | LDPC block errors from the RTL's LLRs on the link, 4-layer 16-QAM at -7.75 dB, budget 2^20 - 1, L = K = 16, 512 blocks of the rate-1/2 code a build | at most 10 % plus two blocks above the floating-point exhaustive max-log detector, each tenant | 69 against 69 (13.5 %); reduced build 59 against 59 (11.5 %); at budget 128, 461 and 445 | `make link` (`link_bler`, `link_reduced_bler`) |
+| Rate driven from the link, 4 layers, 64-QAM, 20 dB, budget 128, four tenants backlogged, the LDPC decoder models as the only output back-pressure | at least 48 M elements/s | LINK_RATE | `make test` (`top_link_throughput`, `top_reduced_link_throughput`) |
+| Share beside a hog from the link (rank-deficient channel at 0 dB, its decoder stalled), 100,000-cycle windows | at least 0.95, latency at most 1.10 | worst share 1.333, latency 0.975 to 0.991, hog's reorder buffer full in 24 of 24 windows; reduced build 1.333, 0.993 to 1.000, 25 of 25 | `make link` (`link_isolation`, `link_reduced_isolation`); `make test` runs the same at 10,000-cycle windows |
+| Front-end share of the QR, weights 2 and 1, 100,000-cycle windows in which both tenants are backlogged at the QR | at least 0.95 of the weighted share | QR_SHARE | `make test VARIANT=array` (`top_frontend_share_qr`) |
+| Input tenant-ready bits against a model of the specification's rule, every cycle of every top-level test | no difference | INPUT_READY | `make test` (every `top_` test, and `top_ready_bits`, `top_reduced_ready_bits` for every case of the rule) |
 | Hard decision equal to exhaustive ML, 4-layer 16-QAM, 15 dB, budget 128 | at least 99.5 % | 100 % | `make accuracy` (bit-exact model) |
 | LLRs of each build within 1 LSB of exhaustive max-log, 1,024 elements each of 4-layer 16-QAM at 0 dB and 2-layer 256-QAM at 5 dB | at least 99 % of bits | 100 % in every run, largest error 1 LSB | `make test` (`top_accuracy_16qam`, `top_accuracy_256qam` and their reduced counterparts) |
 | Hard decision equal to exhaustive ML at the default budget, read from the LLR signs | at least 99.5 % | 100 % of 2,048 elements in each build | `make test` (`top_accuracy_default_budget`, `top_reduced_accuracy_default_budget`) |
-| QR from group start to last write, 64 x 4 and 64 x 8 | at most 200 and 640 cycles | 196 and 492 cycles | `make unit UNIT=spt_qrd` |
+| QR from group start to last write, 64 x 4 and 64 x 8 | at most 200 and 640 cycles | 187 and 471 cycles, seeds 1 to 16 | `make unit UNIT=spt_qrd SEEDS="1 ... 16"` |
 | Rotation interval at n layers | every 4 cycles at 4 layers, every 8 at 8 | max(4, n) cycles at every n | `make unit UNIT=spt_rot` |
 | Line and branch-arm coverage of `rtl/` over both builds' top-level tests | at least 90 %, every cover point hit | lines 99.9 %, branch arms 98.7 %, 42 of 42 cover points, every checker cover point hit | `make coverage-merge` in `.ci/run` |
-| Mutants (30 drawn one-line faults and two placed by hand) | every one killed, proved equivalent or waived (at most two) | 30 killed, 1 proved equivalent by eqy (m06), 1 waived (m35, the direction of a round robin that the specification leaves open) | `make mutants` |
-| Timing of `spt_engine`, netlist without wires | no negative slack at 384 MHz | setup +248.3 ps, hold +14.1 ps | `make sta DESIGN=spt_engine` |
-| Timing of `spt_qrd` alone | no negative slack at 384 MHz | setup +57.9 ps, hold +28.2 ps | `make sta DESIGN=spt_qrd` |
-| Timing of `spt_rot` alone | no negative slack at 384 MHz | setup +379.1 ps, hold +38.5 ps | `make sta DESIGN=spt_rot` |
-| Timing of `spt_top_reduced` with 16 engine models | no negative slack at 384 MHz | setup +185.4 ps, hold +19.2 ps | `make sta DESIGN=spt_top_reduced` |
-| Timing of `spt_top_array` with the engine, QR and rotation models | no negative slack at 384 MHz | setup +305.5 ps; hold -1.7 ps at the Q buffer macros of `spt_rot` (known issue) | `make sta DESIGN=spt_top_array` |
-| Synthesized `spt_top_reduced` at one engine, from X in Icarus | every control output known after reset | known in all 256 cycles after reset, ID read correct | `make netsim` (`netsim-reset`) |
+| Mutants (30 drawn one-line faults and three placed by hand) | every one killed, proved equivalent or waived (at most two) | MUTANT_FIGURE | `make mutants` |
+| Timing of `spt_engine`, netlist without wires | no negative slack at 384 MHz at WC and BC, and at least 260 ps of setup slack at WC | setup +289.2 ps (WC) and +1392.1 ps (BC), hold +67.2 ps (WC) and +14.0 ps (BC) | `make sta DESIGN=spt_engine` |
+| Timing of `spt_qrd` alone | the same | QRD_FIGURE | `make sta DESIGN=spt_qrd` |
+| Timing of `spt_rot` alone, on the RTL with two Q buffers a tenant | the same | setup +379.1 ps (WC) and +1210.9 ps (BC), hold +80.3 ps (WC) and +38.5 ps (BC); not run on the current RTL | `make sta DESIGN=spt_rot` |
+| Timing of `spt_top_reduced` with 16 engine models | no negative slack at 384 MHz at WC and BC | setup +130.5 ps (WC) and +1111.7 ps (BC), hold +66.9 ps (WC) and +19.2 ps (BC) | `make sta DESIGN=spt_top_reduced` |
+| Timing of `spt_top_array` with the engine, QR and rotation models | no negative slack at 384 MHz at WC and BC | not run on the current RTL; on the RTL before the shared ingress input stage and the third Q buffer, setup +305.5 ps (WC) and hold -1.7 ps (BC) at the Q buffer macros of `spt_rot` | `make sta DESIGN=spt_top_array` |
+| Synthesized `spt_top_reduced` at one engine, from X in Icarus, on the RTL before this release's ingress changes | every control output known after reset | known in all 256 cycles after reset, ID read correct | `make netsim` (`netsim-reset`) |
 | The same netlist, `NETSIM_TEST` replayed from X | passes one top-level test against the model | every output as in the RTL in all 2,640 cycles, 64 of 64 beats as in the model | `make netsim` (`netsim-replay`) |
-| Layout of each unit | every net routed, no DRC violation, no negative slack at WC and BC | passes for `spt_desc`, `spt_tse_load`, `spt_sched`, `spt_llr` and `spt_ingress_jobs` on the current RTL; `spt_rstore` fails (known issue) | `make pnr DESIGN=<unit or part>` |
+| Layout of each unit | every net routed, no DRC violation, no negative slack at WC and BC | passes for `spt_desc`, `spt_tse_load`, `spt_sched`, `spt_llr`, `spt_ingress_jobs` and `spt_csr` (setup +954.0 ps WC, +1142.3 ps BC, hold +81.9 ps WC, +36.8 ps BC); the others fail or were not finished (known issue) | `make pnr DESIGN=<unit or part>`, read by `scripts/pnr_report.py` |
 
 Synthesis, timing per unit, layout and netlist simulation are described in `doc/implementation.rst`.
 
@@ -127,12 +131,12 @@ runner reads.
 | `top_vector_credit` fails | With the reset quotas the 1-layer victim's vector queue never fills, so no read finds its writer out of credit. `top_vector_credit_small_quota` reaches that state and passes. |
 | `top_reduced_vector_credit_small_quota` fails | 24 of the 32 required reads find the writer out of credit, because the front-end source refills the victim's queue more slowly than the rotation. `top_reduced_vector_credit` passes with 45. |
 | `top_tenant_reconfig` and `top_reduced_tenant_reconfig` fail | The reconfigured tenant holds its whole quota of 64 contexts at a refill in every window, so by the specification it is not contending and no window can be judged. With a quota of 96, `top_tenant_reconfig_large_quota` and `top_reduced_tenant_reconfig_large_quota` judge 20 windows each and pass. `top_reduced_tenant_reconfig` passed while every window was judged. |
-| Array build misses hold by 1.7 ps | The 2,048 write-data pins of the Q buffer macros in `spt_rot` are driven straight from output flops of `spt_qrd` (48.3 ps clock to output at BC against a macro hold time of 50.0 ps, ideal clocks, no wires). No logic was added in the RTL to delay them. Setup was fixed in a second attempt by registering the antenna and channel streams at the ingress. |
-| Layout incomplete | `spt_rstore` fails in clock-tree synthesis in three runs: its macros' write-data pins need about 11,500 hold buffers once the clock tree exists, which detailed placement cannot place. `spt_egress`, `spt_ingress_ant`, `spt_ingress_track` and `spt_csr` have no finished layout of the current RTL, and `spt_ingress_chan` was laid out only before its input register. |
+| Array top, `spt_qrd` and `spt_rot` not timed on the current RTL | Their last syntheses predate the third Q buffer, the shared ingress input stage and the pipelining of `spt_qrd`. A full synthesis of `spt_qrd` or `spt_rot` takes over an hour here, and the array top needs both. On the earlier RTL the array top missed hold by 1.7 ps at the Q buffer write pins, which are driven straight from output flops of `spt_qrd`. Whether `spt_qrd` now keeps 260 ps of setup slack is not known. Its lane, pivot, sequencer, square-root and load paths were split, and the parts timed alone have at least +587.3 ps. |
+| Layout incomplete | `spt_rstore` now passes clock-tree synthesis with hold met (+20.0 ps at BC, setup +211.4 ps at WC) once its macros have rows and a leaf buffer each, but its hold repair still adds 7,463 buffers, because the last level of the macro clock tree fans out along the die edge and its slot write port runs straight from input pins to the macros. Its layout was not finished. The detailed router of `spt_ingress_track` was killed for lack of memory (6.5 GB) at 30 % of its first pass. `spt_egress` was stopped in global routing and misses hold after clock-tree synthesis at a flop fed from an input pin, with the store's macro placement fault. `spt_ingress_ant` and `spt_ingress_chan` were not laid out after their input stage became one module. |
 | Units past the layout size | `spt_qrd`, `spt_rot`, `spt_rts`, `spt_tse_pd` and `spt_tse_list` are over 40,000 cells, with no parameter or parts that bring them under. |
 | Netlist simulation at one engine | The full-size reduced build is too large to simulate here. The array build has no netlist simulation. |
-| Fast-corner setup not reported | `make sta` checks setup at WC and hold at BC only. |
 | Coverage is line and branch only | Toggle and expression coverage are not collected. |
-| Input tenant-ready bits not checked against a model | The checkers take the antenna and channel tenant-ready bits from the design. With the term for a unit starting in the arrival cycle removed from the antenna bit on a copy of the RTL, nine array tests that were run still passed. |
-| Little setup margin in the QR lanes | `spt_qrd` meets setup with +57.9 ps before wires, in the lane product sum. Another lane stage would take the 4-layer QR from 196 to 202 cycles, past the limit of 200. |
-| CI at 1,857 s against its half-hour aim | The last `.ci/run` shared the machine with a layout. Its time on an idle machine has not been measured for this version. |
+| Power-up cycle of the tenant-ready bits not compared | The model is not compared in the first simulated cycle, before the first clock edge, where the asynchronous reset has not yet acted on flops that start at random values in Verilator. |
+| `top_reduced_record_close` catches only a full leak | It closes a front-end group in the cycle of its record's commit eight times and fails when the tenant's R slots are then gone. A fault that leaks on some of these closes but not all would pass. A close by a beat of the next job in that cycle is not tested, because the harness cannot send an overrun of a job that is not yet open on the source. |
+| Link runs in CI are short | `top_link` judges 32 blocks a build, so its margin of two blocks dominates, and the link isolation runs in `make test` judge 10,000-cycle windows. The 512-block and 100,000-cycle runs are under `make link`, outside CI. |
+| CI_ROW |
