@@ -504,6 +504,101 @@ of its record's commit now also reaches. The top was synthesized with ``SYN_KEEP
 the engine netlist above, and the engine models pass ``make sta-model`` at all 928 ports at both
 corners, with differences of at most 0.003 ps. ``STA_ENGINE=netlist`` has not been run.
 
+.. list-table:: Timing of ``spt_qrd`` alone (``make synth`` and ``make sta DESIGN=spt_qrd``)
+   :header-rows: 1
+   :widths: 24 14 14 12 12 12 12
+
+   * - Part
+     - Registers and macros
+     - Their area (um^2)
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+   * - ``spt_qrd_arb``
+     - 115
+     - 44
+     - +361.8 ps
+     - +91.8 ps
+     - +1185.8 ps
+     - +43.3 ps
+   * - ``spt_qrd_load``
+     - 2,409
+     - 878
+     - +432.9 ps
+     - +101.6 ps
+     - +1561.3 ps
+     - +50.0 ps
+   * - ``spt_qrd_seq``
+     - 1,243
+     - 454
+     - +404.6 ps
+     - +83.2 ps
+     - +1546.1 ps
+     - +38.6 ps
+   * - ``spt_qrd_lanes``
+     - 10,056
+     - 3,666
+     - +399.9 ps
+     - +98.6 ps
+     - +1543.8 ps
+     - +49.2 ps
+   * - ``spt_qrd_pivot``
+     - 13,941
+     - 5,082
+     - +378.2 ps
+     - +100.4 ps
+     - +1547.4 ps
+     - +48.0 ps
+   * - ``spt_qrd_sqrt``
+     - 447
+     - 163
+     - +399.4 ps
+     - +102.6 ps
+     - +1557.0 ps
+     - +50.1 ps
+   * - ``spt_lvlconst``
+     - 3,817
+     - 1,392
+     - +418.1 ps
+     - +96.6 ps
+     - +1559.5 ps
+     - +48.2 ps
+   * - ``spt_qrd_out``
+     - 4,566
+     - 1,665
+     - +1467.3 ps
+     - +85.8 ps
+     - +1720.5 ps
+     - +40.1 ps
+   * - buffers (24 ``fakeregfile_64x64``)
+     - 24
+     - 5,504
+     - +1510.5 ps
+     - +111.4 ps
+     - +2106.2 ps
+     - +28.2 ps
+   * - ``spt_qrd`` own registers
+     - 245
+     - 90
+     - +1389.5 ps
+     - +96.0 ps
+     - +1681.8 ps
+     - +45.4 ps
+   * - whole unit
+     - 540,113 (all cells)
+     - 73,205
+     - +361.8 ps
+     - +80.3 ps
+     - +1132.2 ps
+     - +28.2 ps
+
+On the current RTL ``spt_qrd`` meets setup with +361.8 ps at WC, at the deficit counter of its
+arbiter, and every datapath part keeps at least +378.2 ps. Hold is met at both corners, with
++28.2 ps at the write data of the working-matrix buffers at BC. The unit grew from 497,150 to
+540,113 cells with the split products. Its liberty models have not been made from this netlist,
+because the array top has not been synthesized since.
+
 .. list-table:: Timing of ``spt_qrd`` alone on the earlier RTL (``make sta DESIGN=spt_qrd``)
    :header-rows: 1
    :widths: 28 24 16 16 16
@@ -572,7 +667,7 @@ corners, with differences of at most 0.003 ps. ``STA_ENGINE=netlist`` has not be
 On the earlier RTL ``spt_qrd`` met setup with +57.9 ps and hold with +28.2 ps. The worst setup path
 was the lane product sum of ``spt_qrd_lanes``, from ``x_re_s1`` to ``lane_im_s2``, the stage that
 had +354.2 ps when the lanes were synthesized alone, and the worst hold path ended at the write data
-of the working-matrix buffers. ``make sta DESIGN=spt_qrd`` has not been run on the current RTL.
+of the working-matrix buffers.
 
 In that netlist the read address of the working-matrix buffers is formed from ``issue_op_q`` in the
 read cycle, and one OAI22x1 drives that address bit at all 24 macros without a buffer (120 fF,
@@ -614,8 +709,7 @@ model.
 The parts synthesized alone since the change are in the table of parts under Synthesis of the front
 end. ``spt_lvlconst`` is unchanged, and its squared diagonal and scale products (24 x 24 and
 24 x 17 bits, each with its sum in one stage) are now the longest products of the unit that are not
-split. Whether the flat unit keeps 260 ps is not known until ``make synth DESIGN=spt_qrd`` and
-``make sta DESIGN=spt_qrd`` are run on the current RTL.
+split. The flat unit keeps +418.1 ps there, and +361.8 ps overall, in the table above.
 
 ``spt_rot`` met setup and hold alone on the RTL with two Q buffers a tenant, which the table
 below gives. The third Q buffer changed its Q RAM to 32 ``fakeregfile_128x64`` macros addressed as

@@ -16,8 +16,8 @@ descriptor queue, buffers, engine-context quota and interrupt. Everything runs o
 This is release 1.0. Both builds contain every feature of the requirements and pass their test
 lists, and no known issue corrupts data or hangs. The release criteria that are not met: `make pnr`
 passes for six units only (the rest fail, have no finished layout of the current RTL or are past the
-layout size), `spt_qrd`, `spt_rot` and the array top have not been synthesized or timed since their
-last RTL change, and the netlist simulation runs the reduced build at one engine on an earlier RTL
+layout size), `spt_rot` and the array top have not been synthesized or timed since their last RTL
+change, and the netlist simulation runs the reduced build at one engine on an earlier RTL
 (see Known issues).
 
 ## Builds
@@ -87,21 +87,21 @@ built with coverage.
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | Aggregate rate at the throughput condition (4 layers, 64-QAM, 20 dB, budget 128, L = 8, K = 15, four tenants backlogged) | at least 48 M elements/s | 60.0 M elements/s; reduced build 59.7 M | `make test` (`top_throughput`, `top_reduced_throughput`) |
-| Engine utilization at that condition | at least 85 % | 88.7 % (mean 90.8 nodes); reduced build 88.9 % | the same |
+| Engine utilization at that condition | at least 85 % | 88.8 % (mean 90.9 nodes); reduced build 88.9 % (mean 91.5) | the same |
 | Rate at 8 layers, QPSK and 16-QAM, L = 1, K = 0, four tenants backlogged | at least 45 M elements/s | 48.0 M for both (the rotation's 8 cycles an element); reduced build 54.9 M for both (7 load beats an element) | `make test` (`top_throughput_8_qpsk`, `top_throughput_8_16qam` and their reduced counterparts) |
 | Worst share of a tenant beside a stalled hog, 100,000-cycle windows | at least 0.95 of its weighted share | 1.000; reduced build 1.000 | `make test` (`top_isolation`, `top_reduced_isolation`) |
 | Job latency beside the stalled hog against the hog idle | at most 1.10 | 1.007 to 1.017; reduced build 1.026 to 1.034 | the same |
-| The requirements' hog run (`--budget=128 --hog=0`), hog stalled with its 256 reorder entries taken | share at least 0.95, latency at most 1.10 | reorder buffer full in every window, worst share 1.333, latency 0.977 to 0.993; reduced build 1.333, 0.999 to 1.004 | `make test` (`top_requirements_hog_isolation`, `top_reduced_requirements_hog_isolation`) |
+| The requirements' hog run (`--budget=128 --hog=0`), hog stalled with its 256 reorder entries taken | share at least 0.95, latency at most 1.10 | reorder buffer full in every window, worst share 1.333, latency 0.975 to 0.991; reduced build 1.333, 0.999 to 1.004 | `make test` (`top_requirements_hog_isolation`, `top_reduced_requirements_hog_isolation`) |
 | Worst share with one tenant at budget 65,536, then 128 | at least 0.95 | 1.000; reduced build 1.000 | `make test` (`top_charge_spent`, `top_reduced_charge_spent`) |
 | Worst share of an 8-layer and a 4-layer tenant | at least 0.95 | 1.000; reduced build 1.000 | `make test` (`top_mixed_layers`, `top_reduced_mixed_layers`) |
-| Worst share of a tenant reset and reconfigured to CTX_QUOTA 96, 25,000-cycle windows in which every tenant contends | at least 0.95 | 0.990 in 20 windows; reduced build 0.987 in 20 (at CTX_QUOTA 64 no window can be judged, known issue) | `make test` (`top_tenant_reconfig_large_quota`, `top_reduced_tenant_reconfig_large_quota`) |
+| Worst share of a tenant reset and reconfigured to CTX_QUOTA 96, 25,000-cycle windows in which every tenant contends | at least 0.95 | 0.989 in 20 windows; reduced build 0.987 in 20 (at CTX_QUOTA 64 no window can be judged, known issue) | `make test` (`top_tenant_reconfig_large_quota`, `top_reduced_tenant_reconfig_large_quota`) |
 | Job latency of a newly active tenant beside one that holds its full context quota | at most 1.10 | 1.008 | `make test VARIANT=array` (`top_no_lending`) |
 | LLRs within 1 LSB of exhaustive max-log, unlimited budget, L = K = 16, 20,000 elements a condition | at least 99 % of bits | 100 % at every condition | `make accuracy` (bit-exact model) |
 | LDPC block errors from the RTL's LLRs on the link, 4-layer 16-QAM at -7.75 dB, budget 2^20 - 1, L = K = 16, 512 blocks of the rate-1/2 code a build | at most 10 % plus two blocks above the floating-point exhaustive max-log detector, each tenant | 69 against 69 (13.5 %); reduced build 59 against 59 (11.5 %); at budget 128, 461 and 445 | `make link` (`link_bler`, `link_reduced_bler`) |
-| Rate driven from the link, 4 layers, 64-QAM, 20 dB, budget 128, four tenants backlogged, the LDPC decoder models as the only output back-pressure | at least 48 M elements/s | LINK_RATE | `make test` (`top_link_throughput`, `top_reduced_link_throughput`) |
+| Rate driven from the link, 4 layers, 64-QAM, 20 dB, budget 128, four tenants backlogged, the LDPC decoder models as the only output back-pressure | at least 48 M elements/s | 60.2 M elements/s at 88.9 % utilization; reduced build 59.9 M at 88.8 % | `make test` (`top_link_throughput`, `top_reduced_link_throughput`) |
 | Share beside a hog from the link (rank-deficient channel at 0 dB, its decoder stalled), 100,000-cycle windows | at least 0.95, latency at most 1.10 | worst share 1.333, latency 0.975 to 0.991, hog's reorder buffer full in 24 of 24 windows; reduced build 1.333, 0.993 to 1.000, 25 of 25 | `make link` (`link_isolation`, `link_reduced_isolation`); `make test` runs the same at 10,000-cycle windows |
-| Front-end share of the QR, weights 2 and 1, 100,000-cycle windows in which both tenants are backlogged at the QR | at least 0.95 of the weighted share | QR_SHARE | `make test VARIANT=array` (`top_frontend_share_qr`) |
-| Input tenant-ready bits against a model of the specification's rule, every cycle of every top-level test | no difference | INPUT_READY | `make test` (every `top_` test, and `top_ready_bits`, `top_reduced_ready_bits` for every case of the rule) |
+| Front-end share of the QR, weights 2 and 1, 100,000-cycle windows in which both tenants are backlogged at the QR | at least 0.95 of the weighted share | worst 0.990 in 95 windows, every one backlogged | `make test VARIANT=array` (`top_frontend_share_qr`) |
+| Input tenant-ready bits against a model of the specification's rule, every cycle of every top-level test | no difference | no difference in any passing test; every case of the rule reached in the two directed tests, and a copy without the arriving-beat term caught (m36) | `make test` (every `top_` test, and `top_ready_bits`, `top_reduced_ready_bits` for every case of the rule) |
 | Hard decision equal to exhaustive ML, 4-layer 16-QAM, 15 dB, budget 128 | at least 99.5 % | 100 % | `make accuracy` (bit-exact model) |
 | LLRs of each build within 1 LSB of exhaustive max-log, 1,024 elements each of 4-layer 16-QAM at 0 dB and 2-layer 256-QAM at 5 dB | at least 99 % of bits | 100 % in every run, largest error 1 LSB | `make test` (`top_accuracy_16qam`, `top_accuracy_256qam` and their reduced counterparts) |
 | Hard decision equal to exhaustive ML at the default budget, read from the LLR signs | at least 99.5 % | 100 % of 2,048 elements in each build | `make test` (`top_accuracy_default_budget`, `top_reduced_accuracy_default_budget`) |
@@ -110,7 +110,7 @@ built with coverage.
 | Line and branch-arm coverage of `rtl/` over both builds' top-level tests | at least 90 %, every cover point hit | lines 99.9 %, branch arms 98.7 %, 42 of 42 cover points, every checker cover point hit | `make coverage-merge` in `.ci/run` |
 | Mutants (30 drawn one-line faults and three placed by hand) | every one killed, proved equivalent or waived (at most two) | MUTANT_FIGURE | `make mutants` |
 | Timing of `spt_engine`, netlist without wires | no negative slack at 384 MHz at WC and BC, and at least 260 ps of setup slack at WC | setup +289.2 ps (WC) and +1392.1 ps (BC), hold +67.2 ps (WC) and +14.0 ps (BC) | `make sta DESIGN=spt_engine` |
-| Timing of `spt_qrd` alone | the same | QRD_FIGURE | `make sta DESIGN=spt_qrd` |
+| Timing of `spt_qrd` alone | the same | setup +361.8 ps (WC) and +1132.2 ps (BC), hold +80.3 ps (WC) and +28.2 ps (BC), 540,113 cells | `make sta DESIGN=spt_qrd` |
 | Timing of `spt_rot` alone, on the RTL with two Q buffers a tenant | the same | setup +379.1 ps (WC) and +1210.9 ps (BC), hold +80.3 ps (WC) and +38.5 ps (BC); not run on the current RTL | `make sta DESIGN=spt_rot` |
 | Timing of `spt_top_reduced` with 16 engine models | no negative slack at 384 MHz at WC and BC | setup +130.5 ps (WC) and +1111.7 ps (BC), hold +66.9 ps (WC) and +19.2 ps (BC) | `make sta DESIGN=spt_top_reduced` |
 | Timing of `spt_top_array` with the engine, QR and rotation models | no negative slack at 384 MHz at WC and BC | not run on the current RTL; on the RTL before the shared ingress input stage and the third Q buffer, setup +305.5 ps (WC) and hold -1.7 ps (BC) at the Q buffer macros of `spt_rot` | `make sta DESIGN=spt_top_array` |
@@ -131,7 +131,7 @@ runner reads.
 | `top_vector_credit` fails | With the reset quotas the 1-layer victim's vector queue never fills, so no read finds its writer out of credit. `top_vector_credit_small_quota` reaches that state and passes. |
 | `top_reduced_vector_credit_small_quota` fails | 24 of the 32 required reads find the writer out of credit, because the front-end source refills the victim's queue more slowly than the rotation. `top_reduced_vector_credit` passes with 45. |
 | `top_tenant_reconfig` and `top_reduced_tenant_reconfig` fail | The reconfigured tenant holds its whole quota of 64 contexts at a refill in every window, so by the specification it is not contending and no window can be judged. With a quota of 96, `top_tenant_reconfig_large_quota` and `top_reduced_tenant_reconfig_large_quota` judge 20 windows each and pass. `top_reduced_tenant_reconfig` passed while every window was judged. |
-| Array top, `spt_qrd` and `spt_rot` not timed on the current RTL | Their last syntheses predate the third Q buffer, the shared ingress input stage and the pipelining of `spt_qrd`. A full synthesis of `spt_qrd` or `spt_rot` takes over an hour here, and the array top needs both. On the earlier RTL the array top missed hold by 1.7 ps at the Q buffer write pins, which are driven straight from output flops of `spt_qrd`. Whether `spt_qrd` now keeps 260 ps of setup slack is not known. Its lane, pivot, sequencer, square-root and load paths were split, and the parts timed alone have at least +587.3 ps. |
+| Array top and `spt_rot` not timed on the current RTL | The last syntheses of `spt_rot` and the array top predate the third Q buffer and the shared ingress input stage. A full synthesis of `spt_rot` takes over an hour here, and the array top needs it. On the earlier RTL the array top missed hold by 1.7 ps at the Q buffer write pins, which are driven straight from output flops of `spt_qrd`. |
 | Layout incomplete | `spt_rstore` now passes clock-tree synthesis with hold met (+20.0 ps at BC, setup +211.4 ps at WC) once its macros have rows and a leaf buffer each, but its hold repair still adds 7,463 buffers, because the last level of the macro clock tree fans out along the die edge and its slot write port runs straight from input pins to the macros. Its layout was not finished. The detailed router of `spt_ingress_track` was killed for lack of memory (6.5 GB) at 30 % of its first pass. `spt_egress` was stopped in global routing and misses hold after clock-tree synthesis at a flop fed from an input pin, with the store's macro placement fault. `spt_ingress_ant` and `spt_ingress_chan` were not laid out after their input stage became one module. |
 | Units past the layout size | `spt_qrd`, `spt_rot`, `spt_rts`, `spt_tse_pd` and `spt_tse_list` are over 40,000 cells, with no parameter or parts that bring them under. |
 | Netlist simulation at one engine | The full-size reduced build is too large to simulate here. The array build has no netlist simulation. |
