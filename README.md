@@ -75,9 +75,14 @@ make harness VARIANT=array
 
 `.ci/run` runs lint, elab, formal, both test lists on harnesses built with coverage, the mutants and
 the coverage merge side by side. Its last run, on a clean clone with an empty HOME on this 8-core
-machine with one layout beside it, took 1,857 s (lint 102 s, elab 475 s, formal 344 s, harness builds
-492 s and 477 s, array list 1,532 s, reduced list 1,368 s, mutants 954 s, coverage merge 3 s) and
-ended with `171 passed, 0 failed`.
+machine, shared the machine with a synthesis of `spt_qrd`, a timing run of the reduced top and two
+link runs, and took 4,662 s (lint 93 s, elab 386 s, formal 340 s, harness builds 479 s and 454 s,
+array list 4,588 s, reduced list 4,518 s, mutants 3,502 s, coverage merge 5 s). It ended with
+`180 passed, 3 failed`. `top_charge_spent` hit its limit of 1,200 s on the loaded machine, the
+coverage step failed on that test's missing data and on four exclusions left on moved lines, and the
+mutant step on a row whose line was gone. After the exclusions were moved and the row replaced,
+`top_charge_spent` passed in 576 s on the same coverage harness, the coverage merge passed with every
+test's data, and the new row was killed. `.ci/run` was not run again.
 
 ## Results
 
@@ -90,7 +95,7 @@ built with coverage.
 | Engine utilization at that condition | at least 85 % | 88.8 % (mean 90.9 nodes); reduced build 88.9 % (mean 91.5) | the same |
 | Rate at 8 layers, QPSK and 16-QAM, L = 1, K = 0, four tenants backlogged | at least 45 M elements/s | 48.0 M for both (the rotation's 8 cycles an element); reduced build 54.9 M for both (7 load beats an element) | `make test` (`top_throughput_8_qpsk`, `top_throughput_8_16qam` and their reduced counterparts) |
 | Worst share of a tenant beside a stalled hog, 100,000-cycle windows | at least 0.95 of its weighted share | 1.000; reduced build 1.000 | `make test` (`top_isolation`, `top_reduced_isolation`) |
-| Job latency beside the stalled hog against the hog idle | at most 1.10 | 1.007 to 1.017; reduced build 1.026 to 1.034 | the same |
+| Job latency beside the stalled hog against the hog idle | at most 1.10 | 1.004 to 1.012; reduced build 1.026 to 1.034 | the same |
 | The requirements' hog run (`--budget=128 --hog=0`), hog stalled with its 256 reorder entries taken | share at least 0.95, latency at most 1.10 | reorder buffer full in every window, worst share 1.333, latency 0.975 to 0.991; reduced build 1.333, 0.999 to 1.004 | `make test` (`top_requirements_hog_isolation`, `top_reduced_requirements_hog_isolation`) |
 | Worst share with one tenant at budget 65,536, then 128 | at least 0.95 | 1.000; reduced build 1.000 | `make test` (`top_charge_spent`, `top_reduced_charge_spent`) |
 | Worst share of an 8-layer and a 4-layer tenant | at least 0.95 | 1.000; reduced build 1.000 | `make test` (`top_mixed_layers`, `top_reduced_mixed_layers`) |
@@ -107,8 +112,8 @@ built with coverage.
 | Hard decision equal to exhaustive ML at the default budget, read from the LLR signs | at least 99.5 % | 100 % of 2,048 elements in each build | `make test` (`top_accuracy_default_budget`, `top_reduced_accuracy_default_budget`) |
 | QR from group start to last write, 64 x 4 and 64 x 8 | at most 200 and 640 cycles | 187 and 471 cycles, seeds 1 to 16 | `make unit UNIT=spt_qrd SEEDS="1 ... 16"` |
 | Rotation interval at n layers | every 4 cycles at 4 layers, every 8 at 8 | max(4, n) cycles at every n | `make unit UNIT=spt_rot` |
-| Line and branch-arm coverage of `rtl/` over both builds' top-level tests | at least 90 %, every cover point hit | lines 99.9 %, branch arms 98.7 %, 42 of 42 cover points, every checker cover point hit | `make coverage-merge` in `.ci/run` |
-| Mutants (30 drawn one-line faults and three placed by hand) | every one killed, proved equivalent or waived (at most two) | MUTANT_FIGURE | `make mutants` |
+| Line and branch-arm coverage of `rtl/` over both builds' top-level tests | at least 90 %, every cover point hit | lines 99.9 %, branch arms 98.8 %, 42 of 42 cover points, every checker cover point hit | `make coverage-merge` in `.ci/run` |
+| Mutants (30 drawn one-line faults and three placed by hand) | every one killed, proved equivalent or waived (at most two) | 31 killed, 1 proved equivalent by eqy (m06), 1 waived (m35, the direction of a round robin that the specification leaves open) | `make mutants` |
 | Timing of `spt_engine`, netlist without wires | no negative slack at 384 MHz at WC and BC, and at least 260 ps of setup slack at WC | setup +289.2 ps (WC) and +1392.1 ps (BC), hold +67.2 ps (WC) and +14.0 ps (BC) | `make sta DESIGN=spt_engine` |
 | Timing of `spt_qrd` alone | the same | setup +361.8 ps (WC) and +1132.2 ps (BC), hold +80.3 ps (WC) and +28.2 ps (BC), 540,113 cells | `make sta DESIGN=spt_qrd` |
 | Timing of `spt_rot` alone, on the RTL with two Q buffers a tenant | the same | setup +379.1 ps (WC) and +1210.9 ps (BC), hold +80.3 ps (WC) and +38.5 ps (BC); not run on the current RTL | `make sta DESIGN=spt_rot` |
@@ -134,9 +139,9 @@ runner reads.
 | Array top and `spt_rot` not timed on the current RTL | The last syntheses of `spt_rot` and the array top predate the third Q buffer and the shared ingress input stage. A full synthesis of `spt_rot` takes over an hour here, and the array top needs it. On the earlier RTL the array top missed hold by 1.7 ps at the Q buffer write pins, which are driven straight from output flops of `spt_qrd`. |
 | Layout incomplete | `spt_rstore` now passes clock-tree synthesis with hold met (+20.0 ps at BC, setup +211.4 ps at WC) once its macros have rows and a leaf buffer each, but its hold repair still adds 7,463 buffers, because the last level of the macro clock tree fans out along the die edge and its slot write port runs straight from input pins to the macros. Its layout was not finished. The detailed router of `spt_ingress_track` was killed for lack of memory (6.5 GB) at 30 % of its first pass. `spt_egress` was stopped in global routing and misses hold after clock-tree synthesis at a flop fed from an input pin, with the store's macro placement fault. `spt_ingress_ant` and `spt_ingress_chan` were not laid out after their input stage became one module. |
 | Units past the layout size | `spt_qrd`, `spt_rot`, `spt_rts`, `spt_tse_pd` and `spt_tse_list` are over 40,000 cells, with no parameter or parts that bring them under. |
-| Netlist simulation at one engine | The full-size reduced build is too large to simulate here. The array build has no netlist simulation. |
+| Netlist simulation at one engine, on an earlier RTL | The full-size reduced build is too large to simulate here, and the array build has no netlist simulation. The one-engine netlist was not made again after this release's changes to the ingress and the repeated-tree search. |
 | Coverage is line and branch only | Toggle and expression coverage are not collected. |
 | Power-up cycle of the tenant-ready bits not compared | The model is not compared in the first simulated cycle, before the first clock edge, where the asynchronous reset has not yet acted on flops that start at random values in Verilator. |
 | `top_reduced_record_close` catches only a full leak | It closes a front-end group in the cycle of its record's commit eight times and fails when the tenant's R slots are then gone. A fault that leaks on some of these closes but not all would pass. A close by a beat of the next job in that cycle is not tested, because the harness cannot send an overrun of a job that is not yet open on the source. |
 | Link runs in CI are short | `top_link` judges 32 blocks a build, so its margin of two blocks dominates, and the link isolation runs in `make test` judge 10,000-cycle windows. The 512-block and 100,000-cycle runs are under `make link`, outside CI. |
-| CI_ROW |
+| CI over its half-hour aim | The last `.ci/run` took 4,662 s on a machine shared with a synthesis and other runs, and its time on an idle machine has not been measured for this version. On an idle machine `top_throughput` ran in 25 s, against 205 s in that run. The new link runs are the longest tests of the lists (`top_reduced_link` took 816 s in that run), and a 16-block version fell outside the float detector's error band, so they were not shortened. |
