@@ -20,6 +20,8 @@ int check_throughput(Bench& bench, uint32_t mask);
 std::pair<uint64_t, uint64_t> backlogged_span(Bench& bench, uint32_t mask);
 double worst_share(Bench& bench, uint32_t others, uint32_t enabled, uint64_t start, uint64_t stop);
 std::array<double, kTenants> mean_latency(Bench& bench);
+int judge_isolation(Bench& bench, double worst, uint32_t others, const std::array<double, kTenants>& idle,
+                    const std::array<double, kTenants>& busy);
 double hog_rob_full(Bench& bench, int hog, uint64_t start, uint64_t stop);
 
 namespace {
@@ -426,20 +428,7 @@ int test_link_isolation(Bench& bench) {
                  std::to_string(counts.blocks_sent) + " blocks beside the hog");
     }
   }
-  if (opt.require_share > 0 && worst < opt.require_share) {
-    bench.fail("a tenant got " + std::to_string(worst) + " of its weighted share in a window");
-  }
-  for (int tenant = 0; tenant < kTenants; ++tenant) {
-    if (!((others >> tenant) & 1u)) continue;
-    double ratio = idle[size_t(tenant)] > 0 ? busy[size_t(tenant)] / idle[size_t(tenant)] : 0.0;
-    std::printf("tenant %d job latency %.0f cycles idle hog, %.0f beside the hog, ratio %.3f\n", tenant,
-                idle[size_t(tenant)], busy[size_t(tenant)], ratio);
-    if (opt.require_latency > 0 && (ratio == 0.0 || ratio > opt.require_latency)) {
-      bench.fail("tenant " + std::to_string(tenant) + " latency ratio " + std::to_string(ratio) + " above " +
-                 std::to_string(opt.require_latency));
-    }
-  }
-  return bench.errors();
+  return judge_isolation(bench, worst, others, idle, busy);
 }
 
 }  // namespace
