@@ -377,4 +377,9 @@ package spt_pkg;
     endcase
   endfunction
 
+  // Q buffers of a tenant are used in turn
+  function automatic logic [QBufW-1:0] next_qbuf(logic [QBufW-1:0] index);
+    next_qbuf = index == QBufW'(QBuffers - 1) ? '0 : index + QBufW'(1);
+  endfunction
+
 endpackage

@@ -203,8 +203,7 @@ module spt_qrd
         if (cfg_i.tenant_flush[tenant]) begin
           qbuf_wptr_q[tenant] <= '0;
         end else if (charge && comp_tenant_q == TenantW'(tenant)) begin
-          qbuf_wptr_q[tenant] <= qbuf_wptr_q[tenant] == QBufW'(QBuffers - 1) ? '0 :
-              qbuf_wptr_q[tenant] + QBufW'(1);
+          qbuf_wptr_q[tenant] <= next_qbuf(qbuf_wptr_q[tenant]);
         end
       end
     end

@@ -49,10 +49,6 @@ module spt_rot
   localparam int unsigned LastBeat = AntBeatsPerElem - 1;
   localparam logic [LayerCountW-1:0] MinCharge = LayerCountW'(AntBeatsPerElem);
 
-  function automatic logic [QBufW-1:0] next_qbuf(logic [QBufW-1:0] index);
-    next_qbuf = index == QBufW'(QBuffers - 1) ? '0 : index + QBufW'(1);
-  endfunction
-
   typedef enum logic [1:0] {
     QbufEmpty    = 2'd0,
     QbufFull     = 2'd1,
