@@ -5,7 +5,9 @@ Spinetail-MIMO is a soft-output MIMO detector for up to four tenants. A tenant's
 descriptor into its register page and submits it, then streams channel estimates and antenna samples
 (array build) or rotated front-end data (reduced build). The block detects every resource element
 with a max-log list sphere search followed by a repeated-tree search for the counter-hypotheses that
-the list misses, and returns 8-bit LLRs on one output stream, in each tenant's submission order.
+the list misses, and returns 8-bit LLRs on one output stream, in each tenant's submission order. A
+job may also carry a-priori LLRs from the tenant's decoder, and the block then returns extrinsic
+LLRs, so that detection and decoding can iterate.
 
 This document fixes everything that can be observed at the ports and registers. Every LLR byte and
 flag is defined bit for bit, so a transaction-level model written from this document predicts the
@@ -79,6 +81,16 @@ Ports
      - 4
      - reduced
      - tenant can take one more group record or vector
+   * - ``s_axis_apri_tdata``, ``_tkeep``, ``_tuser``, ``_tlast``, ``_tvalid``, ``_tready``
+     - in
+     - 128, 16, 10
+     - both
+     - a-priori LLRs of flagged jobs
+   * - ``apri_tenant_ready``
+     - out
+     - 4
+     - both
+     - tenant can take one more a-priori unit
    * - ``m_axis_llr_tdata``, ``_tkeep``, ``_tdest``, ``_tuser``, ``_tlast``, ``_tvalid``, ``_tready``
      - out
      - 128, 16, 2, 10
@@ -103,8 +115,9 @@ last beat of a job on that stream. An input TREADY is high whenever the block is
 flow control is per tenant, through the tenant-ready bits.
 
 A unit of input is one element (antenna stream, four beats), one channel matrix (channel stream,
-8n beats for the layer count n of its job), or one group record (1+n beats) or one rotated vector
-(one beat) on the front-end stream. A source may start a unit for tenant t only in a cycle in which
+8n beats for the layer count n of its job), one group record (1+n beats) or one rotated vector
+(one beat) on the front-end stream, or one element's a-priori LLRs (a-priori stream, ceil(B/16)
+beats for the B coded bits of an element of its job). A source may start a unit for tenant t only in a cycle in which
 the tenant-ready bit of t is high, and must then send the rest of the unit. It may pause with TVALID
 low and interleave beats of other tenants. The first beat of a unit that arrives while the bit is
 low is an overrun (see Errors). The R rows of a group record are not judged by the bit. The exact
@@ -142,6 +155,14 @@ element of the group. A job is ceil(N/G) group records with N vectors in total.
    * - vector
      - [32k+31:32k], k = 0..7
      - rotated sample of sorted layer k, signed 16-bit I and Q codes; lanes k >= n are ignored
+
+A-priori stream (both builds). It carries only flagged jobs (see Jobs). A unit holds one element's
+a-priori LLRs in exactly the byte order and beat packing of the output stream: byte i of the element
+sits in beat i/16, bits [8(i%16)+7 : 8(i%16)], so a job is N ceil(B/16) beats. Each byte is a signed
+LLR a with the output's scale, one LSB 0.25 in natural log units, positive favouring bit 0, and -128
+is allowed. Bytes of the last beat from B on are ignored, and the block does not use TKEEP, which a
+source drives as the output does. The a-priori stream is independent of the other streams, may run
+ahead of them by as many units as the tenant's a-priori buffer holds, and never waits for them.
 
 A record header whose order is not a permutation, or a diagonal that is zero or negative, is a
 format fault of the job (code 12). The fault is taken on the beat that carries it, the record header
@@ -192,6 +213,10 @@ reset empties every buffer of the tenant, and an event of a tenant in reset has 
      - reduced
      - ``ing_sto_vec_valid_o`` high, ``ing_sto_vec_tenant_o`` = t, entry kind release
      - cycle r
+   * - an a-priori unit leaves the tenant's a-priori buffer (taken with its element, or discarded)
+     - both
+     - ``ing_apri_release_o[t]`` high
+     - cycle r+1
 
 Antenna and channel bits (array build). Each beat passes an input register, so it reaches the buffer
 state in the cycle after it arrives, and the bit, a flop, shows the change one cycle later. For
@@ -241,6 +266,20 @@ low in cycle c although there is room in exactly two cases, each for that one cy
 The bit is never high without room, so a source that starts units only while the bit is high is
 not affected by these cycles.
 
+A-priori bit (both builds). The a-priori stream has no input register. A beat is judged and applied
+in its arrival cycle. For tenant t and cycle c, U is the number of a-priori units that the tenant
+holds, a partial unit counted as one, after every a-priori beat of t that arrived in cycle c-1 or
+earlier and every a-priori release event of t in cycle c-1 or earlier. The bit is high in cycle c
+exactly when U is less than 32. A beat changes U in the cycle after its arrival as an antenna beat
+changes it (table above): a taken first beat of a unit adds one (a unit of one beat is complete at
+once), an early TLAST or a beat of the next job removes the partial unit, and an overrun or a dropped
+beat changes nothing. Every a-priori unit that is taken is held until its release event, also when
+it is later discarded. The bit is never low with room.
+
+Antenna elements of a flagged job are not held back by the antenna bit. An element whose a-priori
+unit has not yet arrived waits in the antenna buffer, as an element waits for its group's matrix,
+and counts in U of the antenna bit like any other element.
+
 Front-end bit (reduced build). The front-end stream has no input register. A beat is judged and
 applied in its arrival cycle, and the bit of cycle c counts every beat of cycle c-1 or earlier. A
 group record takes one of the tenant's R slots in the store, and every vector and every release
@@ -260,7 +299,10 @@ The bit of tenant t is high in cycle c exactly when no record and no release ent
 in cycle c and, with the phase as it stands after every beat of cycle c-1 or earlier:
 
 - in the vector phase, at least two credits, or one when the next vector is the last of its group
-  (element G-1 of the group or element N-1 of the job);
+  (element G-1 of the group or element N-1 of the job), and, when the job is flagged and open on
+  the a-priori stream after every a-priori beat of cycle c-1 or earlier, more complete a-priori
+  units of the job taken in cycle c-1 or earlier than vectors of the job taken in cycle c-1 or
+  earlier;
 - in the header and row phases, at least one credit, and ``sto_slot_avail_i[t]`` at spt_ingress was
   high in cycle c-1.
 
@@ -508,6 +550,11 @@ The global page is at 0x0000. Tenant t's page is at 0x1000 * (t+1).
      - RO
      - 0
      - [7:0] engine contexts the tenant holds (0 to 128)
+   * - 0x03C
+     - DESC_FLAGS
+     - RW
+     - 0
+     - [0] APRI: the job carries a-priori LLRs and returns extrinsic LLRs
    * - 0x040
      - IRQ_STATUS
      - RW1C
@@ -547,12 +594,22 @@ The global page is at 0x0000. Tenant t's page is at 0x1000 * (t+1).
      - DROPPED
      - RW
      - 0
-     - input beats dropped
+     - input beats dropped, on every input stream
    * - 0x068
      - REFUSED
      - RW
      - 0
      - submits refused
+   * - 0x06C
+     - APRI_IN
+     - RW
+     - 0
+     - a-priori beats taken
+   * - 0x070
+     - APRI_DROPPED
+     - RW
+     - 0
+     - a-priori beats dropped (also counted in DROPPED)
 
 ``irq[t]`` is a flop holding the OR over the bits of IRQ_STATUS AND IRQ_ENABLE of tenant t. The counters
 are 32 bits and wrap. Writing a counter clears it. An increment in the same cycle as a clearing write
@@ -601,6 +658,9 @@ code.
    * - 7
      - effective budget min(budget, BUDGET_CAP snapshot) < 2n
 
+DESC_FLAGS has no invalid value, because its only field is one bit, and a flagged job is validated
+by the same rows.
+
 A malformed job is faulted at submit (logged, LAST_FAULT, FAULTS, IRQ_STATUS[1]) and is closed on
 every input stream at once. Its input pointers skip it, beats with its tag are dropped and counted,
 and it completes in order with its fault code and no LLRs.
@@ -624,7 +684,9 @@ malformed. A beat of tenant t is handled as follows.
    * - any other tag, or no ingest job
      - dropped and counted, no job faulted
 
-DROPPED counts beats dropped on arrival only, not the beats of a partial unit thrown away at a close.
+DROPPED counts beats dropped on arrival only, not the beats of a partial unit thrown away at a close
+or of a unit discarded after it was taken. APRI_IN counts every a-priori beat taken, also when its
+unit is later discarded.
 
 The ingress learns of a newly submitted job within 8 cycles after the SUBMIT write is answered, and
 of the job after a closing job within 8 cycles of the close. A source must not send a job's beats
@@ -641,8 +703,9 @@ A job closes on a stream when one of these happens, and each fault is the job's 
 - the first beat of a unit arrives while the tenant-ready bit is low: code 10 (overrun). The beat is
   dropped and counted, and any partial unit is dropped.
 
-A TLAST that completes a unit keeps that unit. When both streams fault one job, the fault seen first
-is the job's code, and the antenna stream's wins a tie in one cycle. A beat of the next job that is
+A TLAST that completes a unit keeps that unit. When more than one stream faults one job, the fault
+seen first is the job's code, and a tie in one cycle goes to the antenna or front-end stream, then
+the channel stream, then the a-priori stream. A beat of the next job that is
 itself an overrun or carries an early TLAST closes both jobs in that cycle. In the reduced build a
 format fault wins over a TLAST on the same beat, and a TLAST on the last R row of a record closes the
 job with code 8 without committing the record. Beats of a job after its close, the overrun beat
@@ -650,8 +713,31 @@ included, are dropped and counted.
 
 The accepted elements of a job are those whose four antenna beats were received and whose group's
 channel matrix was received completely (array build), or whose vector beat was received after its
-group record (reduced build). A job's ingest is complete when it has closed on both of its streams.
-A faulted job still delivers every accepted element, in order.
+group record (reduced build), and, for a flagged job, whose a-priori unit was received completely.
+A job's ingest is complete when it has closed on every one of its streams. A faulted job still
+delivers every accepted element, in order.
+
+Flagged jobs. A job submitted with DESC_FLAGS[0] set is flagged, and it has the a-priori stream as a
+third input stream. Every rule above applies to that stream as well, with these differences:
+
+- An unflagged job is closed on the a-priori stream at submit, as a malformed job is on every stream,
+  so the ingest job and the next job of the a-priori stream are always flagged jobs. A beat whose tag
+  is that of an unflagged job is dropped and counted as an unknown tag, without a fault.
+- When a flagged job closes on the a-priori stream after A complete units with A < N (codes 8, 10
+  and 11), the other streams no longer wait for its a-priori units. Its elements from index A on are
+  taken on the antenna or front-end stream by the usual rules and are then discarded: in the array
+  build an antenna element waits in the antenna buffer and is discarded when it reaches the head; in
+  the reduced build a vector takes no credit and writes no entry, the vector's group is left open as
+  in a close in the vector phase, and the later beats of the job on the front-end stream are taken
+  and discarded while the parser stays in the header phase's bit rule.
+- When a flagged job closes on another stream with fewer accepted elements than it has a-priori
+  units, the surplus units, those buffered and those that arrive later, are taken and discarded.
+- A beat of an unflagged job never closes a flagged job on the a-priori stream, and a flagged job
+  that sends no a-priori beats stalls only its own elements.
+
+For an unflagged job the block works as if every a-priori byte were zero, and every LLR byte is the
+same as in a block without the a-priori stream. A flagged job whose a-priori bytes are all zero gives
+the same bytes as the unflagged job.
 
 Completion. A job completes when its ingest is complete and all its accepted elements have left on
 the output, after every older job of the tenant has completed. Completion updates DONE_COUNT and
@@ -686,7 +772,8 @@ snapshot:
 - sigma = isqrt(v * 256), F4;
 - t = bitlen(v), inv_mant = min(2^17 - 1, floor(2^(t+16) / v)) (17 bits; the minimum matters only
   when v is a power of two), inv_shift = t;
-- clip_radius = C * v and thr_radius = T * v, F2 metric units (36 bits);
+- clip_radius = C * v and thr_radius = T * v, F2 metric units (36 bits), so one LLR LSB is v in
+  metric units;
 - budget_eff = min(budget, BUDGET_CAP snapshot).
 
 The job part of the load header (``spt_slot_hdr_t``) carries all eight QAM fields of the descriptor,
@@ -756,17 +843,31 @@ Residual. At depth d of layer k, with the deeper layers m > k fixed,
 - real part: ``b = sat26(re(ybar[k]) - sum over m > k of (re(Rs[k][m]) sr[m] - im(Rs[k][m]) si[m]))``;
 - imaginary part: ``b = sat26(im(ybar[k]) - sum over m > k of (im(Rs[k][m]) sr[m] + re(Rs[k][m]) si[m]))``.
 
-Increment of symbol s at that level, F2, 36 bits:
-``inc = usat36(max(0, rnd(b*b - 2*b*rd[k]*s, 6) + e[k]*s*s + g[k]))``.
+Increment of symbol s at that level, F2, 36 bits, without and with the a-priori penalty:
+
+- ``dist = max(0, rnd(b*b - 2*b*rd[k]*s, 6)) + e[k]*s*s + g[k]``;
+- ``inc_d = usat36(dist)`` and ``inc = usat36(dist + pen(s))``.
+
 The child's partial distance is ``pd_child = usat36(pd_parent + inc)``; the root's is 0.
+
+A-priori penalty. Let a_j be the a-priori byte of label j of original layer perm[k] (zero for an
+unflagged job), h_j = 1 when a_j < 0 and 0 otherwise, and label_j(s) the label of symbol s from the
+table under LLR. The real part of the layer carries the even labels and the imaginary part the odd
+labels, and
+
+``pen(s) = v * sum over the labels j of the level of [label_j(s) != h_j] * |a_j|``
+
+where v is the job's noise variance (code^2, F0). The sum is at most 512, and pen is exact. Every
+penalty is an integer number of LLR LSBs in metric units, and it is never negative, so partial
+distances stay monotone along a path.
 
 Child order. ``c = (b * cs[k]) >>> 24`` is the center in F8 symbol units. The first child is
 ``s0 = 2 * (c >>> 9) + 1`` clamped to [-A, A]. The direction is dir = +1 when c >= 256 * s0 and
 dir = -1 otherwise. The children are visited in the order s0, s0 + 2 dir, s0 - 2 dir, s0 + 4 dir,
 s0 - 4 dir and so on, skipping values outside [-A, A], until all 2^(Qm/2) values are used.
 
-Node expansion. One node expansion evaluates exactly one child: its increment, its partial distance
-and its comparison with the radius. It is the unit of the budget and of the engine-cycle accounting.
+Node expansion. One node expansion evaluates exactly one child: its increments, its partial
+distances and their comparisons with the radius. It is the unit of the budget and of the engine-cycle accounting.
 Moving up the tree after a pruned child or an exhausted level costs nothing.
 
 List search. Radius starts infinite (larger than every 36-bit metric). The search is depth first:
@@ -780,15 +881,18 @@ List search. Radius starts infinite (larger than every 36-bit metric). The searc
        d = d - 1; continue                       (next child of the parent's level)
      if nodes = budget_eff: budget exhausted, stop
      s = next child at d; nodes = nodes + 1
-     p = pd[d] + inc(d, s)                        (saturating)
-     if p >= radius: drop the rest of depth d; continue
+     q = pd[d] + inc_d(d, s); p = pd[d] + inc(d, s)   (saturating)
+     if q >= radius: drop the rest of depth d; continue
+     if p >= radius: continue                     (the child yields nothing, its siblings follow)
      if d = 2n-1: insert the leaf (p, path with s) in the list; update the radius; continue
      fix s at d; pd[d+1] = p; d = d + 1; start the child order at d
 
 The list holds up to L leaves. A leaf goes into a free entry (the lowest free index) while the list
 is not full, and otherwise replaces the entry with the largest metric (the lowest index among equal
-metrics). After every insertion the radius is ``best + clip_radius`` (saturating), and when the list
-is full it is the smaller of that and the largest metric in the list. The ML leaf is the entry with
+metrics). After every insertion the radius is ``best + list_radius`` (saturating), and when the list
+is full it is the smaller of that and the largest metric in the list. With amax the largest |a| over
+the element's coded bits, ``list_radius = (C + amax) * v``, which is clip_radius for an unflagged
+job. The ML leaf is the entry with
 the smallest metric, the lowest index on a tie, and lambda_ML is its metric.
 
 Counter-hypotheses. Every coded bit has a counter-hypothesis metric lambda_bar, initially the
@@ -796,15 +900,17 @@ smallest metric of a list entry whose value of that bit differs from the ML leaf
 no entry differs.
 
 Repeated-tree search. It runs only when the list phase completed without exhausting the budget. A bit
-is a candidate when its lambda_bar is missing (class 1) or when lambda_bar - lambda_ML < thr_radius
-(class 2). Tree order lists the bits by depth, root first, and within a real level by label (the
+b is a candidate when its lambda_bar is missing (class 1) or when its provisional extrinsic metric is
+small (class 2): with ``delta = lambda_bar - lambda_ML``, D = delta when the ML leaf's bit is 0 and
+-delta when it is 1, and ``E = D - a_b * v`` (exact and signed), the bit is in class 2 when
+``|E| < thr_radius``. For an unflagged job this is ``lambda_bar - lambda_ML < thr_radius``. Tree order lists the bits by depth, root first, and within a real level by label (the
 real part of a layer carries its even labels b0, b2, b4, b6 and the imaginary part its odd labels,
 in increasing order). The selected bits are the class-1 candidates in tree order followed by the
 class-2 candidates in tree order, at most K of them in all. For each selected bit, in that order, the
 search restarts at the root with:
 
-- the radius ``min(lambda_bar, lambda_ML + clip_radius)``, or lambda_ML + clip_radius when
-  lambda_bar is missing;
+- the radius ``min(lambda_bar, lambda_ML + bit_radius)``, or lambda_ML + bit_radius when
+  lambda_bar is missing, where ``bit_radius = (C + |a_b|) * v`` and the sum saturates at 36 bits;
 - at the bit's level, children whose label for that bit equals the ML leaf's are skipped at no cost;
 - a leaf with p < radius goes into no list. For every bit whose value in the leaf differs from the ML
   leaf's, lambda_bar becomes min(lambda_bar, p). The radius becomes p.
@@ -818,11 +924,14 @@ the remaining selected bits are not searched. The element is then flagged as exh
 the budget runs out in the list phase (in which case no repeated-tree search runs and the ML leaf is
 the best leaf found).
 
-LLR. For each bit, ``delta = lambda_bar - lambda_ML`` (at least 0), or clip_radius when lambda_bar is
-missing, and then ``delta = min(delta, clip_radius)``. The magnitude is
-``min(C, (delta * inv_mant + 2^(inv_shift+15)) >>> (inv_shift+16))``, so one LSB is 0.25 in natural
-log units. The byte is the magnitude when the ML leaf's bit is 0 and its two's complement negation
-when the bit is 1. The bits of a layer's real and imaginary symbols follow the labels of 3GPP TS
+LLR. Bit b has the limit ``M = C + |a_b|`` (at most 255). When lambda_bar is missing, the posterior
+magnitude is M. Otherwise ``delta = min(lambda_bar - lambda_ML, list_radius)`` and the magnitude is
+``min(M, (delta * inv_mant + 2^(inv_shift+15)) >>> (inv_shift+16))``, so one LSB is 0.25 in natural
+log units. The posterior LD is the magnitude when the ML leaf's bit is 0 and its negation when the
+bit is 1, held as a sign and a magnitude of 8 bits. The extrinsic LLR is ``LE = LD - a_b``, formed
+at 10 bits signed, and the byte is LE saturated to [-C, C], in two's complement. For an unflagged
+job a_b = 0 and LE = LD. The quotient of every metric k * v by this scaling is at least k, so the
+missing case and the clip of delta give the same magnitude as an unclipped delta would. The bits of a layer's real and imaginary symbols follow the labels of 3GPP TS
 38.211 section 5.1, as in the table below.
 
 .. list-table:: Bit labels of one real dimension (s is the odd integer symbol)
@@ -859,7 +968,8 @@ while every context is held.
 A contending tenant is eligible when D > 0. Among eligible tenants the scheduler issues round-robin,
 starting after the tenant it issued last. At issue, D falls by the element's overhead, its load beats
 plus its coded bits (for example 3 + 24 = 27 at 4 layers of 64-QAM, with the load beats of
-the 512-bit load bus, two 256-bit words a beat). In every cycle, D of each tenant
+the 512-bit load bus, two 256-bit words a beat). The load beats of a flagged element include its
+a-priori words, one at up to 4 layers and two above, so its overhead there is 4 + 24 = 28. In every cycle, D of each tenant
 falls by the node expansions its elements performed in that cycle. In a cycle in which at least one
 tenant is contending and no contending tenant has D > 0, every enabled tenant gets
 ``D = min(D + w * QUANTUM, w * QUANTUM)``, so saved credit never exceeds one quantum. A tenant reset
@@ -876,7 +986,7 @@ expansions. Their service then stays within the share bound
 ``|w_b * S_a - w_a * S_b| <= w_b * (w_a * QUANTUM + V_a) + w_a * (w_b * QUANTUM + V_b)``
 
 where V is a tenant's deepest overdraft, ``V = P + N - 1``. P is the largest overhead of one
-element, 71 at 8 layers of 256-QAM. N is the most node expansions that the tenant's elements in
+element, 72 for a flagged element at 8 layers of 256-QAM. N is the most node expansions that the tenant's elements in
 flight can still perform just after an issue, the issued element included. It is at most the
 largest number of contexts the tenant holds times the largest effective budget of its elements.
 The bound holds because D stays between -V and w * QUANTUM and a refill adds w * QUANTUM to both
@@ -947,8 +1057,9 @@ Errors
      - job faulted at submit with codes 1 to 7, completes in order, no LLRs
    * - submit to a full queue, a disabled tenant or one in reset
      - SLVERR, REFUSED counted, nothing queued
-   * - beat whose tag is neither the ingest job's nor the next job's
-     - dropped, DROPPED counted, no job faulted
+   * - beat whose tag is neither the ingest job's nor the next job's, or of an unflagged job on the
+       a-priori stream
+     - dropped, DROPPED counted (and APRI_DROPPED on the a-priori stream), no job faulted
    * - early TLAST, missing TLAST, beat of the next job
      - job faulted (8, 9, 11) and closed, accepted elements still come out
    * - unit started while the tenant-ready bit is low
@@ -978,6 +1089,18 @@ entries, 64 receive ports and sigma^2 = 10^(-SNR/10) per port are used throughou
        at 10, 15 and 20 dB with clip 64, and at 0 dB (16-QAM) and 5 dB (256-QAM) with clip 127
    * - accuracy, default budget
      - 4-layer 16-QAM, 15 dB, budget 128, L = 8, K = 15
+   * - extrinsic accuracy, flagged jobs
+     - budget 2^20 - 1, L = 16, K = 16, clip 127, 20,000 elements each of 4-layer 16-QAM at 0 dB and
+       2-layer 256-QAM at 5 dB, a-priori LLRs from the consistent Gaussian model below at a mutual
+       information of 0.5 per bit, the same bytes to the block and to the reference
+   * - throughput and isolation, flagged jobs
+     - the throughput condition, with the a-priori LLRs of one decoding pass of the tenant's LDPC
+       decoder (throughput) or stored a-priori units sent at full rate (the hog of the isolation run)
+
+The consistent Gaussian model draws, for a coded bit c, ``La = mu (1 - 2c) + w`` in natural log
+units, with w Gaussian of variance 2 mu and ``mu = sigma_A^2 / 2``, ``sigma_A = 2.0435``, for which
+the mutual information between La and c is 0.5. The byte is 4 La rounded to the nearest integer,
+ties away from zero, and saturated to [-128, 127].
 
 L and K of the throughput condition were fixed from the bit-exact model before any RTL measurement,
 so that the mean node count lies between 60 and 100. At this condition every LLR clips, so the count

@@ -755,6 +755,76 @@ tenant's flags is registered, and the flag of a retired head is cleared in the c
 from a registered tenant and index. The pick itself depends on TREADY and the tenant-ready bits, and
 would otherwise decode all 1,024 flags from the ports.
 
+A-priori path
+-------------
+
+A flagged job's a-priori units enter on ``s_axis_apri`` and follow its elements to the engines. The
+descriptor's APRI bit travels in ``spt_desc_t``, the queue entry, the R slot header
+(``spt_slot_hdr_t.apri``) and the slot metadata (``spt_slot_meta_t.apri``), and the ingress learns
+which queued jobs are flagged from ``desc_ing_apri_o``. Units of an unflagged element are never
+stored, and every block of such an element is zero wherever it is read.
+
+The a-priori block of an element is 512 bits in layer order rather than in the stream's packed byte
+order: byte 8l + j is the a-priori LLR of label j of original layer l, zero for labels from Qm of
+that layer on and for layers from n on. The ingress unpacks each unit into this form, so the
+rotation, the store, the load bus and the engines see one fixed layout. Word 0 of the block is bits
+[255:0] (layers 0 to 3) and word 1 bits [511:256] (layers 4 to 7).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Type
+     - Meaning
+   * - ``desc_ing_apri_o``
+     - desc to ing
+     - 4 x 64
+     - bit (t, slot) set while the job in that slot is queued and flagged
+   * - ``s_axis_apri_*``, ``apri_tenant_ready_o``
+     - in/out of ing
+     - 128, 16, 10
+     - the a-priori stream, both builds
+   * - ``ing_rot_elem_o.apri``
+     - ing to rot
+     - 1
+     - the element belongs to a flagged job
+   * - ``ing_rot_apri_rd_data_o``
+     - ing to rot
+     - 512
+     - a-priori block of the element whose beat 0 was read, one cycle after that read, as the
+       antenna data (array build)
+   * - ``rot_sto_vec_apri_o``, ``ing_sto_vec_apri_o``
+     - rot or ing to sto
+     - 512
+     - a-priori block written with a vector entry, at the same queue entry (zero for a release entry)
+   * - ``ing_apri_release_o``
+     - ing, open in the core
+     - 4
+     - pulse, one a-priori unit of the tenant left its buffer (taken with its element or discarded)
+   * - ``ing_csr_apri_in_o``, ``ing_csr_apri_drop_o``
+     - ing to csr
+     - 4, 4
+     - an a-priori beat taken, or dropped on arrival, this cycle (APRI_IN and APRI_DROPPED)
+
+The ingress keeps 32 a-priori units per tenant in a RAM of 4 x 32 blocks of 512 bits. In the array
+build an element of a flagged job is handed to the rotation only once its unit is there, and the
+rotation carries the block from the beat-0 read to the vector write. In the reduced build a vector of
+a flagged job is taken only when its unit is there, and the ingress writes the block with the vector
+entry. The store keeps the blocks in a RAM of 4 x 64 x 512 bits beside the vector queue, written at
+the vector's entry, so one queue, one credit and one read pointer serve both.
+
+A flagged element's load carries ``apri_words(n, 1)`` more words after its vector words, one at up
+to 4 layers and two above, so ``elem_load_words`` and ``elem_load_beats`` in the package give its
+length: 4 beats at 4 layers and 8 at 8 layers. An unflagged element's load is unchanged. The
+scheduler charges ``elem_load_beats`` plus the coded bits at issue.
+
+The engine keeps the block with the context. In its six-stage pipeline the child's penalty, the sum
+of |a| over the disagreeing labels of the level times v, is formed beside the distance increment,
+and the radius comparisons of both partial distances are made in the last stage. The repeated-tree
+search forms the class-2 test and each selected bit's radius from the block, and ``spt_llr`` forms
+the posterior magnitude, the extrinsic value and the byte.
+
 Timing contracts
 ----------------
 
@@ -802,6 +872,12 @@ Memories
    * - vector queues
      - sto
      - 4 x 64 x spt_vec_entry_t, 1R1W
+   * - a-priori blocks beside the vector queues
+     - sto
+     - 4 x 64 x 512 bits, 1R1W
+   * - a-priori buffers
+     - ing
+     - 4 x 32 x 512 bits, 1R1W
    * - engine contexts
      - eng
      - per engine 8 contexts of R, constants and vector

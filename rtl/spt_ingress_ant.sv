@@ -578,7 +578,8 @@ module spt_ingress_ant
     assign ing_rot_elem_o[t] = '{
             elem: '{tag: head_q.tag, index: head_q.index, last_of_job: head_q.last_of_job},
             group: head_group_q,
-            last_of_group: head_q.last_of_group
+            last_of_group: head_q.last_of_group,
+            apri: 1'b0
         };
     assign ing_rot_done_tag_o[t] = done_tag_q;
     assign elem_in_o[t] = spt_elems_t'(here && accept) +

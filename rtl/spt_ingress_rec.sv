@@ -262,7 +262,8 @@ module spt_ingress_rec
         clip_radius: job_q.clip_radius,
         thr_radius: job_q.thr_radius,
         inv_mant: job_q.inv_mant,
-        inv_shift: job_q.inv_shift
+        inv_shift: job_q.inv_shift,
+        apri: job_q.desc.apri
     };
     wr_en = 1'b0;
     wr_beat = '0;
@@ -341,7 +342,8 @@ module spt_ingress_rec
           tag: tag_q,
           layers: layers,
           budget: job_q.budget_eff,
-          bits: coded_bits
+          bits: coded_bits,
+          apri: job_q.desc.apri
       };
 
   always_comb begin

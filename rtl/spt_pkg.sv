@@ -73,6 +73,9 @@ package spt_pkg;
   localparam int unsigned ChanBeatsPerColumn = 8;
   localparam int unsigned PortsPerAntBeat = 16;
   localparam int unsigned RowsPerChanBeat = 8;
+  localparam int unsigned ApriDataW = 128;
+  localparam int unsigned ApriKeepW = ApriDataW / 8;
+  localparam int unsigned ApriBufElems = 32;
 
   // numeric formats (fraction bits in the names of the specification)
   localparam int unsigned SampleW = 16;
@@ -89,6 +92,9 @@ package spt_pkg;
   localparam int unsigned InvShiftW = 5;
   localparam int unsigned SymbolW = 5;
   localparam int unsigned LlrW = 8;
+  localparam int unsigned ApriW = MaxBits * LlrW;
+  localparam int unsigned ApriWords = ApriW / SlotDataW;
+  localparam int unsigned ApriSumW = 10;
 
   // qam order per layer
   typedef enum logic [1:0] {
@@ -133,6 +139,7 @@ package spt_pkg;
 
   // descriptor as staged in the tenant page
   typedef struct packed {
+    logic                      apri;
     logic [ElemCountW-1:0]     elems;
     logic [GroupCountW-1:0]    group;
     logic [LayerCountW-1:0]    layers;
@@ -187,6 +194,7 @@ package spt_pkg;
 
   // element as handed from the ingress to the rotation
   typedef struct packed {
+    logic                   apri;
     spt_elem_id_t           elem;
     logic [GroupCountW-1:0] group;
     logic                   last_of_group;
@@ -208,6 +216,7 @@ package spt_pkg;
 
   // job part of the load header, also beat 0 of an R slot record
   typedef struct packed {
+    logic                             apri;
     spt_tag_t                         tag;
     logic [LayerCountW-1:0]           layers;
     logic [MaxLayers-1:0][1:0]        qam;
@@ -232,6 +241,7 @@ package spt_pkg;
 
   // R slot bookkeeping kept in flops by the store
   typedef struct packed {
+    logic                   apri;
     spt_tag_t               tag;
     logic [LayerCountW-1:0] layers;
     logic [BudgetW-1:0]     budget;
@@ -375,6 +385,24 @@ package spt_pkg;
       4'd7:    load_beats = 5'd6;
       default: load_beats = 5'd7;
     endcase
+  endfunction
+
+  // 256-bit a-priori words after the vector words of a flagged element
+  function automatic logic [LoadBeatW-1:0] apri_words(logic [LayerCountW-1:0] layers, logic apri);
+    apri_words = !apri ? '0 : layers > LayerCountW'(4) ? LoadBeatW'(2) : LoadBeatW'(1);
+  endfunction
+
+  // 256-bit words and load bus beats of one element, a-priori words included
+  function automatic logic [LoadBeatW-1:0] elem_load_words(logic [LayerCountW-1:0] layers,
+                                                           logic apri);
+    elem_load_words = load_words(layers) + apri_words(layers, apri);
+  endfunction
+
+  function automatic logic [LoadBeatW-1:0] elem_load_beats(logic [LayerCountW-1:0] layers,
+                                                           logic apri);
+    logic [LoadBeatW-1:0] words;
+    words = elem_load_words(layers, apri);
+    elem_load_beats = (words >> 1) + LoadBeatW'(words[0]);
   endfunction
 
   // Q buffers of a tenant are used in turn

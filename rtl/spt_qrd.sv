@@ -225,6 +225,7 @@ module spt_qrd
       comp_hdr_q.thr_radius  <= loaded_job.thr_radius;
       comp_hdr_q.inv_mant    <= loaded_job.inv_mant;
       comp_hdr_q.inv_shift   <= loaded_job.inv_shift;
+      comp_hdr_q.apri        <= loaded_job.desc.apri;
       comp_slot_q            <= sto_slot_next_i[load_tenant];
     end
   end
@@ -505,6 +506,7 @@ module spt_qrd
   assign qrd_sto_slot_commit_meta_o.layers = comp_hdr_q.layers;
   assign qrd_sto_slot_commit_meta_o.budget = comp_hdr_q.budget;
   assign qrd_sto_slot_commit_meta_o.bits   = coded_bits;
+  assign qrd_sto_slot_commit_meta_o.apri   = comp_hdr_q.apri;
 
   // flush done once neither stage holds undiscarded work of the tenant
   always_ff @(posedge clk or negedge rst_n) begin
