@@ -263,7 +263,8 @@ module spt_ingress_rec
         thr_radius: job_q.thr_radius,
         inv_mant: job_q.inv_mant,
         inv_shift: job_q.inv_shift,
-        apri: job_q.desc.apri
+        apri: job_q.desc.apri,
+        nvar: job_q.desc.nvar
     };
     wr_en = 1'b0;
     wr_beat = '0;

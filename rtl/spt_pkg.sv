@@ -217,6 +217,7 @@ package spt_pkg;
   // job part of the load header, also beat 0 of an R slot record
   typedef struct packed {
     logic                             apri;
+    logic [NvarW-1:0]                 nvar;
     spt_tag_t                         tag;
     logic [LayerCountW-1:0]           layers;
     logic [MaxLayers-1:0][1:0]        qam;

@@ -226,6 +226,7 @@ module spt_qrd
       comp_hdr_q.inv_mant    <= loaded_job.inv_mant;
       comp_hdr_q.inv_shift   <= loaded_job.inv_shift;
       comp_hdr_q.apri        <= loaded_job.desc.apri;
+      comp_hdr_q.nvar        <= loaded_job.desc.nvar;
       comp_slot_q            <= sto_slot_next_i[load_tenant];
     end
   end

@@ -266,6 +266,7 @@ SlotRecord slot_record(const JobConst& job, int tag, const std::array<int, kMaxL
   slot.thr_radius = job.thr_radius;
   slot.inv_mant = job.inv_mant;
   slot.inv_shift = job.inv_shift;
+  slot.nvar = job.desc.nvar;
   level_constants(slot, r, w);
   return slot;
 }
@@ -303,9 +304,9 @@ static int64_t get_signed(const Word& word, int lsb, int width) {
 }
 
 // field widths of spt_slot_hdr_t, msb first
-enum SlotField { kApri, kTag, kLayers, kQamField, kPerm, kList, kSparse, kBudget, kClip, kClipRadius, kThrRadius,
+enum SlotField { kApri, kNvar, kTag, kLayers, kQamField, kPerm, kList, kSparse, kBudget, kClip, kClipRadius, kThrRadius,
                  kInvMant, kInvShift, kSlotFieldCount };
-static const int kSlotWidths[kSlotFieldCount] = {1, 8, 4, 16, 24, 5, 5, 20, 7, 36, 36, 17, 5};
+static const int kSlotWidths[kSlotFieldCount] = {1, 28, 8, 4, 16, 24, 5, 5, 20, 7, 36, 36, 17, 5};
 
 static int slot_hdr_width() {
   int total = 0;
@@ -330,7 +331,7 @@ static void pack_slot_hdr(Word& word, const SlotRecord& slot) {
     qam |= uint64_t(slot.qam[l] & 3) << (2 * l);
     perm |= uint64_t(slot.perm[l] & 7) << (3 * l);
   }
-  const uint64_t values[kSlotFieldCount] = {uint64_t(slot.apri ? 1 : 0), uint64_t(slot.tag), uint64_t(slot.layers), qam, perm,
+  const uint64_t values[kSlotFieldCount] = {uint64_t(slot.apri ? 1 : 0), slot.nvar, uint64_t(slot.tag), uint64_t(slot.layers), qam, perm,
                                             uint64_t(slot.list), uint64_t(slot.sparse), slot.budget,
                                             uint64_t(slot.clip), slot.clip_radius, slot.thr_radius,
                                             slot.inv_mant, uint64_t(slot.inv_shift)};
@@ -340,6 +341,7 @@ static void pack_slot_hdr(Word& word, const SlotRecord& slot) {
 static void parse_slot_hdr(const Word& word, SlotRecord& slot) {
   auto field = [&](int f) { return get(word, slot_lsb(f), kSlotWidths[f]); };
   slot.apri = field(kApri) != 0;
+  slot.nvar = field(kNvar);
   slot.tag = static_cast<int>(field(kTag));
   slot.layers = static_cast<int>(field(kLayers));
   const uint64_t qam = field(kQamField);

@@ -116,6 +116,7 @@ std::array<Cplx, kMaxLayers> rotate(const QrdResult& qr, const Received& y);
 // slot part of the load record: the job part of the header, constants and rs
 struct SlotRecord {
   bool apri = false;
+  uint64_t nvar = 0;
   int tag = 0;
   int layers = 0;
   std::array<int, kMaxLayers> qam{};
