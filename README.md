@@ -13,12 +13,12 @@ descriptor queue, buffers, engine-context quota and interrupt. Everything runs o
  s_axil -> spt_csr <-> spt_desc                               spt_sched (DRR, reorder entries, engine choice)
 ```
 
-This is release 1.0. Both builds contain every feature of the requirements and pass their test
-lists, and no known issue corrupts data or hangs. The release criteria that are not met: `make pnr`
-passes for six units only (the rest fail, have no finished layout of the current RTL or are past the
-layout size), `spt_rot` and the array top have not been synthesized or timed since their last RTL
-change, and the netlist simulation runs the reduced build at one engine on an earlier RTL
-(see Known issues).
+Both builds contain every feature of the requirements' first release and pass their test lists, and
+no known issue corrupts data or hangs. The release criteria are not yet met, so this is not a
+release. Still missing are a passing `make pnr` for every unit or part (six units pass, the rest
+fail, are unfinished on the current RTL or are past the layout size), timing of `spt_rot` and the
+array top on the current RTL, and a netlist simulation of the current RTL (it runs the reduced build
+at one engine on an earlier RTL). Known issues lists each of them.
 
 ## Builds
 
@@ -119,7 +119,7 @@ built with coverage.
 | Timing of `spt_rot` alone, on the RTL with two Q buffers a tenant | the same | setup +379.1 ps (WC) and +1210.9 ps (BC), hold +80.3 ps (WC) and +38.5 ps (BC); not run on the current RTL | `make sta DESIGN=spt_rot` |
 | Timing of `spt_top_reduced` with 16 engine models | no negative slack at 384 MHz at WC and BC | setup +130.5 ps (WC) and +1111.7 ps (BC), hold +66.9 ps (WC) and +19.2 ps (BC) | `make sta DESIGN=spt_top_reduced` |
 | Timing of `spt_top_array` with the engine, QR and rotation models | no negative slack at 384 MHz at WC and BC | not run on the current RTL; on the RTL before the shared ingress input stage and the third Q buffer, setup +305.5 ps (WC) and hold -1.7 ps (BC) at the Q buffer macros of `spt_rot` | `make sta DESIGN=spt_top_array` |
-| Synthesized `spt_top_reduced` at one engine, from X in Icarus, on the RTL before this release's ingress changes | every control output known after reset | known in all 256 cycles after reset, ID read correct | `make netsim` (`netsim-reset`) |
+| Synthesized `spt_top_reduced` at one engine, from X in Icarus, on the RTL before the shared ingress input stage | every control output known after reset | known in all 256 cycles after reset, ID read correct | `make netsim` (`netsim-reset`) |
 | The same netlist, `NETSIM_TEST` replayed from X | passes one top-level test against the model | every output as in the RTL in all 2,640 cycles, 64 of 64 beats as in the model | `make netsim` (`netsim-replay`) |
 | Layout of each unit | every net routed, no DRC violation, no negative slack at WC and BC | passes for `spt_desc`, `spt_tse_load`, `spt_sched`, `spt_llr`, `spt_ingress_jobs` and `spt_csr` (setup +954.0 ps WC, +1142.3 ps BC, hold +81.9 ps WC, +36.8 ps BC); the others fail or were not finished (known issue) | `make pnr DESIGN=<unit or part>`, read by `scripts/pnr_report.py` |
 
@@ -139,7 +139,7 @@ runner reads.
 | Array top and `spt_rot` not timed on the current RTL | The last syntheses of `spt_rot` and the array top predate the third Q buffer and the shared ingress input stage. A full synthesis of `spt_rot` takes over an hour here, and the array top needs it. On the earlier RTL the array top missed hold by 1.7 ps at the Q buffer write pins, which are driven straight from output flops of `spt_qrd`. |
 | Layout incomplete | `spt_rstore` now passes clock-tree synthesis with hold met (+20.0 ps at BC, setup +211.4 ps at WC) once its macros have rows and a leaf buffer each, but its hold repair still adds 7,463 buffers, because the last level of the macro clock tree fans out along the die edge and its slot write port runs straight from input pins to the macros. Its layout was not finished. The detailed router of `spt_ingress_track` was killed for lack of memory (6.5 GB) at 30 % of its first pass. `spt_egress` was stopped in global routing and misses hold after clock-tree synthesis at a flop fed from an input pin, with the store's macro placement fault. `spt_ingress_ant` and `spt_ingress_chan` were not laid out after their input stage became one module. |
 | Units past the layout size | `spt_qrd`, `spt_rot`, `spt_rts`, `spt_tse_pd` and `spt_tse_list` are over 40,000 cells, with no parameter or parts that bring them under. |
-| Netlist simulation at one engine, on an earlier RTL | The full-size reduced build is too large to simulate here, and the array build has no netlist simulation. The one-engine netlist was not made again after this release's changes to the ingress and the repeated-tree search. |
+| Netlist simulation at one engine, on an earlier RTL | The full-size reduced build is too large to simulate here, and the array build has no netlist simulation. The one-engine netlist was not made again after the later changes to the ingress and the repeated-tree search. |
 | Coverage is line and branch only | Toggle and expression coverage are not collected. |
 | Power-up cycle of the tenant-ready bits not compared | The model is not compared in the first simulated cycle, before the first clock edge, where the asynchronous reset has not yet acted on flops that start at random values in Verilator. |
 | `top_reduced_record_close` catches only a full leak | It closes a front-end group in the cycle of its record's commit eight times and fails when the tenant's R slots are then gone. A fault that leaks on some of these closes but not all would pass. A close by a beat of the next job in that cycle is not tested, because the harness cannot send an overrun of a job that is not yet open on the source. |
