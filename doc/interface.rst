@@ -845,7 +845,7 @@ Residual. At depth d of layer k, with the deeper layers m > k fixed,
 
 Increment of symbol s at that level, F2, 36 bits, without and with the a-priori penalty:
 
-- ``dist = max(0, rnd(b*b - 2*b*rd[k]*s, 6)) + e[k]*s*s + g[k]``;
+- ``dist = max(0, rnd(b*b - 2*b*rd[k]*s, 6) + e[k]*s*s + g[k])``;
 - ``inc_d = usat36(dist)`` and ``inc = usat36(dist + pen(s))``.
 
 The child's partial distance is ``pd_child = usat36(pd_parent + inc)``; the root's is 0.
