@@ -110,6 +110,51 @@ int load_beats(int layers) { return (load_words(layers) + 1) / 2; }
 
 static int slot_words(int layers) { return 1 + (layers + 1) / 2 + (layers * (layers - 1) + 9) / 10; }
 
+int apri_words(int layers, bool apri) { return apri ? (layers > 4 ? 2 : 1) : 0; }
+
+int elem_load_words(int layers, bool apri) { return load_words(layers) + apri_words(layers, apri); }
+
+int elem_load_beats(int layers, bool apri) { return (elem_load_words(layers, apri) + 1) / 2; }
+
+int coded_bits(const std::array<int, kMaxLayers>& qam, int layers) {
+  int bits = 0;
+  for (int l = 0; l < layers && l < kMaxLayers; ++l) bits += qam_bits(qam[l]);
+  return bits;
+}
+
+int apri_beats(const std::array<int, kMaxLayers>& qam, int layers) { return (coded_bits(qam, layers) + 15) / 16; }
+
+// a-priori byte orders
+
+ApriBytes apri_block(const ApriBytes& stream, const std::array<int, kMaxLayers>& qam, int layers) {
+  ApriBytes block{};
+  int bit = 0;
+  for (int l = 0; l < layers && l < kMaxLayers; ++l) {
+    for (int j = 0; j < qam_bits(qam[l]); ++j) block[8 * l + j] = stream[bit++];
+  }
+  return block;
+}
+
+ApriBytes apri_stream(const ApriBytes& block, const std::array<int, kMaxLayers>& qam, int layers) {
+  ApriBytes stream{};
+  int bit = 0;
+  for (int l = 0; l < layers && l < kMaxLayers; ++l) {
+    for (int j = 0; j < qam_bits(qam[l]); ++j) stream[bit++] = block[8 * l + j];
+  }
+  return stream;
+}
+
+ApriBytes apri_unit(const uint32_t* words, int bits) {
+  ApriBytes stream{};
+  for (int i = 0; i < bits && i < kMaxBits; ++i) stream[i] = static_cast<int8_t>(words[i / 4] >> (8 * (i % 4)));
+  return stream;
+}
+
+void set_apri(LoadRecord& record, const ApriBytes& stream) {
+  record.slot.apri = true;
+  record.apri = apri_block(stream, record.slot.qam, record.slot.layers);
+}
+
 // per-job constants and validation
 
 int validate(const Descriptor& desc, uint32_t budget_eff) {
@@ -267,6 +312,7 @@ SlotRecord slot_record(const JobConst& job, int tag, const std::array<int, kMaxL
   slot.inv_mant = job.inv_mant;
   slot.inv_shift = job.inv_shift;
   slot.nvar = job.desc.nvar;
+  slot.apri = job.desc.apri;
   level_constants(slot, r, w);
   return slot;
 }
@@ -419,6 +465,13 @@ std::vector<Word> pack_load(const LoadRecord& record) {
   const int vec_base = static_cast<int>(words.size());
   words.resize(load_words(n), Word{});
   for (int k = 0; k < n; ++k) put_cplx24(words[vec_base + k / 5], k % 5, record.ybar[k]);
+
+  // a-priori block after the vector words, 32 bytes a word
+  const int apri_base = static_cast<int>(words.size());
+  words.resize(elem_load_words(n, record.slot.apri), Word{});
+  for (int w = 0; w < apri_words(n, record.slot.apri); ++w) {
+    for (int i = 0; i < 32; ++i) put(words[apri_base + w], 8 * i, 8, static_cast<uint8_t>(record.apri[32 * w + i]));
+  }
   return words;
 }
 
@@ -445,6 +498,12 @@ LoadRecord parse_load(const std::vector<Word>& words) {
   }
   const int vec_base = slot_words(n);
   for (int k = 0; k < n; ++k) record.ybar[k] = get_cplx24(words[vec_base + k / 5], k % 5);
+
+  const int apri_base = load_words(n);
+  for (int w = 0; w < apri_words(n, record.slot.apri); ++w) {
+    if (apri_base + w >= static_cast<int>(words.size())) break;
+    for (int i = 0; i < 32; ++i) record.apri[32 * w + i] = static_cast<int8_t>(get(words[apri_base + w], 8 * i, 8));
+  }
   return record;
 }
 
@@ -485,12 +544,40 @@ std::vector<int> child_order(int64_t b, const LayerConst& lc, int qam) {
   return order;
 }
 
-uint64_t llr_magnitude(uint64_t delta, const SlotRecord& slot) {
+uint64_t llr_magnitude(uint64_t delta, const SlotRecord& slot, uint64_t limit) {
   const uint64_t scaled = (delta * slot.inv_mant + (uint64_t(1) << (slot.inv_shift + 15))) >> (slot.inv_shift + 16);
-  return std::min<uint64_t>(static_cast<uint64_t>(slot.clip), scaled);
+  return std::min(limit, scaled);
+}
+
+uint64_t llr_magnitude(uint64_t delta, const SlotRecord& slot) {
+  return llr_magnitude(delta, slot, static_cast<uint64_t>(slot.clip));
 }
 
 static uint64_t sat_metric(uint64_t x) { return std::min(x, kMetricMax); }
+
+static int apri_of(const LoadRecord& record, int layer, int label_index) {
+  return record.slot.apri ? record.apri[8 * layer + label_index] : 0;
+}
+
+uint64_t penalty(const LoadRecord& record, int k, bool imag, int s) {
+  const int layer = record.slot.perm[k];
+  const int qam = record.slot.qam[layer];
+  uint64_t sum = 0;
+  for (int j = imag ? 1 : 0; j < qam_bits(qam); j += 2) {
+    const int a = apri_of(record, layer, j);
+    const int hard = a < 0 ? 1 : 0;
+    if (label(qam, j >> 1, s) != hard) sum += static_cast<uint64_t>(a < 0 ? -a : a);
+  }
+  return sum * record.slot.nvar;
+}
+
+uint64_t list_radius(const LoadRecord& record) {
+  int amax = 0;
+  for (int l = 0; l < record.slot.layers && l < kMaxLayers; ++l) {
+    for (int j = 0; j < qam_bits(record.slot.qam[l]); ++j) amax = std::max(amax, std::abs(apri_of(record, l, j)));
+  }
+  return sat_metric(record.slot.clip_radius + uint64_t(amax) * record.slot.nvar);
+}
 
 // depth-first search of one element
 
@@ -525,9 +612,11 @@ class ElementSearch {
         info.label = j;
         info.qam = qam;
         info.depth = 2 * (n_ - 1 - info.layer) + info.imag;
+        info.apri = apri_of(record_, l, j);
         bits_.push_back(info);
       }
     }
+    list_radius_ = list_radius(record_);
   }
 
   ElementResult run() {
@@ -541,6 +630,7 @@ class ElementSearch {
     // a budget below the tree depth is malformed and reaches no leaf
     if (list_.empty()) {
       result.llr.assign(total_bits, 0);
+      result.posterior.assign(total_bits, 0);
       result.ml_bits.assign(total_bits, 0);
       result.exhausted = true;
       result.nodes = nodes_;
@@ -565,13 +655,20 @@ class ElementSearch {
     bool exhausted = !list_complete;
     if (list_complete) exhausted = !repeated_tree_search(result.selected);
 
-    // llr
+    // posterior, then the extrinsic byte
     result.llr.resize(total_bits);
+    result.posterior.resize(total_bits);
     for (int b = 0; b < total_bits; ++b) {
-      uint64_t delta = lambda_[b] == kMissing ? slot_.clip_radius : reading::delta_floor(lambda_[b], ml_.metric);
-      delta = std::min(delta, slot_.clip_radius);
-      const int magnitude = static_cast<int>(llr_magnitude(delta, slot_));
-      result.llr[b] = ml_bits_[b] ? -magnitude : magnitude;
+      const int a = bits_[b].apri;
+      const uint64_t limit = static_cast<uint64_t>(slot_.clip + std::abs(a));
+      uint64_t magnitude = limit;
+      if (lambda_[b] != kMissing) {
+        const uint64_t delta = std::min(reading::delta_floor(lambda_[b], ml_.metric), list_radius_);
+        magnitude = llr_magnitude(delta, slot_, limit);
+      }
+      const int posterior = ml_bits_[b] ? -static_cast<int>(magnitude) : static_cast<int>(magnitude);
+      result.posterior[b] = posterior;
+      result.llr[b] = std::min(slot_.clip, std::max(-slot_.clip, posterior - a));
     }
     result.ml_bits = ml_bits_;
     result.exhausted = exhausted;
@@ -590,6 +687,7 @@ class ElementSearch {
     int label;
     int qam;
     int depth;
+    int apri;
   };
 
   int level_qam(int d) const { return slot_.qam[slot_.perm[n_ - 1 - d / 2]]; }
@@ -648,11 +746,17 @@ class ElementSearch {
       const int s = children_[d][position_[d]++];
       ++nodes_;
       const int k = n_ - 1 - d / 2;
-      const uint64_t p = sat_metric(pd_[d] + increment(residual_[d], slot_.lc[k], s));
-      if (p >= radius_) {
+      const uint64_t distance = increment(residual_[d], slot_.lc[k], s);
+      const uint64_t q = sat_metric(pd_[d] + distance);
+      if (q >= radius_) {
         position_[d] = children_[d].size();
         continue;
       }
+
+      // a child inside the radius by distance alone but not with its penalty yields nothing,
+      // and its siblings still follow
+      const uint64_t p = sat_metric(pd_[d] + sat_metric(distance + penalty(record_, k, d & 1, s)));
+      if (p >= radius_) continue;
       fix(d, s);
       if (d == last) {
         on_leaf(p);
@@ -685,7 +789,7 @@ class ElementSearch {
       best = std::min(best, entry.metric);
       largest = std::max(largest, entry.metric);
     }
-    radius_ = sat_metric(best + slot_.clip_radius);
+    radius_ = sat_metric(best + list_radius_);
     if (list_.size() == capacity) radius_ = std::min(radius_, largest);
   }
 
@@ -704,13 +808,17 @@ class ElementSearch {
       if (lambda_[b] == kMissing) selected.push_back(b);
     }
     for (int b : tree_order) {
-      if (lambda_[b] != kMissing && lambda_[b] - ml_.metric < slot_.thr_radius) selected.push_back(b);
+      if (lambda_[b] == kMissing) continue;
+      const int64_t delta = static_cast<int64_t>(lambda_[b]) - static_cast<int64_t>(ml_.metric);
+      const int64_t extrinsic = (ml_bits_[b] ? -delta : delta) - int64_t(bits_[b].apri) * int64_t(slot_.nvar);
+      if (std::abs(extrinsic) < static_cast<int64_t>(slot_.thr_radius)) selected.push_back(b);
     }
     if (selected.size() > static_cast<size_t>(slot_.sparse)) selected.resize(slot_.sparse);
     const std::vector<uint64_t> list_lambda = lambda_;
 
-    const uint64_t ceiling = sat_metric(ml_.metric + slot_.clip_radius);
     for (int b : selected) {
+      const uint64_t bit_radius = slot_.clip_radius + uint64_t(std::abs(bits_[b].apri)) * slot_.nvar;
+      const uint64_t ceiling = sat_metric(ml_.metric + bit_radius);
       const uint64_t lambda = reading::kRadiusFromCurrentLambda ? lambda_[b] : list_lambda[b];
       radius_ = lambda == kMissing ? ceiling : std::min(lambda, ceiling);
       Constraint constraint;
@@ -746,6 +854,7 @@ class ElementSearch {
   std::array<uint64_t, kMaxLevels + 1> pd_{};
   uint32_t nodes_ = 0;
   uint64_t radius_ = kRadiusInfinite;
+  uint64_t list_radius_ = 0;
 
   std::vector<Leaf> list_;
   Leaf ml_;

@@ -14,6 +14,8 @@ constexpr int kMaxBits = 64;
 constexpr int kMaxList = 16;
 constexpr int kQrdRows = 72;
 constexpr int kMaxLoadWords = 13;
+constexpr int kMaxApriWords = 2;
+constexpr int kMaxElemLoadWords = kMaxLoadWords + kMaxApriWords;
 constexpr int kMaxSlotWords = 11;
 constexpr int kWordInts = 8;
 constexpr uint64_t kMetricMax = (uint64_t(1) << 36) - 1;
@@ -62,6 +64,27 @@ int min_group(int layers);
 int load_words(int layers);
 int load_beats(int layers);
 
+// load length of an element, a-priori words included when it belongs to a flagged job
+int apri_words(int layers, bool apri);
+int elem_load_words(int layers, bool apri);
+int elem_load_beats(int layers, bool apri);
+
+// coded bits of an element and the beats of its a-priori unit
+int coded_bits(const std::array<int, kMaxLayers>& qam, int layers);
+int apri_beats(const std::array<int, kMaxLayers>& qam, int layers);
+
+// One signed a-priori byte per coded bit. In stream order byte i is the llr of output bit i, as
+// the a-priori stream and the output carry it. In block order byte 8l + j is the llr of label j of
+// original layer l, zero for labels from Qm on and for layers from n on.
+using ApriBytes = std::array<int8_t, kMaxBits>;
+
+ApriBytes apri_block(const ApriBytes& stream, const std::array<int, kMaxLayers>& qam, int layers);
+ApriBytes apri_stream(const ApriBytes& block, const std::array<int, kMaxLayers>& qam, int layers);
+
+// stream-order bytes of one a-priori unit from its beats, four 32-bit words a beat, word w
+// holding bytes 4w to 4w+3; bytes from bits on are zero
+ApriBytes apri_unit(const uint32_t* words, int bits);
+
 // descriptor as staged in the tenant page
 struct Descriptor {
   uint32_t elems = 0;
@@ -72,6 +95,7 @@ struct Descriptor {
   uint32_t list = 0;
   uint32_t sparse = 0;
   uint32_t budget = 0;
+  bool apri = false;
 };
 
 // queue entry: snapshot and derived constants
@@ -133,7 +157,7 @@ struct SlotRecord {
   std::array<std::array<Cplx, kMaxLayers>, kMaxLayers> rs{};
 };
 
-// load-bus record of one element
+// load-bus record of one element; apri is the block-order a-priori block, used when slot.apri is set
 struct LoadRecord {
   int tenant = 0;
   int elem_tag = 0;
@@ -142,7 +166,11 @@ struct LoadRecord {
   int rob = 0;
   SlotRecord slot;
   std::array<Cplx, kMaxLayers> ybar{};
+  ApriBytes apri{};
 };
+
+// marks the element as one of a flagged job and gives it the a-priori bytes of its stream unit
+void set_apri(LoadRecord& record, const ApriBytes& stream);
 
 // r f4 in sorted order (r[k][m], m >= k), regularization variance w in code^2
 void level_constants(SlotRecord& slot, const std::array<std::array<Cplx, kMaxLayers>, kMaxLayers>& r,
@@ -157,9 +185,12 @@ LoadRecord parse_load(const std::vector<Word>& words);
 
 constexpr uint64_t kLambdaMissing = ~uint64_t(0);
 
-// bits are numbered in output order; selected lists the constrained searches in the order run
+// bits are numbered in output order; llr holds the output bytes (the extrinsic llr of a flagged
+// element), posterior the posterior llr LD as a signed value up to 255 in magnitude; selected
+// lists the constrained searches in the order run
 struct ElementResult {
   std::vector<int> llr;
+  std::vector<int> posterior;
   std::vector<int> ml_bits;
   bool exhausted = false;
   uint32_t nodes = 0;
@@ -174,6 +205,9 @@ uint64_t increment(int64_t b, const LayerConst& lc, int s);
 int64_t residual(const LoadRecord& record, int k, bool imag, const std::array<int, kMaxLayers>& sr,
                  const std::array<int, kMaxLayers>& si);
 uint64_t llr_magnitude(uint64_t delta, const SlotRecord& slot);
+uint64_t llr_magnitude(uint64_t delta, const SlotRecord& slot, uint64_t limit);
+uint64_t penalty(const LoadRecord& record, int k, bool imag, int s);
+uint64_t list_radius(const LoadRecord& record);
 std::vector<int> child_order(int64_t b, const LayerConst& lc, int qam);
 
 ElementResult search_element(const LoadRecord& record);

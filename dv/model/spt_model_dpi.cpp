@@ -28,6 +28,30 @@ spt::Descriptor descriptor(int elems, int group, int layers, int qam_word, int n
   return desc;
 }
 
+std::vector<spt::Word> read_words(const uint32_t* words, int count) {
+  std::vector<spt::Word> record(count);
+  for (int w = 0; w < count; ++w) std::copy(words + 8 * w, words + 8 * w + 8, record[w].begin());
+  return record;
+}
+
+// the record must fit the words given, a flagged one with its a-priori words
+int search_words(const uint32_t* words, int count, int* llr, int* posterior, int* bytes, int* exhausted, int* nodes) {
+  const spt::LoadRecord load = spt::parse_load(read_words(words, count));
+  if (load.slot.layers < 1 || load.slot.layers > spt::kMaxLayers || load.slot.list < 1 ||
+      load.slot.list > spt::kMaxList || spt::elem_load_words(load.slot.layers, load.slot.apri) > count)
+    return 1;
+
+  const spt::ElementResult result = spt::search_element(load);
+  std::fill(llr, llr + spt::kMaxBits, 0);
+  std::fill(posterior, posterior + spt::kMaxBits, 0);
+  std::copy(result.llr.begin(), result.llr.end(), llr);
+  std::copy(result.posterior.begin(), result.posterior.end(), posterior);
+  *bytes = static_cast<int>(result.llr.size());
+  *exhausted = result.exhausted ? 1 : 0;
+  *nodes = static_cast<int>(result.nodes);
+  return 0;
+}
+
 }  // namespace
 
 extern "C" {
@@ -96,20 +120,29 @@ void spt_model_rotate(int layers, const uint32_t* q, const uint32_t* y, int* yba
 }
 
 int spt_model_element(const uint32_t* words, int* llr, int* bytes, int* exhausted, int* nodes) {
-  std::vector<spt::Word> record(spt::kMaxLoadWords);
-  for (int w = 0; w < spt::kMaxLoadWords; ++w) std::copy(words + 8 * w, words + 8 * w + 8, record[w].begin());
-  const spt::LoadRecord load = spt::parse_load(record);
-  if (load.slot.layers < 1 || load.slot.layers > spt::kMaxLayers || load.slot.list < 1 ||
-      load.slot.list > spt::kMaxList)
-    return 1;
+  int posterior[spt::kMaxBits];
+  return search_words(words, spt::kMaxLoadWords, llr, posterior, bytes, exhausted, nodes);
+}
 
-  const spt::ElementResult result = spt::search_element(load);
-  std::fill(llr, llr + spt::kMaxBits, 0);
-  std::copy(result.llr.begin(), result.llr.end(), llr);
-  *bytes = static_cast<int>(result.llr.size());
-  *exhausted = result.exhausted ? 1 : 0;
-  *nodes = static_cast<int>(result.nodes);
+int spt_model_set_apri(const uint32_t* words, int flagged, const int* apri, uint32_t* out, int* word_count) {
+  std::fill(out, out + spt::kMaxElemLoadWords * spt::kWordInts, 0u);
+  *word_count = 0;
+  spt::LoadRecord load = spt::parse_load(read_words(words, spt::kMaxElemLoadWords));
+  if (load.slot.layers < 1 || load.slot.layers > spt::kMaxLayers) return 1;
+
+  spt::ApriBytes stream{};
+  for (int i = 0; i < spt::kMaxBits; ++i) stream[i] = static_cast<int8_t>(apri[i] & 0xff);
+  load.apri = spt::ApriBytes{};
+  load.slot.apri = false;
+  if (flagged) spt::set_apri(load, stream);
+  const std::vector<spt::Word> record = spt::pack_load(load);
+  for (size_t w = 0; w < record.size(); ++w) std::copy(record[w].begin(), record[w].end(), out + 8 * w);
+  *word_count = static_cast<int>(record.size());
   return 0;
+}
+
+int spt_model_search(const uint32_t* words, int* llr, int* posterior, int* bytes, int* exhausted, int* nodes) {
+  return search_words(words, spt::kMaxElemLoadWords, llr, posterior, bytes, exhausted, nodes);
 }
 
 }  // extern "C"

@@ -31,6 +31,14 @@
 //       input bit [31:0] words[104], output int llr[64], output int bytes, output int exhausted,
 //       output int nodes);
 //
+//   import "DPI-C" function int spt_model_set_apri(
+//       input bit [31:0] words[120], input int flagged, input int apri[64],
+//       output bit [31:0] out[120], output int word_count);
+//
+//   import "DPI-C" function int spt_model_search(
+//       input bit [31:0] words[120], output int llr[64], output int posterior[64], output int bytes,
+//       output int exhausted, output int nodes);
+//
 // spt_model_job returns the validation code and per-job constants of a descriptor, with the
 // per-layer QAM codes packed as in DESC_QAM.
 //
@@ -46,7 +54,18 @@
 //
 // spt_model_element searches one element from its load record (load_words(n) words). llr gets
 // the LLR bytes as signed values in output bit order. It returns 0, or 1 when the record's layer
-// count or list size is out of range (nothing else is written then).
+// count or list size is out of range (nothing else is written then). It reads 13 words, so it also
+// returns 1 for a flagged record longer than that (7 and 8 layers).
+//
+// spt_model_set_apri takes a load record, flagged or not, and writes it to out as an element of a
+// flagged job (flagged = 1) with the a-priori bytes apri, or as an unflagged element (flagged = 0).
+// apri[i] is the a-priori LLR of output bit i (the low 8 bits of each int, two's complement), as
+// the a-priori stream carries it; entries from the element's coded bit count on are ignored.
+// word_count is elem_load_words(n, flagged). It returns 0, or 1 when the layer count is out of range.
+//
+// spt_model_search is spt_model_element for a record of up to 15 words, flagged or not. posterior
+// gets the posterior LLR LD (magnitude up to 255) and llr the output bytes, which are the extrinsic
+// LLRs of a flagged element.
 
 #ifdef __cplusplus
 extern "C" {
@@ -63,6 +82,10 @@ void spt_model_qrd_group(int layers, int qam_word, int nvar, int tag, int list, 
 void spt_model_rotate(int layers, const uint32_t* q, const uint32_t* y, int* ybar);
 
 int spt_model_element(const uint32_t* words, int* llr, int* bytes, int* exhausted, int* nodes);
+
+int spt_model_set_apri(const uint32_t* words, int flagged, const int* apri, uint32_t* out, int* word_count);
+
+int spt_model_search(const uint32_t* words, int* llr, int* posterior, int* bytes, int* exhausted, int* nodes);
 
 #ifdef __cplusplus
 }

@@ -36,7 +36,7 @@ module tb_spt_model_dpi;
     output bit [31:0] q[512],
     output int r[128],
     output bit [31:0] slot[88],
-    output int slot_words
+    output int slot_count
   );
   import "DPI-C" function void spt_model_rotate(
     input int layers,
@@ -51,17 +51,36 @@ module tb_spt_model_dpi;
     output int exhausted,
     output int nodes
   );
+  import "DPI-C" function int spt_model_set_apri(
+    input bit [31:0] words[120],
+    input int flagged,
+    input int apri[64],
+    output bit [31:0] out[120],
+    output int word_count
+  );
+  import "DPI-C" function int spt_model_search(
+    input bit [31:0] words[120],
+    output int llr[64],
+    output int posterior[64],
+    output int bytes,
+    output int exhausted,
+    output int nodes
+  );
 
   bit [31:0] chan[512];
   bit [31:0] q[512];
   bit [31:0] slot[88];
   bit [31:0] y[64];
   bit [31:0] words[104];
+  bit [31:0] long_words[120];
+  bit [31:0] flagged_words[120];
+  int apri[64];
+  int posterior[64];
   int perm[8];
   int r[128];
   int ybar[16];
   int llr[64];
-  int slot_words, bytes, exhausted, nodes, status, errors;
+  int slot_count, bytes, exhausted, nodes, status, errors, word_count;
   int fault, budget_eff, sigma, inv_mant, inv_shift;
   longint clip_radius, thr_radius;
 
@@ -95,8 +114,8 @@ module tb_spt_model_dpi;
         clip_radius != 64 * 41943 || thr_radius != 8 * 41943)
       errors++;
 
-    spt_model_qrd_group(n, 'haa, 41943, 7, 8, 14, 128, 64, 8, chan, perm, q, r, slot, slot_words);
-    if (slot_words != 1 + 2 + 2) errors++;
+    spt_model_qrd_group(n, 'haa, 41943, 7, 8, 14, 128, 64, 8, chan, perm, q, r, slot, slot_count);
+    if (slot_count != 1 + 2 + 2) errors++;
     word = word_of(0);
     job  = word[$bits(spt_slot_hdr_t)-1:0];
     if (job.tag != 8'd7 || job.layers != 4'(n) || job.list != 5'd8 || job.sparse != 5'd14 ||
@@ -119,7 +138,7 @@ module tb_spt_model_dpi;
     hdr.job = job;
     words = '{default: '0};
     for (int i = 0; i < 8; i++) words[i] = 32'(SlotDataW'(hdr) >> (32 * i));
-    for (int w = 1; w < slot_words; w++) for (int i = 0; i < 8; i++) words[8*w+i] = slot[8*w+i];
+    for (int w = 1; w < slot_count; w++) for (int i = 0; i < 8; i++) words[8*w+i] = slot[8*w+i];
     word = '0;
     for (int k = 0; k < n; k++) begin
       spt_cplx24_t v;
@@ -127,13 +146,40 @@ module tb_spt_model_dpi;
       v.im = 24'(ybar[2*k+1]);
       word[48*k+:48] = v;
     end
-    for (int i = 0; i < 8; i++) words[8*slot_words+i] = word[32*i+:32];
-    total = slot_words + 1;
+    for (int i = 0; i < 8; i++) words[8*slot_count+i] = word[32*i+:32];
+    total = slot_count + 1;
     if (total != int'(load_words(4'(n))) || int'(load_beats(4'(n))) != (total + 1) / 2) errors++;
 
     status = spt_model_element(words, llr, bytes, exhausted, nodes);
     if (status != 0 || bytes != 24 || nodes <= 0 || nodes > 128) errors++;
     for (int b = 0; b < bytes; b++) if (llr[b] > 64 || llr[b] < -64) errors++;
+
+    // the element flagged, a-priori -128 on every bit but +127 on bit 5 (layer 0, label 5)
+    long_words = '{default: '0};
+    for (int i = 0; i < 104; i++) long_words[i] = words[i];
+    for (int i = 0; i < 64; i++) apri[i] = i == 5 ? 127 : -128;
+    status = spt_model_set_apri(long_words, 1, apri, flagged_words, word_count);
+    if (status != 0 || word_count != int'(elem_load_words(4'(n), 1'b1)) ||
+        (word_count + 1) / 2 != int'(elem_load_beats(4'(n), 1'b1)))
+      errors++;
+    word = '0;
+    for (int i = 0; i < 8; i++) word[32*i+:32] = flagged_words[8*total+i];
+    for (int l = 0; l < 4; l++)
+    for (int j = 0; j < 8; j++)
+    if (word[64*l+8*j+:8] != ((l == 0 && j == 5) ? 8'sd127 : j < 6 ? -8'sd128 : 8'sd0)) errors++;
+    for (int i = 0; i < 8; i++) word[32*i+:32] = flagged_words[i];
+    hdr = word[$bits(spt_load_hdr_t)-1:0];
+    if (!hdr.job.apri || hdr.job.nvar != 28'd41943 || hdr.rob != 8'd9) errors++;
+    status = spt_model_search(flagged_words, llr, posterior, bytes, exhausted, nodes);
+    if (status != 0 || bytes != 24) errors++;
+    for (int b = 0; b < bytes; b++) begin
+      int a, limit, extrinsic;
+      a = b == 5 ? 127 : -128;
+      limit = a < 0 ? 64 - a : 64 + a;
+      extrinsic = posterior[b] - a;
+      if (posterior[b] > limit || posterior[b] < -limit) errors++;
+      if (llr[b] != (extrinsic > 64 ? 64 : extrinsic < -64 ? -64 : extrinsic)) errors++;
+    end
     $display(
         "spt_model_dpi: perm %0d %0d %0d %0d, bytes %0d, nodes %0d, exhausted %0d, llr0 %0d, errors %0d",
         perm[0], perm[1], perm[2], perm[3], bytes, nodes, exhausted, llr[0], errors);

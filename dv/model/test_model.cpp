@@ -49,6 +49,7 @@ constexpr uint64_t kSeedBrute = 0x5eed0003;
 constexpr uint64_t kSeedBudget = 0x5eed0004;
 constexpr uint64_t kSeedPacking = 0x5eed0005;
 constexpr uint64_t kSeedJobs = 0x5eed0006;
+constexpr uint64_t kSeedApri = 0x5eed0007;
 
 using Rng = std::mt19937_64;
 
@@ -327,6 +328,16 @@ void test_load_beats() {
   for (int n = 1; n <= 8; ++n) g.expect(load_beats(n) == beats[n], "load_beats " + std::to_string(n));
   const int gmin[9] = {0, 8, 16, 24, 32, 48, 64, 80, 96};
   for (int n = 1; n <= 8; ++n) g.expect(min_group(n) == gmin[n], "min_group");
+
+  // flagged elements: one a-priori word up to 4 layers, two above
+  const int flagged_words[9] = {0, 4, 5, 6, 7, 9, 11, 14, 15};
+  const int flagged_beats[9] = {0, 2, 3, 3, 4, 5, 6, 7, 8};
+  for (int n = 1; n <= 8; ++n) {
+    g.expect(elem_load_words(n, false) == words[n] && elem_load_beats(n, false) == beats[n], "unflagged length");
+    g.expect(elem_load_words(n, true) == flagged_words[n], "elem_load_words " + std::to_string(n));
+    g.expect(elem_load_beats(n, true) == flagged_beats[n], "elem_load_beats " + std::to_string(n));
+  }
+  g.expect(elem_load_words(8, true) == kMaxElemLoadWords, "longest record");
 }
 
 bool bit_of(const Word& word, int bit) { return (word[bit / 32] >> (bit % 32)) & 1; }
@@ -346,8 +357,8 @@ void test_packing() {
     rec.slot.layers = 1;
     rec.tenant = 3;
     std::vector<Word> beats = pack_load(rec);
-    g.expect(ones(beats[0]) == 3 && bit_of(beats[0], 217) && bit_of(beats[0], 216) && bit_of(beats[0], 171),
-             "tenant at [217:216], layers at [174:171]");
+    g.expect(ones(beats[0]) == 3 && bit_of(beats[0], 246) && bit_of(beats[0], 245) && bit_of(beats[0], 171),
+             "tenant at [246:245], layers at [174:171]");
     rec = LoadRecord{};
     rec.slot.list = 0;
     rec.slot.clip = 0;
@@ -357,8 +368,8 @@ void test_packing() {
     rec.last_of_job = true;
     rec.rob = 0x80;
     beats = pack_load(rec);
-    g.expect(ones(beats[0]) == 4 && bit_of(beats[0], 215) && bit_of(beats[0], 192) && bit_of(beats[0], 191) &&
-                 bit_of(beats[0], 190),
+    g.expect(ones(beats[0]) == 4 && bit_of(beats[0], 244) && bit_of(beats[0], 221) && bit_of(beats[0], 220) &&
+                 bit_of(beats[0], 219),
              "tag, index, last_of_job and rob");
     rec = LoadRecord{};
     rec.slot.list = 0;
@@ -369,10 +380,36 @@ void test_packing() {
     rec.slot.clip_radius = uint64_t(1) << 35;
     rec.slot.qam[7] = 2;
     rec.slot.perm[1] = 4;
+    rec.slot.nvar = uint64_t(1) << 27;
     beats = pack_load(rec);
-    g.expect(ones(beats[0]) == 5 && bit_of(beats[0], 175) && bit_of(beats[0], 4) && bit_of(beats[0], 93) &&
-                 bit_of(beats[0], 170) && bit_of(beats[0], 136),
-             "job tag at 175, inv_shift [4:0], clip_radius [93:58], qam[7] [170:169], perm[1] [136:134]");
+    g.expect(ones(beats[0]) == 6 && bit_of(beats[0], 175) && bit_of(beats[0], 4) && bit_of(beats[0], 93) &&
+                 bit_of(beats[0], 170) && bit_of(beats[0], 136) && bit_of(beats[0], 210),
+             "job tag at 175, inv_shift [4:0], clip_radius [93:58], qam[7] [170:169], perm[1] [136:134], "
+             "nvar [210:183]");
+    rec = LoadRecord{};
+    rec.slot.list = 0;
+    rec.slot.clip = 0;
+    rec.slot.layers = 0;
+    rec.slot.apri = true;
+    beats = pack_load(rec);
+    g.expect(ones(beats[0]) == 1 && bit_of(beats[0], 211), "apri at 211");
+    rec = LoadRecord{};
+    rec.slot.list = 0;
+    rec.slot.clip = 0;
+    rec.slot.layers = 5;
+    rec.slot.apri = true;
+    rec.apri[0] = 1;
+    rec.apri[8 * 3 + 7] = -128;
+    rec.apri[8 * 4 + 1] = -1;
+    rec.apri[63] = 64;
+    beats = pack_load(rec);
+    g.expect(beats.size() == 9 && ones(beats[7]) == 2 && bit_of(beats[7], 0) && bit_of(beats[7], 255) &&
+                 ones(beats[8]) == 9 && bit_of(beats[8], 8) && bit_of(beats[8], 15) && bit_of(beats[8], 254),
+             "five-layer flagged record: a-priori words 7 and 8, byte 8l + j at [64l + 8j + 7 : 64l + 8j]");
+    rec.slot.layers = 4;
+    beats = pack_load(rec);
+    g.expect(beats.size() == 7 && ones(beats[6]) == 2 && bit_of(beats[6], 255),
+             "four-layer flagged record carries one a-priori word");
     rec = LoadRecord{};
     rec.slot.list = 0;
     rec.slot.clip = 0;
@@ -406,6 +443,8 @@ void test_packing() {
     rec.rob = static_cast<int>(bits(8));
     SlotRecord& s = rec.slot;
     s.layers = 1 + static_cast<int>(rng() % 8);
+    s.apri = bits(1);
+    s.nvar = static_cast<uint64_t>(bits(28));
     s.tag = static_cast<int>(bits(8));
     for (int l = 0; l < 8; ++l) {
       s.qam[l] = static_cast<int>(bits(2));
@@ -424,10 +463,14 @@ void test_packing() {
       rec.ybar[k] = Cplx{sbits(24), sbits(24)};
       for (int m = k + 1; m < s.layers; ++m) s.rs[k][m] = Cplx{sbits(24), sbits(24)};
     }
+    if (s.apri) {
+      for (int i = 0; i < 32 * apri_words(s.layers, true); ++i) rec.apri[i] = static_cast<int8_t>(bits(8));
+    }
     const std::vector<Word> beats = pack_load(rec);
-    g.expect(static_cast<int>(beats.size()) == load_words(s.layers), "word count");
+    g.expect(static_cast<int>(beats.size()) == elem_load_words(s.layers, s.apri), "word count");
     const LoadRecord back = parse_load(beats);
-    bool same = back.tenant == rec.tenant && back.elem_tag == rec.elem_tag && back.index == rec.index &&
+    bool same = back.slot.apri == s.apri && back.slot.nvar == s.nvar && back.apri == rec.apri &&
+                back.tenant == rec.tenant && back.elem_tag == rec.elem_tag && back.index == rec.index &&
                 back.last_of_job == rec.last_of_job && back.rob == rec.rob && back.slot.layers == s.layers &&
                 back.slot.tag == s.tag && back.slot.qam == s.qam && back.slot.perm == s.perm &&
                 back.slot.list == s.list && back.slot.sparse == s.sparse && back.slot.budget == s.budget &&
@@ -442,7 +485,7 @@ void test_packing() {
         same = same && back.slot.rs[k][m].re == s.rs[k][m].re && back.slot.rs[k][m].im == s.rs[k][m].im;
     }
     g.expect(same, "round trip");
-    for (const Word& word : beats) g.expect(word[7] >> 26 == 0 || &word != &beats[0], "header above bit 217 clear");
+    g.expect(beats[0][7] >> 23 == 0, "header above bit 246 clear");
     const std::vector<Word> slot_words = pack_slot(s);
     for (size_t b = 1; b < slot_words.size(); ++b) g.expect(slot_words[b] == beats[b], "slot record words");
   }
@@ -880,6 +923,433 @@ void test_hand_traced() {
   }
 }
 
+// a-priori: independent readings of the byte orders and the penalty, and an exhaustive reference
+
+// labels of one real dimension from the 38.211 amplitude formula, b0 first
+std::vector<int> ref_labels(int qam, int s) {
+  const int depth = qam_bits(qam) / 2;
+  for (int pattern = 0; pattern < (1 << depth); ++pattern) {
+    std::vector<int> bits(depth);
+    for (int i = 0; i < depth; ++i) bits[i] = (pattern >> (depth - 1 - i)) & 1;
+    if (ref_amplitude(bits) == s) return bits;
+  }
+  return {};
+}
+
+// output bit of label j of original layer l
+int ref_bit(const SlotRecord& slot, int l, int j) {
+  int offset = 0;
+  for (int m = 0; m < l; ++m) offset += qam_bits(slot.qam[m]);
+  return offset + j;
+}
+
+// penalty of symbol s at a real level, from the stream-order bytes
+uint64_t ref_penalty(const SlotRecord& slot, const std::vector<int>& stream, int k, bool imag, int s) {
+  const int l = slot.perm[k];
+  const std::vector<int> labels = ref_labels(slot.qam[l], s);
+  uint64_t sum = 0;
+  for (size_t i = 0; i < labels.size(); ++i) {
+    const int a = stream[ref_bit(slot, l, 2 * static_cast<int>(i) + imag)];
+    if (labels[i] != (a < 0 ? 1 : 0)) sum += static_cast<uint64_t>(std::abs(a));
+  }
+  return sum * slot.nvar;
+}
+
+struct ApriBrute {
+  uint64_t ml = 0;
+  std::vector<int> ml_bits;
+  bool ml_unique = true;
+  std::vector<uint64_t> lambda;
+};
+
+// every symbol vector with its penalties; lambda is taken against the given ml bits
+ApriBrute apri_brute(const LoadRecord& rec, const std::vector<int>& stream, const std::vector<int>& reference) {
+  const SlotRecord& slot = rec.slot;
+  const int n = slot.layers;
+  std::vector<int> inverse(n);
+  for (int k = 0; k < n; ++k) inverse[slot.perm[k]] = k;
+
+  ApriBrute out;
+  out.ml = ~uint64_t(0);
+  out.lambda.assign(reference.size(), ~uint64_t(0));
+  std::vector<int> sr(n), si(n), bits;
+  std::function<void(int, uint64_t)> walk = [&](int d, uint64_t pd) {
+    if (d == 2 * n) {
+      bits.clear();
+      for (int l = 0; l < n; ++l) {
+        const int k = inverse[l];
+        const std::vector<int> re = ref_labels(slot.qam[l], sr[k]);
+        const std::vector<int> im = ref_labels(slot.qam[l], si[k]);
+        for (size_t i = 0; i < re.size(); ++i) {
+          bits.push_back(re[i]);
+          bits.push_back(im[i]);
+        }
+      }
+      if (pd < out.ml) {
+        out.ml = pd;
+        out.ml_bits = bits;
+        out.ml_unique = true;
+      } else if (pd == out.ml) {
+        out.ml_unique = false;
+      }
+      for (size_t b = 0; b < reference.size(); ++b) {
+        if (bits[b] != reference[b]) out.lambda[b] = std::min(out.lambda[b], pd);
+      }
+      return;
+    }
+    const int k = n - 1 - d / 2;
+    const bool imag = d & 1;
+    const int64_t b = ref_residual(rec, k, imag, sr, si);
+    const int amax = qam_amax(slot.qam[slot.perm[k]]);
+    for (int s = -amax; s <= amax; s += 2) {
+      (imag ? si : sr)[k] = s;
+      const uint64_t inc = std::min(kMetricMax, ref_increment(b, slot.lc[k], s) + ref_penalty(slot, stream, k, imag, s));
+      walk(d + 1, std::min(kMetricMax, pd + inc));
+    }
+  };
+  walk(0, 0);
+  return out;
+}
+
+struct ApriLlr {
+  int posterior = 0;
+  int byte = 0;
+};
+
+// the llr rule read from the specification with an exact counter-hypothesis
+ApriLlr ref_apri_llr(const ApriBrute& ref, const std::vector<int>& ml_bits, size_t b, const SlotRecord& slot,
+                     const std::vector<int>& stream) {
+  int amax = 0;
+  for (int a : stream) amax = std::max(amax, std::abs(a));
+  const uint64_t radius = uint64_t(slot.clip + amax) * slot.nvar;
+  const int a = stream[b];
+  const uint64_t delta = std::min(ref.lambda[b] - ref.ml, radius);
+  const __int128 scaled = (static_cast<__int128>(delta) * slot.inv_mant + (__int128(1) << (slot.inv_shift + 15))) >>
+                          (slot.inv_shift + 16);
+  const int magnitude = static_cast<int>(std::min<__int128>(slot.clip + std::abs(a), scaled));
+  ApriLlr out;
+  out.posterior = ml_bits[b] ? -magnitude : magnitude;
+  out.byte = std::max(-slot.clip, std::min(slot.clip, out.posterior - a));
+  return out;
+}
+
+// a-priori bytes of one element in stream order, drawn in one of several styles
+std::vector<int> random_apri(Rng& rng, int bits, int style) {
+  std::vector<int> stream(bits);
+  for (int& a : stream) {
+    switch (style) {
+      case 0: a = static_cast<int>(rng() % 256) - 128; break;
+      case 1: a = static_cast<int>(rng() % 17) - 8; break;
+      case 2: a = (rng() & 1) ? 100 + static_cast<int>(rng() % 28) : -100 - static_cast<int>(rng() % 29); break;
+      case 3: a = -128; break;
+      case 4: a = 127; break;
+      case 5: a = (rng() % 4 == 0) ? -128 : 0; break;
+      default: a = static_cast<int>(rng() % 61) - 30; break;
+    }
+  }
+  return stream;
+}
+
+LoadRecord flagged(const LoadRecord& rec, const std::vector<int>& stream) {
+  ApriBytes bytes{};
+  for (size_t i = 0; i < stream.size(); ++i) bytes[i] = static_cast<int8_t>(stream[i]);
+  LoadRecord out = rec;
+  set_apri(out, bytes);
+  return parse_load(pack_load(out));
+}
+
+void test_apri_orders() {
+  Group g("a-priori byte orders, unit unpacking and the penalty against independent readings");
+  Rng rng(kSeedApri);
+  for (int trial = 0; trial < 500; ++trial) {
+    const int n = 1 + trial % 8;
+    const std::array<int, kMaxLayers> qam = random_qams(rng, n, 64);
+    const int bits = coded_bits(qam, n);
+    g.expect(apri_beats(qam, n) == (bits + 15) / 16, "unit beats");
+    ApriBytes stream{};
+    for (int i = 0; i < bits; ++i) stream[i] = static_cast<int8_t>(rng());
+    const ApriBytes block = apri_block(stream, qam, n);
+    int bit = 0;
+    for (int l = 0; l < kMaxLayers; ++l) {
+      for (int j = 0; j < 8; ++j) {
+        const bool coded = l < n && j < qam_bits(qam[l]);
+        g.expect(block[8 * l + j] == (coded ? stream[bit] : 0), "block byte 8l + j");
+        bit += coded;
+      }
+    }
+    g.expect(apri_stream(block, qam, n) == stream, "stream from block");
+
+    // beats of the unit as the stream carries them, with junk past the coded bits
+    std::vector<uint32_t> words(16, 0);
+    for (int i = 0; i < 64; ++i) {
+      const uint8_t value = i < bits ? static_cast<uint8_t>(stream[i]) : static_cast<uint8_t>(rng());
+      words[i / 4] |= uint32_t(value) << (8 * (i % 4));
+    }
+    g.expect(apri_unit(words.data(), bits) == stream, "unit bytes");
+  }
+
+  for (int trial = 0; trial < 400; ++trial) {
+    const int n = 1 + trial % 8;
+    Stimulus s = stimulus(rng, n, random_qams(rng, n, 64), 10.0, 64);
+    Descriptor desc = descriptor_of(s, 4, 4, 1000);
+    desc.apri = true;
+    const JobConst job = job_constants(desc, 1 + static_cast<int>(rng() % 127), 8, 0xfffff);
+    const LoadRecord plain = record_of(s, job);
+    const std::vector<int> stream = random_apri(rng, coded_bits(s.qam, n), trial % 7);
+    const LoadRecord rec = flagged(plain, stream);
+    g.expect(plain.slot.apri && rec.slot.apri, "flag from the descriptor");
+    int amax = 0;
+    for (int a : stream) amax = std::max(amax, std::abs(a));
+    g.expect(list_radius(rec) == uint64_t(job.clip + amax) * s.nvar, "list radius");
+    g.expect(list_radius(plain) == job.clip_radius, "list radius of zero bytes");
+    for (int k = 0; k < n; ++k) {
+      const int amplitude = qam_amax(s.qam[rec.slot.perm[k]]);
+      for (int imag = 0; imag < 2; ++imag) {
+        for (int sym = -amplitude; sym <= amplitude; sym += 2) {
+          g.expect(penalty(rec, k, imag, sym) == ref_penalty(rec.slot, stream, k, imag, sym), "penalty");
+          g.expect(penalty(plain, k, imag, sym) == 0, "no penalty from zero bytes");
+        }
+      }
+    }
+  }
+
+  // the quotient of k v is at least k for every k up to 255, power-of-two variances included
+  SlotRecord slot;
+  for (int i = 0; i < 4000; ++i) {
+    uint64_t v = 1 + rng() % ((uint64_t(1) << 28) - 1);
+    if (i < 28) v = uint64_t(1) << i;
+    Descriptor d;
+    d.nvar = static_cast<uint32_t>(v);
+    const JobConst job = job_constants(d, 127, 8, 0xfffff);
+    slot.inv_mant = job.inv_mant;
+    slot.inv_shift = job.inv_shift;
+    for (uint64_t k = 0; k <= 255; k += 1 + i % 7) g.expect(llr_magnitude(k * v, slot, 1000) >= k, "quotient of k v");
+  }
+}
+
+// one QPSK layer, the tree of test_hand_traced with v = 100 and a-priori +120 on b0 and -50 on b1:
+// leaves (1, 1) 8625, (1, -1) 6953, (-1, 1) 28817, (-1, -1) 27145, list radius 18400, and
+// limits 184 and 114
+void test_apri_hand_traced() {
+  Group g("hand-traced flagged QPSK tree: penalties, radii, class-2 test and the extrinsic byte");
+  LoadRecord rec;
+  SlotRecord& slot = rec.slot;
+  slot.layers = 1;
+  slot.qam[0] = kQpsk;
+  slot.clip = 64;
+  slot.nvar = 100;
+  slot.clip_radius = 6400;
+  slot.inv_mant = 83886;
+  slot.inv_shift = 7;
+  slot.lc[0] = LayerConst{512, 4096, 0, 1 << 23};
+  rec.ybar[0] = Cplx{256, 104};
+  ApriBytes stream{};
+  stream[0] = 120;
+  stream[1] = -50;
+  set_apri(rec, stream);
+
+  struct Case {
+    int list;
+    int sparse;
+    int threshold;
+    uint32_t budget;
+    std::vector<int> llr;
+    std::vector<int> posterior;
+    uint32_t nodes;
+    bool exhausted;
+    std::vector<int> selected;
+  };
+  const std::vector<Case> cases = {
+      {1, 2, 8, 1000, {64, 33}, {184, -17}, 10, false, {0, 1}},
+      {1, 1, 8, 1000, {64, -64}, {184, -114}, 7, false, {0}},
+      {1, 0, 8, 1000, {64, -64}, {184, -114}, 4, false, {}},
+      {2, 2, 8, 1000, {64, 33}, {184, -17}, 7, false, {0}},
+      {2, 2, 20, 1000, {64, 33}, {184, -17}, 7, false, {0}},
+      {2, 2, 34, 1000, {64, 33}, {184, -17}, 10, false, {0, 1}},
+      {1, 2, 8, 10, {64, 33}, {184, -17}, 10, false, {0, 1}},
+      {1, 2, 8, 9, {64, 33}, {184, -17}, 9, true, {0, 1}},
+      {1, 2, 8, 8, {64, -64}, {184, -114}, 8, true, {0, 1}},
+      {1, 2, 8, 4, {64, -64}, {184, -114}, 4, true, {0, 1}},
+      {1, 2, 8, 3, {64, -64}, {184, -114}, 3, true, {}},
+      {1, 2, 8, 2, {64, 64}, {184, 114}, 2, true, {}},
+  };
+  for (size_t i = 0; i < cases.size(); ++i) {
+    const Case& c = cases[i];
+    slot.list = c.list;
+    slot.sparse = c.sparse;
+    slot.thr_radius = uint64_t(c.threshold) * 100;
+    slot.budget = c.budget;
+    const ElementResult got = search_element(rec);
+    const std::string name = "case " + std::to_string(i);
+    g.expect(got.llr == c.llr, name + " llr");
+    g.expect(got.posterior == c.posterior, name + " posterior");
+    g.expect(got.nodes == c.nodes, name + " nodes");
+    g.expect(got.exhausted == c.exhausted, name + " exhausted");
+    g.expect(got.selected == c.selected, name + " selected");
+    g.expect(got.ml_metric == (c.budget == 2 ? 8625u : 6953u), name + " ml metric");
+  }
+}
+
+void test_apri_brute_force() {
+  Rng rng(kSeedApri + 1);
+  Tally tally;
+  int unclipped = 0;
+  int bytes = 0;
+  int largest = 0;
+  {
+    Group g("flagged search against brute force with penalties (unlimited budget, L = 16, K = 16)");
+    for (int trial = 0; trial < 1200; ++trial) {
+      const int n = 1 + trial % 4;
+      const std::array<int, kMaxLayers> qam = random_qams(rng, n, trial % 4 == 0 ? 16 : 12);
+      const int rows = trial % 2 ? 4 : (trial % 3 ? 64 : 2);
+      const double snr = -4.0 + (trial % 17);
+      Stimulus s = stimulus(rng, n, qam, snr, rows);
+      if (trial % 50 == 7) s.y = Received{};
+      if (trial % 50 == 8 && n >= 2) {
+        for (int i = 0; i < kPorts; ++i) s.h[i][1] = s.h[i][0];
+      }
+      const int clip = trial % 5 == 0 ? 127 : (trial % 5 == 1 ? 1 + static_cast<int>(rng() % 6) : 64);
+      Descriptor desc = descriptor_of(s, 16, 16, (1u << 20) - 1);
+      desc.apri = true;
+      const JobConst job = job_constants(desc, clip, static_cast<int>(trial % 20), 0xfffff);
+      const std::vector<int> stream = random_apri(rng, coded_bits(qam, n), trial % 7);
+      const LoadRecord rec = flagged(record_of(s, job), stream);
+      const ElementResult got = search_element(rec);
+      const ApriBrute ref = apri_brute(rec, stream, got.ml_bits);
+      ++tally.cases;
+      g.expect(!got.exhausted, "not exhausted");
+      g.expect(got.ml_metric == ref.ml, "ml metric equals the brute-force minimum");
+      if (ref.ml_unique) g.expect(got.ml_bits == ref.ml_bits, "ml bits equal the brute-force argmin");
+      bool all_equal = true;
+      for (size_t b = 0; b < got.llr.size(); ++b) {
+        const ApriLlr want = ref_apri_llr(ref, got.ml_bits, b, rec.slot, stream);
+        all_equal = all_equal && got.llr[b] == want.byte && got.posterior[b] == want.posterior;
+        g.expect(std::abs(got.posterior[b]) <= clip + std::abs(stream[b]), "posterior within C + |a|");
+        g.expect(got.posterior[b] == 0 || (got.posterior[b] < 0) == (got.ml_bits[b] == 1), "posterior sign is the ml bit");
+        g.expect(got.llr[b] == std::max(-clip, std::min(clip, got.posterior[b] - stream[b])), "byte is LD - a saturated");
+        unclipped += std::abs(got.llr[b]) < clip;
+        largest = std::max(largest, std::abs(got.posterior[b]));
+        ++bytes;
+      }
+      if (!all_equal) ++tally.llr_mismatch;
+      g.expect(all_equal, "bytes and posteriors equal brute-force max-log (trial " + std::to_string(trial) + ")");
+    }
+    g.expect(largest == 255, "a posterior of 255 seen");
+    g.expect(unclipped > bytes / 10, "a tenth of the bytes inside the clip");
+  }
+  std::printf("flagged brute force: %d cases, %d with a mismatch, %d of %d bytes inside the clip, largest |LD| %d\n",
+              tally.cases, tally.llr_mismatch, unclipped, bytes, largest);
+
+  Group g("flagged search invariants at any L, K and budget");
+  int cuts = 0;
+  for (int trial = 0; trial < 800; ++trial) {
+    const int n = 1 + trial % 4;
+    const std::array<int, kMaxLayers> qam = random_qams(rng, n, 14);
+    Stimulus s = stimulus(rng, n, qam, -3.0 + trial % 15, trial % 2 ? 4 : 64);
+    const uint32_t list = 1 + static_cast<uint32_t>(rng() % 16);
+    const uint32_t sparse = static_cast<uint32_t>(rng() % 17);
+    const int clip = 1 + static_cast<int>(rng() % 127);
+    Descriptor desc = descriptor_of(s, list, sparse, (1u << 20) - 1);
+    desc.apri = true;
+    const JobConst job = job_constants(desc, clip, static_cast<int>(rng() % 40), 0xfffff);
+    const std::vector<int> stream = random_apri(rng, coded_bits(qam, n), static_cast<int>(rng() % 7));
+    LoadRecord rec = flagged(record_of(s, job), stream);
+    const ElementResult full = search_element(rec);
+    const ApriBrute ref = apri_brute(rec, stream, full.ml_bits);
+    g.expect(!full.exhausted, "not exhausted");
+    g.expect(full.ml_metric == ref.ml, "ml metric is minimal");
+    for (size_t b = 0; b < full.llr.size(); ++b) {
+      const ApriLlr want = ref_apri_llr(ref, full.ml_bits, b, rec.slot, stream);
+      g.expect(std::abs(full.posterior[b]) >= std::abs(want.posterior), "posterior never below the exact max-log");
+    }
+
+    rec.slot.budget = 2 * n + static_cast<uint32_t>(rng() % (full.nodes + 4));
+    const ElementResult got = search_element(rec);
+    g.expect(got.nodes <= rec.slot.budget, "nodes within budget");
+    g.expect(got.exhausted == (full.nodes > rec.slot.budget), "exhausted exactly when cut");
+    if (!got.exhausted) g.expect(got.llr == full.llr && got.nodes == full.nodes, "uncut search equals unlimited");
+    cuts += got.exhausted;
+    for (size_t b = 0; b < got.llr.size(); ++b) {
+      g.expect(std::abs(got.posterior[b]) <= clip + std::abs(stream[b]), "posterior within C + |a|");
+      g.expect(got.posterior[b] == 0 || (got.posterior[b] < 0) == (got.ml_bits[b] == 1), "posterior sign");
+      g.expect(got.llr[b] == std::max(-clip, std::min(clip, got.posterior[b] - stream[b])), "byte is LD - a saturated");
+    }
+  }
+  g.expect(cuts > 200, "budget cuts seen");
+}
+
+void test_apri_zero() {
+  Group g("zero a-priori bytes give the unflagged result: bytes, nodes, flags and selection");
+  Rng rng(kSeedApri + 2);
+  int cuts = 0;
+  for (int trial = 0; trial < 3000; ++trial) {
+    const int n = 1 + trial % 8;
+    const std::array<int, kMaxLayers> qam = random_qams(rng, n, n > 4 ? 24 : 64);
+    Stimulus s = stimulus(rng, n, qam, -3.0 + trial % 25, trial % 3 ? 64 : 4);
+    const uint32_t list = 1 + static_cast<uint32_t>(rng() % 16);
+    const uint32_t sparse = static_cast<uint32_t>(rng() % 17);
+    const uint32_t budget = trial % 2 ? (1u << 20) - 1 : 2 * n + static_cast<uint32_t>(rng() % 300);
+    Descriptor desc = descriptor_of(s, list, sparse, budget);
+    const JobConst plain_job = job_constants(desc, 1 + static_cast<int>(rng() % 127), static_cast<int>(rng() % 128),
+                                             0xfffff);
+    desc.apri = true;
+    const JobConst flagged_job = job_constants(desc, plain_job.clip, plain_job.threshold, 0xfffff);
+    const LoadRecord plain = record_of(s, plain_job);
+    const LoadRecord zero = flagged(record_of(s, flagged_job), std::vector<int>(coded_bits(qam, n), 0));
+    const std::vector<Word> plain_words = pack_load(plain);
+    const std::vector<Word> zero_words = pack_load(zero);
+    g.expect(static_cast<int>(zero_words.size()) == elem_load_words(n, true) &&
+                 plain_words.size() + apri_words(n, true) == zero_words.size(),
+             "flagged record length");
+    for (int w = 1; w < load_words(n); ++w) g.expect(plain_words[w] == zero_words[w], "same record words");
+
+    const ElementResult a = search_element(parse_load(plain_words));
+    const ElementResult b = search_element(parse_load(zero_words));
+    g.expect(a.llr == b.llr && a.posterior == b.posterior && a.posterior == a.llr, "bytes");
+    g.expect(a.nodes == b.nodes && a.exhausted == b.exhausted && a.list_complete == b.list_complete, "nodes and flags");
+    g.expect(a.selected == b.selected && a.ml_bits == b.ml_bits && a.ml_metric == b.ml_metric &&
+                 a.list_lambda == b.list_lambda,
+             "selection, ml leaf and list");
+    cuts += a.exhausted;
+  }
+  g.expect(cuts > 300, "budget cuts among the cases");
+}
+
+// the same tree with large a-priori of one sign on every bit, at small and large clip levels
+void test_apri_extremes() {
+  Group g("large a-priori of both signs, -128 bytes, clip 1 to 127, against brute force");
+  Rng rng(kSeedApri + 3);
+  const int clips[4] = {1, 6, 64, 127};
+  const int values[5] = {-128, 127, -100, 100, 0};
+  int beyond_byte = 0;
+  for (int trial = 0; trial < 160; ++trial) {
+    const int n = 1 + trial % 4;
+    const std::array<int, kMaxLayers> qam = random_qams(rng, n, 12);
+    Stimulus s = stimulus(rng, n, qam, -2.0 + trial % 12, trial % 2 ? 4 : 64);
+    for (int clip : clips) {
+      for (int pattern = 0; pattern < 6; ++pattern) {
+        std::vector<int> stream(coded_bits(qam, n));
+        for (size_t i = 0; i < stream.size(); ++i) stream[i] = pattern < 5 ? values[pattern] : (i & 1 ? -128 : 127);
+        Descriptor desc = descriptor_of(s, 16, 16, (1u << 20) - 1);
+        desc.apri = true;
+        const JobConst job = job_constants(desc, clip, 8, 0xfffff);
+        const LoadRecord rec = flagged(record_of(s, job), stream);
+        const ElementResult got = search_element(rec);
+        const ApriBrute ref = apri_brute(rec, stream, got.ml_bits);
+        g.expect(!got.exhausted && got.ml_metric == ref.ml, "ml metric");
+        for (size_t b = 0; b < got.llr.size(); ++b) {
+          const ApriLlr want = ref_apri_llr(ref, got.ml_bits, b, rec.slot, stream);
+          g.expect(got.llr[b] == want.byte && got.posterior[b] == want.posterior,
+                   "clip " + std::to_string(clip) + " pattern " + std::to_string(pattern));
+          g.expect(std::abs(got.llr[b]) <= clip, "byte within the clip");
+          beyond_byte += std::abs(got.posterior[b]) > 127;
+        }
+      }
+    }
+  }
+  g.expect(beyond_byte > 0, "posteriors past 127 seen");
+}
+
 void test_dpi() {
   Group g("DPI-C entry points");
   Rng rng(kSeedPacking + 1);
@@ -941,6 +1411,40 @@ void test_dpi() {
                  nodes == static_cast<int>(direct.nodes),
              "element flags");
     for (int b = 0; b < bytes; ++b) g.expect(llr[b] == direct.llr[b], "element bytes");
+
+    // the same element flagged with given bytes, then unflagged again
+    std::vector<uint32_t> long_words(120), flagged_words(120), plain_words(120);
+    std::copy(words.begin(), words.end(), long_words.begin());
+    int apri[64];
+    ApriBytes stream{};
+    for (int i = 0; i < 64; ++i) {
+      apri[i] = static_cast<int>(rng() % 1024) - 512;
+      stream[i] = static_cast<int8_t>(apri[i] & 0xff);
+    }
+    int count = 0;
+    g.expect(spt_model_set_apri(long_words.data(), 1, apri, flagged_words.data(), &count) == 0, "set_apri status");
+    LoadRecord with_apri = load;
+    set_apri(with_apri, stream);
+    const std::vector<Word> want_words = pack_load(with_apri);
+    g.expect(count == elem_load_words(n, true) && count == static_cast<int>(want_words.size()), "flagged word count");
+    for (size_t w = 0; w < want_words.size(); ++w) {
+      for (int i = 0; i < 8; ++i) g.expect(flagged_words[8 * w + i] == want_words[w][i], "flagged words");
+    }
+    for (size_t i = 8 * want_words.size(); i < 120; ++i) g.expect(flagged_words[i] == 0, "words past the record");
+    int posterior[64];
+    const ElementResult expected = search_element(with_apri);
+    g.expect(spt_model_search(flagged_words.data(), llr, posterior, &bytes, &exhausted, &nodes) == 0 &&
+                 bytes == static_cast<int>(expected.llr.size()) && exhausted == int(expected.exhausted) &&
+                 nodes == static_cast<int>(expected.nodes),
+             "flagged search flags");
+    for (int b = 0; b < bytes; ++b)
+      g.expect(llr[b] == expected.llr[b] && posterior[b] == expected.posterior[b], "flagged bytes");
+    const int short_status = spt_model_element(flagged_words.data(), llr, &bytes, &exhausted, &nodes);
+    g.expect(short_status == (count > kMaxLoadWords ? 1 : 0), "13-word entry refuses longer records");
+    for (int b = 0; short_status == 0 && b < bytes; ++b) g.expect(llr[b] == expected.llr[b], "13-word entry bytes");
+    g.expect(spt_model_set_apri(flagged_words.data(), 0, apri, plain_words.data(), &count) == 0 &&
+                 count == load_words(n) && std::equal(words.begin(), words.end(), plain_words.begin()),
+             "unflagged again");
 
     int fault = 0, budget_eff = 0, sigma = 0, inv_mant = 0, inv_shift = 0;
     long long clip_radius = 0, thr_radius = 0;
@@ -1400,6 +1904,11 @@ int main() {
   test_child_order();
   test_hand_traced();
   test_selection();
+  test_apri_orders();
+  test_apri_hand_traced();
+  test_apri_brute_force();
+  test_apri_zero();
+  test_apri_extremes();
   test_dpi();
   test_job_model();
   std::printf("%d passed, %d failed\n", passed, failed);
