@@ -18,11 +18,19 @@ def parse_orders(text, layers):
     return orders
 
 
+# the model's codes and their unrounded values, extrinsic for a flagged job
 def reference(jobs):
     results = []
     for job in jobs:
         llr, ml_bits, ml_metric = model.max_log(job)
-        results.append((llr, ml_bits, model.llr_codes(llr, ml_bits, job.clip)))
+        if job.flagged:
+            value = model.extrinsic(job, llr)
+            codes = model.extrinsic_codes(value, job.clip)
+        else:
+            value = np.where(ml_bits == 0, 1.0, -1.0) * np.abs(llr)
+            codes = model.llr_codes(llr, ml_bits, job.clip)
+        ideal = np.clip(value * model.LLR_STEPS_PER_UNIT, -job.clip, job.clip)
+        results.append((ideal, ml_bits, codes))
     return results
 
 
@@ -30,9 +38,16 @@ def command_generate(args):
     orders = parse_orders(args.qam, args.layers)
     if not 1 <= args.clip <= model.CLIP_MAX:
         sys.exit(f"clip must be 1 to {model.CLIP_MAX}")
-    job, _ = model.generate(orders, args.snr_db, args.count, args.seed, args.group, args.clip)
+    job, sent = model.generate(orders, args.snr_db, args.count, args.seed, args.group, args.clip)
     comments = [f"layers {args.layers} qam {','.join(map(str, orders))} snr_db {args.snr_db} "
                 f"count {args.count} seed {args.seed} group {args.group}"]
+
+    # a-priori draws from a generator of their own, so a flagged run sees the channels and
+    # samples of the unflagged run with the same seed
+    if args.apri_sigma is not None:
+        job.apriori = model.consistent_apriori(sent, args.apri_sigma, np.random.default_rng([args.seed, 1]))
+        comments.append(f"a-priori sigma_a {args.apri_sigma} mutual information "
+                        f"{model.mutual_information(args.apri_sigma):.4f}")
     model.write_cases(args.out, [job], comments)
     print(f"{args.out}: {job.count} elements, {len(job.channels)} channels, nvar {job.nvar}")
 
@@ -45,7 +60,8 @@ def command_reference(args):
     codes = [row for _, _, job_codes in results for row in job_codes]
     hard = [row for _, ml_bits, _ in results for row in ml_bits]
     nodes = np.concatenate([np.full(job.count, int(np.prod(job.orders))) for job in jobs])
-    model.write_results(args.out, codes, np.zeros(len(codes), dtype=np.int64), nodes, hard)
+    flags = np.concatenate([np.full(job.count, model.FLAG_APRIORI if job.flagged else 0) for job in jobs])
+    model.write_results(args.out, codes, flags, nodes, hard)
     total = len(codes)
     print(f"{args.out}: {total} elements in {elapsed:.1f} s ({1e3 * elapsed / max(total, 1):.2f} ms an element)")
 
@@ -74,15 +90,18 @@ def command_compare(args):
     within = exact = within_real = clipped = bits = 0
     worst = 0
     ml_equal = flagged = sign_errors = clip_errors = 0
+    apri_bits = apri_unclipped = 0
     nodes = []
     index = 0
-    for job, (llr, ml_bits, codes) in zip(jobs, results):
+    for job, (ideal, ml_bits, codes) in zip(jobs, results):
         limit = job.clip
-        ideal = np.where(ml_bits == 0, 1.0, -1.0) * np.minimum(limit, np.abs(llr) * model.LLR_STEPS_PER_UNIT)
         for e in range(job.count):
             row_index, flags, node_count, hard, got = rows[index]
             if row_index != index or len(got) != job.bits or (hard is not None and len(hard) != job.bits):
                 fail(f"{args.results}: result {index} is malformed")
+            if bool(flags & model.FLAG_APRIORI) != job.flagged:
+                fail(f"{args.results}: result {index} was {'' if job.flagged else 'not '}expected with the a-priori "
+                     f"flag")
             index += 1
             distance = np.abs(got - codes[e])
             within += int(np.sum(distance <= 1))
@@ -91,11 +110,14 @@ def command_compare(args):
             clipped += int(np.sum(np.abs(codes[e]) == limit))
             worst = max(worst, int(distance.max()))
             bits += job.bits
-            if hard is None:
+            if job.flagged:
+                apri_bits += job.bits
+                apri_unclipped += int(np.sum(np.abs(got) < limit))
+            elif hard is None:
                 hard = (got < 0).astype(np.uint8)
             else:
                 sign_errors += int(np.sum((got != 0) & ((got < 0) != (hard == 1))))
-            ml_equal += int(np.array_equal(hard, ml_bits[e]))
+            ml_equal += int(hard is not None and np.array_equal(hard, ml_bits[e]))
             clip_errors += int(np.sum(np.abs(got) > limit))
             flagged += int(flags & model.FLAG_BUDGET_EXHAUSTED != 0)
             if node_count is not None:
@@ -115,6 +137,8 @@ def command_compare(args):
     print(f"{'sign_errors':28s} {sign_errors}")
     print(f"{'clip_errors':28s} {clip_errors}")
     print(f"{'budget_exhausted':28s} {flagged}")
+    print(f"{'flagged_bits':28s} {apri_bits}")
+    print(f"{'extrinsic_unclipped':28s} " + (f"{apri_unclipped / apri_bits:.6f}" if apri_bits else "-"))
     if nodes:
         print(f"{'nodes_mean':28s} {np.mean(nodes):.2f}")
         print(f"{'nodes_max':28s} {np.max(nodes)}")
@@ -150,6 +174,8 @@ def main(argv=None):
     generate.add_argument("--seed", type=int, required=True)
     generate.add_argument("--group", type=int, default=64)
     generate.add_argument("--clip", type=int, default=model.CLIP_DEFAULT)
+    generate.add_argument("--apri-sigma", type=float,
+                          help="flag the job, with consistent Gaussian a-priori llrs of this sigma_A")
     generate.add_argument("--out", required=True)
     generate.set_defaults(run=command_generate)
 

@@ -13,6 +13,9 @@ CLIP_DEFAULT = 64
 CLIP_MAX = 127
 QAM_BITS = {4: 2, 16: 4, 64: 6, 256: 8}
 FLAG_BUDGET_EXHAUSTED = 1
+FLAG_APRIORI = 2
+APRI_MIN = -128
+APRI_MAX = 127
 
 
 @dataclasses.dataclass
@@ -24,6 +27,11 @@ class Job:
     channels: np.ndarray
     received: np.ndarray
     group_of: np.ndarray
+    apriori: np.ndarray = None
+
+    @property
+    def flagged(self):
+        return self.apriori is not None
 
     @property
     def layers(self):
@@ -139,6 +147,31 @@ def generate(orders, snr_db, count, seed, group, clip=CLIP_DEFAULT):
     return job, sent
 
 
+# a-priori llrs
+
+
+# bytes of La = mu (1 - 2c) + w, where w has variance 2 mu = sigma_a^2
+def consistent_apriori(sent, sigma_a, rng):
+    mu = sigma_a ** 2 / 2.0
+    la = mu * (1.0 - 2.0 * np.asarray(sent, dtype=float)) + sigma_a * rng.standard_normal(np.shape(sent))
+    return np.clip(round_away(LLR_STEPS_PER_UNIT * la), APRI_MIN, APRI_MAX).astype(np.int64)
+
+
+# mutual information between a bit and its consistent Gaussian llr
+def mutual_information(sigma_a, points=20001):
+    mu = sigma_a ** 2 / 2.0
+    x = np.linspace(mu - 12.0 * sigma_a, mu + 12.0 * sigma_a, points)
+    density = np.exp(-(x - mu) ** 2 / (2.0 * sigma_a ** 2)) / np.sqrt(2.0 * np.pi * sigma_a ** 2)
+    return 1.0 - np.trapezoid(density * np.logaddexp(0.0, -x) / np.log(2.0), x)
+
+
+# La in natural log units, zero for an unflagged job
+def apriori_llr(job, elements):
+    if not job.flagged:
+        return np.zeros((len(elements), job.bits))
+    return job.apriori[elements] / float(LLR_STEPS_PER_UNIT)
+
+
 # exhaustive max-log detection
 
 
@@ -192,8 +225,16 @@ def max_log(job, batch=32):
             y = to_float(job.received[chunk])
             z = y @ h.conj()
 
-            # metric less the constant |y|^2, built from two half-tree linear terms
+            # metric less the constant |y|^2, built from two half-tree linear terms; a bit that
+            # disagrees with the sign of its a-priori llr adds |La| sigma^2 to the symbol's term
             linear = [-2.0 * (points[l].conj()[None, :] * z[:, l, None]).real for l in range(layers)]
+            prior = apriori_llr(job, chunk)
+            offset = 0
+            for l in range(layers):
+                la = prior[:, offset:offset + tables[l].shape[1]]
+                disagree = tables[l][None, :, :] != (la < 0)[:, None, :]
+                linear[l] = linear[l] + sigma2 * np.sum(disagree * np.abs(la)[:, None, :], axis=2)
+                offset += tables[l].shape[1]
             metric = _outer_sum(linear[:split])
             if tail:
                 metric = metric.reshape(metric.shape + (1,) * len(tail)) + \
@@ -235,6 +276,15 @@ def max_log(job, batch=32):
 def llr_codes(llr, ml_bits, clip):
     magnitude = np.minimum(clip, np.floor(np.abs(llr) * LLR_STEPS_PER_UNIT + 0.5)).astype(np.int64)
     return np.where(ml_bits == 0, magnitude, -magnitude)
+
+
+def extrinsic(job, llr):
+    return llr - apriori_llr(job, np.arange(job.count))
+
+
+def extrinsic_codes(le, clip):
+    magnitude = np.minimum(clip, np.floor(np.abs(le) * LLR_STEPS_PER_UNIT + 0.5)).astype(np.int64)
+    return np.where(le < 0, -magnitude, magnitude)
 
 
 # sorted mmse qr
@@ -328,18 +378,26 @@ def write_cases(path, jobs, comments=()):
                 if g != current:
                     out.write("chan " + _pairs(job.channels[g].T) + "\n")
                     current = g
+                if job.flagged:
+                    out.write("apri " + " ".join(map(str, job.apriori[e])) + "\n")
                 out.write("elem " + _pairs(job.received[e]) + "\n")
 
 
 def read_cases(path):
     jobs = []
     header = None
+    pending = None
 
     def close():
         if header is not None:
-            layers, group, nvar, clip, orders, channels, received, group_of = header
+            layers, group, nvar, clip, orders, channels, received, group_of, apriori = header
+            flagged = len(apriori) > 0
+            if flagged and len(apriori) != len(received):
+                raise ValueError(f"{path}: a job with apri records needs one before every elem")
             jobs.append(Job(orders, group, nvar, clip, np.array(channels).reshape(-1, PORTS, layers),
-                            np.array(received).reshape(-1, PORTS), np.array(group_of, dtype=np.int64)))
+                            np.array(received).reshape(-1, PORTS), np.array(group_of, dtype=np.int64),
+                            np.array(apriori, dtype=np.int64).reshape(-1, sum(QAM_BITS[o] for o in orders))
+                            if flagged else None))
 
     with open(path) as source:
         for number, line in enumerate(source, 1):
@@ -348,24 +406,41 @@ def read_cases(path):
                 continue
             try:
                 if tokens[0] == "job":
+                    if pending is not None:
+                        raise ValueError("apri without its elem")
                     close()
                     layers, group, nvar, clip = map(int, tokens[1:5])
                     orders = tuple(map(int, tokens[5:]))
                     if len(orders) != layers or any(o not in QAM_BITS for o in orders):
                         raise ValueError("bad qam orders")
-                    header = (layers, group, nvar, clip, orders, [], [], [])
+                    header = (layers, group, nvar, clip, orders, [], [], [], [])
                 elif tokens[0] == "chan":
                     layers = header[0]
                     header[5].append(_complex(tokens[1:], PORTS * layers).reshape(layers, PORTS).T)
+                elif tokens[0] == "apri":
+                    bits = sum(QAM_BITS[o] for o in header[4])
+                    values = np.array(tokens[1:], dtype=np.int64)
+                    if values.size != bits or np.any(values < APRI_MIN) or np.any(values > APRI_MAX):
+                        raise ValueError(f"expected {bits} a-priori bytes from {APRI_MIN} to {APRI_MAX}")
+                    if pending is not None:
+                        raise ValueError("two apri records for one elem")
+                    pending = values
                 elif tokens[0] == "elem":
                     if not header[5]:
                         raise ValueError("elem before chan")
+                    if header[6] and (pending is not None) != bool(header[8]):
+                        raise ValueError("every elem of a job has an apri record, or none has")
                     header[6].append(_complex(tokens[1:], PORTS))
                     header[7].append(len(header[5]) - 1)
+                    if pending is not None:
+                        header[8].append(pending)
+                        pending = None
                 else:
                     raise ValueError(f"unknown record {tokens[0]}")
             except (ValueError, TypeError, IndexError) as error:
                 raise ValueError(f"{path}:{number}: {error}") from None
+    if pending is not None:
+        raise ValueError(f"{path}: apri without its elem")
     close()
     return jobs
 

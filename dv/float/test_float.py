@@ -27,6 +27,7 @@ def brute_force(job):
     for e in range(job.count):
         h = model.to_float(job.channels[job.group_of[e]])
         y = model.to_float(job.received[e])
+        prior = [0] * job.bits if job.apriori is None else [int(a) for a in job.apriori[e]]
         best = {}
         ml = (np.inf, None)
         for choice in itertools.product(*[range(order) for order in job.orders]):
@@ -36,6 +37,9 @@ def brute_force(job):
             for port in range(model.PORTS):
                 residual = y[port] - sum(h[port, l] * x[l] for l in range(job.layers))
                 metric += residual.real ** 2 + residual.imag ** 2
+            for bit, a in zip(bits, prior):
+                if bit != (1 if a < 0 else 0):
+                    metric += sigma2 * abs(a) / 4.0
             if metric < ml[0]:
                 ml = (metric, bits)
             for position, bit in enumerate(bits):
@@ -191,6 +195,89 @@ def exhaustive_matches_brute_force():
         assert np.any(np.abs(codes) < job.clip), "every llr clipped, case too easy"
 
 
+def flagged_job(orders, snr_db, count, seed, group, clip=model.CLIP_DEFAULT, sigma_a=2.0435, bytes_=None):
+    job, sent = model.generate(orders, snr_db, count, seed, group, clip)
+    if bytes_ is None:
+        job.apriori = model.consistent_apriori(sent, sigma_a, np.random.default_rng(seed + 1000))
+    else:
+        job.apriori = np.broadcast_to(np.asarray(bytes_, dtype=np.int64), (count, job.bits)).copy()
+    return job, sent
+
+
+@test
+def exhaustive_with_apriori_matches_brute_force():
+    cases = [((4,), -10.0, None), ((4, 4), -8.0, None), ((16,), -8.0, None), ((4, 16), -10.0, None),
+             ((4, 16, 4), -12.0, None), ((16, 4), -6.0, -128), ((4, 4), -6.0, 127), ((16,), -4.0, [-128, 127, -5, 90])]
+    for orders, snr_db, fixed in cases:
+        job, _ = flagged_job(orders, snr_db, 3, sum(orders) + 5, 2, bytes_=fixed)
+        llr, ml_bits, _ = model.max_log(job, batch=2)
+        reference_llr, reference_bits = brute_force(job)
+        assert np.allclose(llr, reference_llr, rtol=1e-9, atol=1e-9), orders
+        assert np.array_equal(ml_bits, reference_bits), orders
+        le = model.extrinsic(job, llr)
+        assert np.allclose(le, llr - job.apriori / 4.0, atol=1e-12)
+        codes = model.extrinsic_codes(le, job.clip)
+        assert np.all(np.abs(codes) <= job.clip)
+
+
+@test
+def zero_apriori_gives_the_unflagged_result():
+    for orders, snr_db in [((16,) * 4, 0.0), ((256, 256), 5.0), ((4, 64), -3.0)]:
+        plain, _ = model.generate(orders, snr_db, 24, 31, 8, 127)
+        zero, _ = flagged_job(orders, snr_db, 24, 31, 8, 127, bytes_=0)
+        llr, ml_bits, metric = model.max_log(plain)
+        zero_llr, zero_bits, zero_metric = model.max_log(zero)
+        assert np.array_equal(llr, zero_llr) and np.array_equal(ml_bits, zero_bits)
+        assert np.array_equal(metric, zero_metric)
+        assert np.array_equal(model.extrinsic_codes(model.extrinsic(zero, zero_llr), 127),
+                              model.llr_codes(llr, ml_bits, 127))
+
+
+@test
+def strong_apriori_decides_the_ml_bits():
+    # a-priori far beyond the channel evidence at a low snr fixes the map decision
+    job, sent = model.generate((16, 16), -20.0, 30, 41, 8, 127)
+    job.apriori = np.where(sent == 0, 127, -128).astype(np.int64)
+    llr, ml_bits, _ = model.max_log(job)
+    assert np.array_equal(ml_bits, sent)
+    le = model.extrinsic(job, llr)
+    assert np.all(np.abs(le) < 16.0), np.abs(le).max()
+
+
+@test
+def consistent_apriori_draws():
+    assert abs(model.mutual_information(2.0435) - 0.5) < 1e-4
+    assert model.mutual_information(1.0) < 0.5 < model.mutual_information(3.0)
+
+    class Still:
+        def standard_normal(self, shape):
+            return np.zeros(shape)
+
+    sent = np.array([[0, 1, 0, 1]])
+    mu = 2.0435 ** 2 / 2.0
+    expected = np.floor(4 * mu + 0.5)
+    assert np.array_equal(model.consistent_apriori(sent, 2.0435, Still()), [[expected, -expected] * 2])
+    assert np.array_equal(model.consistent_apriori(sent, 10.0, Still()), [[127, -128, 127, -128]])
+
+    rng = np.random.default_rng(8)
+    sent = rng.integers(0, 2, size=(200000, 1))
+    values = model.consistent_apriori(sent, 2.0435, rng)
+    assert values.dtype == np.int64 and values.min() >= -128 and values.max() <= 127
+    la = values / 4.0
+    assert abs(np.mean(la[sent == 0]) - mu) < 0.02 and abs(np.mean(la[sent == 1]) + mu) < 0.02
+    assert abs(np.std(la[sent == 0]) - 2.0435) < 0.02
+    # the quantized llrs keep about the mutual information of the model
+    information = 1.0 - np.mean(np.logaddexp(0.0, -la * (1 - 2 * sent)) / np.log(2.0))
+    assert abs(information - 0.5) < 0.01, information
+
+
+@test
+def extrinsic_code_rounding():
+    le = np.array([0.125, 0.124, -0.125, -0.124, 31.875, -40.0, 0.0])
+    assert list(model.extrinsic_codes(le, 127)) == [1, 0, -1, 0, 127, -127, 0]
+    assert list(model.extrinsic_codes(le, 3)) == [1, 0, -1, 0, 3, -3, 0]
+
+
 def direct(job, e):
     h = model.to_float(job.channels[job.group_of[e]])
     y = model.to_float(job.received[e])
@@ -267,6 +354,31 @@ def case_and_result_files_round_trip():
             assert np.array_equal(copy.channels, original.channels)
             assert np.array_equal(copy.received, original.received)
             assert np.array_equal(copy.group_of, original.group_of)
+        third, _ = flagged_job((16, 4), 0.0, 5, 23, 2, 127)
+        model.write_cases(path / "y.cases", [first, third, second])
+        jobs = model.read_cases(path / "y.cases")
+        assert [job.flagged for job in jobs] == [False, True, False]
+        assert np.array_equal(jobs[1].apriori, third.apriori) and jobs[1].apriori.shape == (5, 6)
+
+        # a-priori records that do not fit their job
+        text = open(path / "y.cases").read().splitlines()
+        first_apri = next(i for i, line in enumerate(text) if line.startswith("apri "))
+        spoiled = {
+            "short": text[:first_apri] + [" ".join(text[first_apri].split()[:-1])] + text[first_apri + 1:],
+            "range": text[:first_apri] + ["apri 200 0 0 0 0 0"] + text[first_apri + 1:],
+            "missing": text[:first_apri + 2] + [line for line in text[first_apri + 2:first_apri + 4]
+                                                if not line.startswith("apri ")] + text[first_apri + 4:],
+            "twice": text[:first_apri] + [text[first_apri]] + text[first_apri:],
+            "dangling": text + [text[first_apri]],
+        }
+        for name, lines in spoiled.items():
+            open(path / "bad.cases", "w").write("\n".join(lines) + "\n")
+            try:
+                model.read_cases(path / "bad.cases")
+            except ValueError:
+                continue
+            raise AssertionError(f"{name} a-priori record accepted")
+
         codes = [np.array([5, -3, 0]), np.array([1, 2, 3, 4, -5, -6])]
         model.write_results(path / "x.res", codes, [0, 1], [17, 300], [[0, 1, 0], [0, 0, 0, 0, 1, 1]])
         rows = model.read_results(path / "x.res")
@@ -299,6 +411,42 @@ def compare_passes_model_and_catches_errors():
                              capture_output=True, text=True)
         assert run.returncode != 0
         assert "FAIL llr_within_1lsb" in run.stdout and "FAIL budget_exhausted" in run.stdout
+
+
+@test
+def compare_judges_extrinsic_bytes():
+    script = [sys.executable, str(HERE / "accuracy.py")]
+    with tempfile.TemporaryDirectory() as folder:
+        cases, results = f"{folder}/c.cases", f"{folder}/c.res"
+        subprocess.run(script + ["gen", "--layers", "2", "--qam", "16", "--snr-db", "0", "--count", "60",
+                                 "--seed", "7", "--group", "32", "--clip", "127", "--apri-sigma", "2.0435",
+                                 "--out", cases], check=True, capture_output=True)
+        assert all(job.flagged for job in model.read_cases(cases))
+        subprocess.run(script + ["ref", "--cases", cases, "--out", results], check=True, capture_output=True)
+        bounds = ["--llr-bound", "1.0", "--max-flagged", "0"]
+        run = subprocess.run(script + ["compare", "--cases", cases, "--results", results] + bounds,
+                             capture_output=True, text=True)
+        assert run.returncode == 0, run.stdout + run.stderr
+        assert "flagged_bits                 480" in run.stdout
+        unclipped = float(run.stdout.split("extrinsic_unclipped")[1].split()[0])
+        assert 0.2 < unclipped < 1.0, unclipped
+
+        good = open(results).read().splitlines()
+        tokens = good[2].split()
+        small = next(i for i in range(5, len(tokens)) if abs(int(tokens[i])) < 100)
+        tokens[small] = str(int(tokens[small]) + 2)
+        open(results, "w").write("\n".join(good[:2] + [" ".join(tokens)] + good[3:]) + "\n")
+        run = subprocess.run(script + ["compare", "--cases", cases, "--results", results] + bounds,
+                             capture_output=True, text=True)
+        assert run.returncode != 0 and "FAIL llr_within_1lsb" in run.stdout
+
+        # results of a detector that was not told the job is flagged
+        tokens = good[2].split()
+        tokens[2] = "0"
+        open(results, "w").write("\n".join(good[:2] + [" ".join(tokens)] + good[3:]) + "\n")
+        run = subprocess.run(script + ["compare", "--cases", cases, "--results", results] + bounds,
+                             capture_output=True, text=True)
+        assert run.returncode != 0 and "a-priori flag" in run.stdout
 
 
 @test
