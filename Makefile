@@ -146,6 +146,9 @@ link:
 ACC := build/accuracy
 ACC_COUNT ?= 20000
 ACC_RUNS := 4:16:10:64 4:16:15:64 4:16:20:64 4:16:0:127 2:256:10:64 2:256:15:64 2:256:20:64 2:256:5:127
+# flagged jobs on the same draws, with consistent Gaussian a-priori LLRs at a mutual information of 0.5
+ACC_APRI_RUNS := 4:16:0:127 2:256:5:127
+ACC_APRI_SIGMA := 2.0435
 accuracy:
 	@mkdir -p $(ACC)
 	g++ -std=c++17 -O2 -o $(ACC)/spt_model_cli dv/model/spt_model_cli.cpp dv/model/spt_model.cpp
@@ -153,6 +156,14 @@ accuracy:
 	  IFS=: read layers qam snr clip <<< "$$run"; name=$(ACC)/n$${layers}_q$${qam}_$${snr}db_c$${clip}; \
 	  python3 dv/float/accuracy.py gen --layers $$layers --qam $$qam --snr-db $$snr --clip $$clip \
 	    --count $(ACC_COUNT) --seed 20000 --group 64 --out $$name.cases; \
+	  $(ACC)/spt_model_cli --cases $$name.cases --out $$name.res --list 16 --sparse 16 --budget 1048575; \
+	  python3 dv/float/accuracy.py compare --cases $$name.cases --results $$name.res \
+	    --llr-bound 0.99 --max-flagged 0 | tee $$name.txt; \
+	done
+	set -eo pipefail; for run in $(ACC_APRI_RUNS); do \
+	  IFS=: read layers qam snr clip <<< "$$run"; name=$(ACC)/apri_n$${layers}_q$${qam}_$${snr}db_c$${clip}; \
+	  python3 dv/float/accuracy.py gen --layers $$layers --qam $$qam --snr-db $$snr --clip $$clip \
+	    --count $(ACC_COUNT) --seed 20000 --group 64 --apri-sigma $(ACC_APRI_SIGMA) --out $$name.cases; \
 	  $(ACC)/spt_model_cli --cases $$name.cases --out $$name.res --list 16 --sparse 16 --budget 1048575; \
 	  python3 dv/float/accuracy.py compare --cases $$name.cases --results $$name.res \
 	    --llr-bound 0.99 --max-flagged 0 | tee $$name.txt; \

@@ -77,6 +77,9 @@ int main(int argc, char** argv) {
   spt::SlotRecord slot;
   bool have_job = false;
   bool have_chan = false;
+  bool have_apri = false;
+  spt::ApriBytes apri{};
+  long flagged = 0;
   int tag = 0;
   long element = 0;
   long exhausted = 0;
@@ -93,6 +96,7 @@ int main(int argc, char** argv) {
     if (!(tokens >> record) || record[0] == '#') continue;
 
     if (record == "job") {
+      if (have_apri) fail(where, "apri without its elem");
       int layers = 0;
       int group = 0;
       long nvar = 0;
@@ -129,6 +133,19 @@ int main(int argc, char** argv) {
       qr = spt::qrd_group(h, static_cast<int>(job.desc.layers), job.sigma);
       slot = spt::slot_record(job, tag, qr);
       have_chan = true;
+    } else if (record == "apri") {
+      if (!have_job) fail(where, "apri before job");
+      if (have_apri) fail(where, "two apri records for one elem");
+      const int bits = spt::coded_bits(job.desc.qam, static_cast<int>(job.desc.layers));
+      apri = spt::ApriBytes{};
+      for (int i = 0; i < bits; ++i) {
+        int value = 0;
+        if (!(tokens >> value) || value < -128 || value > 127) fail(where, "bad a-priori byte");
+        apri[i] = static_cast<int8_t>(value);
+      }
+      std::string extra;
+      if (tokens >> extra) fail(where, "more a-priori bytes than coded bits");
+      have_apri = true;
     } else if (record == "elem") {
       if (!have_chan) fail(where, "elem before chan");
       spt::Received y{};
@@ -140,24 +157,29 @@ int main(int argc, char** argv) {
       load.index = static_cast<int>(element & 0xffff);
       load.slot = slot;
       load.ybar = spt::rotate(qr, y);
+      if (have_apri) spt::set_apri(load, apri);
       const spt::ElementResult result = spt::search_element(spt::parse_load(spt::pack_load(load)));
 
       std::string hard;
       for (int bit : result.ml_bits) hard += bit ? '1' : '0';
-      std::fprintf(out, "res %ld %d %u %s", element, result.exhausted ? 1 : 0, result.nodes, hard.c_str());
+      const int flags = (result.exhausted ? 1 : 0) | (have_apri ? 2 : 0);
+      std::fprintf(out, "res %ld %d %u %s", element, flags, result.nodes, hard.c_str());
       for (int code : result.llr) std::fprintf(out, " %d", code);
       std::fputc('\n', out);
 
       exhausted += result.exhausted ? 1 : 0;
       node_sum += result.nodes;
       node_max = std::max(node_max, result.nodes);
+      flagged += have_apri ? 1 : 0;
+      have_apri = false;
       ++element;
     } else {
       fail(where, "unknown record " + record);
     }
   }
+  if (have_apri) fail(options.cases, "apri without its elem");
   std::fclose(out);
-  std::printf("%s: %ld elements, nodes mean %.2f max %u, exhausted %ld\n", options.out.c_str(), element,
-              element ? node_sum / element : 0.0, node_max, exhausted);
+  std::printf("%s: %ld elements (%ld flagged), nodes mean %.2f max %u, exhausted %ld\n", options.out.c_str(),
+              element, flagged, element ? node_sum / element : 0.0, node_max, exhausted);
   return 0;
 }
