@@ -83,11 +83,16 @@ test:
 # each seed its own process and SEED_JOBS of them at a time
 SEEDS ?=
 SEED_JOBS ?= $(if $(filter 0,$(UNIT_JOBS)),$(shell nproc),$(UNIT_JOBS))
+# Two benches are built unoptimized, because they run in seconds either way. The egress bench's
+# main initial block becomes one coroutine of about 120,000 lines, which g++ needs over 6 minutes
+# to optimize, and the QR bench builds in a third of its time at -Os.
+UNIT_OPT_spt_egress := -MAKEFLAGS OPT_FAST=-O0
+UNIT_OPT_spt_qrd := -MAKEFLAGS OPT_FAST=-O0
 unit:
 	@test -n "$(UNIT)" || { echo "unit: set UNIT=<name>"; exit 1; }
 	@mkdir -p build/unit/$(UNIT)
 	verilator --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique \
-	  -j $(UNIT_JOBS) --output-groups 0 \
+	  -j $(UNIT_JOBS) --output-groups 0 $(UNIT_OPT_$(UNIT)) \
 	  --quiet -CFLAGS -I$(CURDIR)/dv/model --top-module tb_$(UNIT) \
 	  -f dv/unit/$(UNIT)/files.f dv/unit/$(UNIT)/tb_$(UNIT).sv \
 	  -Mdir build/unit/$(UNIT) -o tb_$(UNIT)
