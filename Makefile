@@ -76,8 +76,9 @@ $(addprefix elab-,$(CHECK_TARGETS)): elab-%:
 	@mkdir -p build/elab
 	yosys -q -l build/elab/$*.log -p '$(call elab_script,$*)'
 
+# VARIANT="array reduced" runs both lists in one pool of SPT_TEST_JOBS slots
 test:
-	dv/run_tests.sh dv/tests/$(VARIANT).list
+	dv/run_tests.sh $(foreach variant,$(VARIANT),dv/tests/$(variant).list)
 
 # unit testbench, built and run from a random initial state, once or once for each of SEEDS,
 # each seed its own process and SEED_JOBS of them at a time

@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 set -u
 
-list=${1:?usage: run_tests.sh <list>}
+[[ $# -gt 0 ]] || { echo "usage: run_tests.sh <list>..."; exit 1; }
 limit=${SPT_TEST_TIMEOUT:-600}
 # builds of the harness and the unit testbenches take longer on a loaded machine
 build_limit=${SPT_BUILD_TIMEOUT:-2400}
@@ -14,11 +14,13 @@ known=0
 tests=0
 mkdir -p "$log_dir" ${SPT_COVERAGE_DIR:+"$SPT_COVERAGE_DIR"}
 
-if [[ ! -f $list ]]; then
-  echo "FAIL $list: no such list"
-  echo "0 passed, 1 failed"
-  exit 1
-fi
+for list in "$@"; do
+  if [[ ! -f $list ]]; then
+    echo "FAIL $list: no such list"
+    echo "0 passed, 1 failed"
+    exit 1
+  fi
+done
 
 is_known() {
   [[ -f $known_list ]] && awk -v name="$1" '$1 == name { found = 1 } END { exit !found }' "$known_list"
@@ -26,6 +28,15 @@ is_known() {
 
 jobs_max=${SPT_TEST_JOBS:-$(nproc)}
 names=()
+
+# a step beside the tests hands its slots over when it ends and writes SPT_TEST_MORE_AFTER
+slots() {
+  if [[ -n ${SPT_TEST_MORE_AFTER:-} && -f $SPT_TEST_MORE_AFTER ]]; then
+    echo $((jobs_max + ${SPT_TEST_MORE_JOBS:-0}))
+  else
+    echo "$jobs_max"
+  fi
+}
 
 # a harness built with coverage writes its counts to SPT_COVERAGE_FILE, one file a test
 run_one() {
@@ -45,23 +56,24 @@ run_one() {
   echo "$status" > "$log_dir/$1.status"
 }
 
-# report every line in list order
+# report every line in list order, with its wall-clock seconds
 report() {
-  local name status
+  local name status seconds
   wait
   for name in "${names[@]}"; do
     status=$(cat "$log_dir/$name.status" 2> /dev/null || echo 1)
+    seconds=$(cat "$log_dir/$name.seconds" 2> /dev/null || echo -)
     if [[ $status -eq 0 ]] && is_known "$name"; then
-      echo "FIXED $name"
+      echo "FIXED $name ($seconds s)"
       failed=$((failed + 1))
     elif [[ $status -eq 0 ]]; then
-      echo "PASS $name"
+      echo "PASS $name ($seconds s)"
       passed=$((passed + 1))
     elif is_known "$name"; then
-      echo "KNOWN $name"
+      echo "KNOWN $name ($seconds s)"
       known=$((known + 1))
     else
-      echo "FAIL $name"
+      echo "FAIL $name ($seconds s)"
       failed=$((failed + 1))
     fi
   done
@@ -94,7 +106,7 @@ weight() {
 
 # A test after a barrier waits for the lines before it that build what it runs: a harness folder
 # for its harness build, build/unit/<unit> for that unit's line. A test that names neither waits
-# for every line before the barrier.
+# for every line of its own list before the barrier.
 builder() {
   local index
   for index in "${!names[@]}"; do
@@ -118,7 +130,7 @@ needs() {
   fi
   if [[ -z $found ]]; then
     for index in "${!names[@]}"; do
-      [[ ${phases[$index]} -lt $phase ]] && found+=" ${names[$index]}"
+      [[ ${phases[$index]} -lt $phase && ${sources[$index]} == "${sources[$1]}" ]] && found+=" ${names[$index]}"
     done
   fi
   echo $found
@@ -140,7 +152,7 @@ launch() {
   done
   waiting=($(printf '%s\n' "${order[@]}" | sort -s -k1,1nr | cut -d' ' -f2))
   while [[ ${#waiting[@]} -gt 0 ]]; do
-    while [[ $(jobs -rp | wc -l) -ge $jobs_max ]]; do
+    while [[ $(jobs -rp | wc -l) -ge $(slots) ]]; do
       wait -n
     done
     next=-1
@@ -167,38 +179,46 @@ launch() {
   done
 }
 
-# the whole list is read first, and a barrier line starts a new phase
+# every list is read first, and a barrier line starts a new phase of its list
+read_list() {
+  local line name command phase=0
+  while IFS= read -r line || [[ -n $line ]]; do
+    [[ $line =~ ^[[:space:]]*(#|$) ]] && continue
+    if [[ $line == barrier ]]; then
+      phase=$((phase + 1))
+      continue
+    fi
+    tests=$((tests + 1))
+    name=${line%%$'\t'*}
+    command=${line#*$'\t'}
+
+    # a line without a tab has no command
+    if [[ $name == "$line" || ! $name =~ ^[A-Za-z0-9_.-]+$ ]]; then
+      echo "FAIL malformed line: $line"
+      failed=$((failed + 1))
+      continue
+    fi
+
+    rm -f "$log_dir/$name.status" "$log_dir/$name.seconds"
+    names+=("$name")
+    commands+=("$command")
+    phases+=("$phase")
+    sources+=("$1")
+  done < "$1"
+}
+
 commands=()
 phases=()
+sources=()
 requires=()
-phase=0
-while IFS= read -r line || [[ -n $line ]]; do
-  [[ $line =~ ^[[:space:]]*(#|$) ]] && continue
-  if [[ $line == barrier ]]; then
-    phase=$((phase + 1))
-    continue
-  fi
-  tests=$((tests + 1))
-  name=${line%%$'\t'*}
-  command=${line#*$'\t'}
-
-  # a line without a tab has no command
-  if [[ $name == "$line" || ! $name =~ ^[A-Za-z0-9_.-]+$ ]]; then
-    echo "FAIL malformed line: $line"
-    failed=$((failed + 1))
-    continue
-  fi
-
-  rm -f "$log_dir/$name.status"
-  names+=("$name")
-  commands+=("$command")
-  phases+=("$phase")
-done < "$list"
+for list in "$@"; do
+  read_list "$list"
+done
 launch
 report
 
 if [[ $tests -eq 0 ]]; then
-  echo "FAIL $list: no tests"
+  echo "FAIL $*: no tests"
   failed=$((failed + 1))
 fi
 
