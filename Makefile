@@ -116,14 +116,15 @@ else
 endif
 
 # one-line faults of the enabled units, each built and tested on its own copy of rtl/
-# MUTANT_WAIT names files whose presence the harness mutants wait for, so that they start once the
-# tree's harness builds have filled the compiler cache
+# MUTANT_LISTS is the status file of test lists that run beside, whose builds and results the
+# mutants wait for, and whose slots (MUTANT_MORE_JOBS) they take once the lists end
 MUTANT_JOBS ?= 2
-MUTANT_WAIT ?=
+MUTANT_LISTS ?=
+MUTANT_MORE_JOBS ?= 0
 .PHONY: mutants
 mutants:
 	python3 dv/mutants/run.py --units "$(MUTANT_UNITS)" --jobs $(MUTANT_JOBS) \
-	  $(if $(strip $(MUTANT_WAIT)),--wait-for $(MUTANT_WAIT))
+	  $(if $(strip $(MUTANT_LISTS)),--lists-status $(MUTANT_LISTS) --more-jobs $(MUTANT_MORE_JOBS))
 
 # bit-exact model self-tests
 model:

@@ -6,7 +6,7 @@ import signal
 import subprocess
 import sys
 import time
-from concurrent.futures import ThreadPoolExecutor
+from concurrent.futures import FIRST_COMPLETED, ThreadPoolExecutor, wait
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
@@ -40,14 +40,29 @@ def write_table(path, lines, rows):
     path.write_text("\n".join(out) + "\n")
 
 
-def test_command(name):
+def list_lines():
     for listing in LISTS:
         for line in (ROOT / listing).read_text().splitlines():
-            if line.startswith(name + "\t"):
-                return line.split("\t", 1)[1]
+            if "\t" in line and not line.startswith("#"):
+                yield line.split("\t", 1)
+
+
+def test_command(name):
+    for test, command in list_lines():
+        if test == name:
+            return command
     if name.startswith("unit_"):
         return f"make unit UNIT={name[len('unit_'):]}"
     return None
+
+
+def builder(test):
+    """the list line that builds what the test runs on, and a unit line builds its own"""
+    command = test_command(test) or ""
+    if "spt_harness" not in command:
+        return test
+    variant = "reduced" if "obj_dir_reduced/" in command else "array"
+    return next((name for name, text in list_lines() if f"harness VARIANT={variant}" in text), test)
 
 
 def environment():
@@ -95,16 +110,6 @@ def listed_pass(test):
                                     "dv/tests/*.list", "Makefile")
                for path in ROOT.glob(pattern)]
     return status.stat().st_mtime > max(path.stat().st_mtime for path in sources)
-
-
-def wait_for(paths, limit):
-    """each argument is a file, or files joined by commas of which one is enough"""
-    start = time.monotonic()
-    while not all(any(Path(path).exists() for path in group.split(",")) for group in paths):
-        if time.monotonic() - start > limit:
-            print(f"note: gave up waiting for {' '.join(paths)} after {limit} s")
-            return
-        time.sleep(10)
 
 
 def prepare(folder):
@@ -207,8 +212,9 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--timeout", type=int, default=1200, help="test or proof limit, seconds")
     parser.add_argument("--build-timeout", type=int, default=3600, help="build limit, seconds")
-    parser.add_argument("--wait-for", nargs="+", default=[], metavar="FILE",
-                        help="files that must exist before the harness tests start")
+    parser.add_argument("--lists-status", metavar="FILE",
+                        help="the test lists run beside and write FILE when they end")
+    parser.add_argument("--more-jobs", type=int, default=0, help="jobs added once the lists end")
     parser.add_argument("ids", nargs="*")
     args = parser.parse_args()
 
@@ -262,30 +268,53 @@ def main():
     if len(waived) > MAX_WAIVED:
         print(f"FAIL {len(waived)} waived rows, at most {MAX_WAIVED} are allowed")
 
-    # the unit and proof rows first, then the harness rows once the harness builds are done
-    proofs = [row for row in chosen if (ROOT / "dv/mutants/eqy" / f"{row['id']}.eqy").exists()]
-    tested = [row for row in chosen if row not in proofs]
-    on_harness = {row["test"] for row in tested if "spt_harness" in (test_command(row["test"]) or "")}
-    stages = [(proofs + [row for row in tested if row["test"] not in on_harness], []),
-              ([row for row in tested if row["test"] in on_harness], args.wait_for)]
-    baselines = {}
-    results = {}
-    for rows_of_stage, waited in stages:
-        if not rows_of_stage:
-            continue
-        wait_for(waited, args.build_timeout)
-        tests = sorted({row["test"] for row in rows_of_stage if row not in proofs}, key=cost, reverse=True)
-        with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-            stage_baselines = dict(pool.map(baseline, tests))
-        for test, outcome in stage_baselines.items():
-            if outcome != "pass":
-                print(f"FAIL baseline {test}: {outcome}, see build/mutants/base_{test}/mutant.log")
-        baselines.update(stage_baselines)
+    # Beside the test lists a row starts once the list line that builds its unit or harness has
+    # ended, so that its own build hits the compiler cache, and its baseline is the list's result.
+    def lists_done():
+        return not args.lists_status or Path(args.lists_status).exists()
 
-        runnable = [row for row in rows_of_stage if row in proofs or baselines.get(row["test"]) == "pass"]
-        runnable = sorted(runnable, key=lambda row: 9 if row in proofs else cost(row["test"]), reverse=True)
-        with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-            results.update((row["id"], result) for row, result in pool.map(mutant, runnable))
+    def ended(test):
+        return (ROOT / "build" / "tests" / f"{test}.status").exists() or lists_done()
+
+    def ready(row):
+        return row in proofs or ended(builder(row["test"]))
+
+    def listed_baseline(test):
+        while not ended(test):
+            time.sleep(10)
+        return baseline(test)
+
+    proofs = [row for row in chosen if (ROOT / "dv/mutants/eqy" / f"{row['id']}.eqy").exists()]
+    tests = sorted({row["test"] for row in chosen if row not in proofs}, key=cost, reverse=True)
+    baselines = {}
+    outcomes = {}
+    running = set()
+    with ThreadPoolExecutor(max_workers=max(1, args.jobs) + args.more_jobs) as pool:
+        # run alone, the baselines go first and fill the compiler cache
+        if not args.lists_status:
+            baselines = dict(pool.map(baseline, tests))
+        pending = [row for row in chosen if row in proofs or baselines.get(row["test"], "pass") == "pass"]
+        pending.sort(key=lambda row: 9 if row in proofs else cost(row["test"]), reverse=True)
+        while pending or running:
+            jobs = max(1, args.jobs) + (args.more_jobs if lists_done() else 0)
+            for row in [row for row in pending if ready(row)][:max(0, jobs - len(running))]:
+                pending.remove(row)
+                running.add(pool.submit(mutant, row))
+            if not running:
+                time.sleep(10)
+                continue
+            done, running = wait(running, timeout=10, return_when=FIRST_COMPLETED)
+            for future in done:
+                row, outcome = future.result()
+                outcomes[row["id"]] = outcome
+        if args.lists_status:
+            baselines = dict(pool.map(listed_baseline, tests))
+
+    for test, outcome in baselines.items():
+        if outcome != "pass":
+            print(f"FAIL baseline {test}: {outcome}, see build/mutants/base_{test}/mutant.log")
+    results = {row["id"]: outcomes[row["id"]] for row in chosen if row["id"] in outcomes
+               and (row in proofs or baselines.get(row["test"]) == "pass")}
 
     # a build error or a wall-clock time-out is no kill, while the harness watchdog fails the test
     names = {"pass": "SURVIVED", "timeout": "SURVIVED", "fail": "KILLED", "nobuild": "NOBUILD",

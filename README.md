@@ -74,7 +74,11 @@ make harness VARIANT=array
 ```
 
 `.ci/run` runs lint, elab, formal, both test lists on harnesses built with coverage, the mutants and
-the coverage merge side by side. Its last run, on a clean clone with an empty HOME on this 8-core
+the coverage merge side by side. The two lists run as one `make test VARIANT="array reduced"` in five
+of the eight slots, longest tests first, and the mutants take the other three. A mutant starts as
+soon as the list line that builds its unit or harness has ended, so that its own build hits the
+compiler cache, and its baseline is that list's result. When the lists or the mutants end, the
+other step takes over their slots. The last run, on a clean clone with an empty HOME on this 8-core
 machine, shared the machine with a synthesis of `spt_qrd`, a timing run of the reduced top and two
 link runs, and took 4,662 s (lint 93 s, elab 386 s, formal 340 s, harness builds 479 s and 454 s,
 array list 4,588 s, reduced list 4,518 s, mutants 3,502 s, coverage merge 5 s). It ended with
