@@ -76,18 +76,24 @@ $(addprefix elab-,$(CHECK_TARGETS)): elab-%:
 	@mkdir -p build/elab
 	yosys -q -l build/elab/$*.log -p '$(call elab_script,$*)'
 
+# VARIANT="array reduced" runs both lists in one pool of SPT_TEST_JOBS slots
 test:
-	dv/run_tests.sh dv/tests/$(VARIANT).list
+	dv/run_tests.sh $(foreach variant,$(VARIANT),dv/tests/$(variant).list)
 
 # unit testbench, built and run from a random initial state, once or once for each of SEEDS,
 # each seed its own process and SEED_JOBS of them at a time
 SEEDS ?=
 SEED_JOBS ?= $(if $(filter 0,$(UNIT_JOBS)),$(shell nproc),$(UNIT_JOBS))
+# Two benches are built unoptimized, because they run in seconds either way. The egress bench's
+# main initial block becomes one coroutine of about 120,000 lines, which g++ needs over 6 minutes
+# to optimize, and the QR bench builds in a third of its time at -Os.
+UNIT_OPT_spt_egress := -MAKEFLAGS OPT_FAST=-O0
+UNIT_OPT_spt_qrd := -MAKEFLAGS OPT_FAST=-O0
 unit:
 	@test -n "$(UNIT)" || { echo "unit: set UNIT=<name>"; exit 1; }
 	@mkdir -p build/unit/$(UNIT)
 	verilator --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique \
-	  -j $(UNIT_JOBS) --output-groups 0 \
+	  -j $(UNIT_JOBS) --output-groups 0 $(UNIT_OPT_$(UNIT)) \
 	  --quiet -CFLAGS -I$(CURDIR)/dv/model --top-module tb_$(UNIT) \
 	  -f dv/unit/$(UNIT)/files.f dv/unit/$(UNIT)/tb_$(UNIT).sv \
 	  -Mdir build/unit/$(UNIT) -o tb_$(UNIT)
@@ -110,14 +116,15 @@ else
 endif
 
 # one-line faults of the enabled units, each built and tested on its own copy of rtl/
-# MUTANT_WAIT names files whose presence the harness mutants wait for, so that they start once the
-# tree's harness builds have filled the compiler cache
+# MUTANT_LISTS is the status file of test lists that run beside, whose builds and results the
+# mutants wait for, and whose slots (MUTANT_MORE_JOBS) they take once the lists end
 MUTANT_JOBS ?= 2
-MUTANT_WAIT ?=
+MUTANT_LISTS ?=
+MUTANT_MORE_JOBS ?= 0
 .PHONY: mutants
 mutants:
 	python3 dv/mutants/run.py --units "$(MUTANT_UNITS)" --jobs $(MUTANT_JOBS) \
-	  $(if $(strip $(MUTANT_WAIT)),--wait-for $(MUTANT_WAIT))
+	  $(if $(strip $(MUTANT_LISTS)),--lists-status $(MUTANT_LISTS) --more-jobs $(MUTANT_MORE_JOBS))
 
 # bit-exact model self-tests
 model:
