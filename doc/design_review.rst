@@ -233,7 +233,7 @@ run that covers it, or says that none exists yet.
        than two QR groups (478 cycles on average at 64 x 4). With weights 2 and 1 the heavier
        tenant had no free Q buffer at every QR refill and got 54.4 % of the QR instead of 66.7 %.
      - medium
-     - Each tenant has three Q buffers in ``spt_rot``.
+     - Each tenant has four Q buffers in ``spt_rot``. Three were enough for this case.
      - ``top_frontend_share_qr`` (worst 0.990 of the weighted share) and the buffer assertions of
        ``spt_rot_checker`` and ``spt_qrd_arb_checker``
    * - 24

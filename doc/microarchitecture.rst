@@ -287,10 +287,10 @@ that completes an element counts it if the channel stream already covers its ind
 the live count of the channel's ingest job or, when the channel stream has closed that job, an entry
 of a table of eight channel counts per tenant. An entry is written at each channel close with a
 nonzero count whose job the antenna stream has not closed, and it is cleared once the antenna ingest
-position passes it. At most six entries of a tenant are in use. A job after the antenna ingest job
+position passes it. At most seven entries of a tenant are in use. A job after the antenna ingest job
 has sent no element yet, so while it holds an entry its first matrix is still in the channel buffer
-(two matrices) or in a Q buffer (three, reserved when the QR picks the matrix), which bounds those
-jobs to five. The antenna ingest job itself adds one, because its channel stream can close short and
+(two matrices) or in a Q buffer (four, reserved when the QR picks the matrix), which bounds those
+jobs to six. The antenna ingest job itself adds one, because its channel stream can close short and
 its last matrix can be used up before the antenna stream closes it. The checker of the antenna
 ingress asserts the bound and prints the peak occupancy over all tenants at the end of a simulation.
 
@@ -351,7 +351,7 @@ rotation and the R slot record to the store.
      - as above
    * - ``qrd_rot_q_wr_en_o``, ``_tenant_o``, ``_buf_o``, ``_col_o``, ``_data_o``
      - out
-     - 1, 2, 1, 3, 64 x spt_cplx16_t
+     - 1, 2, 2, 3, 64 x spt_cplx16_t
      - write one Q column (sorted layer) of a Q buffer, row i in bits [32i+31:32i]
    * - ``qrd_rot_q_commit_o``, ``_tenant_o``, ``_meta_o``
      - out
@@ -433,11 +433,12 @@ fixed latency either the scaled off-diagonal entry Rs or the ``spt_layer_const_t
 spt_rot (array build)
 ---------------------
 
-Q^H y with 64 complex MAC lanes and an adder tree, one output layer a cycle, three Q buffers per
-tenant (a RAM of 4 x 4 x 8 columns of 2,048 bits, in which the buffer index takes two address bits and
-the fourth buffer of a tenant is never written). It picks an element by weighted deficit in rotation
-cycles among tenants whose next element is accepted, whose Q buffer for that element is complete, and
-who have a vector credit in the store.
+Q^H y with 64 complex MAC lanes and an adder tree, one output layer a cycle, and four Q buffers per
+tenant. The Q buffers are one RAM of 128 rows of 2,048 bits, addressed by tenant, buffer and column
+(4 x 4 x 8), and every row is used. With ``SPT_ASAP7_MACROS`` the RAM wrapper maps it to 32
+``fakeregfile_128x64`` macros side by side, each holding 64 bits of every row. It picks an element
+by weighted deficit in rotation cycles among tenants whose next element is accepted, whose Q buffer
+for that element is complete, and who have a vector credit in the store.
 
 The QR reserves a Q buffer when it picks the matrix, one group ahead of the compute, and the rotation
 frees it after the group's last element. A buffer is therefore held through the compute of the group
@@ -445,6 +446,14 @@ ahead of it, its own compute and its rotation. At 4 layers and G = 32 that is 19
 and the latencies between them, which is more than two QR groups. With two buffers a tenant would
 have none free at the QR decision that follows two of its own groups, and a tenant of weight 2 could
 not keep its share. Three buffers let one tenant take every group while its rotation keeps up.
+
+Each tenant has four buffers for two reasons. The fourth lets the QR compute one more group ahead of
+the tenant's rotation, so a weighted tenant whose rotation falls behind, for example behind another
+tenant's elements or its own full vector queue, can still take its next QR group. It also costs no
+RAM, because the buffer index takes two address bits in any case. A RAM for three buffers has the
+same 128 rows and the same 32 macros, with a quarter of its rows never written. The fourth buffer
+adds one state and metadata entry (33 flops) per tenant in the rotation and a third bit to each
+tenant's count of reserved buffers in the QR arbiter.
 
 Before it rotates an element, the rotation compares the tenant's oldest Q buffer with the element.
 Tags compare modulo 256 within a window of 128. A buffer of an older job, or of an older group of the
@@ -795,7 +804,7 @@ Memories
      - 4 x 2 x 64 beats of 256 bits, 1R1W
    * - Q buffers
      - rot
-     - 4 x 3 x 8 columns of 2,048 bits (addressed as 4 x 4 x 8), 1R1W
+     - 4 x 4 x 8 columns of 2,048 bits, 1R1W
    * - R slots
      - sto
      - 2 banks (even and odd words) of 4 x 8 x 8 words of 256 bits, 1R1W

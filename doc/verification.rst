@@ -261,7 +261,7 @@ checker assertion ``a_share_bound`` is on in all of them, so a row that rests on
    * - channel stream a job ahead of the antenna stream
      - ``top_chan_ahead``
      - none, because the reduced build has no channel stream
-   * - channel stream as far ahead as its ready bit allows, at most six jobs closed on the channel
+   * - channel stream as far ahead as its ready bit allows, at most seven jobs closed on the channel
        stream and open on the antenna stream
      - ``top_chan_far_ahead``
      - none, because the reduced build has no channel stream
@@ -1061,8 +1061,10 @@ state, so none of them supplies an expected value of a bit.
 ``top_ready_bits`` and ``top_reduced_ready_bits`` drive the input streams themselves, for tenant 0
 beside an enabled idle tenant 1, and fail when a case of the rule is never reached. In the array
 build the elements of a job wait in the antenna buffer while its matrices are held back, and its
-matrices wait in the channel buffer once the QR holds two for elements that have not come. Each of
-the two streams then runs these steps:
+matrices wait in the channel buffer once the QR holds all four of the tenant's Q buffers for
+elements that have not come. A job that fills a buffer has 56 elements in seven groups, one matrix
+more than the channel buffer and the Q buffers hold, so the overrun step sends its beat on both
+streams. Each of the two streams then runs these steps:
 
 - the buffer filled one unit short, a first beat with another tag (the first one-cycle case), the
   last unit (the arriving-beat term), and the room given back as the other stream lets the units go;
@@ -1108,16 +1110,16 @@ two groups and an early TLAST on the last beat of its first matrix (code 8), and
 pauses after that group. The harness holds each tenant's antenna stream at the start of every job
 and at that pause, and lets it go one step once the tenant's ``chan_tenant_ready`` bit has been low
 for 1,200 cycles while channel beats wait to be sent. The channel stream therefore runs as far ahead
-as its ready bit allows. Two matrices wait in the channel buffer and three in the Q buffers, and while
+as its ready bit allows. Two matrices wait in the channel buffer and four in the Q buffers, and while
 the antenna stream pauses inside a job closed early, that job holds no matrix and one more job can
 close on the channel stream.
 
 In every cycle the harness counts, per tenant, the jobs whose channel stream has closed and whose
-antenna stream has not, as seen at the ports. The test fails when a count exceeds six, the bound
+antenna stream has not, as seen at the ports. The test fails when a count exceeds seven, the bound
 that the microarchitecture gives for the antenna ingress's table of channel counts, and when no
-tenant reaches six. The list line also requires the line ``ingress_ant channel-count table peak N
+tenant reaches seven. The list line also requires the line ``ingress_ant channel-count table peak N
 of BOUND`` that the antenna ingress checker prints at the end of the run, and fails when N is above
-BOUND.
+BOUND. Every tenant reaches seven jobs, and the checker prints a peak of 7 of 7.
 
 Vector credit
 -------------
@@ -1254,7 +1256,7 @@ the interface specification, not taken from the arbiters.
      - A tenant is ready when it is enabled, not in reset, and
      - Cycles charged to a tenant
    * - QR
-     - it has a complete matrix and a free R slot, and fewer than three of its Q buffers are granted
+     - it has a complete matrix and a free R slot, and fewer than four of its Q buffers are granted
        and not yet freed by the rotation or released by a group dropped for want of an R slot
      - the compute cycles of its groups, from the charge port of the QR arbiter
    * - rotation
@@ -1290,7 +1292,7 @@ separately, so its worst figure of 0.821 bounded nothing. The test now uses the 
      - 4, 32, 1 and 8, 96, 1
      - 76
      - QR and rotation
-     - QR none of 172, rotation none of 172
+     - QR none of 196, rotation none of 196
      - none
      - fails (known issue)
    * - ``top_frontend_share_rotation``
@@ -1304,28 +1306,32 @@ separately, so its worst figure of 0.821 bounded nothing. The test now uses the 
      - 4, 32, 2 and 4, 32, 1
      - 40
      - QR
-     - QR 105 of 105, rotation none
+     - QR 95 of 95, rotation none
      - QR 0.990
      - passes
 
-``top_frontend_share_qr`` makes the QR the busy unit (99.0 %) with two 4-layer tenants of weights 2
-and 1. Both tenants are ready at all 66 QR refills, and the QR gives tenant 0 66.6 % of its cycles.
-The rotation is 64.0 % busy and is not judged. With two Q buffers a tenant the same run gave tenant 0
-only 54.4 %, and tenant 0 had no free Q buffer at any of the 65 QR refills. The rotation took every
-one of its groups at the commit and freed it 134 cycles later, so only the QR's own pipeline held the
-buffer. A buffer is reserved at the grant, waits for the group ahead of it in the compute, and is then
-computed and rotated, which together take longer than two groups (Microarchitecture, spt_rot).
+``top_frontend_share_qr`` makes the QR the busy unit (98.9 %) with two 4-layer tenants of weights 2
+and 1. Both tenants are ready at all 63 QR refills, and the QR gives tenant 0 66.8 % of its cycles.
+The rotation is 67.0 % busy and is not judged. With two Q buffers a tenant the same run gave tenant
+0 only 54.4 %, and tenant 0 had no free Q buffer at any of the 65 QR refills. The rotation took
+every one of its groups at the commit and freed it 134 cycles later, so only the QR's own pipeline
+held the buffer. A buffer is reserved at the grant, waits for the group ahead of it in the compute,
+and is then computed and rotated, which together take longer than two groups (Microarchitecture,
+spt_rot).
 
 In ``top_frontend_share`` each tenant is limited by a different unit, so neither unit has a
-backlogged window. The rotation is busy (100 %) and gives the 8-layer tenant 61.6 % of its cycles,
-because the 4-layer tenant is ready at only 3,277 of its 5,241 refills. That tenant is limited by
-the QR, which gives it 60.2 % of the QR cycles at 198 cycles a group of 32 elements, 38.4 % of the
-rotation. The 8-layer tenant's groups wait for the rotation, so it has no free Q buffer at 156 of the
-158 QR refills. The shapes and the weights decide this, because one WEIGHT divides both units, and no
-buffer count makes both tenants wait at the same unit. ``top_frontend_share_rotation`` uses G = 64
-for the 4-layer tenant, so that both tenants wait at the rotation, and it keeps both tenants ready
-at all 2,702 rotation refills. On a copy of the RTL whose rotation arbiter charged every element at
-most 4 cycles, that run failed with 0.667 of the 4-layer tenant's weighted share.
+backlogged window. The rotation is busy (100 %) and gives the 8-layer tenant 56.8 % of its cycles,
+because the 4-layer tenant is ready at only 4,004 of its 5,248 refills. That tenant is limited by
+the QR, which gives it 64.8 % of the QR cycles at 189 cycles a group of 32 elements, 43.2 % of the
+rotation. The 8-layer tenant's groups wait for the rotation, so it has no free Q buffer at 180 of
+the 185 QR refills. With three Q buffers a tenant the 4-layer tenant had 60.2 % of the QR and was
+ready at 3,277 of 5,241 rotation refills, so the fourth buffer gives the 4-layer tenant more of both
+units but leaves no window backlogged. The shapes and the weights decide this, because one WEIGHT
+divides both units, and no buffer count makes both tenants wait at the same unit.
+``top_frontend_share_rotation`` uses G = 64 for the 4-layer tenant, so that both tenants wait at the
+rotation, and it keeps both tenants ready at all 2,703 rotation refills. On a copy of the RTL whose
+rotation arbiter charged every element at most 4 cycles, that run failed with 0.667 of the 4-layer
+tenant's weighted share.
 
 Cut of an open front-end group
 ------------------------------

@@ -44,7 +44,7 @@ package spt_pkg;
   // per-tenant buffers
   localparam int unsigned AntBufElems = 32;
   localparam int unsigned ChanBufMatrices = 2;
-  localparam int unsigned QBuffers = 3;
+  localparam int unsigned QBuffers = 4;
   localparam int unsigned QBufW = 2;
   localparam int unsigned RSlots = 8;
   localparam int unsigned RSlotW = 3;

@@ -35,7 +35,7 @@ module spt_rot
     output logic [NumTenants-1:0] rot_csr_flush_done_o
 );
 
-  // the buffer index takes two address bits, so the fourth buffer of each tenant is never used
+  // the four buffers of a tenant fill its two buffer address bits
   localparam int unsigned QAddrW = TenantW + QBufW + LayerW;
   localparam int unsigned QDepth = 1 << QAddrW;
   localparam int unsigned QDataW = NumPorts * $bits(spt_cplx16_t);

@@ -129,12 +129,17 @@ module spt_rot_checker
     // the ingress never reports a job done while one of its elements is offered
     a_done_not_offered :
     assert property (elem_valid[t] && !flush[t] |-> !head_done[t] || !head_match[t]);
-    a_buffer_state_known :
-    assert property (qbuf_state[t][0] != 2'd3 && qbuf_state[t][1] != 2'd3 &&
-                     qbuf_state[t][2] != 2'd3);
-    a_pointer_range :
-    assert property (qbuf_wptr[t] < QBufW'(QBuffers) && qbuf_dptr[t] < QBufW'(QBuffers) &&
-                     qbuf_fptr[t] < QBufW'(QBuffers));
+    for (genvar b = 0; b < QBuffers; b++) begin : gen_buffer
+      a_buffer_state_known :
+      assert property (qbuf_state[t][b] != 2'd3);
+    end
+
+    // with a full ring every pointer value names a buffer
+    if (QBuffers < (1 << QBufW)) begin : gen_pointer_range
+      a_pointer_range :
+      assert property (qbuf_wptr[t] < QBufW'(QBuffers) && qbuf_dptr[t] < QBufW'(QBuffers) &&
+                       qbuf_fptr[t] < QBufW'(QBuffers));
+    end
 
     // head element held until popped
     a_head_stable :
@@ -206,6 +211,9 @@ module spt_rot_checker
   assert property (vec_valid && vec_entry.kind == VecKindRelease |-> vec_entry.vec == '0 &&
                    vec_entry.slot_last_use);
 
+  c_last_buffer :
+  cover property (q_commit && !flush[q_commit_tenant] &&
+                  qbuf_wptr[q_commit_tenant] == QBufW'(QBuffers - 1));
   c_release :
   cover property (vec_valid && vec_entry.kind == VecKindRelease);
   c_release_done :

@@ -33,8 +33,10 @@ module spt_rot_share_checker
   localparam int unsigned KindRelease = 2;
   localparam int unsigned KindRefill = 3;
 
+  localparam int unsigned CompleteW = $clog2(QBuffers + 1);
+
   // complete Q buffers and vector credits of each tenant, counted at the unit's ports
-  logic [NumTenants-1:0][1:0] complete_q;
+  logic [NumTenants-1:0][CompleteW-1:0] complete_q;
   logic [NumTenants-1:0][VecFifoW:0] credit_q;
   logic [NumTenants-1:0] head;
   logic [NumTenants-1:0] requested;
@@ -49,8 +51,9 @@ module spt_rot_share_checker
           complete_q[t] <= '0;
           credit_q[t]   <= (VecFifoW + 1)'(VecFifoDepth);
         end else begin
-          complete_q[t] <= complete_q[t] + 2'(q_commit && q_commit_tenant == spt_tenant_t'(t)) -
-              2'(qbuf_free[t] && complete_q[t] != '0);
+          complete_q[t] <= complete_q[t] +
+              CompleteW'(q_commit && q_commit_tenant == spt_tenant_t'(t)) -
+              CompleteW'(qbuf_free[t] && complete_q[t] != '0);
           credit_q[t] <= credit_q[t] + (VecFifoW + 1)'(vec_pop[t]) -
               (VecFifoW + 1)'(vec_valid && vec_tenant == spt_tenant_t'(t));
         end

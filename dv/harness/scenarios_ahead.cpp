@@ -20,7 +20,7 @@ constexpr uint64_t kStuckCycles = 1200;
 // table of channel counts can hold them: one matrix each in the channel buffer and the Q buffers,
 // and the antenna stream's own job
 constexpr int kChannelMatrices = 2;
-constexpr int kQBuffers = 3;
+constexpr int kQBuffers = 4;
 constexpr int kAheadBound = kChannelMatrices + kQBuffers + 1;
 
 struct Point {

@@ -18,7 +18,11 @@ constexpr int kTenant = 0;
 constexpr int kOther = 1;
 constexpr uint32_t kAntennaElements = 32;
 constexpr uint32_t kChannelMatrices = 2;
-constexpr uint32_t kQBuffers = 3;
+constexpr uint32_t kQBuffers = 4;
+constexpr uint32_t kGroup = 8;
+// a job of one matrix more than the channel buffer and the Q buffers hold, and of more elements
+// than the antenna buffer
+constexpr uint32_t kFillElements = kGroup * (kChannelMatrices + kQBuffers + 1);
 constexpr uint64_t kSettle = 12;
 constexpr uint64_t kQrSettle = 400;
 constexpr uint64_t kFlushLimit = 20000;
@@ -153,7 +157,7 @@ class ReadyBits {
     JobSpec job = base_spec(bench_.options(), 4);
     job.desc.layers = 1;
     job.desc.qam = qam_field({4}, 1);
-    job.desc.group = 8;
+    job.desc.group = kGroup;
     job.desc.elems = elems;
     job.desc.list = 4;
     job.desc.sparse = 2;
@@ -200,7 +204,7 @@ class ReadyBits {
   }
 
   // the other stream holds the units back: elements wait for their matrix, and a matrix waits
-  // for a free Q buffer once the QR holds all three for elements that have not come
+  // for a free Q buffer once the QR holds all four for elements that have not come
   uint32_t capacity(Stream stream) const { return stream == Stream::antenna ? kAntennaElements : kChannelMatrices; }
   Stream other(Stream stream) const { return stream == Stream::antenna ? Stream::channel : Stream::antenna; }
 
@@ -232,7 +236,7 @@ class ReadyBits {
 // room given back as the other stream lets the units go
 void ReadyBits::full_and_freed(Stream stream) {
   std::string what = std::string(stream == Stream::antenna ? "antenna" : "channel") + " buffer full and freed";
-  Job& job = submit(40);
+  Job& job = submit(kFillElements);
   fill(job, stream, capacity(stream) - 1, what);
   feed_.stray(job, stream, job.outcome.tag + 128);
   flush(what + ": a first beat with another tag");
@@ -248,7 +252,7 @@ void ReadyBits::full_and_freed(Stream stream) {
 // an early TLAST on the first beat of a unit one unit short of full starts no unit
 void ReadyBits::first_last(Stream stream) {
   std::string what = std::string(stream == Stream::antenna ? "antenna" : "channel") + " TLAST on a first beat";
-  Job& job = submit(40);
+  Job& job = submit(kFillElements);
   fill(job, stream, capacity(stream) - 1, what);
   feed_.beats(job, stream, 1, true);
   flush(what);
@@ -261,7 +265,7 @@ void ReadyBits::first_last(Stream stream) {
 // the next job's first beat cuts a partial unit of a full buffer, and is an overrun
 void ReadyBits::cut_while_low(Stream stream) {
   std::string what = std::string(stream == Stream::antenna ? "antenna" : "channel") + " cut while full";
-  Job& job = submit(40);
+  Job& job = submit(kFillElements);
   Job& next = submit(8);
   fill(job, stream, capacity(stream) - 1, what);
   feed_.beats(job, stream, 2);
@@ -303,7 +307,7 @@ void ReadyBits::cut_with_last(Stream stream) {
 // a first beat while the buffer is full
 void ReadyBits::overrun(Stream stream) {
   std::string what = std::string(stream == Stream::antenna ? "antenna" : "channel") + " overrun";
-  Job& job = submit(40);
+  Job& job = submit(kFillElements);
   fill(job, stream, capacity(stream), what);
   feed_.beats(job, stream, 1, false, false);
   flush(what);

@@ -155,6 +155,7 @@ module tb_spt_rot;
   int slot_next[NumTenants];
   int qbuf_wptr[NumTenants];
   int qbuf_used[NumTenants];
+  int qbuf_used_max[NumTenants];
   bit flush_release[NumTenants];
   bit flush_prev[NumTenants];
   bit done_seen[NumTenants];
@@ -628,6 +629,7 @@ module tb_spt_rot;
           q_commit_meta.slot   <= RSlotW'(writing.slot);
           qbuf_wptr[t] = (qbuf_wptr[t] + 1) % QBuffers;
           qbuf_used[t]++;
+          if (qbuf_used[t] > qbuf_used_max[t]) qbuf_used_max[t] = qbuf_used[t];
           q_held[t].push_back(writing);
           writing    = null;
           write_wait = $urandom_range(q_wait_max, 0);
@@ -882,6 +884,7 @@ module tb_spt_rot;
       done_seen[t] = 1'b0;
       outstanding[t] = 0;
       outstanding_max[t] = 0;
+      qbuf_used_max[t] = 0;
       store_held[t] = 0;
       pop_mode[t] = PopAlways;
       vectors[t] = 0;
@@ -1123,6 +1126,14 @@ module tb_spt_rot;
              vectors[0], vectors[1], vectors[2], vectors[3], releases, saturated_lanes);
     $display("most entries held per tenant: %0d %0d %0d %0d", outstanding_max[0],
              outstanding_max[1], outstanding_max[2], outstanding_max[3]);
+    $display("most Q buffers held per tenant: %0d %0d %0d %0d", qbuf_used_max[0], qbuf_used_max[1],
+             qbuf_used_max[2], qbuf_used_max[3]);
+    for (int t = 0; t < NumTenants; t++) begin
+      if (qbuf_used_max[t] != QBuffers) begin
+        $display("ERROR tenant %0d never held all %0d Q buffers", t, QBuffers);
+        errors++;
+      end
+    end
     $display("writes dropped in flushes %0d, Q writes in the first cycle after a flush %0d",
              flushed_writes, first_cycle_writes);
     $display("entries with a nonzero lane at or above n: %0d", unused_lane_nonzero);
