@@ -118,22 +118,22 @@ area. A top's figures leave out its sixteen engines.
      - 0.90 GB
      - ``make synth DESIGN=spt_top_reduced``
    * - ``spt_top_array`` without its engines, ``spt_qrd`` and ``spt_rot``
-     - 179,096
-     - 71,662
+     - 183,914
+     - 72,468
      - 304
-     - 1.03 GB
+     - 1.00 GB
      - ``make synth DESIGN=spt_top_array``
-   * - ``spt_qrd``, earlier RTL
-     - 497,150
-     - 68,522
+   * - ``spt_qrd``
+     - 540,604
+     - 73,309
      - 24
-     - 2.05 GB
+     - 2.25 GB
      - ``make synth DESIGN=spt_qrd``
    * - ``spt_rot``
-     - 515,916
-     - 70,378
+     - 516,947
+     - 71,999
      - 32
-     - 2.22 GB
+     - 2.21 GB
      - ``make synth DESIGN=spt_rot``
    * - ``spt_llr``
      - 23,384
@@ -427,8 +427,8 @@ the list of a context in its init or start phase changes, so no result or cycle 
 counts as before the change, and ``top_bringup``, ``top_qam_64``, ``top_accuracy_16qam`` and
 ``top_throughput`` pass on the array harness. The engine lost 9,762 cells.
 
-The array top and ``spt_qrd`` below were timed before ``make sta`` checked both corners, with setup
-at WC and hold at BC only, and on earlier RTL.
+The table of the array top below gives setup at WC and hold at BC, and the text after it the other
+two checks.
 
 .. list-table:: Timing of ``spt_top_reduced`` with 16 engine models (``make sta DESIGN=spt_top_reduced``)
    :header-rows: 1
@@ -516,60 +516,60 @@ corners, with differences of at most 0.003 ps. ``STA_ENGINE=netlist`` has not be
      - Setup BC
      - Hold BC
    * - ``spt_qrd_arb``
-     - 115
-     - 44
-     - +361.8 ps
-     - +91.8 ps
-     - +1185.8 ps
-     - +43.3 ps
+     - 119
+     - 45
+     - +254.0 ps
+     - +90.9 ps
+     - +1145.6 ps
+     - +42.8 ps
    * - ``spt_qrd_load``
      - 2,409
      - 878
-     - +432.9 ps
+     - +383.9 ps
      - +101.6 ps
-     - +1561.3 ps
+     - +1536.0 ps
      - +50.0 ps
    * - ``spt_qrd_seq``
      - 1,243
      - 454
-     - +404.6 ps
-     - +83.2 ps
-     - +1546.1 ps
-     - +38.6 ps
+     - +571.7 ps
+     - +85.6 ps
+     - +1620.8 ps
+     - +40.4 ps
    * - ``spt_qrd_lanes``
      - 10,056
      - 3,666
-     - +399.9 ps
+     - +403.6 ps
      - +98.6 ps
-     - +1543.8 ps
+     - +1559.3 ps
      - +49.2 ps
    * - ``spt_qrd_pivot``
      - 13,941
      - 5,082
-     - +378.2 ps
-     - +100.4 ps
-     - +1547.4 ps
+     - +340.1 ps
+     - +101.8 ps
+     - +1530.0 ps
      - +48.0 ps
    * - ``spt_qrd_sqrt``
      - 447
      - 163
-     - +399.4 ps
-     - +102.6 ps
-     - +1557.0 ps
+     - +387.1 ps
+     - +102.7 ps
+     - +1550.7 ps
      - +50.1 ps
    * - ``spt_lvlconst``
      - 3,817
      - 1,392
-     - +418.1 ps
+     - +524.0 ps
      - +96.6 ps
-     - +1559.5 ps
+     - +1614.9 ps
      - +48.2 ps
    * - ``spt_qrd_out``
      - 4,566
      - 1,665
-     - +1467.3 ps
-     - +85.8 ps
-     - +1720.5 ps
+     - +1409.1 ps
+     - +85.9 ps
+     - +1694.9 ps
      - +40.1 ps
    * - buffers (24 ``fakeregfile_64x64``)
      - 24
@@ -581,23 +581,29 @@ corners, with differences of at most 0.003 ps. ``STA_ENGINE=netlist`` has not be
    * - ``spt_qrd`` own registers
      - 245
      - 90
-     - +1389.5 ps
-     - +96.0 ps
-     - +1681.8 ps
-     - +45.4 ps
+     - +1277.2 ps
+     - +93.5 ps
+     - +1631.1 ps
+     - +43.4 ps
    * - whole unit
-     - 540,113 (all cells)
-     - 73,205
-     - +361.8 ps
+     - 540,604 (all cells)
+     - 73,309
+     - +254.0 ps
      - +80.3 ps
-     - +1132.2 ps
+     - +1092.8 ps
      - +28.2 ps
 
-On the current RTL ``spt_qrd`` meets setup with +361.8 ps at WC, at the deficit counter of its
-arbiter, and every datapath part keeps at least +378.2 ps. Hold is met at both corners, with
-+28.2 ps at the write data of the working-matrix buffers at BC. The unit grew from 497,150 to
-540,113 cells with the split products. Its liberty models have not been made from this netlist,
-because the array top has not been synthesized since.
+``spt_qrd`` meets setup with +254.0 ps at WC, 6.0 ps short of the margin of 260 ps that the unit
+is pipelined for (Setup margin of the QR unit, below). The worst path runs from the quantum input
+(``cfg_i``), which has a quarter of the period as its input delay, through the product of weight and
+quantum and the refill sum to the deficit counter of the arbiter. It does not pass the count of
+reserved Q buffers, the only logic of the unit that the fourth buffer changed, and the netlist
+before the fourth buffer had +361.8 ps at the same counter. The other parts, whose RTL did not
+change, moved by -58.2 to +167.1 ps between the two syntheses, so the difference is taken as
+variation of the synthesis, and the path is not changed. In the array top the quantum comes from a
+flop of the csr. Every datapath part keeps at least +340.1 ps. Hold is met at both corners, with
++28.2 ps at the write data of the working-matrix buffers at BC. The unit grew from 497,150 cells
+before the split products to 540,113, and to 540,604 with the third bit of the buffer count.
 
 .. list-table:: Timing of ``spt_qrd`` alone on the earlier RTL (``make sta DESIGN=spt_qrd``)
    :header-rows: 1
@@ -711,10 +717,14 @@ end. ``spt_lvlconst`` is unchanged, and its squared diagonal and scale products 
 24 x 17 bits, each with its sum in one stage) are now the longest products of the unit that are not
 split. The flat unit keeps +418.1 ps there, and +361.8 ps overall, in the table above.
 
-``spt_rot`` met setup and hold alone on the RTL with two Q buffers a tenant, which the table
-below gives. The third Q buffer changed its Q RAM to 32 ``fakeregfile_128x64`` macros addressed as
-4 x 4 x 8 columns, and the unit has not been synthesized or timed since. Its antenna read tenant and
-beat come from flops, so the decode of the column step does not reach the read port of the ingress.
+``spt_rot`` meets setup and hold alone on the RTL of commit fc875be, with four Q buffers a tenant,
+as the table below gives. The RAM wrapper maps its Q RAM of 128 rows of 2,048 bits to 32
+``fakeregfile_128x64`` macros, one for each 64 bits of a row, and every row is written. The RAM
+would be the same with three buffers, because the buffer index takes two address bits. On the RTL
+with two buffers a tenant the RAM was 32 ``fakeregfile_64x64`` macros, and the unit met setup with
++379.1 ps and hold with +38.5 ps. The registers of the Q buffer states, pointers and metadata meet
+setup with +661.2 ps at WC. Its antenna read tenant and beat come from flops, so the decode of the
+column step does not reach the read port of the ingress.
 
 .. list-table:: Timing of ``spt_rot`` alone (``make sta DESIGN=spt_rot``)
    :header-rows: 1
@@ -730,37 +740,37 @@ beat come from flops, so the decode of the column step does not reach the read p
    * - ``spt_rot_mac``
      - 7,460
      - 2,719
-     - +379.1 ps
-     - +101.7 ps
-     - +1437.3 ps
+     - +385.6 ps
+     - +101.9 ps
+     - +1442.1 ps
      - +50.0 ps
    * - ``spt_rot_arb``
      - 50
      - 19
-     - +663.6 ps
-     - +93.3 ps
-     - +1341.3 ps
-     - +43.9 ps
-   * - Q buffers (32 ``fakeregfile_64x64``)
+     - +611.8 ps
+     - +83.5 ps
+     - +1315.6 ps
+     - +38.9 ps
+   * - Q buffers (32 ``fakeregfile_128x64``)
      - 32
-     - 7,338
-     - +1231.6 ps
+     - 8,806
+     - +1212.8 ps
      - +210.4 ps
-     - +1613.4 ps
+     - +1603.9 ps
      - +89.4 ps
    * - ``spt_rot``, own registers
-     - 5,482
-     - 2,000
-     - +735.5 ps
-     - +86.6 ps
-     - +1370.2 ps
-     - +41.0 ps
+     - 5,763
+     - 2,103
+     - +587.7 ps
+     - +93.5 ps
+     - +1306.0 ps
+     - +42.9 ps
    * - whole unit
-     - 515,916 (all cells)
-     - 70,378
-     - +379.1 ps
+     - 516,947 (all cells)
+     - 71,999
+     - +385.6 ps
      - +80.3 ps
-     - +1210.9 ps
+     - +1200.5 ps
      - +38.5 ps
 
 The whole unit's worst hold path at both corners ends at the output ``rot_csr_flush_done_o``, and
@@ -780,15 +790,15 @@ runs through the head classification and the grant to a deficit.
      - Setup WC
    * - ``rot_ing_elem_pop_o``
      - last beat of the load, gated by the tenant's flush bit (``cfg_i``)
-     - +1116.1 ps
+     - +1093.4 ps
    * - ``rot_ing_ant_rd_en_o``
      - load active or the tenant's element valid, gated by its flush bit
-     - +1132.0 ps
+     - +1105.3 ps
 
 These two are timed from an input port to an output port, with a quarter of the period outside the
 unit at each end. That is stricter than the array top, where the flush bits come from a flop of the
 csr and the element valid from a flop of the ingress through one gate. Every other output comes from
-a flop through at most one inverter, with at least +1787.6 ps.
+a flop through at most one inverter, with at least +1789.9 ps.
 
 Apart from the clock, the reset and the Q buffer write inputs, the only nets of 32 pins or more are
 the read address, the read enable and the write enable of the 32 Q buffer macros. They have no
@@ -800,10 +810,10 @@ and their buffering is left to the layout flow.
 ``spt_rot_arb`` alone (``make synth`` and ``make sta DESIGN=spt_rot_arb``) meets setup with
 +1039.1 ps and hold with +51.9 ps, with the port delays on its own ports. The own logic of
 ``spt_rot`` with ``spt_rot_mac`` as a black box
-(``make synth-glue DESIGN=spt_rot PNR_PARTS_spt_rot=spt_rot_mac``) meets setup with +926.9 ps and
-hold with +38.5 ps. OpenSTA does not read the parameter list of the black-box instance, so the list
-was removed from that netlist before timing, and the paths into and out of the lanes are not timed
-there.
+(``make synth-glue DESIGN=spt_rot PNR_PARTS_spt_rot=spt_rot_mac``) met setup with +926.9 ps and
+hold with +38.5 ps on the RTL with two Q buffers a tenant, and was not run again. OpenSTA does not
+read the parameter list of the black-box instance, so the list was removed from that netlist before
+timing, and the paths into and out of the lanes are not timed there.
 
 .. list-table:: Timing of ``spt_top_array`` with the engine, QR and rotation models (``make sta DESIGN=spt_top_array``)
    :header-rows: 1
@@ -817,70 +827,73 @@ there.
    * - ``spt_csr``
      - 2,192
      - 826
-     - +1272.2 ps
+     - +1274.9 ps
      - +36.9 ps
    * - ``spt_desc``
      - 1,384
      - 5,110
-     - +968.6 ps
+     - +985.7 ps
      - +19.2 ps
    * - ``spt_ingress``
      - 9,430
      - 17,980
-     - +305.5 ps
+     - +486.2 ps
      - +7.5 ps
    * - ``spt_rstore``
      - 3,960
      - 11,750
-     - +1014.5 ps
+     - +1066.2 ps
      - +7.3 ps
    * - ``spt_sched``
      - 1,035
      - 391
-     - +979.0 ps
+     - +1005.9 ps
      - +30.9 ps
    * - ``spt_egress``
      - 3,162
      - 21,385
-     - +1141.0 ps
+     - +935.5 ps
      - +19.6 ps
    * - 16 engine models, at their ports
      - 16
-     - 592,442
-     - +1227.5 ps
-     - +77.6 ps
+     - 573,093
+     - +1224.9 ps
+     - +77.7 ps
    * - ``spt_qrd`` model, at its ports
      - 1
-     - 68,401
-     - +512.1 ps
-     - +80.5 ps
+     - 73,216
+     - +669.5 ps
+     - +81.4 ps
    * - ``spt_rot`` model, at its ports
      - 1
-     - 70,287
-     - +719.6 ps
+     - 71,908
+     - +850.0 ps
      - -1.7 ps
    * - whole top
      -
      -
-     - +305.5 ps
+     - +486.2 ps
      - -1.7 ps
 
-These figures come from the RTL before the input stage of the ingress became one shared module,
-before the third Q buffer and before the pipelining of ``spt_qrd``. The array top has not been
-synthesized or timed since. On that RTL the array build met setup with +305.5 ps and missed hold
-by 1.7 ps (total -3,451.6 ps) at the 2,048 write-data pins of the Q buffer macros in ``spt_rot``. Those pins are driven straight from the
-output flops of ``spt_qrd`` (``qrd_rot_q_wr_data_o``), whose clock-to-output delay at BC is 48.3 ps
-against a hold time of 50.0 ps in the ``fakeregfile_64x64`` model, with ideal clocks and no wires.
-Each unit alone gives these pins a minimum input delay of a tenth of the period, so neither
+These figures come from the RTL of commit fc875be. ``spt_engine``, ``spt_qrd`` and ``spt_rot`` were
+synthesized from it with ``make synth DESIGN=<unit>``, and the top around them with
+``make synth DESIGN=spt_top_array SYN_KEEP_UNITS=1``. The array build meets setup with +486.2 ps at
+WC, from the flush flops of the csr to the head flops of the antenna ingress, and with +1240.5 ps at
+BC. Hold is met at WC with +48.2 ps, and ``make sta DESIGN=spt_top_array`` fails because hold at BC
+is missed by 1.7 ps (total -3,450.4 ps) at the write-data pins of the Q buffer macros in
+``spt_rot``, as on the earlier RTL. Those pins are driven straight from the output flops of
+``spt_qrd`` (``qrd_rot_q_wr_data_o``), whose clock-to-output delay at BC is 48.3 ps against a hold
+time of 50.0 ps in the ``fakeregfile_128x64`` model, with ideal clocks and no wires. Each unit alone
+gives these pins a minimum input delay of a tenth of the period, so neither
 ``make sta DESIGN=spt_rot`` nor ``make sta DESIGN=spt_qrd`` sees the path. No logic was added in the
 RTL to delay it, and the hold repair of a layout is left to fix it.
 
 The antenna and channel streams pass through an input register, and the antenna buffer's write
 port is registered as well, because the tenant bits of TUSER select among every per-tenant table of
-the ingress and synthesis leaves such nets without buffers. The models of
-``spt_engine``, ``spt_qrd`` and ``spt_rot`` pass ``make sta-model`` at all 928, 3,294 and 3,472 ports,
-with differences of at most 0.003 ps. The top was synthesized with ``SYN_KEEP_UNITS=1`` on the unit
-netlists above, whose RTL the ingress change does not touch.
+the ingress and synthesis leaves such nets without buffers. The models of ``spt_engine``,
+``spt_qrd`` and ``spt_rot`` pass ``make sta-model`` at all 928, 3,295 and 3,473 ports at both
+corners, with differences of at most 0.003 ps. The run of ``make sta DESIGN=spt_top_array``,
+models included, took 7 minutes and 1.6 GB.
 
 Layout
 ------

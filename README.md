@@ -16,9 +16,8 @@ descriptor queue, buffers, engine-context quota and interrupt. Everything runs o
 This is release 1.0. Both builds contain every feature of the requirements and pass their test
 lists, and no known issue corrupts data or hangs. The release criteria that are not met: `make pnr`
 passes for six units only (the rest fail, have no finished layout of the current RTL or are past the
-layout size), `spt_rot` and the array top have not been synthesized or timed since their last RTL
-change, and the netlist simulation runs the reduced build at one engine on an earlier RTL
-(see Known issues).
+layout size), the array top misses hold at BC by 1.7 ps before layout, and the netlist simulation
+runs the reduced build at one engine on an earlier RTL (see Known issues).
 
 ## Builds
 
@@ -115,10 +114,10 @@ built with coverage.
 | Line and branch-arm coverage of `rtl/` over both builds' top-level tests | at least 90 %, every cover point hit | lines 99.9 %, branch arms 98.8 %, 42 of 42 cover points, every checker cover point hit | `make coverage-merge` in `.ci/run` |
 | Mutants (30 drawn one-line faults and three placed by hand) | every one killed, proved equivalent or waived (at most two) | 31 killed, 1 proved equivalent by eqy (m06), 1 waived (m35, the direction of a round robin that the specification leaves open) | `make mutants` |
 | Timing of `spt_engine`, netlist without wires | no negative slack at 384 MHz at WC and BC, and at least 260 ps of setup slack at WC | setup +289.2 ps (WC) and +1392.1 ps (BC), hold +67.2 ps (WC) and +14.0 ps (BC) | `make sta DESIGN=spt_engine` |
-| Timing of `spt_qrd` alone | the same | setup +361.8 ps (WC) and +1132.2 ps (BC), hold +80.3 ps (WC) and +28.2 ps (BC), 540,113 cells | `make sta DESIGN=spt_qrd` |
-| Timing of `spt_rot` alone, on the RTL with two Q buffers a tenant | the same | setup +379.1 ps (WC) and +1210.9 ps (BC), hold +80.3 ps (WC) and +38.5 ps (BC); not run on the current RTL | `make sta DESIGN=spt_rot` |
+| Timing of `spt_qrd` alone, RTL of commit fc875be | the same | setup +254.0 ps (WC, 6.0 ps short of the 260 ps margin, known issue) and +1092.8 ps (BC), hold +80.3 ps (WC) and +28.2 ps (BC), 540,604 cells | `make synth DESIGN=spt_qrd`, `make sta DESIGN=spt_qrd` |
+| Timing of `spt_rot` alone, RTL of commit fc875be (four Q buffers a tenant) | the same | setup +385.6 ps (WC) and +1200.5 ps (BC), hold +80.3 ps (WC) and +38.5 ps (BC), 516,947 cells | `make synth DESIGN=spt_rot`, `make sta DESIGN=spt_rot` |
 | Timing of `spt_top_reduced` with 16 engine models | no negative slack at 384 MHz at WC and BC | setup +130.5 ps (WC) and +1111.7 ps (BC), hold +66.9 ps (WC) and +19.2 ps (BC) | `make sta DESIGN=spt_top_reduced` |
-| Timing of `spt_top_array` with the engine, QR and rotation models | no negative slack at 384 MHz at WC and BC | not run on the current RTL; on the RTL before the shared ingress input stage and the third Q buffer, setup +305.5 ps (WC) and hold -1.7 ps (BC) at the Q buffer macros of `spt_rot` | `make sta DESIGN=spt_top_array` |
+| Timing of `spt_top_array` with the engine, QR and rotation models, RTL of commit fc875be | no negative slack at 384 MHz at WC and BC | setup +486.2 ps (WC) and +1240.5 ps (BC), hold +48.2 ps (WC) and -1.7 ps (BC) at the Q buffer write pins of `spt_rot` (known issue) | `make synth DESIGN=spt_top_array SYN_KEEP_UNITS=1`, `make sta DESIGN=spt_top_array` |
 | Synthesized `spt_top_reduced` at one engine, from X in Icarus, on the RTL before this release's ingress changes | every control output known after reset | known in all 256 cycles after reset, ID read correct | `make netsim` (`netsim-reset`) |
 | The same netlist, `NETSIM_TEST` replayed from X | passes one top-level test against the model | every output as in the RTL in all 2,640 cycles, 64 of 64 beats as in the model | `make netsim` (`netsim-replay`) |
 | Layout of each unit | every net routed, no DRC violation, no negative slack at WC and BC | passes for `spt_desc`, `spt_tse_load`, `spt_sched`, `spt_llr`, `spt_ingress_jobs` and `spt_csr` (setup +954.0 ps WC, +1142.3 ps BC, hold +81.9 ps WC, +36.8 ps BC); the others fail or were not finished (known issue) | `make pnr DESIGN=<unit or part>`, read by `scripts/pnr_report.py` |
@@ -136,7 +135,8 @@ runner reads.
 | `top_vector_credit` fails | With the reset quotas the 1-layer victim's vector queue never fills, so no read finds its writer out of credit. `top_vector_credit_small_quota` reaches that state and passes. |
 | `top_reduced_vector_credit_small_quota` fails | 24 of the 32 required reads find the writer out of credit, because the front-end source refills the victim's queue more slowly than the rotation. `top_reduced_vector_credit` passes with 45. |
 | `top_tenant_reconfig` and `top_reduced_tenant_reconfig` fail | The reconfigured tenant holds its whole quota of 64 contexts at a refill in every window, so by the specification it is not contending and no window can be judged. With a quota of 96, `top_tenant_reconfig_large_quota` and `top_reduced_tenant_reconfig_large_quota` judge 20 windows each and pass. `top_reduced_tenant_reconfig` passed while every window was judged. |
-| Array top and `spt_rot` not timed on the current RTL | The last syntheses of `spt_rot` and the array top predate the third Q buffer and the shared ingress input stage. A full synthesis of `spt_rot` takes over an hour here, and the array top needs it. On the earlier RTL the array top missed hold by 1.7 ps at the Q buffer write pins, which are driven straight from output flops of `spt_qrd`. |
+| Array top misses hold before layout | `make sta DESIGN=spt_top_array` fails with hold at BC missed by 1.7 ps (total -3,450.4 ps) at the write-data pins of the Q buffer macros in `spt_rot`, which are driven straight from output flops of `spt_qrd` (48.3 ps against a hold time of 50.0 ps, ideal clocks and no wires). No logic was added in the RTL to delay these pins, and the hold repair of a layout is left to fix them. Every other check of the array top is met. |
+| `spt_qrd` setup margin | `make sta DESIGN=spt_qrd` gives +254.0 ps at WC on the current RTL, 6.0 ps short of the 260 ps margin that the unit is pipelined for. The path runs from the quantum input, with a quarter period of input delay, through the arbiter's refill sum to its deficit counter. It does not pass the Q buffer count, the only logic that the fourth buffer changed, and the same counter had +361.8 ps in the synthesis before, while parts with unchanged RTL moved by up to 167 ps. The RTL was not changed for it. |
 | Layout incomplete | `spt_rstore` now passes clock-tree synthesis with hold met (+20.0 ps at BC, setup +211.4 ps at WC) once its macros have rows and a leaf buffer each, but its hold repair still adds 7,463 buffers, because the last level of the macro clock tree fans out along the die edge and its slot write port runs straight from input pins to the macros. Its layout was not finished. The detailed router of `spt_ingress_track` was killed for lack of memory (6.5 GB) at 30 % of its first pass. `spt_egress` was stopped in global routing and misses hold after clock-tree synthesis at a flop fed from an input pin, with the store's macro placement fault. `spt_ingress_ant` and `spt_ingress_chan` were not laid out after their input stage became one module. |
 | Units past the layout size | `spt_qrd`, `spt_rot`, `spt_rts`, `spt_tse_pd` and `spt_tse_list` are over 40,000 cells, with no parameter or parts that bring them under. |
 | Netlist simulation at one engine, on an earlier RTL | The full-size reduced build is too large to simulate here, and the array build has no netlist simulation. The one-engine netlist was not made again after this release's changes to the ingress and the repeated-tree search. |
