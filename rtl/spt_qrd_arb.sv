@@ -97,8 +97,17 @@ module spt_qrd_arb
     logic signed [ DeficitW:0] charged;
     logic signed [ DeficitW:0] refilled;
 
-    assign quantum_credit = CreditW'(weight_i[tenant]) * CreditW'(quantum_i);
-    assign charged = (DeficitW + 1)'(deficit_q[tenant]) - (DeficitW + 1)'(charge_cycles_i);
+    // The product of weight and quantum is registered to keep the multiply off the deficit
+    // update. A register write therefore reaches the refill one cycle later.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        quantum_credit <= '0;
+      end else begin
+        quantum_credit <= CreditW'(weight_i[tenant]) * CreditW'(quantum_i);
+      end
+    end
+
+    assign charged  = (DeficitW + 1)'(deficit_q[tenant]) - (DeficitW + 1)'(charge_cycles_i);
     assign refilled = (DeficitW + 1)'(deficit_q[tenant]) + (DeficitW + 1)'(quantum_credit);
 
     always_ff @(posedge clk or negedge rst_n) begin

@@ -198,6 +198,8 @@ void spt_qrd_ref_group(int n, int qam, int nvar, const int* chan, const int* hdr
     wr.put(u64(uint32_t(qam) & 0xffff), 16);                             // qam
     wr.put(u64(n), 4);                                                   // layers
     wr.put(u64(uint32_t(hdr[0])), 8);                                    // tag
+    wr.put(u64(uint32_t(nvar)), 28);                                     // nvar
+    wr.put(0, 1);                                                        // apri, unflagged jobs only
   }
   for (int k = 0; k < n; k++) {
     uint32_t* beat = reinterpret_cast<uint32_t*>(rec) + (1 + k / 2) * kBeatWords;
