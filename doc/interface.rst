@@ -193,7 +193,7 @@ reset empties every buffer of the tenant, and an event of a tenant in reset has 
      - array
      - ``ing_rot_elem_valid_o[t]`` and ``rot_ing_elem_pop_i[t]`` high
      - cycle r+1
-   * - an element is discarded because its group's matrix will never arrive
+   * - an element is discarded because its group's matrix or its a-priori unit will never arrive
      - array
      - ``ing_ant_discard_o[t]`` high
      - cycle r+1
@@ -725,11 +725,16 @@ third input stream. Every rule above applies to that stream as well, with these 
   is that of an unflagged job is dropped and counted as an unknown tag, without a fault.
 - When a flagged job closes on the a-priori stream after A complete units with A < N (codes 8, 10
   and 11), the other streams no longer wait for its a-priori units. Its elements from index A on are
-  taken on the antenna or front-end stream by the usual rules and are then discarded: in the array
-  build an antenna element waits in the antenna buffer and is discarded when it reaches the head; in
-  the reduced build a vector takes no credit and writes no entry, the vector's group is left open as
-  in a close in the vector phase, and the later beats of the job on the front-end stream are taken
-  and discarded while the parser stays in the header phase's bit rule.
+  taken on the antenna or front-end stream by the usual rules and are then discarded, and none of
+  them is counted in ELEMS_IN. In the array build an antenna element waits in the antenna buffer and
+  is discarded when it reaches the head. In the reduced build vector A is judged by the bit and by
+  the TLAST rules like any vector, but it takes no credit and writes no entry, and its group is left
+  open as in a close in the vector phase. Unless vector A closed the job on the front-end stream,
+  every later beat with the job's tag is then taken and discarded without being parsed, judged by
+  the bit or counted in DROPPED. The job closes on the front-end stream at the first of these beats
+  that carries TLAST, or at a beat of the next job as a cut. Meanwhile the parser is in the header
+  phase, so the bit follows the header phase's rule. The job keeps the fault code of the a-priori
+  stream, whose close came first.
 - When a flagged job closes on another stream with fewer accepted elements than it has a-priori
   units, the surplus units, those buffered and those that arrive later, are taken and discarded.
 - A beat of an unflagged job never closes a flagged job on the a-priori stream, and a flagged job
