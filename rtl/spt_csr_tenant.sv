@@ -25,6 +25,8 @@ module spt_csr_tenant
     input  logic                         refused_i,
     input  spt_elems_t                   elem_in_i,
     input  logic       [            1:0] drop_i,
+    input  logic                         apri_in_i,
+    input  logic                         apri_drop_i,
     input  logic       [            4:0] nodes_i,
     input  logic       [  CtxQuotaW-1:0] ctx_held_i,
     input  logic                         elem_out_i,
@@ -48,6 +50,7 @@ module spt_csr_tenant
   localparam logic [11:0] RegLastDone = 12'h030;
   localparam logic [11:0] RegLastFault = 12'h034;
   localparam logic [11:0] RegCtxHeld = 12'h038;
+  localparam logic [11:0] RegDescFlags = 12'h03C;
   localparam logic [11:0] RegIrqStatus = 12'h040;
   localparam logic [11:0] RegIrqEnable = 12'h044;
   localparam logic [11:0] RegCounterBase = 12'h050;
@@ -57,17 +60,20 @@ module spt_csr_tenant
   localparam int unsigned IrqFault = 1;
 
   // counters in register order
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     CountElemsIn,
     CountElemsOut,
     CountNodes,
     CountExhausted,
     CountFaults,
     CountDropped,
-    CountRefused
+    CountRefused,
+    CountApriIn,
+    CountApriDropped
   } counter_e;
 
-  localparam int unsigned NumCounters = 7;
+  localparam int unsigned NumCounters = 9;
+  localparam int unsigned CounterIndexW = 4;
 
   typedef struct packed {
     logic       valid;
@@ -75,28 +81,28 @@ module spt_csr_tenant
     spt_tag_t   tag;
   } status_t;
 
-  spt_desc_t                                 stage_q;
-  logic      [       IrqW-1:0]               irq_status_q;
-  logic      [       IrqW-1:0]               irq_status_d;
-  logic      [       IrqW-1:0]               irq_enable_q;
-  logic      [       IrqW-1:0]               irq_enable_d;
-  logic                                      irq_q;
-  logic      [   CounterW-1:0]               done_count_q;
-  status_t                                   last_done_q;
-  status_t                                   last_fault_q;
-  logic      [NumCounters-1:0][CounterW-1:0] counter_q;
-  logic      [NumCounters-1:0][CounterW-1:0] counter_increment;
-  logic      [NumCounters-1:0]               counter_write;
+  spt_desc_t                                   stage_q;
+  logic      [         IrqW-1:0]               irq_status_q;
+  logic      [         IrqW-1:0]               irq_status_d;
+  logic      [         IrqW-1:0]               irq_enable_q;
+  logic      [         IrqW-1:0]               irq_enable_d;
+  logic                                        irq_q;
+  logic      [     CounterW-1:0]               done_count_q;
+  status_t                                     last_done_q;
+  status_t                                     last_fault_q;
+  logic      [  NumCounters-1:0][CounterW-1:0] counter_q;
+  logic      [  NumCounters-1:0][CounterW-1:0] counter_increment;
+  logic      [  NumCounters-1:0]               counter_write;
 
-  logic      [           11:0]               word_offset;
-  logic                                      counter_hit;
-  logic      [            9:0]               counter_slot;
-  logic      [            2:0]               counter_index;
+  logic      [             11:0]               word_offset;
+  logic                                        counter_hit;
+  logic      [              9:0]               counter_slot;
+  logic      [CounterIndexW-1:0]               counter_index;
 
   assign word_offset = {word_i, 2'b00};
   assign counter_slot = word_offset[11:2] - RegCounterBase[11:2];
   assign counter_hit = word_offset[11:2] >= RegCounterBase[11:2] && counter_slot < 10'(NumCounters);
-  assign counter_index = counter_slot[2:0];
+  assign counter_index = counter_slot[CounterIndexW-1:0];
 
   // staging registers
   always_ff @(posedge clk or negedge rst_n) begin
@@ -114,6 +120,7 @@ module spt_csr_tenant
         RegDescList:   stage_q.list <= wr_data_i[ListCountW-1:0];
         RegDescSparse: stage_q.sparse <= wr_data_i[SparseW-1:0];
         RegDescBudget: stage_q.budget <= wr_data_i[BudgetW-1:0];
+        RegDescFlags:  stage_q.apri <= wr_data_i[0];
         default:       ;
       endcase
     end
@@ -176,16 +183,18 @@ module spt_csr_tenant
 
   // counters, an increment in the cycle of a clearing write lands after the clear
   always_comb begin
-    counter_increment                 = '0;
-    counter_increment[CountElemsIn]   = CounterW'(elem_in_i);
-    counter_increment[CountElemsOut]  = CounterW'(elem_out_i);
-    counter_increment[CountNodes]     = CounterW'(nodes_i);
-    counter_increment[CountExhausted] = CounterW'(exhausted_i);
-    counter_increment[CountFaults]    = CounterW'(fault_valid_i);
-    counter_increment[CountDropped]   = CounterW'(drop_i);
-    counter_increment[CountRefused]   = CounterW'(refused_i);
+    counter_increment                   = '0;
+    counter_increment[CountElemsIn]     = CounterW'(elem_in_i);
+    counter_increment[CountElemsOut]    = CounterW'(elem_out_i);
+    counter_increment[CountNodes]       = CounterW'(nodes_i);
+    counter_increment[CountExhausted]   = CounterW'(exhausted_i);
+    counter_increment[CountFaults]      = CounterW'(fault_valid_i);
+    counter_increment[CountDropped]     = CounterW'(drop_i);
+    counter_increment[CountRefused]     = CounterW'(refused_i);
+    counter_increment[CountApriIn]      = CounterW'(apri_in_i);
+    counter_increment[CountApriDropped] = CounterW'(apri_drop_i);
     for (int unsigned index = 0; index < NumCounters; index++) begin
-      counter_write[index] = wr_en_i && counter_hit && counter_index == 3'(index);
+      counter_write[index] = wr_en_i && counter_hit && counter_index == CounterIndexW'(index);
     end
   end
 
@@ -228,6 +237,7 @@ module spt_csr_tenant
       RegLastDone:   rd_data_o = {last_done_q.valid, 19'd0, last_done_q.fault, last_done_q.tag};
       RegLastFault:  rd_data_o = {last_fault_q.valid, 19'd0, last_fault_q.fault, last_fault_q.tag};
       RegCtxHeld:    rd_data_o = AxilDataW'(ctx_held_i);
+      RegDescFlags:  rd_data_o = AxilDataW'(stage_q.apri);
       RegIrqStatus:  rd_data_o = AxilDataW'(irq_status_q);
       RegIrqEnable:  rd_data_o = AxilDataW'(irq_enable_q);
       default: begin

@@ -25,6 +25,7 @@ module spt_desc
     output logic        [NumTenants-1:0]                  desc_csr_flush_done_o,
     output logic        [NumTenants-1:0][       TagW-1:0] desc_ing_next_tag_o,
     output logic        [NumTenants-1:0][ QueueDepth-1:0] desc_ing_malformed_o,
+    output logic        [NumTenants-1:0][ QueueDepth-1:0] desc_ing_apri_o,
     input  logic                                          ing_desc_rd_req_i,
     input  spt_tenant_t                                   ing_desc_rd_tenant_i,
     // a read addresses the queue slot, the low bits of the tag
@@ -102,6 +103,8 @@ module spt_desc
   logic        [ NumTenants-1:0][QueueDepth-1:0] closed_d;
   logic        [ NumTenants-1:0][QueueDepth-1:0] malformed_q;
   logic        [ NumTenants-1:0][QueueDepth-1:0] malformed_d;
+  logic        [ NumTenants-1:0][QueueDepth-1:0] apri_q;
+  logic        [ NumTenants-1:0][QueueDepth-1:0] apri_d;
   logic        [ NumTenants-1:0]                 head_loaded_q;
   logic        [ NumTenants-1:0]                 head_loaded_d;
   accept_t     [ NumTenants-1:0]                 head_accepted_q;
@@ -422,6 +425,7 @@ module spt_desc
     head_d        = head_q;
     closed_d      = closed_q;
     malformed_d   = malformed_q;
+    apri_d        = apri_q;
     head_loaded_d = head_loaded_q;
     sent_valid_d  = sent_valid_q;
     sent_tag_d    = sent_tag_q;
@@ -431,6 +435,9 @@ module spt_desc
     for (int unsigned t = 0; t < NumTenants; t++) begin
       if (sub_write_tenant[t]) begin
         next_tag_d[t] = next_tag_q[t] + 1'b1;
+        if (sub_desc_q.apri) begin
+          apri_d[t] = apri_q[t] | sub_slot_onehot_q;
+        end
         if (sub_malformed) begin
           closed_d[t]    = closed_q[t] | sub_slot_onehot_q;
           malformed_d[t] = malformed_q[t] | sub_slot_onehot_q;
@@ -454,6 +461,7 @@ module spt_desc
       head_loaded_d[done_pick] = 1'b0;
       closed_d[done_pick][head_q[done_pick][QueueSlotW-1:0]] = 1'b0;
       malformed_d[done_pick][head_q[done_pick][QueueSlotW-1:0]] = 1'b0;
+      apri_d[done_pick][head_q[done_pick][QueueSlotW-1:0]] = 1'b0;
       if (sent_tag_q[done_pick] == head_q[done_pick]) begin
         sent_valid_d[done_pick] = 1'b0;
       end
@@ -477,6 +485,7 @@ module spt_desc
         head_d[t]        = next_tag_d[t];
         closed_d[t]      = '0;
         malformed_d[t]   = '0;
+        apri_d[t]        = '0;
         head_loaded_d[t] = 1'b0;
         sent_valid_d[t]  = 1'b0;
       end
@@ -489,6 +498,7 @@ module spt_desc
       head_q        <= '0;
       closed_q      <= '0;
       malformed_q   <= '0;
+      apri_q        <= '0;
       head_loaded_q <= '0;
       sent_valid_q  <= '0;
       sent_tag_q    <= '0;
@@ -503,6 +513,7 @@ module spt_desc
       head_q        <= head_d;
       closed_q      <= closed_d;
       malformed_q   <= malformed_d;
+      apri_q        <= apri_d;
       head_loaded_q <= head_loaded_d;
       sent_valid_q  <= sent_valid_d;
       sent_tag_q    <= sent_tag_d;
@@ -570,6 +581,7 @@ module spt_desc
   assign desc_csr_flush_done_o   = flush_done_q;
   assign desc_ing_next_tag_o     = next_tag_q;
   assign desc_ing_malformed_o    = malformed_q;
+  assign desc_ing_apri_o         = apri_q;
   assign desc_csr_next_tag_o     = next_tag_q;
 
   always_comb begin

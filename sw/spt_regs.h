@@ -156,6 +156,12 @@
 #define SPT_CTX_HELD_MASK            0x000000FFu
 #define SPT_CTX_HELD_RESET           0u
 
+#define SPT_DESC_FLAGS               0x03Cu
+#define SPT_DESC_FLAGS_MASK          0x00000001u
+#define SPT_DESC_FLAGS_RESET         0u
+#define SPT_DESC_FLAGS_APRI_MASK     0x00000001u
+#define SPT_DESC_FLAGS_APRI_SHIFT    0u
+
 #define SPT_IRQ_STATUS               0x040u
 #define SPT_IRQ_STATUS_RESET         0u
 #define SPT_IRQ_ENABLE               0x044u
@@ -170,6 +176,8 @@
 #define SPT_FAULTS                   0x060u
 #define SPT_DROPPED                  0x064u
 #define SPT_REFUSED                  0x068u
+#define SPT_APRI_IN                  0x06Cu
+#define SPT_APRI_DROPPED             0x070u
 #define SPT_COUNTER_RESET            0u
 
 /* job fault codes */

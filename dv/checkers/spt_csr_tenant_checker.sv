@@ -9,9 +9,9 @@ module spt_csr_tenant_checker
     input logic                     irq_o,
     input logic [1:0]               irq_status_q,
     input logic [1:0]               irq_enable_q,
-    input logic [6:0]               counter_write,
-    input logic [6:0][CounterW-1:0] counter_increment,
-    input logic [6:0][CounterW-1:0] counter_q
+    input logic [8:0]               counter_write,
+    input logic [8:0][CounterW-1:0] counter_increment,
+    input logic [8:0][CounterW-1:0] counter_q
 );
 
   // the interrupt follows status and enable in the same cycle
@@ -28,7 +28,7 @@ module spt_csr_tenant_checker
       clear_i |=> irq_status_q == '0 && irq_enable_q == '0 && counter_q == '0);
 
   // a clearing write keeps the increment of its own cycle
-  for (genvar index = 0; index < 7; index++) begin : gen_counter
+  for (genvar index = 0; index < 9; index++) begin : gen_counter
     assert property (@(posedge clk) disable iff (!rst_n)
         counter_write[index] && !clear_i |=>
         counter_q[index] == $past(

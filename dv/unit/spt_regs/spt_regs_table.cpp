@@ -65,6 +65,7 @@ void build_table() {
     add(t, SPT_LAST_DONE, SPT_LAST_DONE_RESET, KindReadOnly, 0);
     add(t, SPT_LAST_FAULT, SPT_LAST_FAULT_RESET, KindReadOnly, 0);
     add(t, SPT_CTX_HELD, SPT_CTX_HELD_RESET, KindReadOnly, 0);
+    add(t, SPT_DESC_FLAGS, SPT_DESC_FLAGS_RESET, KindReadWrite, SPT_DESC_FLAGS_MASK);
     add(t, SPT_IRQ_STATUS, SPT_IRQ_STATUS_RESET, KindReadOnly, 0);
     add(t, SPT_IRQ_ENABLE, SPT_IRQ_ENABLE_RESET, KindReadWrite,
         SPT_IRQ_DONE_MASK | SPT_IRQ_FAULT_MASK);
@@ -75,6 +76,8 @@ void build_table() {
     add(t, SPT_FAULTS, SPT_COUNTER_RESET, KindCounter, 0);
     add(t, SPT_DROPPED, SPT_COUNTER_RESET, KindCounter, 0);
     add(t, SPT_REFUSED, SPT_COUNTER_RESET, KindCounter, 0);
+    add(t, SPT_APRI_IN, SPT_COUNTER_RESET, KindCounter, 0);
+    add(t, SPT_APRI_DROPPED, SPT_COUNTER_RESET, KindCounter, 0);
   }
 }
 
@@ -102,8 +105,9 @@ extern "C" int spt_regs_tenant_address(int tenant, int offset) {
 }
 
 extern "C" int spt_regs_counter_offset(int index) {
-  static const uint32_t offsets[] = {SPT_ELEMS_IN,  SPT_ELEMS_OUT, SPT_NODES,  SPT_EXHAUSTED,
-                                     SPT_FAULTS,    SPT_DROPPED,   SPT_REFUSED};
+  static const uint32_t offsets[] = {SPT_ELEMS_IN, SPT_ELEMS_OUT, SPT_NODES,   SPT_EXHAUSTED,
+                                     SPT_FAULTS,   SPT_DROPPED,   SPT_REFUSED, SPT_APRI_IN,
+                                     SPT_APRI_DROPPED};
   return (int)offsets[index];
 }
 
@@ -121,6 +125,7 @@ extern "C" int spt_regs_offset(int which) {
     case 9: return (int)SPT_BUILD;
     case 10: return (int)SPT_TENANT_RST;
     case 12: return (int)SPT_CTX_HELD;
+    case 13: return (int)SPT_DESC_FLAGS;
     default: return (int)SPT_TENANT_EN;
   }
 }
@@ -156,6 +161,7 @@ extern "C" int spt_regs_field(int which, int value) {
     case 16: return (int)field(word, SPT_BUILD_REDUCED_MASK, SPT_BUILD_REDUCED_SHIFT);
     case 17: return (int)(word & SPT_IRQ_DONE_MASK ? 1 : 0);
     case 19: return (int)(word & SPT_CTX_HELD_MASK);
+    case 20: return (int)field(word, SPT_DESC_FLAGS_APRI_MASK, SPT_DESC_FLAGS_APRI_SHIFT);
     default: return (int)(word & SPT_IRQ_FAULT_MASK ? 1 : 0);
   }
 }

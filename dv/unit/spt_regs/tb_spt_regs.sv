@@ -26,7 +26,7 @@ module tb_spt_regs;
   localparam int KindFloorOne = 2;
   localparam int KindCounter = 3;
   localparam int KindFreeRunning = 4;
-  localparam int NumCounters = 7;
+  localparam int NumCounters = 9;
   localparam int MinimumChecks = 400;
   localparam int TimeoutCycles = 200000;
   localparam logic [1:0] RespOkay = 2'b00;
@@ -46,6 +46,7 @@ module tb_spt_regs;
   localparam int OffsetTenantRst = 10;
   localparam int OffsetTenantEn = 11;
   localparam int OffsetCtxHeld = 12;
+  localparam int OffsetDescFlags = 13;
 
   // fields decoded by the header
   localparam int FieldLogValid = 0;
@@ -68,6 +69,7 @@ module tb_spt_regs;
   localparam int FieldIrqDone = 17;
   localparam int FieldIrqFault = 18;
   localparam int FieldCtxHeld = 19;
+  localparam int FieldFlagsApri = 20;
 
   logic                                          clk = 1'b0;
   logic                                          rst_n = 1'b1;
@@ -105,6 +107,8 @@ module tb_spt_regs;
   spt_fault_e                                    fault_code = FaultNone;
   spt_elems_t  [NumTenants-1:0]                  elem_in = '0;
   logic        [NumTenants-1:0][            1:0] drop = '0;
+  logic        [NumTenants-1:0]                  apri_in = '0;
+  logic        [NumTenants-1:0]                  apri_drop = '0;
   logic        [NumTenants-1:0][            4:0] nodes = '0;
   logic        [NumTenants-1:0][  CtxQuotaW-1:0] ctx_held = '0;
   logic        [NumTenants-1:0]                  elem_out = '0;
@@ -156,6 +160,8 @@ module tb_spt_regs;
       .desc_csr_fault_code_i   (fault_code),
       .ing_csr_elem_in_i       (elem_in),
       .ing_csr_drop_i          (drop),
+      .ing_csr_apri_in_i       (apri_in),
+      .ing_csr_apri_drop_i     (apri_drop),
       .sch_csr_nodes_i         (nodes),
       .sch_csr_ctx_held_i      (ctx_held),
       .egr_csr_elem_out_i      (elem_out),
@@ -250,9 +256,13 @@ module tb_spt_regs;
         fault_code   <= FaultOverrun;
       end
       5: drop[tenant] <= 2'd1;
+      7: apri_in[tenant] <= 1'b1;
+      8: apri_drop[tenant] <= 1'b1;
       default: ;
     endcase
     @(posedge clk);
+    apri_in     <= '0;
+    apri_drop   <= '0;
     elem_in     <= '0;
     elem_out    <= '0;
     nodes       <= '0;
@@ -536,6 +546,41 @@ module tb_spt_regs;
     ctx_held = '0;
   endtask
 
+  // the APRI flag is staged like the other fields and cleared by a tenant reset
+  task automatic check_flags();
+    int address;
+    int data;
+    logic [1:0] resp;
+    spt_desc_t submitted;
+    address = spt_regs_tenant_address(2, spt_regs_offset(OffsetDescFlags));
+    write_expect("flag write", address, 'h3, RespOkay);
+    axil_read(address, data, resp);
+    check("flag field", spt_regs_field(FieldFlagsApri, data), 1);
+    check("flag word", data, 1);
+    write_expect("elements beside the flag", spt_regs_tenant_address(2, 0), 'h21, RespOkay);
+    fork
+      begin
+        @(posedge clk iff submit_valid);
+        submitted = submit_desc;
+        check("submit tenant", int'(submit_tenant), 2);
+      end
+    join_none
+    answer_ok = 1'b1;
+    write_expect("flagged submit", spt_regs_tenant_address(2, spt_regs_offset(OffsetSubmit)), 0,
+                 RespOkay);
+    check("submitted flag", int'(submitted.apri), 1);
+    check("submitted elements", int'(submitted.elems), 'h21);
+    read_expect("flag kept after a submit", address, 1);
+    read_expect("other page unflagged", spt_regs_tenant_address(1, spt_regs_offset(OffsetDescFlags)
+                ), 0);
+
+    write_expect("enable for the reset", spt_regs_offset(OffsetTenantEn), 'h4, RespOkay);
+    write_expect("reset flagged tenant", spt_regs_offset(OffsetTenantRst), 'h4, RespOkay);
+    repeat (4) @(posedge clk);
+    read_expect("flag after a tenant reset", address, 0);
+    write_expect("elements restore", spt_regs_tenant_address(2, 0), 0, RespOkay);
+  endtask
+
   // fault codes of the header against the package
   task automatic check_fault_codes();
     spt_fault_e code;
@@ -555,9 +600,9 @@ module tb_spt_regs;
         'h002C,
         'h0080,
         'h0FFC,
-        'h103C,
+        'h1048,
         'h104C,
-        'h106C,
+        'h1074,
         'h4FFC,
         'h5000,
         'hF000
@@ -582,6 +627,7 @@ module tb_spt_regs;
     check_tenant_reset();
     check_context_count();
     check_context_read_cycle();
+    check_flags();
     check_fault_codes();
     check_unmapped();
 
