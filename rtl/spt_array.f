@@ -13,6 +13,7 @@ rtl/spt_ingress_jobs.sv
 rtl/spt_ingress_input.sv
 rtl/spt_ingress_ant.sv
 rtl/spt_ingress_chan.sv
+rtl/spt_ingress_apri.sv
 rtl/spt_ingress_fe.sv
 rtl/spt_ingress_rec.sv
 rtl/spt_ingress.sv

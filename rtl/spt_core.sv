@@ -42,6 +42,12 @@ module spt_core
     input  logic                  s_axis_fe_tvalid,
     output logic                  s_axis_fe_tready,
     output logic [NumTenants-1:0] fe_tenant_ready,
+    input  logic [ ApriDataW-1:0] s_axis_apri_tdata,
+    input  logic [   InUserW-1:0] s_axis_apri_tuser,
+    input  logic                  s_axis_apri_tlast,
+    input  logic                  s_axis_apri_tvalid,
+    output logic                  s_axis_apri_tready,
+    output logic [NumTenants-1:0] apri_tenant_ready,
 
     output logic [  LlrDataW-1:0] m_axis_llr_tdata,
     output logic [  LlrKeepW-1:0] m_axis_llr_tkeep,
@@ -76,6 +82,7 @@ module spt_core
 
   logic           [NumTenants-1:0][       TagW-1:0] desc_ing_next_tag;
   logic           [NumTenants-1:0][ QueueDepth-1:0] desc_ing_malformed;
+  logic           [NumTenants-1:0][ QueueDepth-1:0] desc_ing_apri;
   logic                                             ing_desc_rd_req;
   spt_tenant_t                                      ing_desc_rd_tenant;
   spt_tag_t                                         ing_desc_rd_tag;
@@ -93,6 +100,8 @@ module spt_core
 
   spt_elems_t     [NumTenants-1:0]                  ing_csr_elem_in;
   logic           [NumTenants-1:0][            1:0] ing_csr_drop;
+  logic           [NumTenants-1:0]                  ing_csr_apri_in;
+  logic           [NumTenants-1:0]                  ing_csr_apri_drop;
   logic           [NumTenants-1:0][            4:0] sch_csr_nodes;
   logic           [NumTenants-1:0][  CtxQuotaW-1:0] sch_csr_ctx_held;
   logic           [NumTenants-1:0]                  egr_csr_elem_out;
@@ -114,6 +123,7 @@ module spt_core
   spt_tenant_t                                      rot_ing_ant_rd_tenant;
   logic           [           1:0]                  rot_ing_ant_rd_beat;
   logic           [  AntDataW-1:0]                  ing_rot_ant_rd_data;
+  logic           [     ApriW-1:0]                  ing_rot_apri_rd_data;
   logic           [NumTenants-1:0]                  rot_ing_elem_pop;
   spt_tag_t       [NumTenants-1:0]                  ing_rot_done_tag;
 
@@ -130,6 +140,7 @@ module spt_core
   logic                                             ing_sto_vec_valid;
   spt_tenant_t                                      ing_sto_vec_tenant;
   spt_vec_entry_t                                   ing_sto_vec_entry;
+  logic           [     ApriW-1:0]                  ing_sto_vec_apri;
   logic                                             fe_sto_slot_wr_en;
   spt_tenant_t                                      fe_sto_slot_wr_tenant;
   logic           [    RSlotW-1:0]                  fe_sto_slot_wr_slot;
@@ -198,6 +209,8 @@ module spt_core
       .desc_csr_fault_code_i   (desc_csr_fault_code),
       .ing_csr_elem_in_i       (ing_csr_elem_in),
       .ing_csr_drop_i          (ing_csr_drop),
+      .ing_csr_apri_in_i       (ing_csr_apri_in),
+      .ing_csr_apri_drop_i     (ing_csr_apri_drop),
       .sch_csr_nodes_i         (sch_csr_nodes),
       .sch_csr_ctx_held_i      (sch_csr_ctx_held),
       .egr_csr_elem_out_i      (egr_csr_elem_out),
@@ -228,6 +241,7 @@ module spt_core
       .desc_csr_flush_done_o   (desc_csr_flush_done),
       .desc_ing_next_tag_o     (desc_ing_next_tag),
       .desc_ing_malformed_o    (desc_ing_malformed),
+      .desc_ing_apri_o         (desc_ing_apri),
       .ing_desc_rd_req_i       (ing_desc_rd_req),
       .ing_desc_rd_tenant_i    (ing_desc_rd_tenant),
       .ing_desc_rd_tag_i       (ing_desc_rd_tag),
@@ -272,6 +286,12 @@ module spt_core
       .s_axis_fe_tvalid_i          (s_axis_fe_tvalid),
       .s_axis_fe_tready_o          (s_axis_fe_tready),
       .fe_tenant_ready_o           (fe_tenant_ready),
+      .s_axis_apri_tdata_i         (s_axis_apri_tdata),
+      .s_axis_apri_tuser_i         (s_axis_apri_tuser),
+      .s_axis_apri_tlast_i         (s_axis_apri_tlast),
+      .s_axis_apri_tvalid_i        (s_axis_apri_tvalid),
+      .s_axis_apri_tready_o        (s_axis_apri_tready),
+      .apri_tenant_ready_o         (apri_tenant_ready),
       .ing_desc_rd_req_o           (ing_desc_rd_req),
       .ing_desc_rd_tenant_o        (ing_desc_rd_tenant),
       .ing_desc_rd_tag_o           (ing_desc_rd_tag),
@@ -280,10 +300,13 @@ module spt_core
       .desc_ing_rd_job_i           (desc_ing_rd_job),
       .desc_ing_next_tag_i         (desc_ing_next_tag),
       .desc_ing_malformed_i        (desc_ing_malformed),
+      .desc_ing_apri_i             (desc_ing_apri),
       .ing_desc_close_valid_o      (ing_desc_close_valid),
       .ing_desc_close_o            (ing_desc_close),
       .ing_csr_elem_in_o           (ing_csr_elem_in),
       .ing_csr_drop_o              (ing_csr_drop),
+      .ing_csr_apri_in_o           (ing_csr_apri_in),
+      .ing_csr_apri_drop_o         (ing_csr_apri_drop),
       .ing_qrd_matrix_valid_o      (ing_qrd_matrix_valid),
       .ing_qrd_matrix_id_o         (ing_qrd_matrix_id),
       .qrd_ing_chan_rd_en_i        (qrd_ing_chan_rd_en),
@@ -301,6 +324,7 @@ module spt_core
       .rot_ing_ant_rd_tenant_i     (rot_ing_ant_rd_tenant),
       .rot_ing_ant_rd_beat_i       (rot_ing_ant_rd_beat),
       .ing_rot_ant_rd_data_o       (ing_rot_ant_rd_data),
+      .ing_rot_apri_rd_data_o      (ing_rot_apri_rd_data),
       .rot_ing_elem_pop_i          (rot_ing_elem_pop),
       .ing_rot_done_tag_o          (ing_rot_done_tag),
       .ing_sto_slot_wr_en_o        (ing_sto_slot_wr_en),
@@ -316,9 +340,11 @@ module spt_core
       .ing_sto_vec_valid_o         (ing_sto_vec_valid),
       .ing_sto_vec_tenant_o        (ing_sto_vec_tenant),
       .ing_sto_vec_entry_o         (ing_sto_vec_entry),
+      .ing_sto_vec_apri_o          (ing_sto_vec_apri),
       .sto_vec_pop_i               (sto_vec_pop),
       // verilator lint_off PINCONNECTEMPTY
       .ing_fe_record_done_o        (),
+      .ing_apri_release_o          (),
       // verilator lint_on PINCONNECTEMPTY
       .ing_csr_flush_done_o        (ing_csr_flush_done)
   );

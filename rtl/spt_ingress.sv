@@ -27,6 +27,12 @@ module spt_ingress
     input  logic                                            s_axis_fe_tvalid_i,
     output logic                                            s_axis_fe_tready_o,
     output logic           [NumTenants-1:0]                 fe_tenant_ready_o,
+    input  logic           [ ApriDataW-1:0]                 s_axis_apri_tdata_i,
+    input  logic           [   InUserW-1:0]                 s_axis_apri_tuser_i,
+    input  logic                                            s_axis_apri_tlast_i,
+    input  logic                                            s_axis_apri_tvalid_i,
+    output logic                                            s_axis_apri_tready_o,
+    output logic           [NumTenants-1:0]                 apri_tenant_ready_o,
     output logic                                            ing_desc_rd_req_o,
     output spt_tenant_t                                     ing_desc_rd_tenant_o,
     output spt_tag_t                                        ing_desc_rd_tag_o,
@@ -35,10 +41,13 @@ module spt_ingress
     input  spt_job_t                                        desc_ing_rd_job_i,
     input  logic           [NumTenants-1:0][      TagW-1:0] desc_ing_next_tag_i,
     input  logic           [NumTenants-1:0][QueueDepth-1:0] desc_ing_malformed_i,
+    input  logic           [NumTenants-1:0][QueueDepth-1:0] desc_ing_apri_i,
     output logic                                            ing_desc_close_valid_o,
     output spt_close_t                                      ing_desc_close_o,
     output spt_elems_t     [NumTenants-1:0]                 ing_csr_elem_in_o,
     output logic           [NumTenants-1:0][           1:0] ing_csr_drop_o,
+    output logic           [NumTenants-1:0]                 ing_csr_apri_in_o,
+    output logic           [NumTenants-1:0]                 ing_csr_apri_drop_o,
     output logic           [NumTenants-1:0]                 ing_qrd_matrix_valid_o,
     output spt_matrix_id_t [NumTenants-1:0]                 ing_qrd_matrix_id_o,
     input  logic                                            qrd_ing_chan_rd_en_i,
@@ -53,6 +62,7 @@ module spt_ingress
     input  spt_tenant_t                                     rot_ing_ant_rd_tenant_i,
     input  logic           [           1:0]                 rot_ing_ant_rd_beat_i,
     output logic           [  AntDataW-1:0]                 ing_rot_ant_rd_data_o,
+    output logic           [     ApriW-1:0]                 ing_rot_apri_rd_data_o,
     input  logic           [NumTenants-1:0]                 rot_ing_elem_pop_i,
     output spt_tag_t       [NumTenants-1:0]                 ing_rot_done_tag_o,
     output logic                                            ing_sto_slot_wr_en_o,
@@ -68,13 +78,17 @@ module spt_ingress
     output logic                                            ing_sto_vec_valid_o,
     output spt_tenant_t                                     ing_sto_vec_tenant_o,
     output spt_vec_entry_t                                  ing_sto_vec_entry_o,
+    output logic           [     ApriW-1:0]                 ing_sto_vec_apri_o,
     input  logic           [NumTenants-1:0]                 sto_vec_pop_i,
     output logic           [NumTenants-1:0]                 ing_fe_record_done_o,
+    output logic           [NumTenants-1:0]                 ing_apri_release_o,
     // verilator lint_on UNUSEDSIGNAL
     output logic           [NumTenants-1:0]                 ing_csr_flush_done_o
 );
 
-  localparam int unsigned Streams = Reduced ? 1 : 2;
+  // the a-priori stream comes last, after the antenna and channel or the front-end stream
+  localparam int unsigned Streams = Reduced ? 2 : 3;
+  localparam int unsigned ApriStream = Streams - 1;
 
   logic [NumTenants-1:0] flush;
   logic [NumTenants-1:0] enabled;
@@ -85,6 +99,8 @@ module spt_ingress
   // job bookkeeping shared by the streams
   spt_tag_t     [NumTenants-1:0]                 next_tag;
   logic         [NumTenants-1:0][QueueDepth-1:0] malformed;
+  logic         [NumTenants-1:0][QueueDepth-1:0] flagged;
+  logic         [NumTenants-1:0][QueueDepth-1:0] apri_skip;
   logic         [   Streams-1:0][NumTenants-1:0] fetch_req;
   spt_tag_t     [   Streams-1:0][NumTenants-1:0] fetch_tag;
   logic         [   Streams-1:0][NumTenants-1:0] fetch_take;
@@ -116,10 +132,7 @@ module spt_ingress
   logic         [   Streams-1:0][NumTenants-1:0] nxt_valid;
   spt_tag_t     [   Streams-1:0][NumTenants-1:0] nxt_tag;
   spt_job_t     [   Streams-1:0][NumTenants-1:0] nxt_job;
-  // verilator lint_off UNUSEDSIGNAL
-  // the positions serve only the close order between two streams
   spt_tag_t     [   Streams-1:0][NumTenants-1:0] pos;
-  // verilator lint_on UNUSEDSIGNAL
   logic         [   Streams-1:0][NumTenants-1:0] track_busy;
 
   spt_ingress_jobs #(
@@ -130,8 +143,10 @@ module spt_ingress
       .flush_i               (flush),
       .desc_ing_next_tag_i   (desc_ing_next_tag_i),
       .desc_ing_malformed_i  (desc_ing_malformed_i),
+      .desc_ing_apri_i       (desc_ing_apri_i),
       .next_tag_o            (next_tag),
       .malformed_o           (malformed),
+      .apri_o                (flagged),
       .fetch_req_i           (fetch_req),
       .fetch_tag_i           (fetch_tag),
       .fetch_take_o          (fetch_take),
@@ -160,13 +175,18 @@ module spt_ingress
       .idle_o                (jobs_idle)
   );
 
+  // an unflagged job is closed on the a-priori stream at submit
+  for (genvar t = 0; t < NumTenants; t++) begin : gen_skip
+    assign apri_skip[t] = malformed[t] | ~flagged[t];
+  end
+
   for (genvar s = 0; s < Streams; s++) begin : gen_track
     spt_ingress_track u_track (
         .clk           (clk),
         .rst_n         (rst_n),
         .flush_i       (flush),
         .next_tag_i    (next_tag),
-        .malformed_i   (malformed),
+        .malformed_i   (s == ApriStream ? apri_skip : malformed),
         .fetch_req_o   (fetch_req[s]),
         .fetch_tag_o   (fetch_tag[s]),
         .fetch_take_i  (fetch_take[s]),
@@ -187,9 +207,90 @@ module spt_ingress
     );
   end
 
-  logic [NumTenants-1:0] stream_idle;
-  spt_elems_t [NumTenants-1:0] elem_in;
-  logic [NumTenants-1:0][1:0] drop;
+  logic               [NumTenants-1:0]                 stream_idle;
+  spt_elems_t         [NumTenants-1:0]                 elem_in;
+  logic               [NumTenants-1:0][           1:0] drop;
+
+  // a-priori stream, the same in both builds
+  logic               [NumTenants-1:0]                 apri_room;
+  logic               [NumTenants-1:0]                 apri_take;
+  logic               [NumTenants-1:0]                 apri_drop;
+  logic               [NumTenants-1:0]                 apri_idle;
+  spt_tag_t           [           1:0][NumTenants-1:0] apri_other_pos;
+  spt_tag_t           [NumTenants-1:0]                 apri_front_tag;
+  spt_tag_t           [NumTenants-1:0]                 apri_cons_tag;
+  logic               [NumTenants-1:0][ElemCountW-1:0] apri_cons_index;
+  logic               [NumTenants-1:0]                 apri_consume;
+  logic               [NumTenants-1:0][  ApriOccW-1:0] apri_pend;
+  spt_ing_apri_meta_t [NumTenants-1:0]                 apri_head_meta;
+  logic                                                apri_rd_en;
+  spt_tenant_t                                         apri_rd_tenant;
+  logic                                                apri_rd_keep;
+  logic               [     ApriW-1:0]                 apri_rd_data;
+  spt_tenant_t                                         apri_query_tenant;
+  spt_ing_apri_meta_t                                  apri_query_meta;
+  // verilator lint_off UNUSEDSIGNAL
+  // only the front-end bit reads the unit counts, and only the antenna buffer the written units
+  logic               [NumTenants-1:0]                 apri_front_closed_next;
+  logic               [NumTenants-1:0][    CountW-1:0] apri_front_units_next;
+  spt_ing_apri_meta_t [NumTenants-1:0]                 apri_next_meta;
+  logic                                                apri_unit_valid;
+  spt_tenant_t                                         apri_unit_tenant;
+  spt_ing_apri_meta_t                                  apri_unit_meta;
+  logic                                                apri_query_hit;
+  // verilator lint_on UNUSEDSIGNAL
+
+  spt_ingress_apri #(
+      .Reduced(Reduced)
+  ) u_apri (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .en_i                (enabled),
+      .flush_i             (flush),
+      .s_axis_apri_tdata_i (s_axis_apri_tdata_i),
+      .s_axis_apri_tuser_i (s_axis_apri_tuser_i),
+      .s_axis_apri_tlast_i (s_axis_apri_tlast_i),
+      .s_axis_apri_tvalid_i(s_axis_apri_tvalid_i),
+      .room_o              (apri_room),
+      .cur_valid_i         (cur_valid[ApriStream]),
+      .cur_tag_i           (cur_tag[ApriStream]),
+      .cur_job_i           (cur_job[ApriStream]),
+      .nxt_valid_i         (nxt_valid[ApriStream]),
+      .nxt_tag_i           (nxt_tag[ApriStream]),
+      .nxt_job_i           (nxt_job[ApriStream]),
+      .pos_i               (pos[ApriStream]),
+      .other_pos_i         (apri_other_pos),
+      .close_o             (close[ApriStream]),
+      .close_next_o        (close_next[ApriStream]),
+      .rec_valid_o         (rec_valid[ApriStream]),
+      .rec_o               (rec[ApriStream]),
+      .take_o              (apri_take),
+      .drop_o              (apri_drop),
+      .front_tag_i         (apri_front_tag),
+      .front_closed_next_o (apri_front_closed_next),
+      .front_units_next_o  (apri_front_units_next),
+      .cons_tag_i          (apri_cons_tag),
+      .cons_index_i        (apri_cons_index),
+      .consume_i           (apri_consume),
+      .pend_o              (apri_pend),
+      .head_meta_o         (apri_head_meta),
+      .next_meta_o         (apri_next_meta),
+      .unit_valid_o        (apri_unit_valid),
+      .unit_tenant_o       (apri_unit_tenant),
+      .unit_meta_o         (apri_unit_meta),
+      .query_tenant_i      (apri_query_tenant),
+      .query_meta_i        (apri_query_meta),
+      .query_hit_o         (apri_query_hit),
+      .rd_en_i             (apri_rd_en),
+      .rd_tenant_i         (apri_rd_tenant),
+      .rd_keep_i           (apri_rd_keep),
+      .rd_data_o           (apri_rd_data),
+      .release_o           (ing_apri_release_o),
+      .idle_o              (apri_idle)
+  );
+
+  assign s_axis_apri_tready_o = rst_n;
+  assign apri_tenant_ready_o  = apri_room & enabled & ~flush;
 
   if (!Reduced) begin : gen_array
 
@@ -220,7 +321,7 @@ module spt_ingress
         .nxt_tag_i              (nxt_tag[0]),
         .nxt_job_i              (nxt_job[0]),
         .pos_i                  (pos[0]),
-        .other_pos_i            (pos[1]),
+        .other_pos_i            ({pos[ApriStream], pos[1]}),
         .close_o                (close[0]),
         .close_next_o           (close_next[0]),
         .rec_valid_o            (rec_valid[0]),
@@ -251,6 +352,22 @@ module spt_ingress
         .ing_rot_done_tag_o     (ing_rot_done_tag_o),
         .elem_in_o              (elem_in),
         .discard_o              (ing_ant_discard_o),
+        .apri_pos_i             (pos[ApriStream]),
+        .apri_pend_i            (apri_pend),
+        .apri_head_meta_i       (apri_head_meta),
+        .apri_next_meta_i       (apri_next_meta),
+        .apri_unit_valid_i      (apri_unit_valid),
+        .apri_unit_tenant_i     (apri_unit_tenant),
+        .apri_unit_meta_i       (apri_unit_meta),
+        .apri_query_tenant_o    (apri_query_tenant),
+        .apri_query_meta_o      (apri_query_meta),
+        .apri_query_hit_i       (apri_query_hit),
+        .apri_cons_tag_o        (apri_cons_tag),
+        .apri_cons_index_o      (apri_cons_index),
+        .apri_consume_o         (apri_consume),
+        .apri_rd_en_o           (apri_rd_en),
+        .apri_rd_tenant_o       (apri_rd_tenant),
+        .apri_rd_keep_o         (apri_rd_keep),
         .idle_o                 (ant_idle)
     );
 
@@ -270,7 +387,7 @@ module spt_ingress
         .nxt_valid_i             (nxt_valid[1]),
         .nxt_tag_i               (nxt_tag[1]),
         .nxt_job_i               (nxt_job[1]),
-        .other_pos_i             (pos[0]),
+        .other_pos_i             ({pos[ApriStream], pos[0]}),
         .close_o                 (close[1]),
         .close_next_o            (close_next[1]),
         .rec_valid_o             (rec_valid[1]),
@@ -297,9 +414,13 @@ module spt_ingress
     assign fe_tenant_ready_o    = '0;
 
     for (genvar t = 0; t < NumTenants; t++) begin : gen_drop
-      assign drop[t] = 2'(ant_drop[t]) + 2'(chan_drop[t]);
+      assign drop[t] = 2'(ant_drop[t]) + 2'(chan_drop[t]) + 2'(apri_drop[t]);
     end
     assign stream_idle                  = ant_idle & chan_idle;
+    assign apri_other_pos               = {pos[1], pos[0]};
+    assign apri_front_tag               = '0;
+    assign ing_rot_apri_rd_data_o       = apri_rd_data;
+    assign ing_sto_vec_apri_o           = '0;
 
     assign ing_sto_slot_wr_en_o         = 1'b0;
     assign ing_sto_slot_wr_tenant_o     = '0;
@@ -369,6 +490,15 @@ module spt_ingress
         .ing_sto_vec_tenant_o(ing_sto_vec_tenant_o),
         .ing_sto_vec_entry_o (ing_sto_vec_entry_o),
         .sto_vec_pop_i       (sto_vec_pop_i),
+        .apri_pos_i          (pos[ApriStream]),
+        .apri_closed_next_i  (apri_front_closed_next),
+        .apri_units_next_i   (apri_front_units_next),
+        .apri_pend_i         (apri_pend),
+        .apri_head_meta_i    (apri_head_meta),
+        .apri_cons_index_o   (apri_cons_index),
+        .apri_consume_o      (apri_consume),
+        .apri_rd_en_o        (apri_rd_en),
+        .apri_rd_tenant_o    (apri_rd_tenant),
         .idle_o              (fe_idle)
     );
 
@@ -413,10 +543,20 @@ module spt_ingress
     assign ing_ant_discard_o    = '0;
 
     for (genvar t = 0; t < NumTenants; t++) begin : gen_drop
-      assign drop[t]    = 2'(fe_drop[t]);
+      assign drop[t]    = 2'(fe_drop[t]) + 2'(apri_drop[t]);
       assign elem_in[t] = spt_elems_t'(fe_elem_in[t]);
     end
     assign stream_idle            = fe_idle & rec_idle;
+
+    // a front-end vector takes its a-priori unit when it is taken
+    assign apri_other_pos         = {pos[0], pos[0]};
+    assign apri_front_tag         = cur_tag[0];
+    assign apri_cons_tag          = pos[0];
+    assign apri_rd_keep           = 1'b1;
+    assign apri_query_tenant      = '0;
+    assign apri_query_meta        = '0;
+    assign ing_sto_vec_apri_o     = apri_rd_data;
+    assign ing_rot_apri_rd_data_o = '0;
 
     assign ing_qrd_matrix_valid_o = '0;
     assign ing_qrd_matrix_id_o    = '0;
@@ -432,28 +572,36 @@ module spt_ingress
   logic [NumTenants-1:0] flush_done_q;
   spt_elems_t [NumTenants-1:0] elem_in_q;
   logic [NumTenants-1:0][1:0] drop_q;
+  logic [NumTenants-1:0] apri_take_q;
+  logic [NumTenants-1:0] apri_drop_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       flush_done_q <= '0;
       elem_in_q    <= '0;
       drop_q       <= '0;
+      apri_take_q  <= '0;
+      apri_drop_q  <= '0;
     end else begin
-      elem_in_q <= elem_in;
-      drop_q    <= drop;
+      elem_in_q   <= elem_in;
+      drop_q      <= drop;
+      apri_take_q <= apri_take;
+      apri_drop_q <= apri_drop;
       for (int unsigned t = 0; t < NumTenants; t++) begin
         logic busy;
         busy = 1'b0;
         for (int unsigned s = 0; s < Streams; s++) begin
           busy |= track_busy[s][t];
         end
-        flush_done_q[t] <= flush[t] && !busy && jobs_idle[t] && stream_idle[t];
+        flush_done_q[t] <= flush[t] && !busy && jobs_idle[t] && stream_idle[t] && apri_idle[t];
       end
     end
   end
 
   assign ing_csr_elem_in_o    = elem_in_q;
   assign ing_csr_drop_o       = drop_q;
+  assign ing_csr_apri_in_o    = apri_take_q;
+  assign ing_csr_apri_drop_o  = apri_drop_q;
   assign ing_csr_flush_done_o = flush_done_q;
 
 endmodule

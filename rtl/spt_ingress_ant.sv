@@ -2,57 +2,73 @@ module spt_ingress_ant
   import spt_pkg::*;
   import spt_ingress_pkg::*;
 (
-    input  logic                                        clk,
-    input  logic                                        rst_n,
-    input  logic           [NumTenants-1:0]             en_i,
-    input  logic           [NumTenants-1:0]             flush_i,
-    input  logic           [  AntDataW-1:0]             s_axis_ant_tdata_i,
-    input  logic           [   InUserW-1:0]             s_axis_ant_tuser_i,
-    input  logic                                        s_axis_ant_tlast_i,
-    input  logic                                        s_axis_ant_tvalid_i,
-    output logic           [NumTenants-1:0]             room_o,
-    input  logic           [NumTenants-1:0]             cur_valid_i,
-    input  spt_tag_t       [NumTenants-1:0]             cur_tag_i,
-    input  spt_job_t       [NumTenants-1:0]             cur_job_i,
-    input  logic           [NumTenants-1:0]             nxt_valid_i,
-    input  spt_tag_t       [NumTenants-1:0]             nxt_tag_i,
-    input  spt_job_t       [NumTenants-1:0]             nxt_job_i,
-    input  spt_tag_t       [NumTenants-1:0]             pos_i,
-    input  spt_tag_t       [NumTenants-1:0]             other_pos_i,
-    output logic           [NumTenants-1:0]             close_o,
-    output logic           [NumTenants-1:0]             close_next_o,
-    output logic           [           1:0]             rec_valid_o,
-    output spt_ing_rec_t   [           1:0]             rec_o,
-    output logic           [NumTenants-1:0]             drop_o,
-    input  logic           [NumTenants-1:0]             chan_live_valid_i,
-    input  spt_tag_t       [NumTenants-1:0]             chan_live_tag_i,
-    input  logic           [NumTenants-1:0][CountW-1:0] chan_live_count_i,
-    input  spt_tag_t       [NumTenants-1:0]             chan_closed_pos_i,
-    input  logic                                        chan_rec_valid_i,
+    input  logic                                                clk,
+    input  logic                                                rst_n,
+    input  logic               [NumTenants-1:0]                 en_i,
+    input  logic               [NumTenants-1:0]                 flush_i,
+    input  logic               [  AntDataW-1:0]                 s_axis_ant_tdata_i,
+    input  logic               [   InUserW-1:0]                 s_axis_ant_tuser_i,
+    input  logic                                                s_axis_ant_tlast_i,
+    input  logic                                                s_axis_ant_tvalid_i,
+    output logic               [NumTenants-1:0]                 room_o,
+    input  logic               [NumTenants-1:0]                 cur_valid_i,
+    input  spt_tag_t           [NumTenants-1:0]                 cur_tag_i,
+    input  spt_job_t           [NumTenants-1:0]                 cur_job_i,
+    input  logic               [NumTenants-1:0]                 nxt_valid_i,
+    input  spt_tag_t           [NumTenants-1:0]                 nxt_tag_i,
+    input  spt_job_t           [NumTenants-1:0]                 nxt_job_i,
+    input  spt_tag_t           [NumTenants-1:0]                 pos_i,
+    input  spt_tag_t           [           1:0][NumTenants-1:0] other_pos_i,
+    output logic               [NumTenants-1:0]                 close_o,
+    output logic               [NumTenants-1:0]                 close_next_o,
+    output logic               [           1:0]                 rec_valid_o,
+    output spt_ing_rec_t       [           1:0]                 rec_o,
+    output logic               [NumTenants-1:0]                 drop_o,
+    input  logic               [NumTenants-1:0]                 chan_live_valid_i,
+    input  spt_tag_t           [NumTenants-1:0]                 chan_live_tag_i,
+    input  logic               [NumTenants-1:0][    CountW-1:0] chan_live_count_i,
+    input  spt_tag_t           [NumTenants-1:0]                 chan_closed_pos_i,
+    input  logic                                                chan_rec_valid_i,
     // verilator lint_off UNUSEDSIGNAL
     // the table keeps only the tag and count of a channel close
-    input  spt_ing_rec_t                                chan_rec_i,
+    input  spt_ing_rec_t                                        chan_rec_i,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic                                        chan_cover_valid_i,
-    input  spt_ing_cover_t                              chan_cover_i,
-    output logic           [NumTenants-1:0]             lookup_req_o,
-    output spt_tag_t       [NumTenants-1:0]             lookup_tag_o,
-    input  logic           [NumTenants-1:0]             lookup_take_i,
-    input  logic                                        lookup_valid_i,
-    input  spt_tenant_t                                 lookup_tenant_i,
-    input  spt_tag_t                                    lookup_tag_i,
-    input  logic           [    CountW-1:0]             lookup_count_i,
-    output logic           [NumTenants-1:0]             ing_rot_elem_valid_o,
-    output spt_ing_elem_t  [NumTenants-1:0]             ing_rot_elem_o,
-    input  logic                                        rot_ing_ant_rd_en_i,
-    input  spt_tenant_t                                 rot_ing_ant_rd_tenant_i,
-    input  logic           [           1:0]             rot_ing_ant_rd_beat_i,
-    output logic           [  AntDataW-1:0]             ing_rot_ant_rd_data_o,
-    input  logic           [NumTenants-1:0]             rot_ing_elem_pop_i,
-    output spt_tag_t       [NumTenants-1:0]             ing_rot_done_tag_o,
-    output spt_elems_t     [NumTenants-1:0]             elem_in_o,
-    output logic           [NumTenants-1:0]             discard_o,
-    output logic           [NumTenants-1:0]             idle_o
+    input  logic                                                chan_cover_valid_i,
+    input  spt_ing_cover_t                                      chan_cover_i,
+    output logic               [NumTenants-1:0]                 lookup_req_o,
+    output spt_tag_t           [NumTenants-1:0]                 lookup_tag_o,
+    input  logic               [NumTenants-1:0]                 lookup_take_i,
+    input  logic                                                lookup_valid_i,
+    input  spt_tenant_t                                         lookup_tenant_i,
+    input  spt_tag_t                                            lookup_tag_i,
+    input  logic               [    CountW-1:0]                 lookup_count_i,
+    output logic               [NumTenants-1:0]                 ing_rot_elem_valid_o,
+    output spt_ing_elem_t      [NumTenants-1:0]                 ing_rot_elem_o,
+    input  logic                                                rot_ing_ant_rd_en_i,
+    input  spt_tenant_t                                         rot_ing_ant_rd_tenant_i,
+    input  logic               [           1:0]                 rot_ing_ant_rd_beat_i,
+    output logic               [  AntDataW-1:0]                 ing_rot_ant_rd_data_o,
+    input  logic               [NumTenants-1:0]                 rot_ing_elem_pop_i,
+    output spt_tag_t           [NumTenants-1:0]                 ing_rot_done_tag_o,
+    output spt_elems_t         [NumTenants-1:0]                 elem_in_o,
+    output logic               [NumTenants-1:0]                 discard_o,
+    input  spt_tag_t           [NumTenants-1:0]                 apri_pos_i,
+    input  logic               [NumTenants-1:0][  ApriOccW-1:0] apri_pend_i,
+    input  spt_ing_apri_meta_t [NumTenants-1:0]                 apri_head_meta_i,
+    input  spt_ing_apri_meta_t [NumTenants-1:0]                 apri_next_meta_i,
+    input  logic                                                apri_unit_valid_i,
+    input  spt_tenant_t                                         apri_unit_tenant_i,
+    input  spt_ing_apri_meta_t                                  apri_unit_meta_i,
+    output spt_tenant_t                                         apri_query_tenant_o,
+    output spt_ing_apri_meta_t                                  apri_query_meta_o,
+    input  logic                                                apri_query_hit_i,
+    output spt_tag_t           [NumTenants-1:0]                 apri_cons_tag_o,
+    output logic               [NumTenants-1:0][ElemCountW-1:0] apri_cons_index_o,
+    output logic               [NumTenants-1:0]                 apri_consume_o,
+    output logic                                                apri_rd_en_o,
+    output spt_tenant_t                                         apri_rd_tenant_o,
+    output logic                                                apri_rd_keep_o,
+    output logic               [NumTenants-1:0]                 idle_o
 );
 
   typedef struct packed {
@@ -198,12 +214,17 @@ module spt_ingress_ant
           tenant: beat_tenant,
           tag: job_tag,
           fault: close_fault,
-          second: tag_older(job_tag, other_pos_i[beat_tenant]),
+          rank:
+          close_rank
+          (
+            job_tag, other_pos_i[0][beat_tenant], other_pos_i[1][beat_tenant], 1'b1
+          ),
           count: close_count
       };
     end
 
     meta_new = '{
+        apri: job.desc.apri,
         tag: job_tag,
         index: state.elem,
         last_of_group: state.group_p1 == job.desc.group || last_elem,
@@ -211,11 +232,19 @@ module spt_ingress_ant
     };
   end
 
+  // a-priori flags of the buffered elements
+  logic       [NumTenants-1:0][AntBufElems-1:0] has_unit_q;
+  logic       [NumTenants-1:0][AntBufElems-1:0] has_unit_d;
+  logic       [NumTenants-1:0][AntBufElems-1:0] apri_wait_q;
+  logic       [NumTenants-1:0][AntBufElems-1:0] apri_wait_d;
+  spt_elems_t [NumTenants-1:0]                  apri_accepted;
+  logic                                         staged_unit_hit;
+
   // channel coverage of the element that this beat completes
-  logic closed_hit;
-  logic [CountW-1:0] closed_count;
-  logic [CountW-1:0] cover_count;
-  logic accept;
+  logic                                         closed_hit;
+  logic       [    CountW-1:0]                  closed_count;
+  logic       [    CountW-1:0]                  cover_count;
+  logic                                         accept;
 
   always_comb begin
     closed_hit   = 1'b0;
@@ -262,8 +291,20 @@ module spt_ingress_ant
     end
   end
 
+  // the element in the write register looks up its a-priori unit, which may be written now
+  assign apri_query_tenant_o = write_tenant_q;
+  assign apri_query_meta_o = '{tag: write_meta_q.tag, index: write_meta_q.index};
+  assign staged_unit_hit = apri_unit_valid_i && apri_unit_tenant_i == write_tenant_q &&
+      apri_unit_meta_i == apri_query_meta_o;
+
+  // a-priori block of the element whose beat 0 the rotation reads
+  assign apri_rd_en_o = rot_ing_ant_rd_en_i && rot_ing_ant_rd_beat_i == '0;
+  assign apri_rd_tenant_o = rot_ing_ant_rd_tenant_i;
+  assign apri_rd_keep_o = ing_rot_elem_o[rot_ing_ant_rd_tenant_i].apri;
+
   // elements buffered before their group's matrix arrived
   logic [NumTenants-1:0][AntBufElems-1:0] uncovered_q;
+  logic [NumTenants-1:0][AntBufElems-1:0] uncovered_d;
   spt_elems_t [NumTenants-1:0] uncovered_count;
   logic cover_cross;
   logic write_cross;
@@ -379,40 +420,50 @@ module spt_ingress_ant
   // per-tenant buffer state and hand-off
   for (genvar t = 0; t < NumTenants; t++) begin : gen_tenant
 
-    logic                                head_acc_q;
-    logic                                head_disc_q;
-    spt_ing_ant_meta_t                   head_q;
-    logic              [GroupCountW-1:0] head_group_q;
-    logic              [GroupCountW-1:0] next_group_q;
-    logic                                cov_valid_q;
-    spt_tag_t                            cov_tag_q;
-    logic              [     CountW-1:0] cov_count_q;
-    logic                                lookup_pend_q;
-    spt_tag_t                            done_tag_q;
+    logic                                 head_acc_q;
+    logic                                 head_disc_q;
+    spt_ing_ant_meta_t                    head_q;
+    logic               [GroupCountW-1:0] head_group_q;
+    logic               [GroupCountW-1:0] next_group_q;
+    logic                                 cov_valid_q;
+    spt_tag_t                             cov_tag_q;
+    logic               [     CountW-1:0] cov_count_q;
+    logic                                 lookup_pend_q;
+    spt_tag_t                             done_tag_q;
+    logic                                 head_apri_q;
+    logic                                 head_adisc_q;
+    spt_ing_apri_meta_t                   cons_pos_q;
+    spt_tag_t                             apri_pos_late_q;
 
-    logic                                here;
-    logic                                retire;
-    logic                                pop;
-    logic              [   AntSlotW-1:0] cand_slot;
-    logic              [    AntOccW-1:0] occ_left;
-    logic              [    AntOccW-1:0] occ_next;
-    logic                                cand_valid;
-    spt_ing_ant_meta_t                   cand;
-    logic                                live_hit;
-    logic                                cov_hit;
-    logic                                cand_acc;
-    logic                                cand_disc;
-    logic              [GroupCountW-1:0] group_base;
-    logic                                partial_next;
-    logic                                room_held;
-    logic                                room_open;
-    logic                                room_last;
-    logic              [ClosedSlotW-1:0] closed_slot;
-    logic              [AntBufElems-1:0] waiting;
+    logic                                 here;
+    logic                                 retire;
+    logic                                 pop;
+    logic               [   AntSlotW-1:0] cand_slot;
+    logic               [    AntOccW-1:0] occ_left;
+    logic               [    AntOccW-1:0] occ_next;
+    logic                                 cand_valid;
+    spt_ing_ant_meta_t                    cand;
+    logic                                 live_hit;
+    logic                                 cov_hit;
+    logic                                 cand_acc;
+    logic                                 cand_disc;
+    logic                                 cand_staged;
+    logic                                 cand_apri;
+    logic                                 cand_adisc;
+    logic                                 consume;
+    logic                                 unit_avail;
+    spt_ing_apri_meta_t                   unit_meta;
+    logic               [GroupCountW-1:0] group_base;
+    logic                                 partial_next;
+    logic                                 room_held;
+    logic                                 room_open;
+    logic                                 room_last;
+    logic               [ClosedSlotW-1:0] closed_slot;
+    logic               [AntBufElems-1:0] waiting;
 
     assign here = beat_tenant == spt_tenant_t'(t);
     assign pop = head_acc_q && rot_ing_elem_pop_i[t];
-    assign retire = !flush_i[t] && (pop || head_disc_q);
+    assign retire = !flush_i[t] && (pop || head_disc_q || head_adisc_q);
     assign cand_slot = rd_slot_q[t] + AntSlotW'(retire);
     assign occ_left = occ_q[t] - AntOccW'(retire);
     assign occ_next = occ_left + AntOccW'(here && complete);
@@ -426,6 +477,22 @@ module spt_ingress_ant
     assign cand_acc = cand_valid && (live_hit ? CountW'(cand.index) < chan_live_count_i[t] :
                                                 cov_hit && CountW'(cand.index) < cov_count_q);
     assign cand_disc = cand_valid && !live_hit && cov_hit && !(CountW'(cand.index) < cov_count_q);
+
+    // An element of a flagged job waits for its a-priori unit, which is the waiting unit that the
+    // pop of this cycle leaves first. Once the job has closed short on the a-priori stream an
+    // element without a unit is discarded. That close is looked at a cycle late, because a unit
+    // reaches the flags of the buffer a cycle after the stream position moves.
+    assign consume = pop && head_q.apri && !flush_i[t];
+    assign unit_avail = consume ? apri_pend_i[t] > ApriOccW'(1) : apri_pend_i[t] != '0;
+    assign unit_meta = consume ? apri_next_meta_i[t] : apri_head_meta_i[t];
+    assign cand_staged = write_valid_q && write_tenant_q == spt_tenant_t'(t) &&
+        write_slot_q == cand_slot;
+    assign cand_apri = !cand.apri ||
+        (unit_avail && unit_meta.tag == cand.tag && unit_meta.index == cand.index);
+    assign cand_adisc = cand_valid && cand.apri && !cand_staged && !has_unit_q[t][cand_slot] &&
+        tag_older(
+        cand.tag, apri_pos_late_q
+    );
     assign group_base = retire ? head_group_q + GroupCountW'(head_q.last_of_group) : next_group_q;
 
     assign partial_next = here && handle ? state_next.beat != '0 : state_q[t].beat != '0;
@@ -438,18 +505,23 @@ module spt_ingress_ant
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        state_q[t]    <= Fresh;
-        wr_slot_q[t]  <= '0;
-        rd_slot_q[t]  <= '0;
-        occ_q[t]      <= '0;
-        room_q[t]     <= 1'b0;
-        head_acc_q    <= 1'b0;
-        head_disc_q   <= 1'b0;
-        head_group_q  <= '0;
-        next_group_q  <= '0;
-        cov_valid_q   <= 1'b0;
-        lookup_pend_q <= 1'b0;
+        state_q[t]      <= Fresh;
+        wr_slot_q[t]    <= '0;
+        rd_slot_q[t]    <= '0;
+        occ_q[t]        <= '0;
+        room_q[t]       <= 1'b0;
+        head_acc_q      <= 1'b0;
+        head_disc_q     <= 1'b0;
+        head_group_q    <= '0;
+        next_group_q    <= '0;
+        cov_valid_q     <= 1'b0;
+        lookup_pend_q   <= 1'b0;
+        head_apri_q     <= 1'b0;
+        head_adisc_q    <= 1'b0;
+        cons_pos_q      <= '0;
+        apri_pos_late_q <= '0;
       end else begin
+        apri_pos_late_q <= apri_pos_i[t];
         if (lookup_take_i[t]) begin
           lookup_pend_q <= 1'b1;
         end else if (lookup_valid_i && lookup_tenant_i == spt_tenant_t'(t)) begin
@@ -466,6 +538,9 @@ module spt_ingress_ant
           head_group_q <= '0;
           next_group_q <= '0;
           cov_valid_q  <= 1'b0;
+          head_apri_q  <= 1'b0;
+          head_adisc_q <= 1'b0;
+          cons_pos_q   <= '0;
         end else begin
           if (here && handle) begin
             state_q[t] <= state_next;
@@ -478,6 +553,13 @@ module spt_ingress_ant
           room_q[t] <= room_held && !(in_start[t] && room_open && room_last);
           head_acc_q <= (head_acc_q && !retire) || cand_acc;
           head_disc_q <= cand_disc;
+          head_apri_q <= cand_apri;
+          head_adisc_q <= cand_adisc;
+          // units before the oldest element, or before the next one to arrive, are never paired
+          cons_pos_q <= cand_valid ?
+          '{tag: cand.tag, index: cand.index}
+          :
+          '{tag: pos_i[t], index: state_q[t].elem};
           if (retire) begin
             next_group_q <= group_base;
           end
@@ -506,22 +588,75 @@ module spt_ingress_ant
 
     assign uncovered_count[t] = spt_elems_t'($countones(waiting));
 
+    always_comb begin
+      for (int unsigned k = 0; k < AntBufElems; k++) begin
+        if (flush_i[t]) begin
+          uncovered_d[t][k] = 1'b0;
+        end else if (write_valid_q && write_tenant_q == spt_tenant_t'(t) &&
+                     write_slot_q == AntSlotW'(k)) begin
+          uncovered_d[t][k] = write_uncovered_q && !write_cleared;
+        end else if (retire && rd_slot_q[t] == AntSlotW'(k)) begin
+          uncovered_d[t][k] = 1'b0;
+        end else if (clear_tenant_q == spt_tenant_t'(t) && clear_hit[k]) begin
+          uncovered_d[t][k] = 1'b0;
+        end else begin
+          uncovered_d[t][k] = uncovered_q[t][k];
+        end
+      end
+    end
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         uncovered_q[t] <= '0;
       end else begin
-        for (int unsigned k = 0; k < AntBufElems; k++) begin
-          if (flush_i[t]) begin
-            uncovered_q[t][k] <= 1'b0;
-          end else if (write_valid_q && write_tenant_q == spt_tenant_t'(t) &&
-                       write_slot_q == AntSlotW'(k)) begin
-            uncovered_q[t][k] <= write_uncovered_q && !write_cleared;
-          end else if (retire && rd_slot_q[t] == AntSlotW'(k)) begin
-            uncovered_q[t][k] <= 1'b0;
-          end else if (clear_tenant_q == spt_tenant_t'(t) && clear_hit[k]) begin
-            uncovered_q[t][k] <= 1'b0;
-          end
+        uncovered_q[t] <= uncovered_d[t];
+      end
+    end
+
+    // An element of a flagged job is accepted once it is covered and its a-priori unit has
+    // arrived. The unit is looked up among the waiting units when the element is written, and a
+    // unit written later finds its element among the buffered ones.
+    logic [AntBufElems-1:0] unit_hit;
+    logic [AntBufElems-1:0] staged_here;
+    logic [AntBufElems-1:0] apri_wait;
+    logic [AntBufElems-1:0] accepted_now;
+
+    always_comb begin
+      for (int unsigned k = 0; k < AntBufElems; k++) begin
+        logic [AntSlotW-1:0] offset;
+        offset = AntSlotW'(k) - rd_slot_q[t];
+        staged_here[k] = write_valid_q && write_tenant_q == spt_tenant_t'(t) &&
+            write_slot_q == AntSlotW'(k);
+        unit_hit[k] = apri_unit_valid_i && apri_unit_tenant_i == spt_tenant_t'(t) &&
+            AntOccW'(offset) < occ_q[t] && meta_q[t][k].tag == apri_unit_meta_i.tag &&
+            meta_q[t][k].index == apri_unit_meta_i.index;
+        if (flush_i[t]) begin
+          has_unit_d[t][k] = 1'b0;
+        end else if (staged_here[k]) begin
+          has_unit_d[t][k] = apri_query_hit_i || staged_unit_hit;
+        end else begin
+          has_unit_d[t][k] = has_unit_q[t][k] || unit_hit[k];
         end
+        apri_wait[k] = staged_here[k] ? write_meta_q.apri : apri_wait_q[t][k];
+        accepted_now[k] = !flush_i[t] && apri_wait[k] && has_unit_d[t][k] &&
+            !uncovered_d[t][k] && !(retire && rd_slot_q[t] == AntSlotW'(k));
+        if (flush_i[t] || (retire && rd_slot_q[t] == AntSlotW'(k))) begin
+          apri_wait_d[t][k] = 1'b0;
+        end else begin
+          apri_wait_d[t][k] = apri_wait[k] && !accepted_now[k];
+        end
+      end
+    end
+
+    assign apri_accepted[t] = spt_elems_t'($countones(accepted_now));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        has_unit_q[t]  <= '0;
+        apri_wait_q[t] <= '0;
+      end else begin
+        has_unit_q[t]  <= has_unit_d[t];
+        apri_wait_q[t] <= apri_wait_d[t];
       end
     end
 
@@ -574,17 +709,21 @@ module spt_ingress_ant
     ) && !flush_i[t];
     assign lookup_tag_o[t] = head_q.tag;
 
-    assign ing_rot_elem_valid_o[t] = head_acc_q && !flush_i[t];
+    assign ing_rot_elem_valid_o[t] = head_acc_q && head_apri_q && !head_adisc_q && !flush_i[t];
     assign ing_rot_elem_o[t] = '{
             elem: '{tag: head_q.tag, index: head_q.index, last_of_job: head_q.last_of_job},
             group: head_group_q,
             last_of_group: head_q.last_of_group,
-            apri: 1'b0
+            apri: head_q.apri
         };
     assign ing_rot_done_tag_o[t] = done_tag_q;
-    assign elem_in_o[t] = spt_elems_t'(here && accept) +
-        (chan_cover_i.tenant == spt_tenant_t'(t) ? cover_elems : '0);
-    assign discard_o[t] = head_disc_q && !flush_i[t];
+    assign elem_in_o[t] = spt_elems_t'(here && accept && !job.desc.apri) +
+        (chan_cover_i.tenant == spt_tenant_t'(t) && !chan_cover_i.apri ? cover_elems : '0) +
+        apri_accepted[t];
+    assign discard_o[t] = (head_disc_q || head_adisc_q) && !flush_i[t];
+    assign apri_cons_tag_o[t] = cons_pos_q.tag;
+    assign apri_cons_index_o[t] = cons_pos_q.index;
+    assign apri_consume_o[t] = consume;
     assign idle_o[t] = occ_q[t] == '0 && state_q[t].beat == '0 && !lookup_pend_q;
 
   end

@@ -2,38 +2,38 @@ module spt_ingress_chan
   import spt_pkg::*;
   import spt_ingress_pkg::*;
 (
-    input  logic                                        clk,
-    input  logic                                        rst_n,
-    input  logic           [NumTenants-1:0]             en_i,
-    input  logic           [NumTenants-1:0]             flush_i,
-    input  logic           [ ChanDataW-1:0]             s_axis_chan_tdata_i,
-    input  logic           [   InUserW-1:0]             s_axis_chan_tuser_i,
-    input  logic                                        s_axis_chan_tlast_i,
-    input  logic                                        s_axis_chan_tvalid_i,
-    output logic           [NumTenants-1:0]             room_o,
-    input  logic           [NumTenants-1:0]             cur_valid_i,
-    input  spt_tag_t       [NumTenants-1:0]             cur_tag_i,
-    input  spt_job_t       [NumTenants-1:0]             cur_job_i,
-    input  logic           [NumTenants-1:0]             nxt_valid_i,
-    input  spt_tag_t       [NumTenants-1:0]             nxt_tag_i,
-    input  spt_job_t       [NumTenants-1:0]             nxt_job_i,
-    input  spt_tag_t       [NumTenants-1:0]             other_pos_i,
-    output logic           [NumTenants-1:0]             close_o,
-    output logic           [NumTenants-1:0]             close_next_o,
-    output logic           [           1:0]             rec_valid_o,
-    output spt_ing_rec_t   [           1:0]             rec_o,
-    output logic           [NumTenants-1:0]             drop_o,
-    output logic           [NumTenants-1:0][CountW-1:0] live_count_o,
-    output logic                                        cover_valid_o,
-    output spt_ing_cover_t                              cover_o,
-    output logic           [NumTenants-1:0]             ing_qrd_matrix_valid_o,
-    output spt_matrix_id_t [NumTenants-1:0]             ing_qrd_matrix_id_o,
-    input  logic                                        qrd_ing_chan_rd_en_i,
-    input  spt_tenant_t                                 qrd_ing_chan_rd_tenant_i,
-    input  logic           [ ChanBeatW-1:0]             qrd_ing_chan_rd_addr_i,
-    output logic           [ ChanDataW-1:0]             ing_qrd_chan_rd_data_o,
-    input  logic           [NumTenants-1:0]             qrd_ing_matrix_pop_i,
-    output logic           [NumTenants-1:0]             idle_o
+    input  logic                                            clk,
+    input  logic                                            rst_n,
+    input  logic           [NumTenants-1:0]                 en_i,
+    input  logic           [NumTenants-1:0]                 flush_i,
+    input  logic           [ ChanDataW-1:0]                 s_axis_chan_tdata_i,
+    input  logic           [   InUserW-1:0]                 s_axis_chan_tuser_i,
+    input  logic                                            s_axis_chan_tlast_i,
+    input  logic                                            s_axis_chan_tvalid_i,
+    output logic           [NumTenants-1:0]                 room_o,
+    input  logic           [NumTenants-1:0]                 cur_valid_i,
+    input  spt_tag_t       [NumTenants-1:0]                 cur_tag_i,
+    input  spt_job_t       [NumTenants-1:0]                 cur_job_i,
+    input  logic           [NumTenants-1:0]                 nxt_valid_i,
+    input  spt_tag_t       [NumTenants-1:0]                 nxt_tag_i,
+    input  spt_job_t       [NumTenants-1:0]                 nxt_job_i,
+    input  spt_tag_t       [           1:0][NumTenants-1:0] other_pos_i,
+    output logic           [NumTenants-1:0]                 close_o,
+    output logic           [NumTenants-1:0]                 close_next_o,
+    output logic           [           1:0]                 rec_valid_o,
+    output spt_ing_rec_t   [           1:0]                 rec_o,
+    output logic           [NumTenants-1:0]                 drop_o,
+    output logic           [NumTenants-1:0][    CountW-1:0] live_count_o,
+    output logic                                            cover_valid_o,
+    output spt_ing_cover_t                                  cover_o,
+    output logic           [NumTenants-1:0]                 ing_qrd_matrix_valid_o,
+    output spt_matrix_id_t [NumTenants-1:0]                 ing_qrd_matrix_id_o,
+    input  logic                                            qrd_ing_chan_rd_en_i,
+    input  spt_tenant_t                                     qrd_ing_chan_rd_tenant_i,
+    input  logic           [ ChanBeatW-1:0]                 qrd_ing_chan_rd_addr_i,
+    output logic           [ ChanDataW-1:0]                 ing_qrd_chan_rd_data_o,
+    input  logic           [NumTenants-1:0]                 qrd_ing_matrix_pop_i,
+    output logic           [NumTenants-1:0]                 idle_o
 );
 
   typedef struct packed {
@@ -164,6 +164,7 @@ module spt_ingress_chan
 
     cover_valid_o = take && complete;
     cover_o = '{
+        apri: job.desc.apri,
         tenant: beat_tenant,
         tag: job_tag,
         count_old: state.count,
@@ -176,7 +177,11 @@ module spt_ingress_chan
           tenant: beat_tenant,
           tag: job_tag,
           fault: close_fault,
-          second: tag_older(job_tag, other_pos_i[beat_tenant]),
+          rank:
+          close_rank
+          (
+            job_tag, other_pos_i[0][beat_tenant], other_pos_i[1][beat_tenant], 1'b1
+          ),
           count: state_next.count
       };
       state_next = Fresh;

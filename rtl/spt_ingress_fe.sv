@@ -2,46 +2,56 @@ module spt_ingress_fe
   import spt_pkg::*;
   import spt_ingress_pkg::*;
 (
-    input  logic                                                       clk,
-    input  logic                                                       rst_n,
-    input  logic           [NumTenants-1:0]                            en_i,
-    input  logic           [NumTenants-1:0]                            flush_i,
-    input  logic           [   FeDataW-1:0]                            s_axis_fe_tdata_i,
-    input  logic           [   InUserW-1:0]                            s_axis_fe_tuser_i,
-    input  logic                                                       s_axis_fe_tlast_i,
-    input  logic                                                       s_axis_fe_tvalid_i,
-    output logic           [NumTenants-1:0]                            room_o,
-    input  logic           [NumTenants-1:0]                            cur_valid_i,
-    input  spt_tag_t       [NumTenants-1:0]                            cur_tag_i,
-    input  spt_job_t       [NumTenants-1:0]                            cur_job_i,
-    input  logic           [NumTenants-1:0]                            nxt_valid_i,
-    input  spt_tag_t       [NumTenants-1:0]                            nxt_tag_i,
-    input  spt_job_t       [NumTenants-1:0]                            nxt_job_i,
-    output logic           [NumTenants-1:0]                            close_o,
-    output logic           [NumTenants-1:0]                            close_next_o,
-    output logic           [           1:0]                            rec_valid_o,
-    output spt_ing_rec_t   [           1:0]                            rec_o,
-    output logic           [NumTenants-1:0]                            drop_o,
-    output logic           [NumTenants-1:0]                            elem_in_o,
-    output logic                                                       row_wr_en_o,
-    output spt_tenant_t                                                row_wr_tenant_o,
-    output logic           [    LayerW-1:0]                            row_wr_row_o,
-    output logic           [   FeDataW-1:0]                            row_wr_data_o,
-    output logic           [NumTenants-1:0]                            record_req_o,
-    output logic           [NumTenants-1:0]                            record_cancel_o,
-    output logic           [NumTenants-1:0][MaxLayers-1:0][LayerW-1:0] record_perm_o,
-    output logic           [NumTenants-1:0][    NvarW-1:0]             record_weight_o,
-    input  logic           [NumTenants-1:0]                            record_done_i,
-    input  logic           [    RSlotW-1:0]                            record_slot_i,
-    input  logic           [NumTenants-1:0]                            sto_slot_avail_i,
-    output logic                                                       ing_sto_vec_valid_o,
-    output spt_tenant_t                                                ing_sto_vec_tenant_o,
-    output spt_vec_entry_t                                             ing_sto_vec_entry_o,
-    input  logic           [NumTenants-1:0]                            sto_vec_pop_i,
-    output logic           [NumTenants-1:0]                            idle_o
+    input  logic                                                            clk,
+    input  logic                                                            rst_n,
+    input  logic               [NumTenants-1:0]                             en_i,
+    input  logic               [NumTenants-1:0]                             flush_i,
+    input  logic               [   FeDataW-1:0]                             s_axis_fe_tdata_i,
+    input  logic               [   InUserW-1:0]                             s_axis_fe_tuser_i,
+    input  logic                                                            s_axis_fe_tlast_i,
+    input  logic                                                            s_axis_fe_tvalid_i,
+    output logic               [NumTenants-1:0]                             room_o,
+    input  logic               [NumTenants-1:0]                             cur_valid_i,
+    input  spt_tag_t           [NumTenants-1:0]                             cur_tag_i,
+    input  spt_job_t           [NumTenants-1:0]                             cur_job_i,
+    input  logic               [NumTenants-1:0]                             nxt_valid_i,
+    input  spt_tag_t           [NumTenants-1:0]                             nxt_tag_i,
+    input  spt_job_t           [NumTenants-1:0]                             nxt_job_i,
+    output logic               [NumTenants-1:0]                             close_o,
+    output logic               [NumTenants-1:0]                             close_next_o,
+    output logic               [           1:0]                             rec_valid_o,
+    output spt_ing_rec_t       [           1:0]                             rec_o,
+    output logic               [NumTenants-1:0]                             drop_o,
+    output logic               [NumTenants-1:0]                             elem_in_o,
+    output logic                                                            row_wr_en_o,
+    output spt_tenant_t                                                     row_wr_tenant_o,
+    output logic               [    LayerW-1:0]                             row_wr_row_o,
+    output logic               [   FeDataW-1:0]                             row_wr_data_o,
+    output logic               [NumTenants-1:0]                             record_req_o,
+    output logic               [NumTenants-1:0]                             record_cancel_o,
+    output logic               [NumTenants-1:0][ MaxLayers-1:0][LayerW-1:0] record_perm_o,
+    output logic               [NumTenants-1:0][     NvarW-1:0]             record_weight_o,
+    input  logic               [NumTenants-1:0]                             record_done_i,
+    input  logic               [    RSlotW-1:0]                             record_slot_i,
+    input  logic               [NumTenants-1:0]                             sto_slot_avail_i,
+    output logic                                                            ing_sto_vec_valid_o,
+    output spt_tenant_t                                                     ing_sto_vec_tenant_o,
+    output spt_vec_entry_t                                                  ing_sto_vec_entry_o,
+    input  logic               [NumTenants-1:0]                             sto_vec_pop_i,
+    input  spt_tag_t           [NumTenants-1:0]                             apri_pos_i,
+    input  logic               [NumTenants-1:0]                             apri_closed_next_i,
+    input  logic               [NumTenants-1:0][    CountW-1:0]             apri_units_next_i,
+    input  logic               [NumTenants-1:0][  ApriOccW-1:0]             apri_pend_i,
+    input  spt_ing_apri_meta_t [NumTenants-1:0]                             apri_head_meta_i,
+    output logic               [NumTenants-1:0][ElemCountW-1:0]             apri_cons_index_o,
+    output logic               [NumTenants-1:0]                             apri_consume_o,
+    output logic                                                            apri_rd_en_o,
+    output spt_tenant_t                                                     apri_rd_tenant_o,
+    output logic               [NumTenants-1:0]                             idle_o
 );
 
   localparam spt_fe_state_t Fresh = '{
+      discard: 1'b0,
       phase: PhaseRecord,
       row: '0,
       elem: '0,
@@ -96,6 +106,8 @@ module spt_ingress_fe
   logic row_write;
   logic record_complete;
   logic vec_write;
+  logic vec_discard;
+  logic vec_paired;
   logic last_of_job;
   logic last_of_group;
   logic closing;
@@ -134,7 +146,7 @@ module spt_ingress_fe
             tenant: beat_tenant,
             tag: job_tag,
             fault: FaultCut,
-            second: 1'b0,
+            rank: close_rank(job_tag, apri_pos_i[beat_tenant], '0, 1'b0),
             count: CountW'(state.elem)
         };
         state = Fresh;
@@ -152,15 +164,24 @@ module spt_ingress_fe
     last_of_job = state.elem_p1 == job.desc.elems;
     last_of_group = state.group_p1 == job.desc.group || last_of_job;
 
+    // a vector of a flagged job reads the unit that waits first, or is discarded once the job has
+    // closed on the a-priori stream without it
+    vec_paired = apri_pend_i[beat_tenant] != '0 && apri_head_meta_i[beat_tenant].tag == job_tag;
+
     row_write = 1'b0;
     record_complete = 1'b0;
     vec_write = 1'b0;
+    vec_discard = 1'b0;
     capture = 1'b0;
     closing = 1'b0;
     close_fault = FaultNone;
     state_next = state;
     if (handle) begin
-      if (unit_start && !room_ok) begin
+      if (state.discard) begin
+        if (s_axis_fe_tlast_i) begin
+          closing = 1'b1;
+        end
+      end else if (unit_start && !room_ok) begin
         drop = 1'b1;
         closing = 1'b1;
         close_fault = FaultOverrun;
@@ -198,7 +219,9 @@ module spt_ingress_fe
             end
           end
           default: begin
-            vec_write = 1'b1;
+            vec_discard = job.desc.apri && tag_older(job_tag, apri_pos_i[beat_tenant]) &&
+                !vec_paired;
+            vec_write = !vec_discard;
             state_next.elem = state.elem_p1;
             state_next.elem_p1 = state.elem_p1 + 1'b1;
             if (last_of_group) begin
@@ -213,6 +236,10 @@ module spt_ingress_fe
               closing = 1'b1;
               close_fault = FaultEarlyLast;
             end
+            if (vec_discard) begin
+              state_next.phase   = PhaseRecord;
+              state_next.discard = 1'b1;
+            end
           end
         endcase
       end
@@ -225,7 +252,7 @@ module spt_ingress_fe
           tenant: beat_tenant,
           tag: job_tag,
           fault: close_fault,
-          second: 1'b0,
+          rank: close_rank(job_tag, apri_pos_i[beat_tenant], '0, 1'b0),
           count: CountW'(state_next.elem)
       };
       state_next = Fresh;
@@ -254,6 +281,9 @@ module spt_ingress_fe
     close_next_o[beat_tenant] = cut && closing;
     drop_o[beat_tenant] = drop;
   end
+
+  assign apri_rd_en_o = vec_write && job.desc.apri && vec_paired;
+  assign apri_rd_tenant_o = beat_tenant;
 
   assign row_wr_en_o = row_write;
   assign row_wr_tenant_o = beat_tenant;
@@ -319,16 +349,17 @@ module spt_ingress_fe
     logic                        next_last;
     logic                        room_next;
     logic                        commit_ok;
+    logic                        apri_ok;
 
     assign here = beat_tenant == spt_tenant_t'(t);
     assign release_write = release_found && !vec_write && release_tenant == spt_tenant_t'(t);
 
     // A closed group gives back its slot, or drops its record before the commit. A record done in
     // the cycle of the close has already committed, so its slot is released.
-    assign release_set = here && ((cut && cut_open) || open_after) &&
+    assign release_set = here && ((cut && cut_open) || open_after || vec_discard) &&
         (!record_pend_q[t] || record_done_i[t]);
-    assign cancel_set = here && ((cut && cut_open) || open_after) && record_pend_q[t] &&
-        !record_done_i[t];
+    assign cancel_set = here && ((cut && cut_open) || open_after || vec_discard) &&
+        record_pend_q[t] && !record_done_i[t];
 
     assign after = here && handle ? state_next : state_q[t];
     assign record_pend_next = (record_pend_q[t] && !record_done_i[t]) || (here && record_complete);
@@ -338,11 +369,16 @@ module spt_ingress_fe
     assign next_last = after.group_p1 == cur_job_i[t].desc.group ||
         after.elem_p1 == cur_job_i[t].desc.elems;
 
+    // a vector of a flagged job open on the a-priori stream waits for its unit
+    assign apri_ok = !cur_job_i[t].desc.apri || apri_closed_next_i[t] ||
+        apri_units_next_i[t] > CountW'(after.elem);
+
     always_comb begin
       room_next = 1'b0;
       if (!record_pend_next && !release_pend_next) begin
         unique case (after.phase)
-          PhaseVector: room_next = credit_next >= (next_last ? CreditW'(1) : CreditW'(2));
+          PhaseVector:
+          room_next = credit_next >= (next_last ? CreditW'(1) : CreditW'(2)) && apri_ok;
           // in a record's rows only a beat of the next job can start a unit, and it drops the rows
           default: room_next = sto_slot_avail_i[t] && credit_next != '0;
         endcase
@@ -398,6 +434,8 @@ module spt_ingress_fe
     assign record_perm_o[t] = perm_q[t];
     assign record_weight_o[t] = weight_q[t];
     assign elem_in_o[t] = here && vec_write;
+    assign apri_cons_index_o[t] = state_q[t].elem;
+    assign apri_consume_o[t] = here && vec_write && job.desc.apri && vec_paired;
     assign idle_o[t] = !record_pend_q[t] && !release_pend_q[t] &&
         !(vec_valid_q && vec_tenant_q == spt_tenant_t'(t));
 

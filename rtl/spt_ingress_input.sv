@@ -4,32 +4,32 @@ module spt_ingress_input
 #(
     parameter int unsigned DataW = AntDataW
 ) (
-    input  logic                           clk,
-    input  logic                           rst_n,
-    input  logic          [NumTenants-1:0] en_i,
-    input  logic          [NumTenants-1:0] flush_i,
-    input  logic          [NumTenants-1:0] room_i,
-    input  logic          [     DataW-1:0] s_axis_tdata_i,
-    input  logic          [   InUserW-1:0] s_axis_tuser_i,
-    input  logic                           s_axis_tlast_i,
-    input  logic                           s_axis_tvalid_i,
-    input  logic          [NumTenants-1:0] cur_valid_i,
-    input  spt_tag_t      [NumTenants-1:0] cur_tag_i,
-    input  spt_job_t      [NumTenants-1:0] cur_job_i,
-    input  logic          [NumTenants-1:0] nxt_valid_i,
-    input  spt_tag_t      [NumTenants-1:0] nxt_tag_i,
-    input  spt_job_t      [NumTenants-1:0] nxt_job_i,
-    input  spt_tag_t      [NumTenants-1:0] other_pos_i,
-    input  logic          [    CountW-1:0] cut_count_i,
-    output logic          [NumTenants-1:0] start_o,
-    output spt_ing_beat_t                  beat_o,
-    output logic          [     DataW-1:0] beat_data_o,
-    output logic                           handle_o,
-    output logic                           cut_o,
-    output logic                           drop_o,
-    output spt_job_t                       job_o,
-    output spt_tag_t                       job_tag_o,
-    output spt_ing_rec_t                   cut_rec_o
+    input  logic                                           clk,
+    input  logic                                           rst_n,
+    input  logic          [NumTenants-1:0]                 en_i,
+    input  logic          [NumTenants-1:0]                 flush_i,
+    input  logic          [NumTenants-1:0]                 room_i,
+    input  logic          [     DataW-1:0]                 s_axis_tdata_i,
+    input  logic          [   InUserW-1:0]                 s_axis_tuser_i,
+    input  logic                                           s_axis_tlast_i,
+    input  logic                                           s_axis_tvalid_i,
+    input  logic          [NumTenants-1:0]                 cur_valid_i,
+    input  spt_tag_t      [NumTenants-1:0]                 cur_tag_i,
+    input  spt_job_t      [NumTenants-1:0]                 cur_job_i,
+    input  logic          [NumTenants-1:0]                 nxt_valid_i,
+    input  spt_tag_t      [NumTenants-1:0]                 nxt_tag_i,
+    input  spt_job_t      [NumTenants-1:0]                 nxt_job_i,
+    input  spt_tag_t      [           1:0][NumTenants-1:0] other_pos_i,
+    input  logic          [    CountW-1:0]                 cut_count_i,
+    output logic          [NumTenants-1:0]                 start_o,
+    output spt_ing_beat_t                                  beat_o,
+    output logic          [     DataW-1:0]                 beat_data_o,
+    output logic                                           handle_o,
+    output logic                                           cut_o,
+    output logic                                           drop_o,
+    output spt_job_t                                       job_o,
+    output spt_tag_t                                       job_tag_o,
+    output spt_ing_rec_t                                   cut_rec_o
 );
 
   // input register
@@ -109,7 +109,11 @@ module spt_ingress_input
           tenant: tenant,
           tag: cur_tag_i[tenant],
           fault: FaultCut,
-          second: tag_older(cur_tag_i[tenant], other_pos_i[tenant]),
+          rank:
+          close_rank
+          (
+              cur_tag_i[tenant], other_pos_i[0][tenant], other_pos_i[1][tenant], 1'b1
+          ),
           count: cut_count_i
       };
 

@@ -2,15 +2,17 @@ module spt_ingress_jobs
   import spt_pkg::*;
   import spt_ingress_pkg::*;
 #(
-    parameter int unsigned Streams = 2
+    parameter int unsigned Streams = 3
 ) (
     input  logic                                          clk,
     input  logic                                          rst_n,
     input  logic         [NumTenants-1:0]                 flush_i,
     input  logic         [NumTenants-1:0][      TagW-1:0] desc_ing_next_tag_i,
     input  logic         [NumTenants-1:0][QueueDepth-1:0] desc_ing_malformed_i,
+    input  logic         [NumTenants-1:0][QueueDepth-1:0] desc_ing_apri_i,
     output spt_tag_t     [NumTenants-1:0]                 next_tag_o,
     output logic         [NumTenants-1:0][QueueDepth-1:0] malformed_o,
+    output logic         [NumTenants-1:0][QueueDepth-1:0] apri_o,
     input  logic         [   Streams-1:0][NumTenants-1:0] fetch_req_i,
     input  spt_tag_t     [   Streams-1:0][NumTenants-1:0] fetch_tag_i,
     output logic         [   Streams-1:0][NumTenants-1:0] fetch_take_o,
@@ -45,21 +47,28 @@ module spt_ingress_jobs
   localparam int unsigned FifoW = $clog2(CloseFifoDepth);
   localparam int unsigned RecAddrW = TenantW + QueueSlotW;
   localparam int unsigned RecDataW = $bits(spt_ing_rec_data_t);
+  // the a-priori stream is the last, and the channel lookup uses the channel stream's records
+  localparam int unsigned ApriStream = Streams - 1;
+  localparam int unsigned LookupStream = 1;
 
   // submitted jobs as seen by the ingress
   spt_tag_t [NumTenants-1:0]                 next_tag_q;
   logic     [NumTenants-1:0][QueueDepth-1:0] malformed_q;
+  logic     [NumTenants-1:0][QueueDepth-1:0] apri_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       next_tag_q  <= '0;
       malformed_q <= '0;
+      apri_q      <= '0;
     end else begin
       for (int unsigned t = 0; t < NumTenants; t++) begin
         next_tag_q[t] <= desc_ing_next_tag_i[t];
         if (desc_ing_next_tag_i[t] != next_tag_q[t]) begin
           malformed_q[t][next_tag_q[t][QueueSlotW-1:0]] <=
               desc_ing_malformed_i[t][next_tag_q[t][QueueSlotW-1:0]];
+          apri_q[t][next_tag_q[t][QueueSlotW-1:0]] <=
+              desc_ing_apri_i[t][next_tag_q[t][QueueSlotW-1:0]];
         end
       end
     end
@@ -67,6 +76,7 @@ module spt_ingress_jobs
 
   assign next_tag_o  = next_tag_q;
   assign malformed_o = malformed_q;
+  assign apri_o      = apri_q;
 
   // fetch arbitration over every stream and tenant
   // verilator lint_off UNUSEDSIGNAL
@@ -268,7 +278,7 @@ module spt_ingress_jobs
         .clk    (clk),
         .wen_i  (write_found),
         .waddr_i({write_rec.tenant, write_rec.tag[QueueSlotW-1:0]}),
-        .wdata_i({write_rec.fault, write_rec.second, write_rec.count}),
+        .wdata_i({write_rec.fault, write_rec.rank, write_rec.count}),
         .ren_i  (rec_ren[s]),
         .raddr_i(rec_raddr[s]),
         .rdata_o(rdata_raw)
@@ -290,6 +300,7 @@ module spt_ingress_jobs
   logic                         emit_s1_q;
   spt_tenant_t                  emit_s1_tenant_q;
   spt_tag_t                     emit_s1_tag_q;
+  logic                         emit_s1_apri_q;
   logic                         emit_s2_q;
   spt_close_t                   emit_s2_q_data;
   logic        [    CountW-1:0] merged_count;
@@ -298,9 +309,11 @@ module spt_ingress_jobs
   always_comb begin
     for (int unsigned t = 0; t < NumTenants; t++) begin
       logic all_closed;
+      // an unflagged job was closed on the a-priori stream at submit
       all_closed = 1'b1;
       for (int unsigned s = 0; s < Streams; s++) begin
-        all_closed &= tag_older(close_pos_q[t], closed_pos_q[s][t]);
+        all_closed &= tag_older(close_pos_q[t], closed_pos_q[s][t]) ||
+            (s == ApriStream && !apri_q[t][close_pos_q[t][QueueSlotW-1:0]]);
       end
       close_skip[t]  = !flush_i[t] && close_pos_q[t] != next_tag_q[t] &&
           malformed_q[t][close_pos_q[t][QueueSlotW-1:0]];
@@ -369,8 +382,8 @@ module spt_ingress_jobs
       rec_raddr[s] = {close_tenant, close_pos_q[close_tenant][QueueSlotW-1:0]};
     end
     if (!close_found && lookup_found) begin
-      rec_ren[Streams-1]   = 1'b1;
-      rec_raddr[Streams-1] = {lookup_pick, lookup_tag_i[lookup_pick][QueueSlotW-1:0]};
+      rec_ren[LookupStream]   = 1'b1;
+      rec_raddr[LookupStream] = {lookup_pick, lookup_tag_i[lookup_pick][QueueSlotW-1:0]};
     end
   end
 
@@ -396,22 +409,29 @@ module spt_ingress_jobs
   assign lookup_valid_o  = lookup_s1_q;
   assign lookup_tenant_o = lookup_s1_tenant_q;
   assign lookup_tag_o    = lookup_s1_tag_q;
-  assign lookup_count_o  = rec_rdata[Streams-1].count;
+  assign lookup_count_o  = rec_rdata[LookupStream].count;
 
-  // accepted count and first fault of the two streams
-  if (Streams > 1) begin : gen_merge
-    always_comb begin
-      merged_count = rec_rdata[0].count < rec_rdata[1].count ? rec_rdata[0].count :
-          rec_rdata[1].count;
-      if (!rec_rdata[0].second) begin
-        merged_fault = rec_rdata[0].fault != FaultNone ? rec_rdata[0].fault : rec_rdata[1].fault;
-      end else begin
-        merged_fault = rec_rdata[1].fault != FaultNone ? rec_rdata[1].fault : rec_rdata[0].fault;
+  // accepted count is the least over the streams, and the fault is the one of lowest rank, the
+  // first stream on a tie
+  always_comb begin
+    logic             fault_found;
+    logic [RankW-1:0] fault_rank;
+    merged_count = rec_rdata[0].count;
+    merged_fault = rec_rdata[0].fault;
+    fault_found  = rec_rdata[0].fault != FaultNone;
+    fault_rank   = rec_rdata[0].rank;
+    for (int unsigned s = 1; s < Streams; s++) begin
+      if (s != ApriStream || emit_s1_apri_q) begin
+        if (rec_rdata[s].count < merged_count) begin
+          merged_count = rec_rdata[s].count;
+        end
+        if (rec_rdata[s].fault != FaultNone && (!fault_found || rec_rdata[s].rank < fault_rank)) begin
+          fault_found  = 1'b1;
+          fault_rank   = rec_rdata[s].rank;
+          merged_fault = rec_rdata[s].fault;
+        end
       end
     end
-  end else begin : gen_single
-    assign merged_count = rec_rdata[0].count;
-    assign merged_fault = rec_rdata[0].fault;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -428,6 +448,7 @@ module spt_ingress_jobs
     if (close_found) begin
       emit_s1_tenant_q <= close_tenant;
       emit_s1_tag_q    <= close_pos_q[close_tenant];
+      emit_s1_apri_q   <= apri_q[close_tenant][close_pos_q[close_tenant][QueueSlotW-1:0]];
     end
     if (emit_s1_q) begin
       emit_s2_q_data <= '{

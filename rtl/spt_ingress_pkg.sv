@@ -11,21 +11,26 @@ package spt_ingress_pkg;
   localparam int unsigned CloseFifoDepth = 4;
   localparam int unsigned CreditW = VecFifoW + 1;
   localparam int unsigned ClosedCoverDepth = 8;
+  localparam int unsigned ApriSlotW = $clog2(ApriBufElems);
+  localparam int unsigned ApriOccW = ApriSlotW + 1;
+  localparam int unsigned ApriBeatW = $clog2(ApriW / ApriDataW);
+  localparam int unsigned RankW = 2;
   // verilator lint_on UNUSEDPARAM
 
-  // job closed on one stream, waiting for its record write
+  // job closed on one stream, waiting for its record write; rank counts the other streams that
+  // had closed the job before this one
   typedef struct packed {
     spt_tenant_t       tenant;
     spt_tag_t          tag;
     spt_fault_e        fault;
-    logic              second;
+    logic [RankW-1:0]  rank;
     logic [CountW-1:0] count;
   } spt_ing_rec_t;
 
   // stored part of a close record
   typedef struct packed {
     spt_fault_e        fault;
-    logic              second;
+    logic [RankW-1:0]  rank;
     logic [CountW-1:0] count;
   } spt_ing_rec_data_t;
 
@@ -40,6 +45,7 @@ package spt_ingress_pkg;
 
   // buffered antenna element
   typedef struct packed {
+    logic                  apri;
     spt_tag_t              tag;
     logic [ElemCountW-1:0] index;
     logic                  last_of_group;
@@ -54,6 +60,7 @@ package spt_ingress_pkg;
   } spt_fe_phase_e;
 
   typedef struct packed {
+    logic                  discard;
     spt_fe_phase_e         phase;
     logic [LayerW-1:0]     row;
     logic [ElemCountW-1:0] elem;
@@ -63,17 +70,31 @@ package spt_ingress_pkg;
 
   // channel matrix completed, covering elements count_old to count_new - 1 of its job
   typedef struct packed {
+    logic              apri;
     spt_tenant_t       tenant;
     spt_tag_t          tag;
     logic [CountW-1:0] count_old;
     logic [CountW-1:0] count_new;
   } spt_ing_cover_t;
 
+  // buffered a-priori unit
+  typedef struct packed {
+    spt_tag_t              tag;
+    logic [ElemCountW-1:0] index;
+  } spt_ing_apri_meta_t;
+
   // a is older than b within a window of 128 tags
   function automatic logic tag_older(spt_tag_t a, spt_tag_t b);
     spt_tag_t diff;
     diff = b - a;
     return diff != '0 && !diff[TagW-1];
+  endfunction
+
+  // other streams whose ingest position has passed the job
+  function automatic logic [RankW-1:0] close_rank(spt_tag_t tag, spt_tag_t first_pos,
+                                                  spt_tag_t second_pos, logic second_used);
+    close_rank = RankW'(tag_older(tag, first_pos)) +
+        RankW'(second_used && tag_older(tag, second_pos));
   endfunction
 
 endpackage

@@ -33,6 +33,17 @@ module spt_top_array
     input  logic                  s_axis_chan_tvalid,
     output logic                  s_axis_chan_tready,
     output logic [NumTenants-1:0] chan_tenant_ready,
+    input  logic [ ApriDataW-1:0] s_axis_apri_tdata,
+    // the block ignores TKEEP of the a-priori stream
+    // verilator lint_off UNUSEDSIGNAL
+    (* maybe_unused *)
+    input  logic [ ApriKeepW-1:0] s_axis_apri_tkeep,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic [   InUserW-1:0] s_axis_apri_tuser,
+    input  logic                  s_axis_apri_tlast,
+    input  logic                  s_axis_apri_tvalid,
+    output logic                  s_axis_apri_tready,
+    output logic [NumTenants-1:0] apri_tenant_ready,
     output logic [  LlrDataW-1:0] m_axis_llr_tdata,
     output logic [  LlrKeepW-1:0] m_axis_llr_tkeep,
     output logic [   TenantW-1:0] m_axis_llr_tdest,
@@ -84,6 +95,12 @@ module spt_top_array
       .s_axis_fe_tvalid  (1'b0),
       .s_axis_fe_tready  (),
       .fe_tenant_ready   (),
+      .s_axis_apri_tdata (s_axis_apri_tdata),
+      .s_axis_apri_tuser (s_axis_apri_tuser),
+      .s_axis_apri_tlast (s_axis_apri_tlast),
+      .s_axis_apri_tvalid(s_axis_apri_tvalid),
+      .s_axis_apri_tready(s_axis_apri_tready),
+      .apri_tenant_ready (apri_tenant_ready),
       .m_axis_llr_tdata  (m_axis_llr_tdata),
       .m_axis_llr_tkeep  (m_axis_llr_tkeep),
       .m_axis_llr_tdest  (m_axis_llr_tdest),

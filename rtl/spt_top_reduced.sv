@@ -27,6 +27,17 @@ module spt_top_reduced
     input  logic                  s_axis_fe_tvalid,
     output logic                  s_axis_fe_tready,
     output logic [NumTenants-1:0] fe_tenant_ready,
+    input  logic [ ApriDataW-1:0] s_axis_apri_tdata,
+    // the block ignores TKEEP of the a-priori stream
+    // verilator lint_off UNUSEDSIGNAL
+    (* maybe_unused *)
+    input  logic [ ApriKeepW-1:0] s_axis_apri_tkeep,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic [   InUserW-1:0] s_axis_apri_tuser,
+    input  logic                  s_axis_apri_tlast,
+    input  logic                  s_axis_apri_tvalid,
+    output logic                  s_axis_apri_tready,
+    output logic [NumTenants-1:0] apri_tenant_ready,
     output logic [  LlrDataW-1:0] m_axis_llr_tdata,
     output logic [  LlrKeepW-1:0] m_axis_llr_tkeep,
     output logic [   TenantW-1:0] m_axis_llr_tdest,
@@ -78,6 +89,12 @@ module spt_top_reduced
       .s_axis_fe_tvalid  (s_axis_fe_tvalid),
       .s_axis_fe_tready  (s_axis_fe_tready),
       .fe_tenant_ready   (fe_tenant_ready),
+      .s_axis_apri_tdata (s_axis_apri_tdata),
+      .s_axis_apri_tuser (s_axis_apri_tuser),
+      .s_axis_apri_tlast (s_axis_apri_tlast),
+      .s_axis_apri_tvalid(s_axis_apri_tvalid),
+      .s_axis_apri_tready(s_axis_apri_tready),
+      .apri_tenant_ready (apri_tenant_ready),
       .m_axis_llr_tdata  (m_axis_llr_tdata),
       .m_axis_llr_tkeep  (m_axis_llr_tkeep),
       .m_axis_llr_tdest  (m_axis_llr_tdest),
