@@ -10,6 +10,16 @@ Cplx code_pair(uint32_t word) {
   return Cplx{static_cast<int16_t>(word & 0xffff), static_cast<int16_t>(word >> 16)};
 }
 
+// a-priori block of one element in layer order, byte 8l + j for label j of original layer l
+using ApriBlock = std::array<int, kMaxBits>;
+
+// The numeric model has no a-priori search yet. An all-zero block gives the bytes of the unflagged
+// element, and any other block is reported as not predicted.
+ElementResult search_with_apri(const LoadRecord& load, const ApriBlock& block, bool& predicted) {
+  predicted = std::all_of(block.begin(), block.end(), [](int value) { return value == 0; });
+  return search_element(parse_load(pack_load(load)));
+}
+
 uint32_t field(const uint32_t* data, int lsb, int width) {
   uint64_t value = 0;
   for (int i = 0; i < width; ++i) {
@@ -23,6 +33,24 @@ uint32_t group_count(const Descriptor& desc) { return (desc.elems + desc.group -
 
 uint32_t group_size(const Descriptor& desc, int group) {
   return std::min(desc.group, desc.elems - static_cast<uint32_t>(group) * desc.group);
+}
+
+int coded_bits(const Descriptor& desc) {
+  int bits = 0;
+  for (uint32_t layer = 0; layer < desc.layers && layer < kMaxLayers; ++layer) bits += qam_bits(desc.qam[layer]);
+  return bits;
+}
+
+// The a-priori unit holds the bytes in output order, and the load carries them in layer order,
+// byte 8l + j for label j of original layer l.
+ApriBlock layer_order(const Descriptor& desc, const std::vector<int>& unit) {
+  ApriBlock block{};
+  size_t offset = 0;
+  for (uint32_t layer = 0; layer < desc.layers && layer < kMaxLayers; ++layer) {
+    const int bits = qam_bits(desc.qam[layer]);
+    for (int label = 0; label < bits && offset < unit.size(); ++label, ++offset) block[8 * layer + label] = unit[offset];
+  }
+  return block;
 }
 
 }  // namespace
@@ -48,7 +76,8 @@ void JobModel::end_reset(int tenant) {
   state.counters = TenantCounters{};
 }
 
-SubmitResult JobModel::submit(int tenant, const Descriptor& desc, int clip, int threshold, uint32_t budget_cap) {
+SubmitResult JobModel::submit(int tenant, const Descriptor& desc, int clip, int threshold, uint32_t budget_cap,
+                              bool apri) {
   Tenant& state = tenants_[tenant];
   SubmitResult result;
   if (!state.enabled || state.in_reset || state.jobs.size() >= kQueueDepth) {
@@ -59,6 +88,9 @@ SubmitResult JobModel::submit(int tenant, const Descriptor& desc, int clip, int 
   Job job;
   job.job = job_constants(desc, clip, threshold, budget_cap);
   job.tag = state.next_tag;
+  job.flagged = apri;
+  // an unflagged job is closed on the a-priori stream at submit
+  job.streams[kApri].closed = !apri;
   state.next_tag = (state.next_tag + 1) & 0xff;
   result.ok = true;
   result.tag = job.tag;
@@ -87,20 +119,24 @@ void JobModel::fe_beat(int tenant, int tag, bool last, const uint32_t* data, boo
   if (reduced_) beat(tenant, kFe, tag, last, data, ready);
 }
 
+void JobModel::apri_beat(int tenant, int tag, bool last, const uint32_t* data, bool ready) {
+  beat(tenant, kApri, tag, last, data, ready);
+}
+
 // beat classification
 
 void JobModel::beat(int tenant, Stream stream, int tag, bool last, const uint32_t* data, bool ready) {
   Tenant& state = tenants_[tenant];
   tag &= 0xff;
   if (!state.enabled || state.in_reset) {
-    ++state.counters.dropped;
+    drop(tenant, stream);
     return;
   }
 
   auto ingest = std::find_if(state.jobs.begin(), state.jobs.end(),
                              [&](const Job& job) { return !job.streams[stream].closed; });
   if (ingest == state.jobs.end()) {
-    ++state.counters.dropped;
+    drop(tenant, stream);
     return;
   }
   Job& current = *ingest;
@@ -109,9 +145,11 @@ void JobModel::beat(int tenant, Stream stream, int tag, bool last, const uint32_
     return;
   }
 
-  auto next = std::find_if(ingest + 1, state.jobs.end(), [](const Job& job) { return !job.malformed; });
+  // the next job of the a-priori stream is a flagged one, so an unflagged job's tag is unknown there
+  auto next = std::find_if(ingest + 1, state.jobs.end(),
+                           [&](const Job& job) { return !job.malformed && (stream != kApri || job.flagged); });
   if (next == state.jobs.end() || next->tag != tag) {
-    ++state.counters.dropped;
+    drop(tenant, stream);
     return;
   }
   Job& following = *next;
@@ -119,11 +157,22 @@ void JobModel::beat(int tenant, Stream stream, int tag, bool last, const uint32_
   take(tenant, following, stream, last, data, ready);
 }
 
+void JobModel::drop(int tenant, Stream stream) {
+  TenantCounters& counters = tenants_[tenant].counters;
+  ++counters.dropped;
+  if (stream == kApri) ++counters.apri_dropped;
+}
+
+uint32_t JobModel::apri_unit_beats(const Job& job) const {
+  return static_cast<uint32_t>(coded_bits(job.job.desc) + 15) / 16;
+}
+
 uint32_t JobModel::expected_beats(const Job& job, Stream stream) const {
   const Descriptor& desc = job.job.desc;
   switch (stream) {
     case kAnt: return 4 * desc.elems;
     case kChan: return 8 * desc.layers * group_count(desc);
+    case kApri: return apri_unit_beats(job) * desc.elems;
     default: return group_count(desc) * (1 + desc.layers) + desc.elems;
   }
 }
@@ -133,6 +182,7 @@ bool JobModel::unit_start(const Job& job, Stream stream) const {
   switch (stream) {
     case kAnt: return beats % 4 == 0;
     case kChan: return beats % (8 * job.job.desc.layers) == 0;
+    case kApri: return beats % apri_unit_beats(job) == 0;
     default: return job.fe_position == 0 || job.fe_position > static_cast<int>(job.job.desc.layers);
   }
 }
@@ -144,13 +194,24 @@ bool JobModel::take(int tenant, Job& job, Stream stream, bool last, const uint32
   StreamState& input = job.streams[stream];
 
   if (unit_start(job, stream) && !ready) {
-    ++state.counters.dropped;
+    drop(tenant, stream);
     close(tenant, job, stream, kFaultOverrun);
     return false;
   }
 
   // store the beat
-  if (stream == kAnt) {
+  if (stream == kApri) {
+    const uint32_t beats = apri_unit_beats(job);
+    const uint32_t within = input.beats % beats;
+    const size_t bits = static_cast<size_t>(coded_bits(desc));
+    if (within == 0) job.apri_partial.assign(bits, 0);
+    for (size_t byte = 0; byte < 16; ++byte) {
+      const size_t index = 16 * within + byte;
+      if (index < bits) job.apri_partial[index] = static_cast<int8_t>(data[byte / 4] >> (8 * (byte % 4)));
+    }
+    if (within == beats - 1) job.apri_units.push_back(job.apri_partial);
+    ++state.counters.apri_in;
+  } else if (stream == kAnt) {
     const uint32_t element = input.beats / 4;
     const int part = static_cast<int>(input.beats % 4);
     if (part == 0) job.elements.resize(element + 1);
@@ -246,6 +307,7 @@ void JobModel::close(int tenant, Job& job, Stream stream, int code) {
 }
 
 bool JobModel::ingest_complete(const Job& job) const {
+  if (!job.streams[kApri].closed) return false;
   if (reduced_) return job.streams[kFe].closed;
   return job.streams[kAnt].closed && job.streams[kChan].closed;
 }
@@ -262,6 +324,9 @@ void JobModel::accept(int tenant, Job& job) {
                                   static_cast<uint32_t>(job.groups.size()) * desc.group);
     accepted = std::min(accepted, desc.elems);
   }
+  // the other streams stop waiting once the job closes on the a-priori stream, and its later
+  // elements are taken and discarded
+  if (job.flagged) accepted = std::min(accepted, static_cast<uint32_t>(job.apri_units.size()));
 
   Tenant& state = tenants_[tenant];
   for (uint32_t e = job.appended; e < accepted; ++e) {
@@ -285,10 +350,16 @@ ExpectedElement JobModel::detect(int tenant, const Job& job, const SlotRecord& s
   load.index = static_cast<int>(index & 0xffff);
   load.last_of_job = index + 1 == job.job.desc.elems;
   load.slot = slot;
+  load.slot.apri = job.flagged;
   load.ybar = ybar;
-  const ElementResult result = search_element(parse_load(pack_load(load)));
+  ApriBlock block{};
+  if (job.flagged) block = layer_order(job.job.desc, job.apri_units[index]);
+  bool predicted = true;
+  const ElementResult result = search_with_apri(load, block, predicted);
 
   ExpectedElement element;
+  element.flagged = job.flagged;
+  element.predicted = predicted;
   element.tag = job.tag;
   element.index = static_cast<int>(index);
   element.last_of_job = load.last_of_job;

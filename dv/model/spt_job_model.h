@@ -13,8 +13,8 @@ namespace spt {
 // Job-level prediction for the top-level scoreboard.
 //
 // The harness reports every submit with the CSR values it wrote (clip, threshold and budget cap
-// of the tenant at that moment), every input beat it drives with its TUSER tag and TLAST, and the
-// tenant-ready bit it sampled in the cycle of the beat. The model answers with the submit outcome,
+// of the tenant at that moment) and its APRI flag, every input beat it drives with its TUSER tag and
+// TLAST, and the tenant-ready bit it sampled in the cycle of the beat. The model answers with the submit outcome,
 // the ordered elements each tenant must output, the job completions and the job faults.
 //
 // Calls that the model cannot time are the harness's duty: a job's beats must be sent at least
@@ -24,6 +24,9 @@ namespace spt {
 // which the block still sends when its first beat is on the output in that cycle or earlier. That
 // element is popped during the reset and is not counted in elems_out or exhausted. The counters
 // keep counting during the reset and are cleared by end_reset().
+//
+// A flagged job has the a-priori stream as a third input stream, and an unflagged job is closed on
+// it at submit. The accepted count of a flagged job is also limited by its complete a-priori units.
 //
 // Elements are expected in order per tenant. pop_expected() must be called as each output element
 // is checked, because a job completes only when its accepted elements have left.
@@ -41,6 +44,8 @@ struct ExpectedElement {
   bool exhausted = false;
   uint32_t nodes = 0;
   std::vector<int> bytes;
+  bool flagged = false;
+  bool predicted = true;
 };
 
 struct Completion {
@@ -62,6 +67,8 @@ struct TenantCounters {
   uint32_t faults = 0;
   uint32_t dropped = 0;
   uint32_t refused = 0;
+  uint32_t apri_in = 0;
+  uint32_t apri_dropped = 0;
 };
 
 class JobModel {
@@ -75,12 +82,15 @@ class JobModel {
   void begin_reset(int tenant, bool keep_head = false);
   void end_reset(int tenant);
 
-  SubmitResult submit(int tenant, const Descriptor& desc, int clip, int threshold, uint32_t budget_cap);
+  SubmitResult submit(int tenant, const Descriptor& desc, int clip, int threshold, uint32_t budget_cap,
+                      bool apri = false);
 
-  // ant: 16 words (512 bits); chan and fe: 8 words (256 bits); word w holds bits [32w+31:32w]
+  // ant: 16 words (512 bits); chan and fe: 8 words (256 bits); apri: 4 words (128 bits); word w
+  // holds bits [32w+31:32w]
   void ant_beat(int tenant, int tag, bool last, const uint32_t* data, bool ready = true);
   void chan_beat(int tenant, int tag, bool last, const uint32_t* data, bool ready = true);
   void fe_beat(int tenant, int tag, bool last, const uint32_t* data, bool ready = true);
+  void apri_beat(int tenant, int tag, bool last, const uint32_t* data, bool ready = true);
 
   const std::deque<ExpectedElement>& expected(int tenant) const { return tenants_[tenant].expected; }
   ExpectedElement pop_expected(int tenant);
@@ -91,7 +101,7 @@ class JobModel {
   int queue_count(int tenant) const { return static_cast<int>(tenants_[tenant].jobs.size()); }
 
  private:
-  enum Stream { kAnt = 0, kChan = 1, kFe = 2, kStreams = 3 };
+  enum Stream { kAnt = 0, kChan = 1, kFe = 2, kApri = 3, kStreams = 4 };
 
   struct StreamState {
     bool closed = false;
@@ -107,6 +117,7 @@ class JobModel {
     JobConst job;
     int tag = 0;
     bool malformed = false;
+    bool flagged = false;
     int fault = kFaultNone;
     std::array<StreamState, kStreams> streams;
     std::vector<Received> elements;
@@ -115,6 +126,8 @@ class JobModel {
     std::vector<std::array<Cplx, kMaxLayers>> vectors;
     std::vector<int> vector_group;
     Channel channel{};
+    std::vector<std::vector<int>> apri_units;
+    std::vector<int> apri_partial;
     int fe_group = 0;
     int fe_position = 0;
     uint32_t appended = 0;
@@ -133,6 +146,7 @@ class JobModel {
   };
 
   void beat(int tenant, Stream stream, int tag, bool last, const uint32_t* data, bool ready);
+  void drop(int tenant, Stream stream);
   bool take(int tenant, Job& job, Stream stream, bool last, const uint32_t* data, bool ready);
   uint32_t expected_beats(const Job& job, Stream stream) const;
   bool unit_start(const Job& job, Stream stream) const;
@@ -143,6 +157,7 @@ class JobModel {
   void advance(int tenant);
   ExpectedElement detect(int tenant, const Job& job, const SlotRecord& slot, const std::array<Cplx, kMaxLayers>& ybar,
                          uint32_t index) const;
+  uint32_t apri_unit_beats(const Job& job) const;
 
   bool reduced_;
   std::array<Tenant, kTenants> tenants_;
