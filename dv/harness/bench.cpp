@@ -46,6 +46,13 @@ JobSpec base_spec(const Options& opt, int empty_order) {
   spec.desc.sparse = uint32_t(opt.sparse);
   spec.desc.budget = opt.budget;
   spec.channel.snr_db = opt.snr_db;
+  if (opt.apri != "none") {
+    spec.desc.flags = kDescFlagApri;
+    spec.apri_kind = opt.apri == "zero"      ? ApriKind::zero
+                     : opt.apri == "uniform" ? ApriKind::uniform
+                     : opt.apri == "large"   ? ApriKind::large
+                                             : ApriKind::gaussian;
+  }
   return spec;
 }
 
@@ -56,7 +63,7 @@ struct Dut {
 
 namespace {
 
-constexpr int kStreams = 3;
+constexpr int kStreams = 4;
 constexpr uint64_t kLearnCycles = 10;
 
 int stream_index(Stream stream) { return int(stream); }
@@ -65,9 +72,15 @@ const char* stream_name(Stream stream) {
   switch (stream) {
     case Stream::antenna: return "antenna";
     case Stream::channel: return "channel";
+    case Stream::apri: return "a-priori";
     default: return "front-end";
   }
 }
+
+// beats of one a-priori unit, the output's packing of the element's coded bits
+uint32_t apri_beats(const Descriptor& desc) { return uint32_t(coded_bits(desc) + 15) / 16; }
+
+bool flagged(const Descriptor& desc) { return (desc.flags & kDescFlagApri) != 0; }
 
 uint32_t pack(const Cplx16& value) {
   return uint32_t(uint16_t(value[0])) | (uint32_t(uint16_t(value[1])) << 16);
@@ -260,6 +273,7 @@ void Bench::check_reset_outputs() {
   if (top->s_axil_bvalid || top->s_axil_rvalid) fail("AXI4-Lite response valid in reset");
   if (top->m_axis_llr_tvalid) fail("m_axis_llr_tvalid high in reset");
   if (top->irq) fail("irq high in reset");
+  if (top->s_axis_apri_tready || top->apri_tenant_ready) fail("a-priori ready high in reset");
 #if defined(SPT_VARIANT_reduced)
   if (top->s_axis_fe_tready || top->fe_tenant_ready) fail("front-end ready high in reset");
 #else
@@ -581,6 +595,9 @@ void Bench::reset_poll(int tenant, bool probe_after) {
     expect_read(page + reg::irq_enable, 0, "IRQ_ENABLE after tenant reset");
     expect_read(page + reg::elems_out, 0, "ELEMS_OUT after tenant reset");
     expect_read(page + reg::nodes, 0, "NODES after tenant reset");
+    expect_read(page + reg::desc_flags, 0, "DESC_FLAGS after tenant reset");
+    expect_read(page + reg::apri_in, 0, "APRI_IN after tenant reset");
+    expect_read(page + reg::apri_dropped, 0, "APRI_DROPPED after tenant reset");
     expect_read(page + reg::next_tag, expected_tag_[t], "NEXT_TAG kept over tenant reset");
     expect_read(reg::weight(tenant), 1, "WEIGHT after tenant reset");
     expect_read(reg::ctx_quota(tenant), 32, "CTX_QUOTA after tenant reset");
@@ -600,6 +617,9 @@ Job& Bench::add_job(int tenant, const JobSpec& spec, JobData data) {
   job->index = int(jobs_[size_t(tenant)].size());
   job->spec = spec;
   job->data = std::move(data);
+  if (flagged(spec.desc) && job->data.apri.size() != job->data.bits.size()) {
+    gen_.make_apri(spec.desc, spec.apri_kind, job->data);
+  }
   if (kReducedBuild && !job->data.channel.empty()) {
     uint32_t group = spec.desc.group ? spec.desc.group : spec.desc.elems;
     for (size_t index = 0; index < job->data.channel.size(); ++index) {
@@ -614,6 +634,23 @@ Job& Bench::add_job(int tenant, const JobSpec& spec, JobData data) {
   }
   jobs_[size_t(tenant)].push_back(std::move(job));
   return *jobs_[size_t(tenant)].back();
+}
+
+void Bench::job_beat(const Job& job, Stream stream, uint32_t beat, StreamBeat& out) const {
+  out.valid = true;
+  out.tenant = job.tenant;
+  out.tag = job.outcome.tag;
+  out.last = beat + 1 == job_beats(job, stream);
+  beat_words(job, stream, beat, out.words, &out.keep);
+}
+
+bool Bench::completion(int tenant, int tag, JobDone& done) const {
+  for (const JobDone& entry : completions_[size_t(tenant)]) {
+    if (entry.tag != tag) continue;
+    done = entry;
+    return true;
+  }
+  return false;
 }
 
 void Bench::send_raw(Stream stream, int tenant, int tag, int beats) {
@@ -659,6 +696,7 @@ void Bench::submit_next(int tenant) {
   stage(reg::desc_list, desc.list, staged.list);
   stage(reg::desc_sparse, desc.sparse, staged.sparse);
   stage(reg::desc_budget, desc.budget, staged.budget);
+  stage(reg::desc_flags, desc.flags, staged.flags);
   Job* pointer = &job;
   write(page + reg::submit, 1, [this, pointer](uint32_t resp) { on_submit(*pointer, resp); });
 }
@@ -697,6 +735,9 @@ void Bench::on_submit(Job& job, uint32_t resp) {
     source(Stream::antenna, job.tenant).queue.push_back(&job);
     source(Stream::channel, job.tenant).queue.push_back(&job);
   }
+  if (flagged(job.spec.desc) && !job.spec.apri_direct && !job.data.apri.empty()) {
+    source(Stream::apri, job.tenant).queue.push_back(&job);
+  }
 }
 
 void Bench::take_model_events() {
@@ -716,6 +757,7 @@ const Injection& Bench::injection(const Job& job, Stream stream) const {
   switch (stream) {
     case Stream::antenna: return job.spec.antenna;
     case Stream::channel: return job.spec.chan;
+    case Stream::apri: return job.spec.apri;
     default: return job.spec.frontend;
   }
 }
@@ -725,6 +767,7 @@ uint32_t Bench::job_beats(const Job& job, Stream stream) const {
   switch (stream) {
     case Stream::antenna: return 4 * desc.elems;
     case Stream::channel: return 8 * desc.layers * uint32_t(job.data.channel.size());
+    case Stream::apri: return apri_beats(desc) * uint32_t(job.data.apri.size());
     default: return uint32_t(job.frontend_beats.size());
   }
 }
@@ -733,6 +776,7 @@ uint32_t Bench::unit_length(const Job& job, Stream stream, uint32_t beat) const 
   switch (stream) {
     case Stream::antenna: return 4;
     case Stream::channel: return 8 * job.spec.desc.layers;
+    case Stream::apri: return apri_beats(job.spec.desc);
     default: return beat < job.frontend_unit_start.size() && job.frontend_unit_start[beat] &&
                             beat + 1 < job.frontend_unit_start.size() && !job.frontend_unit_start[beat + 1]
                         ? job.spec.desc.layers + 1
@@ -740,10 +784,21 @@ uint32_t Bench::unit_length(const Job& job, Stream stream, uint32_t beat) const 
   }
 }
 
-void Bench::beat_words(const Job& job, Stream stream, uint32_t beat,
-                       std::array<uint32_t, 16>& words) const {
+void Bench::beat_words(const Job& job, Stream stream, uint32_t beat, std::array<uint32_t, 16>& words,
+                       uint16_t* keep) const {
   words.fill(0);
-  if (stream == Stream::antenna) {
+  if (keep) *keep = 0xFFFF;
+  if (stream == Stream::apri) {
+    uint32_t per_unit = apri_beats(job.spec.desc);
+    const auto& bytes = job.data.apri[beat / per_unit];
+    size_t first = 16 * size_t(beat % per_unit);
+    size_t held = std::min<size_t>(16, bytes.size() - first);
+    for (size_t byte = 0; byte < held; ++byte) {
+      words[byte / 4] |= uint32_t(uint8_t(bytes[first + byte])) << (8 * (byte % 4));
+    }
+    // TKEEP as the output drives it; the block ignores it and the bytes past B
+    if (keep && held < 16) *keep = uint16_t((1u << held) - 1);
+  } else if (stream == Stream::antenna) {
     const auto& received = job.data.received[beat / 4];
     uint32_t quarter = beat % 4;
     for (uint32_t port = 0; port < 16; ++port) words[port] = pack(received[16 * quarter + port]);
@@ -767,8 +822,9 @@ uint32_t Bench::tenant_ready(Stream stream) const {
 #else
   if (stream == Stream::antenna) return top->ant_tenant_ready;
   if (stream == Stream::channel) return top->chan_tenant_ready;
-  return 0;
 #endif
+  if (stream == Stream::apri) return top->apri_tenant_ready;
+  return 0;
 }
 
 bool Bench::pick_beat(Source& source, Beat& beat) {
@@ -804,7 +860,7 @@ bool Bench::pick_beat(Source& source, Beat& beat) {
     if (source.extra_pending) {
       if (!ready) return false;
       beat.kind = Beat::extra;
-      beat_words(*job, source.stream, 0, beat.words);
+      beat_words(*job, source.stream, 0, beat.words, &beat.keep);
       beat.last = true;
       beat.unit_start = true;
       return true;
@@ -827,7 +883,7 @@ bool Bench::pick_beat(Source& source, Beat& beat) {
       if (!ready) return false;
       beat.kind = Beat::wrong;
       beat.tag = (job->outcome.tag + 128) & 0xFF;
-      beat_words(*job, source.stream, source.beat, beat.words);
+      beat_words(*job, source.stream, source.beat, beat.words, &beat.keep);
       beat.unit_start = true;
       return true;
     }
@@ -842,7 +898,7 @@ bool Bench::pick_beat(Source& source, Beat& beat) {
     if (source.beat >= total) return false;
     beat.kind = Beat::normal;
     beat.unit_start = unit_start;
-    beat_words(*job, source.stream, source.beat, beat.words);
+    beat_words(*job, source.stream, source.beat, beat.words, &beat.keep);
     bool final_beat = source.beat + 1 == total;
     bool early = inject.early_last >= 0 && source.beat == uint32_t(inject.early_last);
     beat.last = early || (final_beat && !inject.late_last);
@@ -932,6 +988,7 @@ void Bench::drive_streams() {
         beat.tag = direct.tag & 0xFF;
         beat.last = direct.last;
         beat.words = direct.words;
+        beat.keep = direct.keep;
       }
     }
     if (!in_reset_ && !beat.valid && !driver && gen_.uniform() >= opt_.source_gap) {
@@ -946,6 +1003,14 @@ void Bench::drive_streams() {
       }
     }
     uint32_t user = (uint32_t(beat.source ? beat.source->tenant : 0) << 8) | uint32_t(beat.tag & 0xFF);
+    if (Stream(stream) == Stream::apri) {
+      for (int word = 0; word < 4; ++word) top->s_axis_apri_tdata[word] = beat.words[size_t(word)];
+      top->s_axis_apri_tkeep = beat.keep;
+      top->s_axis_apri_tuser = user;
+      top->s_axis_apri_tlast = beat.last;
+      top->s_axis_apri_tvalid = beat.valid;
+      continue;
+    }
 #if defined(SPT_VARIANT_reduced)
     if (Stream(stream) == Stream::frontend) {
       for (int word = 0; word < 8; ++word) top->s_axis_fe_tdata[word] = beat.words[size_t(word)];
@@ -974,13 +1039,17 @@ void Bench::sample_streams() {
   if (in_reset_) return;
   for (int stream = 0; stream < kStreams; ++stream) {
     bool tready = false;
+    if (Stream(stream) == Stream::apri) {
+      tready = top->s_axis_apri_tready;
+    } else {
 #if defined(SPT_VARIANT_reduced)
-    if (Stream(stream) != Stream::frontend) continue;
-    tready = top->s_axis_fe_tready;
+      if (Stream(stream) != Stream::frontend) continue;
+      tready = top->s_axis_fe_tready;
 #else
-    if (Stream(stream) == Stream::frontend) continue;
-    tready = Stream(stream) == Stream::antenna ? top->s_axis_ant_tready : top->s_axis_chan_tready;
+      if (Stream(stream) == Stream::frontend) continue;
+      tready = Stream(stream) == Stream::antenna ? top->s_axis_ant_tready : top->s_axis_chan_tready;
 #endif
+    }
     if (!tready) fail(std::string(stream_name(Stream(stream))) + " TREADY low out of reset");
     Beat& beat = pending_[size_t(stream)];
     if (beat.valid && tready) {
@@ -1122,6 +1191,10 @@ void Bench::packet_done(Packet& packet) {
   }
   Expected expected = std::move(expected_[t].front());
   expected_[t].pop_front();
+  if (!expected.predicted && !unpredicted_reported_) {
+    fail("the numeric model has no a-priori search, so elements with nonzero a-priori bytes are not predicted");
+    unpredicted_reported_ = true;
+  }
 
   size_t bytes = expected.bytes.size();
   int beats = int((bytes + 15) / 16);
@@ -1422,6 +1495,8 @@ void Bench::final_checks() {
     expect_read(page + reg::faults, model.faults, who + "FAULTS");
     expect_read(page + reg::dropped, model.dropped, who + "DROPPED");
     expect_read(page + reg::refused, model.refused, who + "REFUSED");
+    expect_read(page + reg::apri_in, model.apri_in, who + "APRI_IN");
+    expect_read(page + reg::apri_dropped, model.apri_dropped, who + "APRI_DROPPED");
     if (!expected_[t].empty()) fail(who + "has predicted elements that never came out");
     Expected extra;
     if (model_.pop_expected(tenant, extra)) {

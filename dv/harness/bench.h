@@ -55,6 +55,7 @@ constexpr uint32_t done_count = 0x02C;
 constexpr uint32_t last_done = 0x030;
 constexpr uint32_t last_fault = 0x034;
 constexpr uint32_t ctx_held = 0x038;
+constexpr uint32_t desc_flags = 0x03C;
 constexpr uint32_t irq_status = 0x040;
 constexpr uint32_t irq_enable = 0x044;
 constexpr uint32_t elems_in = 0x050;
@@ -64,6 +65,8 @@ constexpr uint32_t exhausted = 0x05C;
 constexpr uint32_t faults = 0x060;
 constexpr uint32_t dropped = 0x064;
 constexpr uint32_t refused = 0x068;
+constexpr uint32_t apri_in = 0x06C;
+constexpr uint32_t apri_dropped = 0x070;
 }  // namespace reg
 
 constexpr uint32_t kOkay = 0;
@@ -84,6 +87,10 @@ struct JobSpec {
   Injection antenna;
   Injection chan;
   Injection frontend;
+  Injection apri;
+  ApriKind apri_kind = ApriKind::gaussian;
+  // the scenario drives the job's a-priori beats itself
+  bool apri_direct = false;
   bool send_when_malformed = false;
   bool scenario_driven = false;
 };
@@ -95,6 +102,7 @@ struct StreamBeat {
   int tag = 0;
   bool last = false;
   std::array<uint32_t, 16> words{};
+  uint16_t keep = 0xFFFF;
 };
 
 // descriptor fields from the command line; layers take empty_order when no QAM order is given
@@ -149,7 +157,7 @@ struct Job {
   bool force_submit = false;
   bool expect_refused = false;
   bool overran = false;
-  std::array<bool, 3> closed{};
+  std::array<bool, 4> closed{};
   std::vector<ElementOut> outputs;
 };
 
@@ -249,6 +257,11 @@ class Bench {
   const std::vector<CounterSample>& samples() const { return samples_; }
   std::vector<std::unique_ptr<Job>>& jobs(int tenant) { return jobs_[size_t(tenant)]; }
   uint32_t tenant_ready(Stream stream) const;
+  uint32_t stream_beats(const Job& job, Stream stream) const { return job_beats(job, stream); }
+  // beat of a job as its source would send it, for a scenario that drives the stream itself
+  void job_beat(const Job& job, Stream stream, uint32_t beat, StreamBeat& out) const;
+  // the model's completion of a job of the tenant since its last reset
+  bool completion(int tenant, int tag, JobDone& done) const;
   uint64_t sources_done_cycle(int tenant) const { return sources_done_[size_t(tenant)]; }
   const ResetStart& reset_start(int tenant) const { return reset_starts_[size_t(tenant)]; }
   uint64_t reset_cycle(int tenant) const { return reset_cycle_[size_t(tenant)]; }
@@ -319,6 +332,7 @@ class Bench {
     std::array<uint32_t, 16> words{};
     int tag = 0;
     bool last = false;
+    uint16_t keep = 0xFFFF;
     bool unit_start = false;
     bool ready_bit = false;
     enum Kind { normal, extra, wrong, raw, direct } kind = normal;
@@ -350,7 +364,8 @@ class Bench {
   Source& source(Stream stream, int tenant);
   uint32_t job_beats(const Job& job, Stream stream) const;
   uint32_t unit_length(const Job& job, Stream stream, uint32_t beat) const;
-  void beat_words(const Job& job, Stream stream, uint32_t beat, std::array<uint32_t, 16>& words) const;
+  void beat_words(const Job& job, Stream stream, uint32_t beat, std::array<uint32_t, 16>& words,
+                  uint16_t* keep = nullptr) const;
   bool pick_beat(Source& source, Beat& beat);
   void beat_sent(const Beat& beat);
   void close_on_stream(Source& source, bool gap);
@@ -389,6 +404,7 @@ class Bench {
   uint64_t enable_change_cycle_ = 0;
   uint64_t reset_stall_cycles_ = 0;
   bool log_lost_ = false;
+  bool unpredicted_reported_ = false;
   bool packet_pending_start_ = false;
   uint64_t pending_start_cycle_ = 0;
 
@@ -404,10 +420,10 @@ class Bench {
   int w_delay_ = 0;
   uint64_t axil_start_ = 0;
 
-  std::array<std::array<Source, kTenants>, 3> sources_;
-  std::array<Beat, 3> pending_;
-  std::array<std::function<void(StreamBeat&)>, 3> stream_drivers_;
-  std::array<uint32_t, 3> ready_now_{};
+  std::array<std::array<Source, kTenants>, 4> sources_;
+  std::array<Beat, 4> pending_;
+  std::array<std::function<void(StreamBeat&)>, 4> stream_drivers_;
+  std::array<uint32_t, 4> ready_now_{};
 
   Packet packet_;
   bool out_hold_ = false;

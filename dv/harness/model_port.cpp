@@ -48,7 +48,8 @@ void ModelPort::set_enabled(int tenant, bool enabled) { impl_->model.set_enabled
 
 SubmitOutcome ModelPort::submit(int tenant, const Descriptor& desc, const Snapshot& snapshot) {
   spt::SubmitResult result =
-      impl_->model.submit(tenant, model_descriptor(desc), snapshot.clip, snapshot.threshold, snapshot.cap);
+      impl_->model.submit(tenant, model_descriptor(desc), snapshot.clip, snapshot.threshold, snapshot.cap,
+                          (desc.flags & kDescFlagApri) != 0);
   return {result.ok, result.tag, result.fault};
 }
 
@@ -57,6 +58,7 @@ void ModelPort::beat(Stream stream, int tenant, int tag, bool last, const uint32
     case Stream::antenna: impl_->model.ant_beat(tenant, tag, last, words, tenant_ready); break;
     case Stream::channel: impl_->model.chan_beat(tenant, tag, last, words, tenant_ready); break;
     case Stream::frontend: impl_->model.fe_beat(tenant, tag, last, words, tenant_ready); break;
+    case Stream::apri: impl_->model.apri_beat(tenant, tag, last, words, tenant_ready); break;
   }
 }
 
@@ -67,6 +69,7 @@ bool ModelPort::pop_expected(int tenant, Expected& out) {
   out.last_of_job = element.last_of_job;
   out.exhausted = element.exhausted;
   out.nodes = element.nodes;
+  out.predicted = element.predicted;
   out.bytes.clear();
   for (int byte : element.bytes) out.bytes.push_back(uint8_t(byte));
   return true;
@@ -107,6 +110,8 @@ Counters ModelPort::counters(int tenant) const {
   out.faults = source.faults;
   out.dropped = source.dropped;
   out.refused = source.refused;
+  out.apri_in = source.apri_in;
+  out.apri_dropped = source.apri_dropped;
   return out;
 }
 

@@ -10,7 +10,7 @@
 
 namespace tb {
 
-enum class Stream { antenna, channel, frontend };
+enum class Stream { antenna, channel, frontend, apri };
 
 struct Snapshot {
   int clip = 64;
@@ -30,6 +30,7 @@ struct Expected {
   bool exhausted = false;
   uint32_t nodes = 0;
   std::vector<uint8_t> bytes;
+  bool predicted = true;
 };
 
 struct JobFault {
@@ -52,6 +53,8 @@ struct Counters {
   uint32_t faults = 0;
   uint32_t dropped = 0;
   uint32_t refused = 0;
+  uint32_t apri_in = 0;
+  uint32_t apri_dropped = 0;
 };
 
 using Words8 = std::array<uint32_t, 8>;

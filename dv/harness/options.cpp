@@ -69,7 +69,8 @@ std::string usage() {
          "  [--require-rob-full=X] [--shapes=LAYERS:GROUP,...] [--judge=qr,rotation]\n"
          "  [--expect-exhausted=0|1] [--sweep=layers,qam,list,sparse] [--dump=PREFIX] [--record=PREFIX]\n"
          "  [--code=short|long] [--decoder-rate=X] [--decoder-iterations=N] [--require-float-bler=LOW,HIGH]\n"
-         "  [--compare-budget=N] [--ready-cases] [--ready-bits=on|off] [--verbose]\n";
+         "  [--compare-budget=N] [--apri=none|gaussian|zero|uniform|large] [--ready-cases]\n"
+         "  [--ready-bits=on|off] [--verbose]\n";
 }
 
 bool parse_options(int argc, char** argv, Options& options, std::string& error) {
@@ -140,6 +141,7 @@ bool parse_options(int argc, char** argv, Options& options, std::string& error) 
       else if (key == "require-float-bler") options.require_float_bler = real_list(value);
       else if (key == "compare-budget") options.compare_budget = uint32_t(std::stoul(value, nullptr, 0));
       else if (key == "dump") options.dump = value;
+      else if (key == "apri") options.apri = value;
       else if (key == "record") options.record = value;
       else if (key == "ready-bits") {
         if (value != "on" && value != "off") {
@@ -184,6 +186,11 @@ bool parse_options(int argc, char** argv, Options& options, std::string& error) 
   }
   if (options.decoder_rate <= 0.0 || options.decoder_iterations < 1) {
     error = "--decoder-rate and --decoder-iterations must be positive";
+    return false;
+  }
+  if (options.apri != "none" && options.apri != "gaussian" && options.apri != "zero" && options.apri != "uniform" &&
+      options.apri != "large") {
+    error = "--apri must be none, gaussian, zero, uniform or large";
     return false;
   }
   if (options.variant != "array" && options.variant != "reduced") {

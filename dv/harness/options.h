@@ -58,6 +58,7 @@ struct Options {
   int decoder_iterations = 20;
   std::vector<double> require_float_bler;
   uint32_t compare_budget = 0;
+  std::string apri = "none";
   std::string dump;
   std::string record;
   bool ready_cases = false;

@@ -23,11 +23,15 @@ constexpr uint32_t kOkayResp = 0;
 constexpr int kAntennaElements = 32;
 constexpr int kChannelMatrices = 2;
 constexpr int kVectorCredits = 64;
+constexpr int kApriUnits = 32;
+constexpr size_t kApri = size_t(Stream::apri);
+constexpr size_t kFrontend = size_t(Stream::frontend);
 
 const char* stream_label(Stream stream) {
   switch (stream) {
     case Stream::antenna: return "ant_tenant_ready";
     case Stream::channel: return "chan_tenant_ready";
+    case Stream::apri: return "apri_tenant_ready";
     default: return "fe_tenant_ready";
   }
 }
@@ -71,6 +75,8 @@ const char* ready_case_name(ReadyCase item) {
     case ReadyCase::last_vector: return "vector phase, last vector on one credit";
     case ReadyCase::record_cancelled: return "record cancelled in the vector phase (event)";
     case ReadyCase::group_left_open: return "group left open, release entry (event)";
+    case ReadyCase::apri_wait: return "vector phase, a-priori unit not yet taken";
+    case ReadyCase::apri_discard: return "vector past the a-priori units discarded (event)";
     default: return "?";
   }
 }
@@ -95,6 +101,7 @@ void ReadyModel::clear() {
 void ReadyModel::clear_tenant(Tenant& tenant) {
   tenant.jobs.clear();
   for (auto& lane : tenant.lanes) lane = Lane();
+  tenant.apri = ApriLane();
   tenant.parser = Parser();
 }
 
@@ -124,7 +131,7 @@ void ReadyModel::write_taken(uint32_t addr, uint32_t data) {
               " while its reset may still be in progress, so its ready bits cannot be predicted");
       }
       if (on && !tenant.enabled && tenant.after_reset) {
-        for (size_t stream = 0; stream < 3; ++stream) ++cases_[stream][size_t(ReadyCase::enabled_after_reset)];
+        for (size_t stream = 0; stream < 4; ++stream) ++cases_[stream][size_t(ReadyCase::enabled_after_reset)];
       }
       if (on) tenant.after_reset = false;
       tenant.enabled = on;
@@ -140,6 +147,7 @@ void ReadyModel::write_taken(uint32_t addr, uint32_t data) {
         }
       }
       if (tenant.parser.phase != Phase::header) ++cases_[2][size_t(ReadyCase::reset_mid_unit)];
+      if (tenant.apri.partial) ++cases_[kApri][size_t(ReadyCase::reset_mid_unit)];
       clear_tenant(tenant);
       tenant.resetting = true;
       tenant.enabled = false;
@@ -164,7 +172,25 @@ bool ReadyModel::bit(int index, Stream stream, ReadyCase& why) const {
     return false;
   }
   if (stream == Stream::frontend) return frontend_bit(index, why);
+  if (stream == Stream::apri) return apri_bit(tenant.apri, why);
   return array_bit(tenant.lanes[size_t(stream)], stream, why);
+}
+
+bool ReadyModel::apri_bit(const ApriLane& lane, ReadyCase& why) const {
+  if (lane.units >= kApriUnits) {
+    why = ReadyCase::full;
+    return false;
+  }
+  why = lane.freed ? ReadyCase::freed : lane.partial ? ReadyCase::partial : ReadyCase::room;
+  return true;
+}
+
+// the job whose group the front-end parser is in
+const ReadyModel::Job* ReadyModel::frontend_job(const Tenant& tenant) const {
+  for (const Job& job : tenant.jobs) {
+    if (!job.closed[kFrontend]) return &job;
+  }
+  return nullptr;
 }
 
 bool ReadyModel::array_bit(const Lane& lane, Stream stream, ReadyCase& why) const {
@@ -200,6 +226,12 @@ bool ReadyModel::frontend_bit(int index, ReadyCase& why) const {
       why = ReadyCase::vector_reserve;
       return false;
     }
+    // while a flagged job is open on the a-priori stream, a vector needs its unit taken first
+    const Job* job = frontend_job(tenants_[size_t(index)]);
+    if (job && job->flagged && !job->closed[kApri] && job->apri_units <= job->vectors) {
+      why = ReadyCase::apri_wait;
+      return false;
+    }
     why = parser.short_of_room ? ReadyCase::freed : parser.next_last ? ReadyCase::last_vector : ReadyCase::vector_room;
     return true;
   }
@@ -221,16 +253,17 @@ void ReadyModel::sample(const ReadyTop& top) {
   // the probe reports again at the clock edge, with the next cycle's levels
   now_ = levels_;
   for (auto& beat : beats_) beat = Beat();
-  std::array<uint32_t, 3> seen{};
+  std::array<uint32_t, 4> seen{};
 #if defined(SPT_VARIANT_reduced)
   seen[size_t(Stream::frontend)] = top.fe_tenant_ready;
 #else
   seen[size_t(Stream::antenna)] = top.ant_tenant_ready;
   seen[size_t(Stream::channel)] = top.chan_tenant_ready;
 #endif
+  seen[kApri] = top.apri_tenant_ready;
 
-  for (int stream = 0; stream < 3; ++stream) {
-    bool present = reduced_ == (Stream(stream) == Stream::frontend);
+  for (int stream = 0; stream < 4; ++stream) {
+    bool present = Stream(stream) == Stream::apri || reduced_ == (Stream(stream) == Stream::frontend);
     uint32_t bits = 0;
     for (int tenant = 0; tenant < 4 && present; ++tenant) {
       ReadyCase why = ReadyCase::room;
@@ -248,6 +281,9 @@ void ReadyModel::sample(const ReadyTop& top) {
         const Parser& parser = tenants_[size_t(tenant)].parser;
         detail += ", credits " + std::to_string(parser.credits) + ", phase " +
                   std::to_string(int(parser.phase)) + ", slot " + std::to_string(int(parser.slot_avail));
+      } else if (Stream(stream) == Stream::apri) {
+        const ApriLane& lane = tenants_[size_t(tenant)].apri;
+        detail += ", U " + std::to_string(lane.units) + ", partial " + std::to_string(int(lane.partial));
       } else {
         const Lane& lane = tenants_[size_t(tenant)].lanes[size_t(stream)];
         detail += ", U " + std::to_string(lane.units) + ", partial " + std::to_string(int(lane.partial));
@@ -310,6 +346,11 @@ void ReadyModel::sample(const ReadyTop& top) {
   channel.tag = int(top.s_axis_chan_tuser & 0xFFu);
   channel.last = top.s_axis_chan_tlast;
 #endif
+  Beat& apri = beats_[kApri];
+  apri.valid = top.s_axis_apri_tvalid;
+  apri.tenant = int((top.s_axis_apri_tuser >> 8) & 3u);
+  apri.tag = int(top.s_axis_apri_tuser & 0xFFu);
+  apri.last = top.s_axis_apri_tlast;
 }
 
 void ReadyModel::submit(int tenant, int tag, const Descriptor& desc, bool malformed) {
@@ -317,7 +358,13 @@ void ReadyModel::submit(int tenant, int tag, const Descriptor& desc, bool malfor
   job.tag = tag & 0xFF;
   job.desc = desc;
   job.malformed = malformed;
+  job.flagged = (desc.flags & kDescFlagApri) != 0;
   if (malformed) job.closed.fill(true);
+  // streams of the other build, and the a-priori stream of an unflagged job, are closed at submit
+  job.closed[kFrontend] = job.closed[kFrontend] || !reduced_;
+  job.closed[size_t(Stream::antenna)] = job.closed[size_t(Stream::antenna)] || reduced_;
+  job.closed[size_t(Stream::channel)] = job.closed[size_t(Stream::channel)] || reduced_;
+  job.closed[kApri] = job.closed[kApri] || !job.flagged;
   tenants_[size_t(tenant)].jobs.push_back(job);
 }
 
@@ -353,6 +400,17 @@ void ReadyModel::clock() {
       lane.dropped_tag = false;
     }
 
+    // a-priori: this cycle's releases; its beat follows below
+    ApriLane& apri = tenant.apri;
+    bool apri_high = has(expected_[kApri], index);
+    int apri_released = int(has(now_.apri_release, index));
+    apri.units -= apri_released;
+    apri.freed = apri_released > 0 && !apri_high;
+    if (apri.units < 0) {
+      fail_("apri_tenant_ready: a release event of tenant " + std::to_string(index) + " with no unit counted");
+      apri.units = 0;
+    }
+
     // front end: events of this cycle
     if (reduced_) {
       Parser& parser = tenant.parser;
@@ -375,6 +433,8 @@ void ReadyModel::clock() {
     }
   }
 
+  // the a-priori beat goes first, because the front-end bit of the next cycle counts its unit
+  if (beats_[kApri].valid) apri_beat(beats_[kApri]);
   for (int stream = 0; stream < 3; ++stream) {
     const Beat& beat = beats_[size_t(stream)];
     if (!beat.valid) continue;
@@ -387,7 +447,7 @@ void ReadyModel::clock() {
 
   for (auto& tenant : tenants_) {
     while (!tenant.jobs.empty() && tenant.jobs.front().closed[0] && tenant.jobs.front().closed[1] &&
-           tenant.jobs.front().closed[2]) {
+           tenant.jobs.front().closed[2] && tenant.jobs.front().closed[kApri]) {
       tenant.jobs.pop_front();
     }
   }
@@ -401,7 +461,9 @@ ReadyModel::Job* ReadyModel::ingest_job(Tenant& tenant, Stream stream, const Bea
                              [&](const Job& job) { return !job.closed[size_t(stream)]; });
   if (ingest == tenant.jobs.end()) return nullptr;
   if (ingest->tag == beat.tag) return &*ingest;
-  auto next = std::find_if(ingest + 1, tenant.jobs.end(), [](const Job& job) { return !job.malformed; });
+  bool apri = stream == Stream::apri;
+  auto next = std::find_if(ingest + 1, tenant.jobs.end(),
+                           [apri](const Job& job) { return !job.malformed && (!apri || job.flagged); });
   if (next == tenant.jobs.end() || next->tag != beat.tag) return nullptr;
   *cut = &*ingest;
   return &*next;
@@ -511,7 +573,7 @@ void ReadyModel::frontend_beat(const Beat& beat) {
       return;
     }
     job->position = 1;
-    parser.phase = Phase::rows;
+    if (!job->discarding) parser.phase = Phase::rows;
     return;
   }
 
@@ -522,7 +584,7 @@ void ReadyModel::frontend_beat(const Beat& beat) {
       parser.phase = Phase::header;
       return;
     }
-    if (++job->position == layers + 1) {
+    if (++job->position == layers + 1 && !job->discarding) {
       parser.record_pending = true;
       parser.phase = Phase::vectors;
       parser.next_last = next_vector_last(*job);
@@ -533,24 +595,78 @@ void ReadyModel::frontend_beat(const Beat& beat) {
   if (!ready) {
     count(Stream::frontend, ReadyCase::overrun);
     close();
-    leave_group(beat.tenant);
+    if (!job->discarding) leave_group(beat.tenant);
     return;
   }
   ++job->beats[2];
-  --parser.credits;
+
+  // Once a flagged job has closed on the a-priori stream, its first vector without a unit leaves
+  // its group open, and the job's later beats are taken and discarded under the header rule.
+  if (!job->discarding && job->flagged && job->closed[kApri] && job->vectors >= job->apri_units) {
+    count(Stream::frontend, ReadyCase::apri_discard);
+    leave_group(beat.tenant);
+    job->discarding = true;
+  }
+  if (!job->discarding) --parser.credits;
   ++job->vectors;
   bool group_done = ++job->position == layers + 1 + group_size(*job, job->group);
   if (group_done) {
     ++job->group;
     job->position = 0;
     parser.phase = Phase::header;
-  } else {
+  } else if (!job->discarding) {
     parser.next_last = next_vector_last(*job);
   }
   if (job->beats[2] == job_beats(*job, Stream::frontend) || beat.last) {
     close();
-    if (!group_done) leave_group(beat.tenant);
+    if (!group_done && !job->discarding) leave_group(beat.tenant);
   }
+}
+
+void ReadyModel::apri_beat(const Beat& beat) {
+  Tenant& tenant = tenants_[size_t(beat.tenant)];
+  ApriLane& lane = tenant.apri;
+  bool ready = has(expected_[kApri], beat.tenant);
+  if (!tenant.enabled || tenant.resetting) return;
+
+  Job* cut = nullptr;
+  Job* job = ingest_job(tenant, Stream::apri, beat, &cut);
+  if (!job) {
+    if (!lane.partial) count(Stream::apri, ReadyCase::wrong_tag);
+    return;
+  }
+  if (cut) {
+    count(Stream::apri, ReadyCase::cut);
+    cut->closed[kApri] = true;
+    if (lane.partial) {
+      --lane.units;
+      lane.partial = false;
+    }
+  }
+
+  uint32_t unit = uint32_t(coded_bits(job->desc) + 15) / 16;
+  uint32_t& beats = job->beats[kApri];
+  bool first = beats % unit == 0;
+  if (first && !ready) {
+    count(Stream::apri, ReadyCase::overrun);
+    job->closed[kApri] = true;
+    return;
+  }
+  ++beats;
+  bool complete = beats % unit == 0;
+  if (first && (complete || !beat.last)) {
+    ++lane.units;
+    lane.partial = !complete;
+  } else if (first) {
+    count(Stream::apri, ReadyCase::first_last);
+  } else if (!complete && beat.last) {
+    --lane.units;
+    lane.partial = false;
+  } else if (complete) {
+    lane.partial = false;
+  }
+  if (complete) ++job->apri_units;
+  if (beats == unit * job->desc.elems || beat.last) job->closed[kApri] = true;
 }
 
 uint32_t ReadyModel::group_size(const Job& job, uint32_t group) const {
@@ -592,6 +708,7 @@ bool ReadyModel::format_fault(const Job& job, const Beat& beat) const {
 
 uint32_t ReadyModel::units_used(Stream stream, int tenant) const {
   if (stream == Stream::frontend) return 0;
+  if (stream == Stream::apri) return uint32_t(tenants_[size_t(tenant)].apri.units);
   const Lane& lane = tenants_[size_t(tenant)].lanes[size_t(stream)];
   return uint32_t(lane.units + (lane.moved ? lane.step : 0));
 }
@@ -600,20 +717,21 @@ void ReadyModel::print_cases() const {
   const ReadyCase frontend_first = ReadyCase::header_room;
   std::printf("tenant-ready cases, in tenant cycles, or events where marked\n");
   if (reduced_) {
-    std::printf("  %-50s %11s\n", "case", "front end");
+    std::printf("  %-50s %11s %11s\n", "case", "front end", "a-priori");
   } else {
-    std::printf("  %-50s %11s %11s\n", "case", "antenna", "channel");
+    std::printf("  %-50s %11s %11s %11s\n", "case", "antenna", "channel", "a-priori");
   }
   for (size_t item = 0; item < size_t(ReadyCase::count); ++item) {
     ReadyCase which = ReadyCase(item);
     bool frontend_only = item >= size_t(frontend_first);
     bool array_only = which == ReadyCase::started || which == ReadyCase::held_tag || which == ReadyCase::held_cut ||
                       which == ReadyCase::room || which == ReadyCase::partial || which == ReadyCase::full;
-    if (reduced_ && !array_only) {
-      std::printf("  %-50s %11llu\n", ready_case_name(which), (unsigned long long)cases_[2][item]);
+    if (reduced_ && (!array_only || !frontend_only)) {
+      std::printf("  %-50s %11llu %11llu\n", ready_case_name(which), (unsigned long long)cases_[2][item],
+                  (unsigned long long)cases_[kApri][item]);
     } else if (!reduced_ && !frontend_only) {
-      std::printf("  %-50s %11llu %11llu\n", ready_case_name(which), (unsigned long long)cases_[0][item],
-                  (unsigned long long)cases_[1][item]);
+      std::printf("  %-50s %11llu %11llu %11llu\n", ready_case_name(which), (unsigned long long)cases_[0][item],
+                  (unsigned long long)cases_[1][item], (unsigned long long)cases_[kApri][item]);
     }
   }
 }
@@ -626,7 +744,7 @@ extern "C" void spt_ready_probe_attach() {
 }
 
 extern "C" void spt_ready_levels(int ant_pop, int ant_discard, int chan_pop, int vec_pop, int record_done,
-                                 int release_entry, int slot_avail) {
+                                 int release_entry, int slot_avail, int apri_release) {
   if (!tb::probe_sink) return;
   tb::ReadyLevels levels;
   levels.ant_pop = uint32_t(ant_pop);
@@ -636,5 +754,6 @@ extern "C" void spt_ready_levels(int ant_pop, int ant_discard, int chan_pop, int
   levels.record_done = uint32_t(record_done);
   levels.release_entry = uint32_t(release_entry);
   levels.slot_avail = uint32_t(slot_avail);
+  levels.apri_release = uint32_t(apri_release);
   tb::probe_sink->set_levels(levels);
 }

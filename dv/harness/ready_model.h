@@ -48,6 +48,8 @@ enum class ReadyCase {
   last_vector,
   record_cancelled,
   group_left_open,
+  apri_wait,
+  apri_discard,
   count
 };
 
@@ -62,6 +64,7 @@ struct ReadyLevels {
   uint32_t record_done = 0;
   uint32_t release_entry = 0;
   uint32_t slot_avail = 0;
+  uint32_t apri_release = 0;
 };
 
 class ReadyModel {
@@ -96,12 +99,15 @@ class ReadyModel {
   struct Job {
     int tag = 0;
     bool malformed = false;
+    bool flagged = false;
     Descriptor desc;
-    std::array<bool, 3> closed{};
-    std::array<uint32_t, 3> beats{};
+    std::array<bool, 4> closed{};
+    std::array<uint32_t, 4> beats{};
     uint32_t group = 0;
     uint32_t position = 0;
     uint32_t vectors = 0;
+    uint32_t apri_units = 0;
+    bool discarding = false;
   };
 
   // one tenant on the antenna or channel stream; the count U runs one cycle behind the beats
@@ -129,12 +135,20 @@ class ReadyModel {
     bool short_of_room = false;
   };
 
+  // one tenant on the a-priori stream, whose beats count from the cycle after they arrive
+  struct ApriLane {
+    int units = 0;
+    bool partial = false;
+    bool freed = false;
+  };
+
   struct Tenant {
     bool enabled = false;
     bool resetting = false;
     bool after_reset = false;
     std::deque<Job> jobs;
     std::array<Lane, 2> lanes;
+    ApriLane apri;
     Parser parser;
   };
 
@@ -152,10 +166,13 @@ class ReadyModel {
   bool bit(int tenant, Stream stream, ReadyCase& why) const;
   bool array_bit(const Lane& lane, Stream stream, ReadyCase& why) const;
   bool frontend_bit(int tenant, ReadyCase& why) const;
+  bool apri_bit(const ApriLane& lane, ReadyCase& why) const;
+  const Job* frontend_job(const Tenant& tenant) const;
   void count(Stream stream, ReadyCase item) { ++cases_[size_t(stream)][size_t(item)]; }
 
   void array_beat(Stream stream, const Beat& beat);
   void frontend_beat(const Beat& beat);
+  void apri_beat(const Beat& beat);
   Job* ingest_job(Tenant& tenant, Stream stream, const Beat& beat, Job** cut);
   uint32_t job_beats(const Job& job, Stream stream) const;
   uint32_t group_size(const Job& job, uint32_t group) const;
@@ -171,8 +188,8 @@ class ReadyModel {
   uint64_t mismatches_ = 0;
 
   std::array<Tenant, 4> tenants_;
-  std::array<uint32_t, 3> expected_{};
-  std::array<Beat, 3> beats_;
+  std::array<uint32_t, 4> expected_{};
+  std::array<Beat, 4> beats_;
   ReadyLevels levels_;
   ReadyLevels now_;
 
@@ -185,7 +202,7 @@ class ReadyModel {
   uint32_t ar_addr_ = 0;
   bool b_active_ = false;
 
-  std::array<std::array<uint64_t, size_t(ReadyCase::count)>, 3> cases_{};
+  std::array<std::array<uint64_t, size_t(ReadyCase::count)>, 4> cases_{};
 };
 
 // the model that the release probe in the design reports to

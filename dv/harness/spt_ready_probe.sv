@@ -14,7 +14,8 @@ module spt_ready_probe
     // only the kind of an entry is looked at
     input spt_vec_entry_t                  ing_sto_vec_entry_o,
     // verilator lint_on UNUSEDSIGNAL
-    input logic           [NumTenants-1:0] sto_slot_avail_i
+    input logic           [NumTenants-1:0] sto_slot_avail_i,
+    input logic           [NumTenants-1:0] ing_apri_release_o
 );
 
   import "DPI-C" function void spt_ready_probe_attach();
@@ -25,7 +26,8 @@ module spt_ready_probe
     input int vec_pop,
     input int record_done,
     input int release_entry,
-    input int slot_avail
+    input int slot_avail,
+    input int apri_release
   );
 
   logic [NumTenants-1:0] ant_pop;
@@ -47,7 +49,8 @@ module spt_ready_probe
   // the harness reads the levels between the evaluations of a cycle's two clock edges
   always_comb begin
     spt_ready_levels(32'(ant_pop), 32'(ing_ant_discard_o), 32'(chan_pop), 32'(sto_vec_pop_i),
-                     32'(ing_fe_record_done_o), 32'(release_entry), 32'(sto_slot_avail_i));
+                     32'(ing_fe_record_done_o), 32'(release_entry), 32'(sto_slot_avail_i),
+                     32'(ing_apri_release_o));
   end
 
 endmodule

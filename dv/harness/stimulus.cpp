@@ -51,6 +51,13 @@ int16_t sample_code(double value) {
   return int16_t(rounded);
 }
 
+// four codes a natural-log unit, ties away from zero, saturated to the byte
+int8_t apri_code(double llr) {
+  double scaled = 4.0 * llr;
+  double rounded = scaled < 0 ? -std::floor(-scaled + 0.5) : std::floor(scaled + 0.5);
+  return int8_t(std::clamp(rounded, -128.0, 127.0));
+}
+
 // 38.211 5.1 mapping of one layer, bits b0 first
 std::array<double, 2> qam_symbol(int order, const uint8_t* bits) {
   auto sign = [&](int index) { return 1.0 - 2.0 * bits[index]; };
@@ -166,6 +173,31 @@ JobData Generator::make(const Descriptor& desc, const ChannelSpec& spec) {
     data.bits.push_back(std::move(bits));
   }
   return data;
+}
+
+void Generator::make_apri(const Descriptor& desc, ApriKind kind, JobData& data) {
+  size_t bits = size_t(coded_bits(desc));
+  double mu = kApriSigma * kApriSigma / 2.0;
+  data.apri.assign(data.bits.size(), std::vector<int8_t>(bits, 0));
+  for (size_t element = 0; element < data.bits.size(); ++element) {
+    for (size_t bit = 0; bit < bits; ++bit) {
+      int8_t& code = data.apri[element][bit];
+      switch (kind) {
+        case ApriKind::zero: break;
+        case ApriKind::gaussian: {
+          double sign = data.bits[element][bit] ? -1.0 : 1.0;
+          code = apri_code(mu * sign + gauss(2.0 * mu));
+          break;
+        }
+        case ApriKind::uniform: code = int8_t(int(below(256)) - 128); break;
+        case ApriKind::large: {
+          int magnitude = 96 + int(below(33));
+          code = int8_t(below(2) ? -magnitude : std::min(magnitude, 127));
+          break;
+        }
+      }
+    }
+  }
 }
 
 }  // namespace tb

@@ -21,9 +21,19 @@ struct Descriptor {
   uint32_t list = 0;
   uint32_t sparse = 0;
   uint32_t budget = 0;
+  uint32_t flags = 0;
 };
 
+constexpr uint32_t kDescFlagApri = 1;
+
 enum class ChannelKind { rayleigh, identical_columns, rank_one, zero };
+
+// a-priori bytes of a flagged job: the consistent Gaussian model of the measurement conditions,
+// every byte zero, uniform over the byte range, or large magnitudes of either sign
+enum class ApriKind { gaussian, zero, uniform, large };
+
+// sigma_A of the consistent Gaussian model at a mutual information of 0.5 per bit
+constexpr double kApriSigma = 2.0435;
 enum class VectorKind { noisy, zero, boundary };
 
 struct ChannelSpec {
@@ -45,6 +55,7 @@ struct JobData {
   std::vector<std::vector<Cplx16>> channel;
   std::vector<std::vector<Cplx16>> received;
   std::vector<std::vector<uint8_t>> bits;
+  std::vector<std::vector<int8_t>> apri;
 };
 
 class Generator {
@@ -52,6 +63,8 @@ class Generator {
   explicit Generator(uint64_t seed) : rng_(seed) {}
 
   JobData make(const Descriptor& desc, const ChannelSpec& spec);
+  // one a-priori byte per coded bit of every element, in output order
+  void make_apri(const Descriptor& desc, ApriKind kind, JobData& data);
   std::mt19937_64& rng() { return rng_; }
   double uniform() { return std::uniform_real_distribution<double>(0.0, 1.0)(rng_); }
   uint32_t below(uint32_t limit) { return limit ? uint32_t(rng_() % limit) : 0; }
@@ -64,5 +77,6 @@ class Generator {
 };
 
 std::array<double, 2> qam_symbol(int order, const uint8_t* bits);
+int8_t apri_code(double llr);
 
 }  // namespace tb
