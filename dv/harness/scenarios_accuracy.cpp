@@ -1,4 +1,5 @@
 #include <cstdio>
+#include <cstdlib>
 #include <filesystem>
 #include <fstream>
 #include <string>
@@ -33,6 +34,12 @@ void write_cases(std::ofstream& out, const Options& opt, const std::vector<const
       if (element % group == 0) {
         out << "chan";
         write_pairs(out, job->data.channel[element / group]);
+        out << "\n";
+      }
+      // the a-priori bytes of a flagged job's element, in output order, ahead of its samples
+      if (element < job->data.apri.size()) {
+        out << "apri";
+        for (int8_t value : job->data.apri[element]) out << ' ' << int(value);
         out << "\n";
       }
       out << "elem";
@@ -130,6 +137,22 @@ int test_accuracy(Bench& bench) {
   }
   std::printf("accuracy dump: %llu elements in %s and %s\n", (unsigned long long)elements, cases_path.c_str(),
               results_path.c_str());
+
+  // share of the block's bytes inside the clip, the bits that the LLR rule decides
+  uint64_t bits = 0;
+  uint64_t unclipped = 0;
+  for (const Job* job : jobs) {
+    size_t count = size_t(coded_bits(job->spec.desc));
+    for (const auto& element : job->outputs) {
+      for (size_t bit = 0; bit < count; ++bit) {
+        ++bits;
+        unclipped += std::abs(int(int8_t(element.bytes[bit]))) < job->snapshot.clip;
+      }
+    }
+  }
+  std::printf("unclipped share of the block's LLR bytes: %.4f of %llu\n", double(unclipped) / double(bits),
+              (unsigned long long)bits);
+  if (opt.apri != "none" && unclipped == 0) bench.fail("every extrinsic LLR reached the clip");
   return bench.errors();
 }
 

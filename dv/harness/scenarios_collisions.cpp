@@ -7,6 +7,7 @@
 
 #include "bench.h"
 #include "options.h"
+#include "timed_access.h"
 
 namespace {
 
@@ -46,112 +47,6 @@ const char* kind_name(int kind) {
     case 9: return "end of a tenant reset and a write of its page";
     default: return "fault and a pop of the full fault log";
   }
-}
-
-struct Access {
-  bool write = false;
-  uint32_t addr = 0;
-  uint32_t data = 0;
-  uint64_t not_before = 0;
-  int64_t response = -1;
-  uint32_t resp = 0;
-  uint32_t rdata = 0;
-};
-
-// one access at a time, offered from a given cycle, with a hook that runs before every cycle up to
-// the response or up to the cycle given, whichever is later
-bool run_access(Bench& bench, Access& access, const std::function<void()>& each_cycle = nullptr,
-                uint64_t until = 0) {
-  bool address = false;
-  bool data = false;
-  bool done = false;
-  bench.axil_settle();
-  bench.drive_axil_directly([&](AxilPins& pins, bool sampled) {
-    uint64_t now = bench.now();
-    if (!sampled) {
-      bool go = now >= access.not_before;
-      pins = AxilPins();
-      pins.awvalid = go && access.write && !address;
-      pins.wvalid = go && access.write && !data;
-      pins.arvalid = go && !access.write && !address;
-      pins.awaddr = access.addr;
-      pins.araddr = access.addr;
-      pins.wdata = access.data;
-      pins.bready = true;
-      pins.rready = true;
-      return;
-    }
-    if (access.write) {
-      address = address || (pins.awvalid && pins.awready);
-      data = data || (pins.wvalid && pins.wready);
-    } else {
-      address = address || (pins.arvalid && pins.arready);
-    }
-    bool valid = access.write ? pins.bvalid : pins.rvalid;
-    if (valid && access.response < 0) {
-      access.response = int64_t(now);
-      access.resp = access.write ? pins.bresp : pins.rresp;
-      access.rdata = pins.rdata;
-    }
-    if (valid) done = true;
-  });
-  uint64_t limit = bench.now() + 20000;
-  while (!done && bench.now() < limit) {
-    if (each_cycle) each_cycle();
-    bench.step();
-  }
-  bench.drive_axil_directly(nullptr);
-  while (bench.now() <= until) {
-    if (each_cycle) each_cycle();
-    bench.step();
-  }
-  if (!done) bench.fail("timed access to " + hex(access.addr) + " not answered");
-  return done;
-}
-
-uint32_t read_now(Bench& bench, uint32_t addr) {
-  Access access;
-  access.addr = addr;
-  run_access(bench, access);
-  return access.rdata;
-}
-
-void steps(Bench& bench, int cycles) {
-  for (int cycle = 0; cycle < cycles; ++cycle) bench.step();
-}
-
-// the outcome of each trial against the event's cycle less the cycle of the response: the old
-// outcome while the event comes first, the new one from some offset on, and never back
-// A trial in which the checker saw both in one cycle, marked with *, must end as the specification
-// says for that cycle.
-struct Trial {
-  int64_t offset = 0;
-  bool outcome = false;
-  bool collided = false;
-  bool operator<(const Trial& other) const { return offset < other.offset; }
-};
-
-void check_step(Bench& bench, std::vector<Trial> trials, const std::string& what, bool same_cycle_outcome) {
-  std::sort(trials.begin(), trials.end());
-  std::string line;
-  bool seen_new = false;
-  bool seen_old = false;
-  bool back = false;
-  for (const auto& trial : trials) {
-    line += " " + std::to_string(trial.offset) + (trial.outcome ? ":new" : ":old") + (trial.collided ? "*" : "");
-    if (trial.outcome) seen_new = true;
-    if (!trial.outcome) {
-      seen_old = true;
-      if (seen_new) back = true;
-    }
-    if (trial.collided && trial.outcome != same_cycle_outcome) {
-      bench.fail(what + ": the trial at offset " + std::to_string(trial.offset) + " met in one cycle and ended " +
-                 (trial.outcome ? "new" : "old") + ", the specification says " + (same_cycle_outcome ? "new" : "old"));
-    }
-  }
-  std::printf("%s, event cycle less response cycle:%s\n", what.c_str(), line.c_str());
-  if (back) bench.fail(what + ": the outcome goes back to the old one at a later offset");
-  if (!seen_new || !seen_old) bench.fail(what + ": the offsets did not span the collision");
 }
 
 std::array<long, kKinds> seen_since(const std::array<long, kKinds>& start) {

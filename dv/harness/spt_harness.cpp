@@ -216,10 +216,10 @@ int test_csr(Bench& bench) {
     bench.expect_read(reg::clip(tenant), 64, "CLIP reset" + who);
     bench.expect_read(reg::rts_thr(tenant), 8, "RTS_THR reset" + who);
     uint32_t page = reg::page(tenant);
-    for (uint32_t offset = 0; offset <= reg::ctx_held; offset += 4) {
+    for (uint32_t offset = 0; offset <= reg::desc_flags; offset += 4) {
       bench.expect_read(page + offset, 0, "tenant page reset" + who);
     }
-    for (uint32_t offset = reg::irq_status; offset <= reg::refused; offset += 4) {
+    for (uint32_t offset = reg::irq_status; offset <= reg::apri_dropped; offset += 4) {
       if (offset == 0x048 || offset == 0x04C) continue;
       bench.expect_read(page + offset, 0, "tenant page reset" + who);
     }
@@ -262,7 +262,7 @@ int test_csr(Bench& bench) {
   bench.expect_read(page + reg::ctx_held, 0, "CTX_HELD after a write");
 
   // unmapped addresses
-  uint32_t holes[] = {0x0024, 0x002C, 0x0080, 0x0FFC, 0x103C, 0x106C, 0x1FFC, 0x5000, 0x8000, 0xFFFC};
+  uint32_t holes[] = {0x0024, 0x002C, 0x0080, 0x0FFC, 0x1048, 0x1074, 0x1FFC, 0x5000, 0x8000, 0xFFFC};
   for (uint32_t addr : holes) {
     bench.read(addr, [&bench, addr](uint32_t resp, uint32_t data) {
       if (resp != kSlverr) bench.fail("read of unmapped " + std::to_string(addr) + " not answered SLVERR");
@@ -733,6 +733,7 @@ int test_accuracy(Bench& bench);
 int test_vector_credit(Bench& bench);
 int test_read_held(Bench& bench);
 void add_feature_tests(std::map<std::string, std::function<int(Bench&)>>& tests);
+void add_apri_tests(std::map<std::string, std::function<int(Bench&)>>& tests);
 void add_link_tests(std::map<std::string, std::function<int(Bench&)>>& tests);
 int test_reset_random(Bench& bench);
 int test_reset_window(Bench& bench);
@@ -807,6 +808,7 @@ int main(int argc, char** argv) {
     tests[name] = [name](Bench& target) { return test_stream_error(target, name); };
   }
   add_feature_tests(tests);
+  add_apri_tests(tests);
   add_link_tests(tests);
   const std::string& test = opt.test;
   auto found = tests.find(test);
