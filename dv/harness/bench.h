@@ -404,7 +404,6 @@ class Bench {
   uint64_t enable_change_cycle_ = 0;
   uint64_t reset_stall_cycles_ = 0;
   bool log_lost_ = false;
-  bool unpredicted_reported_ = false;
   bool packet_pending_start_ = false;
   uint64_t pending_start_cycle_ = 0;
 

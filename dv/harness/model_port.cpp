@@ -26,6 +26,7 @@ spt::Descriptor model_descriptor(const Descriptor& desc) {
   out.list = desc.list;
   out.sparse = desc.sparse;
   out.budget = desc.budget;
+  out.apri = (desc.flags & kDescFlagApri) != 0;
   return out;
 }
 
@@ -48,8 +49,7 @@ void ModelPort::set_enabled(int tenant, bool enabled) { impl_->model.set_enabled
 
 SubmitOutcome ModelPort::submit(int tenant, const Descriptor& desc, const Snapshot& snapshot) {
   spt::SubmitResult result =
-      impl_->model.submit(tenant, model_descriptor(desc), snapshot.clip, snapshot.threshold, snapshot.cap,
-                          (desc.flags & kDescFlagApri) != 0);
+      impl_->model.submit(tenant, model_descriptor(desc), snapshot.clip, snapshot.threshold, snapshot.cap);
   return {result.ok, result.tag, result.fault};
 }
 
@@ -69,7 +69,6 @@ bool ModelPort::pop_expected(int tenant, Expected& out) {
   out.last_of_job = element.last_of_job;
   out.exhausted = element.exhausted;
   out.nodes = element.nodes;
-  out.predicted = element.predicted;
   out.bytes.clear();
   for (int byte : element.bytes) out.bytes.push_back(uint8_t(byte));
   return true;

@@ -30,7 +30,6 @@ struct Expected {
   bool exhausted = false;
   uint32_t nodes = 0;
   std::vector<uint8_t> bytes;
-  bool predicted = true;
 };
 
 struct JobFault {

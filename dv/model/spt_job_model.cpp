@@ -10,16 +10,6 @@ Cplx code_pair(uint32_t word) {
   return Cplx{static_cast<int16_t>(word & 0xffff), static_cast<int16_t>(word >> 16)};
 }
 
-// a-priori block of one element in layer order, byte 8l + j for label j of original layer l
-using ApriBlock = std::array<int, kMaxBits>;
-
-// The numeric model has no a-priori search yet. An all-zero block gives the bytes of the unflagged
-// element, and any other block is reported as not predicted.
-ElementResult search_with_apri(const LoadRecord& load, const ApriBlock& block, bool& predicted) {
-  predicted = std::all_of(block.begin(), block.end(), [](int value) { return value == 0; });
-  return search_element(parse_load(pack_load(load)));
-}
-
 uint32_t field(const uint32_t* data, int lsb, int width) {
   uint64_t value = 0;
   for (int i = 0; i < width; ++i) {
@@ -35,23 +25,7 @@ uint32_t group_size(const Descriptor& desc, int group) {
   return std::min(desc.group, desc.elems - static_cast<uint32_t>(group) * desc.group);
 }
 
-int coded_bits(const Descriptor& desc) {
-  int bits = 0;
-  for (uint32_t layer = 0; layer < desc.layers && layer < kMaxLayers; ++layer) bits += qam_bits(desc.qam[layer]);
-  return bits;
-}
-
-// The a-priori unit holds the bytes in output order, and the load carries them in layer order,
-// byte 8l + j for label j of original layer l.
-ApriBlock layer_order(const Descriptor& desc, const std::vector<int>& unit) {
-  ApriBlock block{};
-  size_t offset = 0;
-  for (uint32_t layer = 0; layer < desc.layers && layer < kMaxLayers; ++layer) {
-    const int bits = qam_bits(desc.qam[layer]);
-    for (int label = 0; label < bits && offset < unit.size(); ++label, ++offset) block[8 * layer + label] = unit[offset];
-  }
-  return block;
-}
+int element_bits(const Descriptor& desc) { return coded_bits(desc.qam, static_cast<int>(desc.layers)); }
 
 }  // namespace
 
@@ -76,8 +50,7 @@ void JobModel::end_reset(int tenant) {
   state.counters = TenantCounters{};
 }
 
-SubmitResult JobModel::submit(int tenant, const Descriptor& desc, int clip, int threshold, uint32_t budget_cap,
-                              bool apri) {
+SubmitResult JobModel::submit(int tenant, const Descriptor& desc, int clip, int threshold, uint32_t budget_cap) {
   Tenant& state = tenants_[tenant];
   SubmitResult result;
   if (!state.enabled || state.in_reset || state.jobs.size() >= kQueueDepth) {
@@ -88,9 +61,9 @@ SubmitResult JobModel::submit(int tenant, const Descriptor& desc, int clip, int 
   Job job;
   job.job = job_constants(desc, clip, threshold, budget_cap);
   job.tag = state.next_tag;
-  job.flagged = apri;
+  job.flagged = desc.apri;
   // an unflagged job is closed on the a-priori stream at submit
-  job.streams[kApri].closed = !apri;
+  job.streams[kApri].closed = !desc.apri;
   state.next_tag = (state.next_tag + 1) & 0xff;
   result.ok = true;
   result.tag = job.tag;
@@ -164,7 +137,7 @@ void JobModel::drop(int tenant, Stream stream) {
 }
 
 uint32_t JobModel::apri_unit_beats(const Job& job) const {
-  return static_cast<uint32_t>(coded_bits(job.job.desc) + 15) / 16;
+  return static_cast<uint32_t>(apri_beats(job.job.desc.qam, static_cast<int>(job.job.desc.layers)));
 }
 
 uint32_t JobModel::expected_beats(const Job& job, Stream stream) const {
@@ -203,13 +176,8 @@ bool JobModel::take(int tenant, Job& job, Stream stream, bool last, const uint32
   if (stream == kApri) {
     const uint32_t beats = apri_unit_beats(job);
     const uint32_t within = input.beats % beats;
-    const size_t bits = static_cast<size_t>(coded_bits(desc));
-    if (within == 0) job.apri_partial.assign(bits, 0);
-    for (size_t byte = 0; byte < 16; ++byte) {
-      const size_t index = 16 * within + byte;
-      if (index < bits) job.apri_partial[index] = static_cast<int8_t>(data[byte / 4] >> (8 * (byte % 4)));
-    }
-    if (within == beats - 1) job.apri_units.push_back(job.apri_partial);
+    std::copy(data, data + 4, job.apri_words.begin() + 4 * within);
+    if (within == beats - 1) job.apri_units.push_back(apri_unit(job.apri_words.data(), element_bits(desc)));
     ++state.counters.apri_in;
   } else if (stream == kAnt) {
     const uint32_t element = input.beats / 4;
@@ -350,16 +318,12 @@ ExpectedElement JobModel::detect(int tenant, const Job& job, const SlotRecord& s
   load.index = static_cast<int>(index & 0xffff);
   load.last_of_job = index + 1 == job.job.desc.elems;
   load.slot = slot;
-  load.slot.apri = job.flagged;
   load.ybar = ybar;
-  ApriBlock block{};
-  if (job.flagged) block = layer_order(job.job.desc, job.apri_units[index]);
-  bool predicted = true;
-  const ElementResult result = search_with_apri(load, block, predicted);
+  if (job.flagged) set_apri(load, job.apri_units[index]);
+  const ElementResult result = search_element(parse_load(pack_load(load)));
 
   ExpectedElement element;
   element.flagged = job.flagged;
-  element.predicted = predicted;
   element.tag = job.tag;
   element.index = static_cast<int>(index);
   element.last_of_job = load.last_of_job;

@@ -13,7 +13,7 @@ namespace spt {
 // Job-level prediction for the top-level scoreboard.
 //
 // The harness reports every submit with the CSR values it wrote (clip, threshold and budget cap
-// of the tenant at that moment) and its APRI flag, every input beat it drives with its TUSER tag and
+// of the tenant at that moment) and its APRI flag in the descriptor, every input beat it drives with its TUSER tag and
 // TLAST, and the tenant-ready bit it sampled in the cycle of the beat. The model answers with the submit outcome,
 // the ordered elements each tenant must output, the job completions and the job faults.
 //
@@ -45,7 +45,6 @@ struct ExpectedElement {
   uint32_t nodes = 0;
   std::vector<int> bytes;
   bool flagged = false;
-  bool predicted = true;
 };
 
 struct Completion {
@@ -82,8 +81,7 @@ class JobModel {
   void begin_reset(int tenant, bool keep_head = false);
   void end_reset(int tenant);
 
-  SubmitResult submit(int tenant, const Descriptor& desc, int clip, int threshold, uint32_t budget_cap,
-                      bool apri = false);
+  SubmitResult submit(int tenant, const Descriptor& desc, int clip, int threshold, uint32_t budget_cap);
 
   // ant: 16 words (512 bits); chan and fe: 8 words (256 bits); apri: 4 words (128 bits); word w
   // holds bits [32w+31:32w]
@@ -126,8 +124,8 @@ class JobModel {
     std::vector<std::array<Cplx, kMaxLayers>> vectors;
     std::vector<int> vector_group;
     Channel channel{};
-    std::vector<std::vector<int>> apri_units;
-    std::vector<int> apri_partial;
+    std::vector<ApriBytes> apri_units;
+    std::array<uint32_t, kMaxBits / 4> apri_words{};
     int fe_group = 0;
     int fe_position = 0;
     uint32_t appended = 0;
