@@ -560,6 +560,11 @@ void ReadyModel::frontend_beat(const Beat& beat) {
 
   const uint32_t layers = job->desc.layers;
   auto close = [&] { job->closed[2] = true; };
+  if (job->discarding) {
+    ++job->beats[2];
+    if (beat.last) close();
+    return;
+  }
   if (job->position == 0) {
     if (!ready) {
       count(Stream::frontend, ReadyCase::overrun);
@@ -573,7 +578,7 @@ void ReadyModel::frontend_beat(const Beat& beat) {
       return;
     }
     job->position = 1;
-    if (!job->discarding) parser.phase = Phase::rows;
+    parser.phase = Phase::rows;
     return;
   }
 
@@ -584,7 +589,7 @@ void ReadyModel::frontend_beat(const Beat& beat) {
       parser.phase = Phase::header;
       return;
     }
-    if (++job->position == layers + 1 && !job->discarding) {
+    if (++job->position == layers + 1) {
       parser.record_pending = true;
       parser.phase = Phase::vectors;
       parser.next_last = next_vector_last(*job);
@@ -595,13 +600,13 @@ void ReadyModel::frontend_beat(const Beat& beat) {
   if (!ready) {
     count(Stream::frontend, ReadyCase::overrun);
     close();
-    if (!job->discarding) leave_group(beat.tenant);
+    leave_group(beat.tenant);
     return;
   }
   ++job->beats[2];
 
-  // Once a flagged job has closed on the a-priori stream, its first vector without a unit leaves
-  // its group open, and the job's later beats are taken and discarded under the header rule.
+  // Once a flagged job has closed short on the a-priori stream, its first vector without a unit
+  // leaves its group open, and the job's later beats are taken unparsed under the header rule.
   if (!job->discarding && job->flagged && job->closed[kApri] && job->vectors >= job->apri_units) {
     count(Stream::frontend, ReadyCase::apri_discard);
     leave_group(beat.tenant);

@@ -166,6 +166,14 @@ bool JobModel::take(int tenant, Job& job, Stream stream, bool last, const uint32
   const int n = static_cast<int>(desc.layers);
   StreamState& input = job.streams[stream];
 
+  // Past vector A of a flagged job that closed short on the a-priori stream, the job's beats are
+  // taken unparsed and unjudged, and only a TLAST closes it.
+  if (stream == kFe && job.fe_discarding) {
+    ++input.beats;
+    if (last) close(tenant, job, stream, kFaultNone);
+    return true;
+  }
+
   if (unit_start(job, stream) && !ready) {
     drop(tenant, stream);
     close(tenant, job, stream, kFaultOverrun);
@@ -240,6 +248,7 @@ bool JobModel::take(int tenant, Job& job, Stream stream, bool last, const uint32
         const Cplx code = code_pair(data[k]);
         ybar[k] = Cplx{code.re * 16, code.im * 16};
       }
+      job.fe_discarding = job.flagged && job.streams[kApri].closed && job.vectors.size() == job.apri_units.size();
       job.vectors.push_back(ybar);
       job.vector_group.push_back(job.fe_group);
     }

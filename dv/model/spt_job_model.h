@@ -128,6 +128,7 @@ class JobModel {
     std::array<uint32_t, kMaxBits / 4> apri_words{};
     int fe_group = 0;
     int fe_position = 0;
+    bool fe_discarding = false;
     uint32_t appended = 0;
     uint32_t sent = 0;
   };
