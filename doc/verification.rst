@@ -427,6 +427,36 @@ checker assertion ``a_share_bound`` is on in all of them, so a row that rests on
    * - a second TENANT_RST write while the reset is in progress has no effect
      - ``top_reset_repeat``
      - ``top_reduced_reset_repeat``
+   * - a flagged job cut by the next job's beat (code 11) on each of its streams, then good flagged
+       jobs
+     - ``top_apri_cut``
+     - ``top_reduced_apri_cut``
+   * - early TLAST, missing TLAST, overrun and a beat with another tag on each stream of a flagged
+       job, then good flagged jobs
+     - ``top_apri_early_last``, ``top_apri_late_last``, ``top_apri_overrun``, ``top_apri_wrong_tag``
+     - the same with ``top_reduced_``
+   * - flagged and unflagged jobs mixed, the a-priori stream a whole job ahead, and a-priori beats
+       with an unflagged job's tag dropped without a fault
+     - ``top_apri_mixed``
+     - ``top_reduced_apri_mixed``
+   * - a-priori bytes of large magnitude and either sign, and uniform ones, at clip levels from 1 to
+       127, every byte within the clip
+     - ``top_apri_large``
+     - ``top_reduced_apri_large``
+   * - a flagged job with all-zero a-priori bytes gives the bytes of the same job unflagged
+     - ``top_apri_zero``
+     - ``top_reduced_apri_zero``
+   * - a tenant reset while the tenant holds 21 a-priori units, one of them partial, stale a-priori
+       beats after it, and new flagged and unflagged jobs
+     - ``top_apri_reset``
+     - ``top_reduced_apri_reset``
+   * - DESC_FLAGS, APRI_IN and APRI_DROPPED reset values and width, counting, and a clearing write
+       against the beat it counts
+     - ``top_apri_registers``
+     - ``top_reduced_apri_registers``
+   * - extrinsic accuracy target of flagged jobs, 1,024 elements at each condition
+     - ``top_accuracy_apri_16qam``, ``top_accuracy_apri_256qam``
+     - ``top_reduced_accuracy_apri_16qam``, ``top_reduced_accuracy_apri_256qam``
 
 Accuracy
 --------
@@ -472,6 +502,12 @@ count differs from the case file, and a case file without elements also fail it.
      - each build
      - 2,048 of 4-layer 16-QAM at 15 dB, budget 128, L = 8, K = 15, clip 64, four tenants
      - 99.5 % of hard decisions, read from the LLR signs, equal to ML
+   * - ``top_accuracy_apri_16qam``, ``top_accuracy_apri_256qam`` and their ``top_reduced_``
+       counterparts
+     - each build
+     - 1,024 flagged elements at each condition of the extrinsic accuracy target, a-priori bytes
+       from the consistent Gaussian model at a mutual information of 0.5, four tenants
+     - 99 % of extrinsic LLRs within 1 LSB of the float extrinsic, none exhausted
 
 ``accuracy_model`` runs in the first phase of the array list, beside the builds, and took 97 s there
 on a loaded 8-core machine. The unlimited-budget top-level runs of each build use budget 2^20 - 1,
@@ -1037,7 +1073,7 @@ Tenant-ready bits
 -----------------
 
 The harness predicts every input tenant-ready bit (``ant_tenant_ready`` and ``chan_tenant_ready`` of
-the array build, ``fe_tenant_ready`` of the reduced build) in every cycle of every top-level test, from
+the array build, ``fe_tenant_ready`` of the reduced build, ``apri_tenant_ready`` of both) in every cycle of every top-level test, from
 a model of the rule in the interface specification (Input streams, Tenant-ready bits). The first
 cycle in which a bit on the port differs fails the test with the cycle, tenant, stream, and the
 expected and seen values. The model takes what a source sees at the ports: every input beat with its
@@ -1098,6 +1134,64 @@ first beat after a cycle in which ``llr_tenant_ready`` of its TDEST was low fail
 the bit is in the cycle of the beat. ``top_ready_toggle`` and ``top_reduced_ready_toggle`` drive the
 four bits with periods of 2, 3, 5 and 7 cycles, so that a pick made against the bit of the wrong
 cycle finds it low.
+
+Flagged jobs
+------------
+
+A job is flagged when the harness stages DESC_FLAGS[0] before its submit, and its a-priori units then
+come from a source of their own for each tenant. The source sends a unit only while
+``apri_tenant_ready`` of its tenant is high, needs nothing from the other streams, and can be held at
+a job or a unit, cut, or given an early or missing TLAST or an overrun, like the other sources. Its
+TKEEP follows the output's rule. The bytes are drawn per job from the seeded generator: the
+consistent Gaussian model of the measurement conditions from the element's transmitted bits (the
+default), all zero, uniform over -128 to 127, or magnitudes of 96 to 128 with a random sign
+(``--apri``). The job model takes the units from the beats as they are sent, limits the accepted
+count by the complete units, and gives each element its unit through the numeric model's element
+API, so every byte of a flagged element is compared with the model as any other.
+
+The ready model counts the units of each tenant, a partial one included, against the 32 of the
+buffer. A beat changes the count from the next cycle, and a unit leaves it on the
+``ing_apri_release_o`` pulse that ``spt_ready_probe`` brings out. In the reduced build the front-end
+bit of a flagged job that is open on the a-priori stream also waits in the vector phase for a unit
+that no vector has used yet. When such a job has closed short on the a-priori stream, the model
+leaves the group of its first vector without a unit open and takes the job's later beats unparsed
+until a TLAST or a cut.
+
+The error tests (``top_apri_cut``, ``top_apri_early_last``, ``top_apri_late_last``,
+``top_apri_overrun``, ``top_apri_wrong_tag``) run 96-element 4-layer 64-QAM jobs of G = 32, so an
+a-priori unit is two beats and a cut or TLAST in the middle of the job falls inside a unit and inside
+a group. For each stream of the build, the a-priori stream first, a flagged job with the fault is
+followed by two good flagged jobs, while a second tenant runs flagged and unflagged jobs. Beside the
+model's prediction of every element, each test requires the fault code, and where it follows from
+the beat of the fault, the accepted count: the complete units before the fault on the a-priori
+stream (49 for an early TLAST, 48 for a cut), the elements or vectors before it on the others, and 32
+for an overrun of the a-priori or antenna buffer. The good jobs must deliver all their elements.
+
+``top_apri_mixed`` submits twelve jobs per tenant, flagged and unflagged in a pattern with at most
+two unflagged jobs in a row, of 16 elements so that two flagged jobs fit in the a-priori buffer. The
+element stream of each job waits until the next flagged job has closed on the a-priori stream, and
+the test fails unless that happened for at least three jobs of each tenant. Two a-priori beats with
+the tag of a queued unflagged job must be dropped and counted without a fault.
+
+``top_apri_zero`` sends each job twice with the same samples, once flagged with zero a-priori bytes
+and once unflagged, and compares the two outputs byte by byte. ``top_apri_large`` changes CLIP and
+RTS_THR between flagged jobs with large and uniform a-priori bytes and requires every byte within the
+job's clip, and bytes at the clip, inside it, and against the sign of the a-priori value.
+``top_apri_reset`` holds the victim's element stream, lets 20 a-priori units in and the first beat of
+the 21st, resets the tenant, replays three beats of the old tag and runs new jobs, with the accesses
+of the first cycles after the reset that every tenant reset of the harness makes.
+
+``top_apri_registers`` checks the reset values of DESC_FLAGS, APRI_IN and APRI_DROPPED, the width of
+DESC_FLAGS, beats dropped while the tenant is disabled and beats with an unflagged job's tag, and
+then sweeps a dropped beat and a taken beat across a clearing write of APRI_DROPPED and of APRI_IN
+from 10 cycles before to 10 cycles after it. The outcome must change once, and a beat in the cycle
+before the first BVALID of the write or later must be counted, because the write takes effect at
+the edge that raises BVALID. No collision checker marks these counters, so the same-cycle trial is
+not identified as such. DROPPED must count every dropped beat of the sweep once.
+
+The register test ``top_csr`` reads the new registers with the rest of the tenant page, and uses
+0x1048 and 0x1074 as unmapped tenant-page addresses, because DESC_FLAGS (0x03C) and APRI_IN (0x06C)
+now take the two it used before.
 
 Channel stream ahead
 --------------------
