@@ -454,6 +454,10 @@ checker assertion ``a_share_bound`` is on in all of them, so a row that rests on
        against the beat it counts
      - ``top_apri_registers``
      - ``top_reduced_apri_registers``
+   * - random flagged jobs of mixed QAM orders on four tenants, uniform a-priori bytes, output
+       backpressure
+     - ``top_apri_random``
+     - ``top_reduced_apri_random``
    * - extrinsic accuracy target of flagged jobs, 1,024 elements at each condition
      - ``top_accuracy_apri_16qam``, ``top_accuracy_apri_256qam``
      - ``top_reduced_accuracy_apri_16qam``, ``top_reduced_accuracy_apri_256qam``

@@ -261,6 +261,19 @@ int test_apri_stream_error(Bench& bench, const std::string& kind) {
     if (kind == "overrun" && !item.job->overran) bench.fail(std::string("no overrun on the ") + stream_label(item.stream) + " stream");
   }
   for (const Job* job : followers) expect_done(bench, *job, 0, desc.elems, "good flagged job after the fault");
+
+  // the event of the a-priori bit's rule that the fault makes
+  const ReadyModel& ready = bench.ready_model();
+  ReadyCase event = kind == "cut"         ? ReadyCase::cut
+                    : kind == "overrun"   ? ReadyCase::overrun
+                    : kind == "wrong_tag" ? ReadyCase::wrong_tag
+                                          : ReadyCase::partial;
+  if (bench.options().ready_bits && !ready.cases(Stream::apri, event)) {
+    bench.fail(std::string("the a-priori ready model never saw the case: ") + ready_case_name(event));
+  }
+  if (kind == "overrun" && bench.options().ready_bits && !ready.cases(Stream::apri, ReadyCase::full)) {
+    bench.fail("the a-priori ready model never saw its buffer full");
+  }
   return bench.errors();
 }
 
