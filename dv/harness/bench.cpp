@@ -818,7 +818,7 @@ void Bench::beat_words(const Job& job, Stream stream, uint32_t beat, std::array<
 uint32_t Bench::tenant_ready(Stream stream) const {
   auto* top = dut_->top.get();
 #if defined(SPT_VARIANT_reduced)
-  return stream == Stream::frontend ? uint32_t(top->fe_tenant_ready) : 0;
+  if (stream == Stream::frontend) return top->fe_tenant_ready;
 #else
   if (stream == Stream::antenna) return top->ant_tenant_ready;
   if (stream == Stream::channel) return top->chan_tenant_ready;
