@@ -14,6 +14,10 @@ namespace {
 
 constexpr uint32_t kExhaustedBit = 1u << 9;
 
+// flags of a results record
+constexpr int kResultExhausted = 1;
+constexpr int kResultApri = 2;
+
 void write_pairs(std::ofstream& out, const std::vector<Cplx16>& values) {
   for (const auto& value : values) out << ' ' << value[0] << ' ' << value[1];
 }
@@ -54,8 +58,10 @@ void write_results(std::ofstream& out, const std::vector<const Job*>& jobs) {
   uint64_t index = 0;
   for (const Job* job : jobs) {
     size_t bits = size_t(coded_bits(job->spec.desc));
+    bool flagged = (job->spec.desc.flags & kDescFlagApri) != 0;
     for (const auto& element : job->outputs) {
-      out << "res " << index++ << ' ' << ((element.user & kExhaustedBit) ? 1 : 0) << " - -";
+      int flags = ((element.user & kExhaustedBit) ? kResultExhausted : 0) | (flagged ? kResultApri : 0);
+      out << "res " << index++ << ' ' << flags << " - -";
       for (size_t bit = 0; bit < bits; ++bit) out << ' ' << int(int8_t(element.bytes[bit]));
       out << "\n";
     }
