@@ -24,12 +24,14 @@ module spt_rot
     output spt_tenant_t                    rot_ing_ant_rd_tenant_o,
     output logic          [           1:0] rot_ing_ant_rd_beat_o,
     input  logic          [  AntDataW-1:0] ing_rot_ant_rd_data_i,
+    input  logic          [     ApriW-1:0] ing_rot_apri_rd_data_i,
     output logic          [NumTenants-1:0] rot_ing_elem_pop_o,
     input  spt_tag_t      [NumTenants-1:0] ing_rot_done_tag_i,
 
     output logic                            rot_sto_vec_valid_o,
     output spt_tenant_t                     rot_sto_vec_tenant_o,
     output spt_vec_entry_t                  rot_sto_vec_entry_o,
+    output logic           [     ApriW-1:0] rot_sto_vec_apri_o,
     input  logic           [NumTenants-1:0] sto_vec_pop_i,
 
     output logic [NumTenants-1:0] rot_csr_flush_done_o
@@ -48,6 +50,8 @@ module spt_rot
   localparam int unsigned YBuffers = 2;
   localparam int unsigned LastBeat = AntBeatsPerElem - 1;
   localparam logic [LayerCountW-1:0] MinCharge = LayerCountW'(AntBeatsPerElem);
+  localparam int unsigned ApriDepth = 4;
+  localparam int unsigned ApriPtrW = 2;
 
   typedef enum logic [1:0] {
     QbufEmpty    = 2'd0,
@@ -163,6 +167,13 @@ module spt_rot
   spt_tenant_t                                    vec_tenant_q;
   spt_vec_entry_t                                 vec_entry_q;
   logic           [NumTenants-1:0]                qbuf_free_q;
+
+  // a-priori blocks from the beat-0 read to the vector write
+  logic           [ ApriDepth-1:0][    ApriW-1:0] apri_q;
+  logic           [  ApriPtrW-1:0]                apri_wptr_q;
+  logic           [  ApriPtrW-1:0]                apri_rptr_q;
+  logic                                           apri_capture;
+  logic                                           apri_pop_q;
 
   // q buffer ram
   spt_ram_1r1w #(
@@ -506,9 +517,37 @@ module spt_rot
     end
   end
 
+  // Blocks leave in load order, each with the store write of its vector entry. Four places are
+  // enough, because the second load after an element reuses its y buffer and reads beat 0 no
+  // earlier than the element's last column step.
+  assign apri_capture = ant_valid_s1 && ant_beat_s1 == '0;
+
+  always_ff @(posedge clk) begin
+    if (apri_capture) begin
+      apri_q[apri_wptr_q] <= ing_rot_apri_rd_data_i;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      apri_wptr_q <= '0;
+      apri_rptr_q <= '0;
+      apri_pop_q  <= 1'b0;
+    end else begin
+      if (apri_capture) begin
+        apri_wptr_q <= apri_wptr_q + 1'b1;
+      end
+      if (apri_pop_q) begin
+        apri_rptr_q <= apri_rptr_q + 1'b1;
+      end
+      apri_pop_q <= emit && mac_step.kind == VecKindVector;
+    end
+  end
+
   assign rot_sto_vec_valid_o  = vec_valid_q;
   assign rot_sto_vec_tenant_o = vec_tenant_q;
   assign rot_sto_vec_entry_o  = vec_entry_q;
+  assign rot_sto_vec_apri_o   = apri_pop_q ? apri_q[apri_rptr_q] : '0;
   assign rot_qrd_qbuf_free_o  = qbuf_free_q;
 
   // q buffer ring, credits and flush

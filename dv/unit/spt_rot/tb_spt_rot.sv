@@ -66,6 +66,8 @@ module tb_spt_rot;
     bit last_of_job;
     longint shown;
     bit [31:0] y[64];
+    bit apri;
+    logic [ApriW-1:0] block;
   endclass
 
   class Entry;
@@ -78,6 +80,7 @@ module tb_spt_rot;
     int n;
     int group;
     logic [MaxLayers-1:0][2*VecW-1:0] vec;
+    logic [ApriW-1:0] block;
   endclass
 
   logic clk;
@@ -104,12 +107,14 @@ module tb_spt_rot;
   spt_tenant_t ant_rd_tenant;
   logic [1:0] ant_rd_beat;
   logic [AntDataW-1:0] ant_rd_data;
+  logic [ApriW-1:0] apri_rd_data;
   logic [NumTenants-1:0] elem_pop;
   spt_tag_t [NumTenants-1:0] done_tag;
 
   logic vec_valid;
   spt_tenant_t vec_tenant;
   spt_vec_entry_t vec_entry;
+  logic [ApriW-1:0] vec_apri;
   logic [NumTenants-1:0] vec_pop;
   logic [NumTenants-1:0] flush_done;
 
@@ -132,11 +137,13 @@ module tb_spt_rot;
       .rot_ing_ant_rd_tenant_o  (ant_rd_tenant),
       .rot_ing_ant_rd_beat_o    (ant_rd_beat),
       .ing_rot_ant_rd_data_i    (ant_rd_data),
+      .ing_rot_apri_rd_data_i   (apri_rd_data),
       .rot_ing_elem_pop_o       (elem_pop),
       .ing_rot_done_tag_i       (done_tag),
       .rot_sto_vec_valid_o      (vec_valid),
       .rot_sto_vec_tenant_o     (vec_tenant),
       .rot_sto_vec_entry_o      (vec_entry),
+      .rot_sto_vec_apri_o       (vec_apri),
       .sto_vec_pop_i            (vec_pop),
       .rot_csr_flush_done_o     (flush_done)
   );
@@ -175,6 +182,7 @@ module tb_spt_rot;
 
   // event counts
   int vectors[NumTenants];
+  int apri_vectors;
   int releases;
   int saturated_lanes;
   int unused_lane_nonzero;
@@ -228,6 +236,18 @@ module tb_spt_rot;
 
   function automatic logic [2*VecW-1:0] pack_lane(int re, int im);
     return {VecW'(im), VecW'(re)};
+  endfunction
+
+  // a-priori block of an element of a flagged job, a hash of its tenant, tag and index
+  function automatic logic [ApriW-1:0] apri_block(int t, int tag, int index);
+    logic [ApriW-1:0] block;
+    logic [31:0] state;
+    state = 32'(t * 7919 + tag * 104729 + index * 1299709 + 1);
+    for (int w = 0; w < ApriW / 32; w++) begin
+      state = state * 32'd1664525 + 32'd1013904223;
+      block[32*w+:32] = state;
+    end
+    return block;
   endfunction
 
   // independent rotation of one lane from the interface formula. The loop-heavy functions are kept
@@ -304,6 +324,7 @@ module tb_spt_rot;
     x.last_of_job = e.last_of_job;
     x.n = g.n;
     x.group = g.index;
+    x.block = e.apri ? e.block : '0;
     q = g.q;
     y = e.y;
     spt_model_rotate(g.n, q, y, ybar);
@@ -376,6 +397,8 @@ module tb_spt_rot;
         e.group = g;
         e.last_of_group = (i % group == group - 1) || i == elems - 1;
         e.last_of_job = i == elems - 1;
+        e.apri = tag % 2 == 1;
+        e.block = apri_block(t, tag, i);
         fill_y(e, n, mix);
         exp_q[t].push_back(expect_vector(grp, e));
         push_element(t, e);
@@ -389,6 +412,7 @@ module tb_spt_rot;
         x.tag = tag;
         x.group = g;
         x.n = n;
+        x.block = '0;
         exp_q[t].push_back(x);
       end
     end
@@ -410,6 +434,11 @@ module tb_spt_rot;
             "ERROR cycle %0d: tenant %0d expected release of slot %0d (tag %0d group %0d), seen kind %0d slot %0d tag %0d index %0d",
             cycle, t, x.slot, x.tag, x.group, vec_entry.kind, vec_entry.slot, vec_entry.elem.tag,
             vec_entry.elem.index);
+        errors++;
+      end
+      if (vec_apri !== '0) begin
+        $display("ERROR cycle %0d: tenant %0d release of slot %0d carries an a-priori block",
+                 cycle, t, x.slot);
         errors++;
       end
       releases++;
@@ -437,6 +466,12 @@ module tb_spt_rot;
     for (int k = x.n; k < MaxLayers; k++) begin
       if (vec_entry.vec[k] !== '0) unused_lane_nonzero++;
     end
+    if (vec_apri !== x.block) begin
+      $display("ERROR cycle %0d: tenant %0d tag %0d index %0d a-priori block %0h, expected %0h",
+               cycle, t, x.tag, x.index, vec_apri, x.block);
+      errors++;
+    end
+    if (x.block != '0) apri_vectors++;
     vectors[t]++;
     if (share_on) share_cycles[t] += longint'(max_cycles(x.n));
     if (run_on) begin
@@ -473,6 +508,7 @@ module tb_spt_rot;
       done_tag <= '0;
       vec_pop <= '0;
       ant_rd_data <= '0;
+      apri_rd_data <= '0;
     end else begin
 
       // flush-done rule
@@ -513,7 +549,8 @@ module tb_spt_rot;
       if (ant_rd_en) begin
         int t;
         t = int'(ant_rd_tenant);
-        ant_rd_data <= 'x;
+        ant_rd_data  <= 'x;
+        apri_rd_data <= 'x;
         if (cfg.tenant_flush[t]) begin
           if (done_seen[t]) begin
             $display("ERROR cycle %0d: tenant %0d antenna read after flush done", cycle, t);
@@ -524,6 +561,7 @@ module tb_spt_rot;
           errors++;
         end else begin
           ant_rd_data <= ant_beat(ing_q[t][0], int'(ant_rd_beat));
+          if (ant_rd_beat == 2'd0) apri_rd_data <= ing_q[t][0].apri ? ing_q[t][0].block : '0;
           // a beat-0 read can be a look-ahead that no grant takes, so an element counts as
           // started with its beat-1 read
           if (ant_rd_beat == 2'd1) start_cycle[t] = cycle;
@@ -647,6 +685,7 @@ module tb_spt_rot;
           elem[t].elem.last_of_job <= ing_q[t][0].last_of_job;
           elem[t].group            <= GroupCountW'(ing_q[t][0].group);
           elem[t].last_of_group    <= ing_q[t][0].last_of_group;
+          elem[t].apri             <= ing_q[t][0].apri;
         end
       end
     end
@@ -859,6 +898,7 @@ module tb_spt_rot;
     write_wait = 0;
     write_last = NumTenants - 1;
     releases = 0;
+    apri_vectors = 0;
     saturated_lanes = 0;
     unused_lane_nonzero = 0;
     flushed_writes = 0;
@@ -1127,6 +1167,11 @@ module tb_spt_rot;
              flushed_writes, first_cycle_writes);
     $display("entries with a nonzero lane at or above n: %0d", unused_lane_nonzero);
     $display("model and interface formula disagree on %0d lanes", model_disagree);
+    $display("entries with an a-priori block: %0d", apri_vectors);
+    if (apri_vectors == 0) begin
+      $display("ERROR no entry carried an a-priori block");
+      errors++;
+    end
     if (releases == 0 || saturated_lanes == 0 || first_cycle_writes == 0 || !tag_wrapped ||
         !reset_first_cycle) begin
       $display(
