@@ -475,6 +475,14 @@ granted, but it still blocks the refill while its deficit is positive, as it wou
 requesting. Otherwise a tenant with no deficit left could be refilled in the cycle of another
 tenant's pop, and the shares would drift from the weights.
 
+The a-priori block of an element arrives one cycle after the beat-0 read that its load takes, and it
+is written into a queue of four blocks in flops. Blocks leave the queue in load order, each in the
+cycle of its element's vector write, eight cycles after the element's last column step, and a
+release entry is written with zeros. Four places are enough. The second load after an element uses
+the same y buffer, so it reads its beat 0 no earlier than that element's last column step, and
+beat-0 reads are at least four cycles apart. At most three more blocks therefore arrive while one
+waits for its vector write.
+
 .. list-table::
    :header-rows: 1
 
@@ -486,10 +494,14 @@ tenant's pop, and the shares would drift from the weights.
      - in/out
      -
      - as above
-   * - ``rot_sto_vec_valid_o``, ``_tenant_o``, ``_entry_o``
+   * - ``ing_rot_apri_rd_data_i``
+     - in
+     - 512
+     - a-priori block of the element whose beat 0 was read in the previous cycle
+   * - ``rot_sto_vec_valid_o``, ``_tenant_o``, ``_entry_o``, ``_apri_o``
      - out
-     - pulse, 2, spt_vec_entry_t
-     - write one entry to the tenant's vector queue
+     - pulse, 2, spt_vec_entry_t, 512
+     - write one entry to the tenant's vector queue, with the element's a-priori block
    * - ``sto_vec_pop_i``
      - in
      - 4
@@ -515,11 +527,18 @@ after the commit, which is before the head of any entry that points to the slot 
 
 An element leaves the head of its queue when the scheduler issues it, but the store reads its vector
 only when the element's load starts. The load path holds one started element and one pending
-command, so an issued entry is read up to ``load_beats(8)`` + 2 = 9 cycles after its issue, when an
-8-layer element starts its load after the previous element and a gap cycle. The place of an entry is therefore handed back
-to the writer, as a ``sto_vec_pop_o`` pulse in the next cycle, only by the read of a vector entry or
-by the consumption of a release entry, never at the issue. Writers keep no timing margin of their own,
-and a delayed read only delays the credit.
+command, so an issued entry is read up to ``elem_load_beats(8, 1)`` + 2 = 10 cycles after its issue,
+when a flagged 8-layer element starts its load after the previous element and a gap cycle. Behind an
+unflagged 8-layer element the wait is at most ``load_beats(8)`` + 2 = 9 cycles. The place of an
+entry is therefore handed back to the writer, as a ``sto_vec_pop_o`` pulse in the next cycle, only by
+the read of a vector entry or by the consumption of a release entry, never at the issue. Writers keep
+no timing margin of their own, and a delayed read only delays the credit.
+
+The a-priori RAM is addressed like the vector RAM. It is written from the same registered copy of
+the port, in the same cycle, with every entry, and the block of an unflagged element or a release
+entry is zero. A load reads it with the vector, in the first cycle of the element, only when the slot
+metadata marks the element flagged, and keeps the block in a register until its words go out. An
+unflagged element leaves the RAM unread, so one read pointer and one credit cover both RAMs.
 
 .. list-table::
    :header-rows: 1
@@ -539,7 +558,7 @@ and a delayed read only delays the credit.
    * - ``fe_sto_vec_*``, ``sto_vec_pop_o``
      - in/out
      -
-     - from the rot (array) or the ingress (reduced)
+     - from the rot (array) or the ingress (reduced), ``fe_sto_vec_apri_i`` (512) beside the entry
    * - ``sto_sch_head_valid_o``, ``sto_sch_head_meta_o``
      - out
      - 4, 4 x spt_slot_meta_t
@@ -570,6 +589,13 @@ perm entries from n upward are unused, and its budget field is the element's eff
 slot record holds the header's job part in word 0, then the constant and Rs words in the same
 layout, and is written one word a cycle.
 
+An element of a flagged job (``apri`` in the header's job part) carries ``apri_words(n, 1)`` more
+words after its vector words: word 0 of its a-priori block (bits [255:0]) and, above 4 layers, word
+1 (bits [511:256]). Its words and beats are ``elem_load_words(n, 1)`` and ``elem_load_beats(n, 1)``
+(2, 3, 3, 4, 5, 6, 7 and 8 beats at n = 1 to 8). The a-priori words start in either half of a beat,
+depending on the parity of ``load_words(n)``, and never in the header beat. The upper half of the
+last beat is zero when ``elem_load_words(n, 1)`` is odd.
+
 The bus carries beats of one element back to back. Two elements for the same engine are separated
 by at least one cycle without a beat for that engine, because the engine's row copy of the first
 element reads its staging registers in the cycles after its last beat. Elements for different
@@ -585,6 +611,13 @@ element's header beat, before that beat's write. Without the gap, the second bea
 would overwrite layers 4 and 5 of an element with five or more layers before their copy. An element therefore occupies the bus for at most
 ``load_beats(n)`` + 1 cycles, which is within max(4, n) at every n, and the load path carries one
 element in at most max(4, n) cycles whatever engines are chosen.
+
+The a-priori words of a flagged element come after every word that the row copy reads, so the same
+gap serves flagged elements. A flagged element occupies the bus for ``elem_load_beats(n, 1)``
+cycles, or one more when the next element goes to the same engine, which is 5 cycles at 4 layers and
+9 at 8 layers. With the gap the load path is therefore one cycle slower than max(4, n) from 4 layers
+up. At 4 layers it still carries a flagged element at least every 5 cycles (76.8 million a second),
+and every 4 cycles, the rotation's rate, while consecutive elements go to different engines.
 
 spt_sched
 ---------

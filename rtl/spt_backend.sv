@@ -20,6 +20,7 @@ module spt_backend
     input  logic                                        fe_sto_vec_valid_i,
     input  spt_tenant_t                                 fe_sto_vec_tenant_i,
     input  spt_vec_entry_t                              fe_sto_vec_entry_i,
+    input  logic           [     ApriW-1:0]             fe_sto_vec_apri_i,
     output logic           [NumTenants-1:0]             sto_vec_pop_o,
 
     output logic [  LlrDataW-1:0] m_axis_llr_tdata_o,
@@ -87,6 +88,7 @@ module spt_backend
       .fe_sto_vec_valid_i         (fe_sto_vec_valid_i),
       .fe_sto_vec_tenant_i        (fe_sto_vec_tenant_i),
       .fe_sto_vec_entry_i         (fe_sto_vec_entry_i),
+      .fe_sto_vec_apri_i          (fe_sto_vec_apri_i),
       .sto_vec_pop_o              (sto_vec_pop_o),
       .sto_sch_head_valid_o       (sto_sch_head_valid),
       .sto_sch_head_meta_o        (sto_sch_head_meta),

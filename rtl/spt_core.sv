@@ -114,6 +114,7 @@ module spt_core
   spt_tenant_t                                      rot_ing_ant_rd_tenant;
   logic           [           1:0]                  rot_ing_ant_rd_beat;
   logic           [  AntDataW-1:0]                  ing_rot_ant_rd_data;
+  logic           [     ApriW-1:0]                  ing_rot_apri_rd_data;
   logic           [NumTenants-1:0]                  rot_ing_elem_pop;
   spt_tag_t       [NumTenants-1:0]                  ing_rot_done_tag;
 
@@ -130,6 +131,7 @@ module spt_core
   logic                                             ing_sto_vec_valid;
   spt_tenant_t                                      ing_sto_vec_tenant;
   spt_vec_entry_t                                   ing_sto_vec_entry;
+  logic           [     ApriW-1:0]                  ing_sto_vec_apri;
   logic                                             fe_sto_slot_wr_en;
   spt_tenant_t                                      fe_sto_slot_wr_tenant;
   logic           [    RSlotW-1:0]                  fe_sto_slot_wr_slot;
@@ -141,6 +143,7 @@ module spt_core
   logic                                             fe_sto_vec_valid;
   spt_tenant_t                                      fe_sto_vec_tenant;
   spt_vec_entry_t                                   fe_sto_vec_entry;
+  logic           [     ApriW-1:0]                  fe_sto_vec_apri;
   logic           [NumTenants-1:0]                  sto_slot_avail;
   logic           [NumTenants-1:0][     RSlotW-1:0] sto_slot_next;
   logic           [NumTenants-1:0]                  sto_vec_pop;
@@ -323,6 +326,10 @@ module spt_core
       .ing_csr_flush_done_o        (ing_csr_flush_done)
   );
 
+  // the ingress does not yet return a-priori blocks, so every element loads as unflagged data
+  assign ing_rot_apri_rd_data = '0;
+  assign ing_sto_vec_apri     = '0;
+
   // array front end
   if (!Reduced) begin : g_array
     logic                            qrd_rot_q_wr_en;
@@ -345,6 +352,7 @@ module spt_core
     logic                            rot_sto_vec_valid;
     spt_tenant_t                     rot_sto_vec_tenant;
     spt_vec_entry_t                  rot_sto_vec_entry;
+    logic           [     ApriW-1:0] rot_sto_vec_apri;
 
     spt_qrd u_qrd (
         .clk                         (clk),
@@ -404,11 +412,13 @@ module spt_core
         .rot_ing_ant_rd_tenant_o  (rot_ing_ant_rd_tenant),
         .rot_ing_ant_rd_beat_o    (rot_ing_ant_rd_beat),
         .ing_rot_ant_rd_data_i    (ing_rot_ant_rd_data),
+        .ing_rot_apri_rd_data_i   (ing_rot_apri_rd_data),
         .rot_ing_elem_pop_o       (rot_ing_elem_pop),
         .ing_rot_done_tag_i       (ing_rot_done_tag),
         .rot_sto_vec_valid_o      (rot_sto_vec_valid),
         .rot_sto_vec_tenant_o     (rot_sto_vec_tenant),
         .rot_sto_vec_entry_o      (rot_sto_vec_entry),
+        .rot_sto_vec_apri_o       (rot_sto_vec_apri),
         .sto_vec_pop_i            (sto_vec_pop),
         .rot_csr_flush_done_o     (rot_csr_flush_done)
     );
@@ -424,6 +434,7 @@ module spt_core
     assign fe_sto_vec_valid          = rot_sto_vec_valid;
     assign fe_sto_vec_tenant         = rot_sto_vec_tenant;
     assign fe_sto_vec_entry          = rot_sto_vec_entry;
+    assign fe_sto_vec_apri           = rot_sto_vec_apri;
   end else begin : g_reduced
     assign qrd_ing_chan_rd_en        = 1'b0;
     assign qrd_ing_chan_rd_tenant    = '0;
@@ -450,6 +461,7 @@ module spt_core
     assign fe_sto_vec_valid          = ing_sto_vec_valid;
     assign fe_sto_vec_tenant         = ing_sto_vec_tenant;
     assign fe_sto_vec_entry          = ing_sto_vec_entry;
+    assign fe_sto_vec_apri           = ing_sto_vec_apri;
   end
 
   // store, scheduler, engines and egress
@@ -472,6 +484,7 @@ module spt_core
       .fe_sto_vec_valid_i         (fe_sto_vec_valid),
       .fe_sto_vec_tenant_i        (fe_sto_vec_tenant),
       .fe_sto_vec_entry_i         (fe_sto_vec_entry),
+      .fe_sto_vec_apri_i          (fe_sto_vec_apri),
       .sto_vec_pop_o              (sto_vec_pop),
       .m_axis_llr_tdata_o         (m_axis_llr_tdata),
       .m_axis_llr_tkeep_o         (m_axis_llr_tkeep),

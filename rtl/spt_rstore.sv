@@ -22,6 +22,7 @@ module spt_rstore
     input  logic                            fe_sto_vec_valid_i,
     input  spt_tenant_t                     fe_sto_vec_tenant_i,
     input  spt_vec_entry_t                  fe_sto_vec_entry_i,
+    input  logic           [     ApriW-1:0] fe_sto_vec_apri_i,
     output logic           [NumTenants-1:0] sto_vec_pop_o,
 
     output logic           [NumTenants-1:0] sto_sch_head_valid_o,
@@ -71,6 +72,7 @@ module spt_rstore
   logic           [  VecFifoW-1:0]                   vec_push_index_q;
   vec_side_t                                         vec_push_side_q;
   logic           [  VecDataW-1:0]                   vec_push_data_q;
+  logic           [     ApriW-1:0]                   vec_push_apri_q;
 
   // r slots
   spt_slot_meta_t [NumTenants-1:0][      RSlots-1:0] slot_meta_q;
@@ -105,6 +107,8 @@ module spt_rstore
   logic                                              vec_ren;
   logic           [  VecAddrW-1:0]                   vec_raddr;
   logic           [  VecDataW-1:0]                   vec_rdata;
+  logic                                              apri_ren;
+  logic           [     ApriW-1:0]                   apri_rdata;
 
   // r slot records, even words in bank 0 and odd words in bank 1
   always_comb begin
@@ -149,6 +153,7 @@ module spt_rstore
       vec_push_tenant_q <= fe_sto_vec_tenant_i;
       vec_push_index_q <= vq_wptr_q[fe_sto_vec_tenant_i];
       vec_push_data_q <= {fe_sto_vec_entry_i.elem, fe_sto_vec_entry_i.vec};
+      vec_push_apri_q <= fe_sto_vec_apri_i;
       vec_push_side_q <= '{
           kind: fe_sto_vec_entry_i.kind,
           slot: fe_sto_vec_entry_i.slot,
@@ -170,6 +175,21 @@ module spt_rstore
       .ren_i  (vec_ren),
       .raddr_i(vec_raddr),
       .rdata_o(vec_rdata)
+  );
+
+  // a-priori blocks at the place of their vector entry, read with the vector when the element is
+  // flagged
+  spt_ram_1r1w #(
+      .Depth(VecDepth),
+      .Width(ApriW)
+  ) u_apri_ram (
+      .clk    (clk),
+      .wen_i  (vec_push_q),
+      .waddr_i(vec_waddr),
+      .wdata_i(vec_push_apri_q),
+      .ren_i  (apri_ren),
+      .raddr_i(vec_raddr),
+      .rdata_o(apri_rdata)
   );
 
   always_ff @(posedge clk) begin
@@ -228,6 +248,7 @@ module spt_rstore
       .cmd_slot_i        (head_side[sch_sto_issue_tenant_i].slot),
       .cmd_last_use_i    (head_side[sch_sto_issue_tenant_i].last_use),
       .cmd_layers_i      (sto_sch_head_meta_o[sch_sto_issue_tenant_i].layers),
+      .cmd_apri_i        (sto_sch_head_meta_o[sch_sto_issue_tenant_i].apri),
       .cmd_ready_o       (cmd_ready),
       .slot_rd_en_o      (slot_ren),
       .slot_rd_addr_o    (slot_raddr),
@@ -235,6 +256,8 @@ module spt_rstore
       .vec_rd_en_o       (vec_ren),
       .vec_rd_addr_o     (vec_raddr),
       .vec_rd_data_i     (vec_rdata),
+      .apri_rd_en_o      (apri_ren),
+      .apri_rd_data_i    (apri_rdata),
       .load_valid_o      (sto_eng_load_valid_o),
       .load_o            (sto_eng_load_o),
       .slot_free_valid_o (load_free_valid),

@@ -19,6 +19,7 @@ module spt_rstore_load
     input  logic        [     RSlotW-1:0] cmd_slot_i,
     input  logic                          cmd_last_use_i,
     input  logic        [LayerCountW-1:0] cmd_layers_i,
+    input  logic                          cmd_apri_i,
     output logic                          cmd_ready_o,
 
     output logic [          1:0] slot_rd_en_o,
@@ -27,6 +28,8 @@ module spt_rstore_load
     output logic                 vec_rd_en_o,
     output logic [ VecAddrW-1:0] vec_rd_addr_o,
     input  logic [ VecDataW-1:0] vec_rd_data_i,
+    output logic                 apri_rd_en_o,
+    input  logic [    ApriW-1:0] apri_rd_data_i,
 
     output logic           load_valid_o,
     output spt_load_beat_t load_o,
@@ -49,14 +52,17 @@ module spt_rstore_load
     logic [VecFifoW-1:0] entry;
     logic [RSlotW-1:0]   slot;
     logic                last_use;
+    logic                apri;
   } load_cmd_t;
 
   typedef enum logic [2:0] {
-    WordHeader  = 3'd0,
-    WordSlot    = 3'd1,
-    WordVecLow  = 3'd2,
-    WordVecHigh = 3'd3,
-    WordZero    = 3'd4
+    WordHeader   = 3'd0,
+    WordSlot     = 3'd1,
+    WordVecLow   = 3'd2,
+    WordVecHigh  = 3'd3,
+    WordApriLow  = 3'd4,
+    WordApriHigh = 3'd5,
+    WordZero     = 3'd6
   } word_kind_e;
 
   typedef struct packed {
@@ -65,6 +71,7 @@ module spt_rstore_load
     logic [ContextW-1:0]  ctx;
     logic [RobW-1:0]      rob;
     logic                 last_use;
+    logic                 apri;
     word_kind_e           lower;
     word_kind_e           upper;
     logic [LoadBeatW-1:0] beat;
@@ -72,9 +79,9 @@ module spt_rstore_load
   } load_step_t;
 
   // source of word index word of an element
-  function automatic word_kind_e word_kind(logic [LoadBeatW-1:0] word,
-                                           logic [LoadBeatW-1:0] slot_total,
-                                           logic [LoadBeatW-1:0] load_total);
+  function automatic word_kind_e word_kind(
+      logic [LoadBeatW-1:0] word, logic [LoadBeatW-1:0] slot_total,
+      logic [LoadBeatW-1:0] load_total, logic [LoadBeatW-1:0] elem_total);
     if (word == '0) begin
       word_kind = WordHeader;
     end else if (word < slot_total) begin
@@ -83,6 +90,10 @@ module spt_rstore_load
       word_kind = WordVecLow;
     end else if (word < load_total) begin
       word_kind = WordVecHigh;
+    end else if (word == load_total && word < elem_total) begin
+      word_kind = WordApriLow;
+    end else if (word < elem_total) begin
+      word_kind = WordApriHigh;
     end else begin
       word_kind = WordZero;
     end
@@ -97,6 +108,7 @@ module spt_rstore_load
   logic           [      LoadBeatW-1:0] cur_total_q;
   logic           [      LoadBeatW-1:0] cur_slot_words_q;
   logic           [      LoadBeatW-1:0] cur_load_words_q;
+  logic           [      LoadBeatW-1:0] cur_elem_words_q;
   logic                                 cur_last;
   logic                                 cur_live;
   logic                                 advance;
@@ -110,6 +122,7 @@ module spt_rstore_load
   load_step_t                           step_s1;
   logic           [       VecDataW-1:0] vec_hold_q;
   logic           [       VecDataW-1:0] vec_data;
+  logic           [          ApriW-1:0] apri_hold_q;
   logic                                 load_valid_q;
   spt_load_beat_t                       load_q;
   spt_tenant_t                          load_tenant_q;
@@ -160,13 +173,15 @@ module spt_rstore_load
       pend_q.entry    <= cmd_entry_i;
       pend_q.slot     <= cmd_slot_i;
       pend_q.last_use <= cmd_last_use_i;
+      pend_q.apri     <= cmd_apri_i;
       pend_layers_q   <= cmd_layers_i;
     end
     if (pend_start) begin
       cur_q            <= pend_q;
-      cur_total_q      <= load_beats(pend_layers_q);
+      cur_total_q      <= elem_load_beats(pend_layers_q, pend_q.apri);
       cur_slot_words_q <= slot_words(pend_layers_q);
       cur_load_words_q <= load_words(pend_layers_q);
+      cur_elem_words_q <= elem_load_words(pend_layers_q, pend_q.apri);
     end
   end
 
@@ -181,15 +196,17 @@ module spt_rstore_load
     slot_rd_addr_o = {record, cur_step_q[SlotPairW-1:0]};
     vec_rd_en_o = cur_live && cur_step_q == '0;
     vec_rd_addr_o = {cur_q.tenant, cur_q.entry};
+    apri_rd_en_o = vec_rd_en_o && cur_q.apri;
     step.tenant = cur_q.tenant;
     step.engine = cur_q.engine;
     step.ctx = cur_q.ctx;
     step.rob = cur_q.rob;
     step.last_use = cur_q.last_use;
+    step.apri = cur_q.apri;
     step.beat = cur_step_q;
     step.last = cur_last;
-    step.lower = word_kind(lower_word, cur_slot_words_q, cur_load_words_q);
-    step.upper = word_kind(upper_word, cur_slot_words_q, cur_load_words_q);
+    step.lower = word_kind(lower_word, cur_slot_words_q, cur_load_words_q, cur_elem_words_q);
+    step.upper = word_kind(upper_word, cur_slot_words_q, cur_load_words_q, cur_elem_words_q);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -225,6 +242,13 @@ module spt_rstore_load
     end
   end
 
+  // the a-priori words follow every vector word, so they never share the header beat
+  always_ff @(posedge clk) begin
+    if (step_valid_s1 && step_s1.lower == WordHeader && step_s1.apri) begin
+      apri_hold_q <= apri_rd_data_i;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (step_valid_s1) begin
       load_q.engine   <= step_s1.engine;
@@ -234,17 +258,21 @@ module spt_rstore_load
       load_tenant_q   <= step_s1.tenant;
       load_last_use_q <= step_s1.last_use;
       unique case (step_s1.lower)
-        WordHeader:  load_q.data[SlotDataW-1:0] <= SlotDataW'(hdr);
-        WordSlot:    load_q.data[SlotDataW-1:0] <= slot_rd_data_i[SlotDataW-1:0];
-        WordVecLow:  load_q.data[SlotDataW-1:0] <= vec_low;
-        WordVecHigh: load_q.data[SlotDataW-1:0] <= vec_high;
-        default:     load_q.data[SlotDataW-1:0] <= '0;
+        WordHeader:   load_q.data[SlotDataW-1:0] <= SlotDataW'(hdr);
+        WordSlot:     load_q.data[SlotDataW-1:0] <= slot_rd_data_i[SlotDataW-1:0];
+        WordVecLow:   load_q.data[SlotDataW-1:0] <= vec_low;
+        WordVecHigh:  load_q.data[SlotDataW-1:0] <= vec_high;
+        WordApriLow:  load_q.data[SlotDataW-1:0] <= apri_hold_q[SlotDataW-1:0];
+        WordApriHigh: load_q.data[SlotDataW-1:0] <= apri_hold_q[ApriW-1:SlotDataW];
+        default:      load_q.data[SlotDataW-1:0] <= '0;
       endcase
       unique case (step_s1.upper)
-        WordSlot:    load_q.data[LoadDataW-1:SlotDataW] <= slot_rd_data_i[LoadDataW-1:SlotDataW];
-        WordVecLow:  load_q.data[LoadDataW-1:SlotDataW] <= vec_low;
-        WordVecHigh: load_q.data[LoadDataW-1:SlotDataW] <= vec_high;
-        default:     load_q.data[LoadDataW-1:SlotDataW] <= '0;
+        WordSlot:     load_q.data[LoadDataW-1:SlotDataW] <= slot_rd_data_i[LoadDataW-1:SlotDataW];
+        WordVecLow:   load_q.data[LoadDataW-1:SlotDataW] <= vec_low;
+        WordVecHigh:  load_q.data[LoadDataW-1:SlotDataW] <= vec_high;
+        WordApriLow:  load_q.data[LoadDataW-1:SlotDataW] <= apri_hold_q[SlotDataW-1:0];
+        WordApriHigh: load_q.data[LoadDataW-1:SlotDataW] <= apri_hold_q[ApriW-1:SlotDataW];
+        default:      load_q.data[LoadDataW-1:SlotDataW] <= '0;
       endcase
     end
   end

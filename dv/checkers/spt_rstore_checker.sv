@@ -49,8 +49,10 @@ module spt_rstore_checker
   );
 
   // an issue can land a cycle before an 8-layer element starts its load, and waits for all its beats
-  // and the gap cycle before an element for the same engine
-  localparam int unsigned MaxReadWait = int'(load_beats(LayerCountW'(MaxLayers))) + 2;
+  // and the gap cycle before an element for the same engine. A flagged element ahead adds its two
+  // a-priori words.
+  localparam int unsigned MaxReadWait = int'(elem_load_beats(LayerCountW'(MaxLayers), 1'b1)) + 2;
+  localparam int unsigned UnflaggedReadWait = int'(load_beats(LayerCountW'(MaxLayers))) + 2;
 
   default clocking @(posedge clk);
   endclocking
@@ -208,6 +210,9 @@ module spt_rstore_checker
   c_vec_read_held :
   cover property (vec_ren && unread_q[read_tenant][read_entry] &&
                   held_q[read_tenant] == (VecFifoW + 1)'(VecFifoDepth) &&
+                  cycle_q - issue_cycle_q[read_tenant][read_entry] == longint'(UnflaggedReadWait));
+  c_vec_read_held_flagged :
+  cover property (vec_ren && unread_q[read_tenant][read_entry] &&
                   cycle_q - issue_cycle_q[read_tenant][read_entry] == longint'(MaxReadWait));
   c_slots_full :
   cover property (slot_count[0] == (RSlotW + 1)'(RSlots));

@@ -22,12 +22,14 @@ module spt_rstore_load_checker
 
   spt_load_hdr_t hdr;
   logic [LayerCountW-1:0] hdr_layers_q;
+  logic hdr_apri_q;
   assign hdr = spt_load_hdr_t'(load.data[$bits(spt_load_hdr_t)-1:0]);
 
   // layer count of the element on the bus
   always_ff @(posedge clk) begin
     if (load_valid && load.beat == '0) begin
       hdr_layers_q <= hdr.job.layers;
+      hdr_apri_q   <= hdr.job.apri;
     end
   end
 
@@ -66,7 +68,8 @@ module spt_rstore_load_checker
   a_engine_gap :
   assert property (load_valid && load.last |=> !load_valid || load.engine != $past(load.engine));
   a_beat_count :
-  assert property (load_valid && load.last |-> load.beat == load_beats(hdr_layers_q) - 1'b1);
+  assert property (load_valid && load.last |->
+                   load.beat == elem_load_beats(hdr_layers_q, hdr_apri_q) - 1'b1);
   a_header_tenant :
   assert property (load_valid && load.beat == '0 |-> hdr.tenant == load_tenant);
   a_header_pad :
@@ -74,8 +77,8 @@ module spt_rstore_load_checker
       spt_load_hdr_t
   )] == '0);
   a_odd_tail_zero :
-  assert property (load_valid && load.last && load_words(
-      hdr_layers_q
+  assert property (load_valid && load.last && elem_load_words(
+      hdr_layers_q, hdr_apri_q
   ) % 2 == 1 |-> load.data[LoadDataW-1:SlotDataW] == '0);
   a_not_in_flush :
   assert property (load_valid |-> !flush[load_tenant]);
