@@ -966,16 +966,17 @@ to more than 128, a tenant below its quota can therefore wait for a context, and
 while every context is held.
 
 A contending tenant is eligible when D > 0. Among eligible tenants the scheduler issues round-robin,
-starting after the tenant it issued last. At issue, D falls by the element's overhead, its load beats
-plus its coded bits (for example 3 + 24 = 27 at 4 layers of 64-QAM, with the load beats of
-the 512-bit load bus, two 256-bit words a beat). The load beats of a flagged element include its
-a-priori words, one at up to 4 layers and two above, so its overhead there is 4 + 24 = 28. In every cycle, D of each tenant
-falls by the node expansions its elements performed in that cycle. In a cycle in which at least one
-tenant is contending and no contending tenant has D > 0, every enabled tenant gets
-``D = min(D + w * QUANTUM, w * QUANTUM)``, so saved credit never exceeds one quantum. A tenant reset
-sets D to 0. The engine for an issued element is the one with the most free contexts in the cycle
-before the issue, the lowest index on a tie, so a context freed in that cycle is not yet counted. The
-scheduler makes no decision in the cycle after an issue.
+starting after the tenant it issued last. At issue, D falls by the element's overhead, its load
+beats plus its coded bits. The load beats are those of the 512-bit load bus, two 256-bit words a
+beat: 2, 2, 3, 3, 4, 5, 6 and 7 at n = 1 to 8. An element of a flagged job also loads its a-priori
+LLRs, one word at up to 4 layers and two above, which gives 2, 3, 3, 4, 5, 6, 7 and 8 beats. The
+overhead at 4 layers of 64-QAM is therefore 3 + 24 = 27, or 4 + 24 = 28 for a flagged element. In
+every cycle, D of each tenant falls by the node expansions its elements performed in that cycle. In
+a cycle in which at least one tenant is contending and no contending tenant has D > 0, every enabled
+tenant gets ``D = min(D + w * QUANTUM, w * QUANTUM)``, so saved credit never exceeds one quantum. A
+tenant reset sets D to 0. The engine for an issued element is the one with the most free contexts in
+the cycle before the issue, the lowest index on a tie, so a context freed in that cycle is not yet
+counted. The scheduler makes no decision in the cycle after an issue.
 
 Two tenants a and b are backlogged together over a window of cycles when both are enabled and not in
 reset, WEIGHT and QUANTUM have not changed since the last refill or reset before the window, and
@@ -986,11 +987,11 @@ expansions. Their service then stays within the share bound
 ``|w_b * S_a - w_a * S_b| <= w_b * (w_a * QUANTUM + V_a) + w_a * (w_b * QUANTUM + V_b)``
 
 where V is a tenant's deepest overdraft, ``V = P + N - 1``. P is the largest overhead of one
-element, 72 for a flagged element at 8 layers of 256-QAM. N is the most node expansions that the tenant's elements in
-flight can still perform just after an issue, the issued element included. It is at most the
-largest number of contexts the tenant holds times the largest effective budget of its elements.
-The bound holds because D stays between -V and w * QUANTUM and a refill adds w * QUANTUM to both
-tenants without loss. It assumes V below 2^23, where D saturates.
+element, 8 + 64 = 72 for a flagged element at 8 layers of 256-QAM. N is the most node expansions
+that the tenant's elements in flight can still perform just after an issue, the issued element
+included. It is at most the largest number of contexts the tenant holds times the largest effective
+budget of its elements. The bound holds because D stays between -V and w * QUANTUM and a refill adds
+w * QUANTUM to both tenants without loss. It assumes V below 2^23, where D saturates.
 
 Node expansions inside the engines are ordered by a second counter per tenant, the node credit C
 (signed, 24 bits, saturating). In every cycle, C of each tenant falls by the node expansions its

@@ -1725,9 +1725,10 @@ undecided result all fail the target, and every task fails after 30 minutes.
        a completed oldest element leaves within 24 ready cycles
      - abc bmc3 to 18 cycles
 
-In the scheduler wrapper an element's overhead is at most 15 and a tenant has at most 12 node
-expansions pending after an issue, so the deepest overdraft V is 26 and the share bounds are 90 and
-134 for the two weight sets. The wrapper keeps only the weighted service difference
+In the scheduler wrapper an element's overhead is formed as the scheduler forms it, from a free
+layer count, a-priori flag and coded-bit count (2 to 8 bits a layer), so it reaches P = 72. A tenant
+has at most 12 node expansions pending after an issue, so the deepest overdraft V is 83 and the
+share bounds are 261 and 362 for the two weight sets. The wrapper keeps only the weighted service difference
 ``w_b * S_a - w_a * S_b``, because the service totals grow without limit. The same bound is the
 concurrent assertion ``a_share_bound`` in ``spt_sched_checker``, checked for every pair of tenants in
 every harness test. There V is taken from the most contexts the tenant has held and the largest

@@ -7,7 +7,9 @@ module spt_sched_drr_fv
 ) (
     input logic            clk,
     input logic [1:0]      contending,
-    input logic [1:0][3:0] charge,
+    input logic [1:0][LayerCountW-1:0] layers,
+    input logic [1:0] apri,
+    input logic [1:0][BitCountW-1:0] bits,
     input logic [1:0][1:0] nodes,
     input logic            slot,
     input logic            ready
@@ -17,7 +19,7 @@ module spt_sched_drr_fv
   localparam int unsigned NodeW = 5;
   localparam int unsigned ElementNodes = 4;
   localparam int unsigned InFlight = 2;
-  localparam int unsigned ChargeMax = 15;
+  localparam int unsigned ChargeMax = int'(elem_load_beats(LayerCountW'(MaxLayers), 1'b1)) + MaxBits;
   localparam int Floor = 1 - int'(ChargeMax) - int'((InFlight + 1) * ElementNodes);
   localparam int unsigned AccW = 20;
 
@@ -27,6 +29,7 @@ module spt_sched_drr_fv
   logic                                      rst_n;
   logic        [NumTenants-1:0]              contending_in;
   logic        [NumTenants-1:0][ChargeW-1:0] charge_in;
+  logic        [           1:0][ChargeW-1:0] charge;
   logic        [NumTenants-1:0][  NodeW-1:0] nodes_in;
   logic        [NumTenants-1:0][WeightW-1:0] weight;
   logic                                      issue;
@@ -58,7 +61,8 @@ module spt_sched_drr_fv
     weight[2]     = 4'd1;
     weight[3]     = 4'd1;
     for (int unsigned t = 0; t < 2; t++) begin
-      charge_in[t] = ChargeW'(charge[t]);
+      charge[t] = ChargeW'(elem_load_beats(layers[t], apri[t])) + ChargeW'(bits[t]);
+      charge_in[t] = charge[t];
       nodes_in[t]  = NodeW'(nodes[t]);
     end
   end
@@ -101,7 +105,9 @@ module spt_sched_drr_fv
   always_comb begin
     for (int unsigned t = 0; t < 2; t++) begin
       assume (2'(nodes[t]) <= 2'(outstanding_q[t] > 4'd2 ? 4'd2 : outstanding_q[t]));
-      assume (charge[t] != '0);
+      // an element's overhead as the scheduler charges it, 2 to 8 coded bits a layer
+      assume (layers[t] >= LayerCountW'(1) && layers[t] <= LayerCountW'(MaxLayers));
+      assume (7'(bits[t]) >= 7'(2 * layers[t]) && 7'(bits[t]) <= 7'(MaxBitsPerLayer * layers[t]));
     end
   end
 
@@ -194,6 +200,7 @@ module spt_sched_drr_fv
       assert (!both_q || deficit[1] == deficit_q[1] - spent_q[1] + (replenish_q ? credit_q[1] : 0));
       cover (both_q && replenish_q && deficit_q[0] < 0 && deficit_q[1] < 0);
       cover (both_q && issue && issue_tenant == 2'd1 && deficit[1] == acc_t'(WeightB * Quantum));
+      cover (issue && issue_tenant == 2'd0 && charge[0] == ChargeW'(ChargeMax));
     end
   end
 

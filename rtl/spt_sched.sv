@@ -86,8 +86,8 @@ module spt_sched
 
   always_ff @(posedge clk) begin
     for (int unsigned t = 0; t < NumTenants; t++) begin
-      charge_q[t] <= ChargeW'(load_beats(
-          sto_sch_head_meta_i[t].layers
+      charge_q[t] <= ChargeW'(elem_load_beats(
+          sto_sch_head_meta_i[t].layers, sto_sch_head_meta_i[t].apri
       )) + ChargeW'(sto_sch_head_meta_i[t].bits);
       lend_ok_q[t] <= sto_sch_head_meta_i[t].budget <= cfg_i.lend_limit;
     end

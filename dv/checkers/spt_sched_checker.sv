@@ -107,6 +107,17 @@ module spt_sched_checker
     end
   end
 
+  // element overhead from the load format: the header, ceil(n/2) constant words, ceil(n(n-1)/10)
+  // Rs words, ceil(n/5) vector words and the a-priori words, two words a beat, and the coded bits
+  function automatic int unsigned overhead(spt_slot_meta_t meta);
+    int unsigned n;
+    int unsigned words;
+    n = int'(meta.layers);
+    words = 1 + (n + 1) / 2 + (n * (n - 1) + 9) / 10 + (n + 4) / 5;
+    if (meta.apri) words += n > 4 ? 2 : 1;
+    return (words + 1) / 2 + int'(meta.bits);
+  endfunction
+
   // issue handshake with the store
   a_issue_ready :
   assert property (issue_valid |-> issue_ready);
@@ -158,6 +169,12 @@ module spt_sched_checker
     ) + 1'b1 && $past(
         issue_valid && issue_tenant == spt_tenant_t'(t)
     ));
+    a_charge :
+    assert property ($past(head_valid[t]) |-> 32'(charge[t]) == $past(overhead(head_meta[t])));
+    c_charge_flagged :
+    cover property ($past(head_valid[t] && head_meta[t].apri) && 32'(charge[t]) == $past(
+        overhead(head_meta[t])
+    ));
     a_nodes_range :
     assert property (nodes[t] <= 5'(EngineCount));
     a_nodes_flush :
@@ -175,7 +192,7 @@ module spt_sched_checker
   end
 
   // share bound between every pair of tenants backlogged together
-  localparam int unsigned Overhead = int'(load_beats(LayerCountW'(MaxLayers))) + MaxBits;
+  localparam int unsigned Overhead = int'(elem_load_beats(LayerCountW'(MaxLayers), 1'b1)) + MaxBits;
   localparam longint SaturationEdge = 64'sd1 <<< (DeficitW - 1);
 
   logic   [NumTenants-1:0] config_changed;
