@@ -26,6 +26,8 @@ module spt_engine
   logic            [  ListCountW-1:0]      tse_list_count [NumContexts];
   logic            [  ListIndexW-1:0]      tse_ml_index   [NumContexts];
   logic            [     MetricW-1:0]      tse_best       [NumContexts];
+  spt_apri_row_t                           tse_apri       [NumContexts];
+  logic            [     MetricW-1:0]      tse_list_radius[NumContexts];
 
   logic                                    list_rd_en;
   logic            [    ContextW-1:0]      list_rd_ctx;
@@ -77,6 +79,8 @@ module spt_engine
       .tse_list_count_o        (tse_list_count),
       .tse_ml_index_o          (tse_ml_index),
       .tse_best_o              (tse_best),
+      .tse_apri_o              (tse_apri),
+      .tse_list_radius_o       (tse_list_radius),
       .rts_tse_list_rd_en_i    (list_rd_en),
       .rts_tse_list_rd_ctx_i   (list_rd_ctx),
       .rts_tse_list_rd_index_i (list_rd_index),
@@ -109,6 +113,7 @@ module spt_engine
       .tse_list_count_i        (tse_list_count),
       .tse_ml_index_i          (tse_ml_index),
       .tse_best_i              (tse_best),
+      .tse_apri_i              (tse_apri),
       .rts_tse_list_rd_en_o    (list_rd_en),
       .rts_tse_list_rd_ctx_o   (list_rd_ctx),
       .rts_tse_list_rd_index_o (list_rd_index),
@@ -142,6 +147,8 @@ module spt_engine
       .tse_hdr_i          (tse_hdr),
       .tse_exhausted_i    (tse_exhausted),
       .tse_best_i         (tse_best),
+      .tse_apri_i         (tse_apri),
+      .tse_list_radius_i  (tse_list_radius),
       .rts_llr_ml_labels_i(ml_labels),
       .llr_rts_row_req_o  (row_req),
       .llr_rts_row_ctx_o  (row_ctx),

@@ -9,6 +9,8 @@ module spt_llr
     input  spt_load_hdr_t                       tse_hdr_i          [NumContexts],
     input  logic                                tse_exhausted_i    [NumContexts],
     input  logic             [     MetricW-1:0] tse_best_i         [NumContexts],
+    input  spt_apri_row_t                       tse_apri_i         [NumContexts],
+    input  logic             [     MetricW-1:0] tse_list_radius_i  [NumContexts],
     input  logic             [BitPositions-1:0] rts_llr_ml_labels_i[NumContexts],
     output logic                                llr_rts_row_req_o,
     output logic             [    ContextW-1:0] llr_rts_row_ctx_o,
@@ -25,6 +27,7 @@ module spt_llr
   localparam int unsigned BeatW = 2;
   localparam int unsigned ProductFullW = MetricW + InvMantW;
   localparam int unsigned ShiftW = 6;
+  localparam int unsigned ExtrinsicW = LlrW + 2;
 
   typedef enum logic [1:0] {
     LlrIdle = 2'd0,
@@ -42,6 +45,7 @@ module spt_llr
   spt_load_hdr_t                       hdr_q;
   logic                                exhausted_q;
   logic             [     MetricW-1:0] lambda_ml_q;
+  logic             [     MetricW-1:0] list_radius_q;
   logic             [      LayerW-1:0] inverse_q       [MaxLayers];
   logic             [   BitCountW-1:0] total_bits_q;
   logic             [       BeatW-1:0] last_beat_q;
@@ -66,15 +70,23 @@ module spt_llr
   logic             [   BitCountW-1:0] index_m1;
   logic                                sign_m1;
   logic             [     MetricW-1:0] delta_m1;
+  logic             [        LlrW-1:0] apri_m1;
   logic                                valid_m2;
   logic             [   BitCountW-1:0] index_m2;
   logic                                sign_m2;
   logic             [ProductFullW-1:0] product_m2;
+  logic             [        LlrW-1:0] apri_m2;
+  logic signed      [  ExtrinsicW-1:0] upper_m2;
+  logic signed      [  ExtrinsicW-1:0] lower_m2;
   logic             [  ProductFullW:0] rounded_m2;
   logic             [  ProductFullW:0] scaled_m2;
-  logic             [       ClipW-1:0] magnitude_m2;
+  logic                                over_m2;
+  logic                                under_m2;
+  logic             [        LlrW-1:0] inside_m2;
+  logic             [        LlrW-1:0] clipped_m2;
   logic             [        LlrW-1:0] byte_m2;
   spt_lambda_t                         walk_lambda;
+  logic             [        LlrW-1:0] walk_apri;
   logic             [     MetricW-1:0] walk_delta;
   logic             [     MetricW-1:0] walk_gap;
 
@@ -149,10 +161,11 @@ module spt_llr
 
   always_ff @(posedge clk) begin
     if (state_q == LlrRead) begin
-      hdr_q       <= tse_hdr_i[ctx_q];
-      exhausted_q <= tse_exhausted_i[ctx_q];
-      lambda_ml_q <= tse_best_i[ctx_q];
-      ml_labels_q <= rts_llr_ml_labels_i[ctx_q];
+      hdr_q         <= tse_hdr_i[ctx_q];
+      exhausted_q   <= tse_exhausted_i[ctx_q];
+      lambda_ml_q   <= tse_best_i[ctx_q];
+      list_radius_q <= tse_list_radius_i[ctx_q];
+      ml_labels_q   <= rts_llr_ml_labels_i[ctx_q];
     end
     if (state_q == LlrWait && rts_llr_row_valid_i) begin
       row_q <= rts_llr_row_i;
@@ -218,12 +231,13 @@ module spt_llr
     end
   end
 
-  // delta, clipped to the clip radius
+  // delta, clipped to the list radius (C + amax) v, whose magnitude reaches every bit's C + |a|
   assign walk_lambda = row_q[walk_position];
+  assign walk_apri = tse_apri_i[ctx_q][walk_position];
   assign walk_gap = walk_lambda.metric > lambda_ml_q ? walk_lambda.metric - lambda_ml_q : '0;
   always_comb begin
-    walk_delta = hdr_q.job.clip_radius;
-    if (!walk_lambda.missing && walk_gap < hdr_q.job.clip_radius) begin
+    walk_delta = list_radius_q;
+    if (!walk_lambda.missing && walk_gap < list_radius_q) begin
       walk_delta = walk_gap;
     end
   end
@@ -243,20 +257,38 @@ module spt_llr
       index_m1 <= walk_index_q;
       sign_m1  <= ml_labels_q[walk_position];
       delta_m1 <= walk_delta;
+      apri_m1  <= walk_apri;
     end
     if (valid_m1) begin
+      logic signed [ExtrinsicW-1:0] apri;
       index_m2   <= index_m1;
       sign_m2    <= sign_m1;
       product_m2 <= ProductFullW'(delta_m1) * ProductFullW'(hdr_q.job.inv_mant);
+      apri = ExtrinsicW'($signed(apri_m1));
+      if (sign_m1) apri = -apri;
+      apri_m2  <= LlrW'(apri);
+      upper_m2 <= ExtrinsicW'(hdr_q.job.clip) + apri;
+      lower_m2 <= apri - ExtrinsicW'(hdr_q.job.clip);
     end
   end
 
-  // scale, round, clip and sign
+  // scale and round the magnitude, then form the byte
+  // With s the sign of the ml label and Q the rounded quotient, the byte clamp(s min(C + |a|, Q) - a)
+  // equals s clamp(Q - s a) with both clamps to [-C, C], because min(C + |a|, Q) differs from Q
+  // only where either form saturates. The bounds C + s a and s a - C come from the previous stage,
+  // and between them Q - s a fits the byte, so it is formed modulo 256.
   assign rounded_m2 = {1'b0, product_m2} + ((ProductFullW + 1)'(1) << (hdr_q.job.inv_shift + 15));
   assign scaled_m2 = rounded_m2 >> (ShiftW'(hdr_q.job.inv_shift) + ShiftW'(16));
-  assign magnitude_m2 = scaled_m2 > (ProductFullW + 1)'(hdr_q.job.clip) ? hdr_q.job.clip :
-      ClipW'(scaled_m2);
-  assign byte_m2 = sign_m2 ? LlrW'(-$signed({1'b0, magnitude_m2})) : LlrW'(magnitude_m2);
+  assign over_m2 = upper_m2 < 0 || scaled_m2 > (ProductFullW + 1)'(unsigned'(upper_m2));
+  assign under_m2 = lower_m2 > 0 && scaled_m2 < (ProductFullW + 1)'(unsigned'(lower_m2));
+  assign inside_m2 = scaled_m2[LlrW-1:0] - apri_m2;
+  always_comb begin
+    clipped_m2 = inside_m2;
+    if (over_m2) clipped_m2 = LlrW'(hdr_q.job.clip);
+    if (under_m2) clipped_m2 = -LlrW'(hdr_q.job.clip);
+  end
+
+  assign byte_m2 = sign_m2 ? -clipped_m2 : clipped_m2;
 
   assign beat_landed = valid_m2 && (index_m2[3:0] == 4'hf || index_m2 == total_bits_q - 1'b1);
   assign out_take = out_valid_q && egr_eng_res_ready_i;

@@ -12,6 +12,7 @@ module spt_rts
     input  logic            [  ListCountW-1:0]      tse_list_count_i        [NumContexts],
     input  logic            [  ListIndexW-1:0]      tse_ml_index_i          [NumContexts],
     input  logic            [     MetricW-1:0]      tse_best_i              [NumContexts],
+    input  spt_apri_row_t                           tse_apri_i              [NumContexts],
     output logic                                    rts_tse_list_rd_en_o,
     output logic            [    ContextW-1:0]      rts_tse_list_rd_ctx_o,
     output logic            [  ListIndexW-1:0]      rts_tse_list_rd_index_o,
@@ -52,7 +53,8 @@ module spt_rts
     RtsStartPick  = 4'd5,
     RtsStartRead  = 4'd6,
     RtsStartWait  = 4'd7,
-    RtsStartData  = 4'd8
+    RtsStartData  = 4'd8,
+    RtsInitClass  = 4'd9
   } spt_rts_state_e;
 
   spt_rts_state_e                      state_q;
@@ -66,6 +68,7 @@ module spt_rts
   logic            [ BitPositions-1:0] class1_q          [NumContexts];
   logic            [ BitPositions-1:0] class2_q          [NumContexts];
   logic            [      SparseW-1:0] selected_q        [NumContexts];
+  logic            [  LayerCountW-1:0] class_layer_q;
 
   logic            [  NumContexts-1:0] request;
   logic                                pick_valid;
@@ -110,7 +113,10 @@ module spt_rts
   logic            [  LayerCountW-1:0] layers;
   logic            [ BitPositions-1:0] valid_positions_q;
   logic            [      RadiusW-1:0] class2_limit_q;
-  logic            [      RadiusW-1:0] reach_q;
+  logic                                apri;
+  logic                                class_valid;
+  logic            [ BitPositions-1:0] apri_class2;
+  logic            [      RadiusW-1:0] reach;
   logic            [      MetricW-1:0] lambda_ml;
   spt_lambda_row_t                     scan_row;
   logic            [ BitPositions-1:0] scan_differ;
@@ -133,6 +139,7 @@ module spt_rts
   assign layers = tse_hdr_i[ctx].job.layers;
   assign lambda_ml = tse_best_i[ctx];
   assign seq_kill = tse_kill_i[ctx];
+  assign apri = tse_hdr_i[ctx].job.apri;
 
   // context constants, a cycle behind the context
   // They are first used two cycles after the pick, and neither the header nor the list of a context
@@ -142,7 +149,6 @@ module spt_rts
     if (state_q != RtsIdle) begin
       valid_positions_q <= position_valid(layers, tse_qam_i[ctx]);
       class2_limit_q    <= {1'b0, lambda_ml} + {1'b0, tse_hdr_i[ctx].job.thr_radius};
-      reach_q           <= {1'b0, lambda_ml} + {1'b0, tse_hdr_i[ctx].job.clip_radius};
     end
   end
 
@@ -316,6 +322,32 @@ module spt_rts
     end
   end
 
+  // class-2 test of a flagged element and the radius of each constrained search
+  // A flagged element's test needs a product per bit, so it runs one sorted layer a cycle after the
+  // list scan. An unflagged element keeps the parallel test above.
+  assign class_valid = state_q == RtsInitClass && class_layer_q < layers;
+
+  spt_rts_apri u_apri (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .tse_apri_i       (tse_apri_i),
+      .ctx_i            (ctx),
+      .nvar_i           (tse_hdr_i[ctx].job.nvar),
+      .clip_i           (tse_hdr_i[ctx].job.clip),
+      .lambda_ml_i      (lambda_ml),
+      .thr_radius_i     (tse_hdr_i[ctx].job.thr_radius),
+      .ml_labels_i      (ml_labels_q[ctx]),
+      .valid_positions_i(valid_positions_q),
+      .acc_i            (acc_q),
+      .class_clear_i    (state_q == RtsInitMlData),
+      .class_valid_i    (class_valid),
+      .class_layer_i    (class_layer_q[LayerW-1:0]),
+      .class2_o         (apri_class2),
+      .reach_en_i       (state_q == RtsStartRead || state_q == RtsStartWait),
+      .bit_i            (bit_q),
+      .reach_o          (reach)
+  );
+
   // next selected bit, missing ones first
   assign pending_bits = class1_q[ctx] != '0 ? class1_q[ctx] : class2_q[ctx];
   assign next_bit = first_set(pending_bits);
@@ -324,7 +356,7 @@ module spt_rts
 
   // constrained search setup
   assign start_lambda = ram_rdata[bit_q];
-  assign start_radius = start_lambda.missing || {1'b0, start_lambda.metric} >= reach_q ? reach_q :
+  assign start_radius = start_lambda.missing || {1'b0, start_lambda.metric} >= reach ? reach :
       {1'b0, start_lambda.metric};
   assign start_layer = LayerW'(MaxLayers - 1) - bit_q[5:3];
   assign start_part = bit_q[2];
@@ -349,6 +381,7 @@ module spt_rts
       last_pick_q            <= ContextW'(NumContexts - 1);
       settle_q               <= 1'b0;
       scan_index_q           <= '0;
+      class_layer_q          <= '0;
       bit_q                  <= '0;
       rts_tse_init_done_o    <= 1'b0;
       rts_tse_init_ctx_o     <= '0;
@@ -396,16 +429,25 @@ module spt_rts
 
           RtsInitScan: begin
             if (scan_index_q == tse_list_count_i[ctx]) begin
-              state_q <= RtsInitWrite;
+              class_layer_q <= '0;
+              state_q       <= apri ? RtsInitClass : RtsInitWrite;
             end else begin
               scan_index_q <= scan_index_q + 1'b1;
+            end
+          end
+
+          // one more cycle after the last layer for its comparisons
+          RtsInitClass: begin
+            class_layer_q <= class_layer_q + 1'b1;
+            if (class_layer_q == layers) begin
+              state_q <= RtsInitWrite;
             end
           end
 
           RtsInitWrite: begin
             if (init_write) begin
               class1_q[ctx]       <= acc_class1;
-              class2_q[ctx]       <= acc_class2;
+              class2_q[ctx]       <= apri ? apri_class2 : acc_class2;
               selected_q[ctx]     <= '0;
               rts_tse_init_done_o <= 1'b1;
               rts_tse_init_ctx_o  <= ctx;

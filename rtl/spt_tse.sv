@@ -24,6 +24,8 @@ module spt_tse
     output logic           [ListCountW-1:0]      tse_list_count_o        [NumContexts],
     output logic           [ListIndexW-1:0]      tse_ml_index_o          [NumContexts],
     output logic           [   MetricW-1:0]      tse_best_o              [NumContexts],
+    output spt_apri_row_t                        tse_apri_o              [NumContexts],
+    output logic           [   MetricW-1:0]      tse_list_radius_o       [NumContexts],
     input  logic                                 rts_tse_list_rd_en_i,
     input  logic           [  ContextW-1:0]      rts_tse_list_rd_ctx_i,
     input  logic           [ListIndexW-1:0]      rts_tse_list_rd_index_i,
@@ -46,103 +48,110 @@ module spt_tse
 );
 
   // context state
-  spt_ctx_phase_e                        phase_q           [NumContexts];
-  logic                                  gen_q             [NumContexts];
-  logic                                  busy_q            [NumContexts];
-  logic                                  killed_q          [NumContexts];
-  spt_load_hdr_t                         hdr_q             [NumContexts];
-  logic           [  MaxLayers-1:0][1:0] qam_q             [NumContexts];
-  logic           [    BudgetW-1:0]      nodes_q           [NumContexts];
-  logic                                  exhausted_q       [NumContexts];
-  logic                                  constrained_q     [NumContexts];
-  logic           [     LevelW-1:0]      con_depth_q       [NumContexts];
-  logic           [  PamPoints-1:0]      con_mask_q        [NumContexts];
-  logic           [     LevelW-1:0]      depth_q           [NumContexts];
-  logic           [    RadiusW-1:0]      radius_q          [NumContexts];
-  logic           [  MaxLevels-1:0]      fresh_q           [NumContexts];
-  logic           [  PamPoints-1:0]      remaining_q       [NumContexts] [MaxLevels];
-  logic           [  SymIndexW-1:0]      first_q           [NumContexts] [MaxLevels];
-  logic           [  MaxLevels-1:0]      up_q              [NumContexts];
-  logic           [      PathW-1:0]      path_q            [NumContexts];
-  logic           [NumContexts-1:0]      free_pending_q;
+  spt_ctx_phase_e                         phase_q           [NumContexts];
+  logic                                   gen_q             [NumContexts];
+  logic                                   busy_q            [NumContexts];
+  logic                                   killed_q          [NumContexts];
+  spt_load_hdr_t                          hdr_q             [NumContexts];
+  logic            [  MaxLayers-1:0][1:0] qam_q             [NumContexts];
+  logic            [    BudgetW-1:0]      nodes_q           [NumContexts];
+  logic                                   exhausted_q       [NumContexts];
+  logic                                   constrained_q     [NumContexts];
+  logic            [     LevelW-1:0]      con_depth_q       [NumContexts];
+  logic            [  PamPoints-1:0]      con_mask_q        [NumContexts];
+  logic            [     LevelW-1:0]      depth_q           [NumContexts];
+  logic            [    RadiusW-1:0]      radius_q          [NumContexts];
+  logic            [  MaxLevels-1:0]      fresh_q           [NumContexts];
+  logic            [  PamPoints-1:0]      remaining_q       [NumContexts] [MaxLevels];
+  logic            [  SymIndexW-1:0]      first_q           [NumContexts] [MaxLevels];
+  logic            [  MaxLevels-1:0]      up_q              [NumContexts];
+  logic            [      PathW-1:0]      path_q            [NumContexts];
+  logic            [NumContexts-1:0]      free_pending_q;
 
-  logic           [NumContexts-1:0]      kill_now;
-  logic           [NumContexts-1:0]      kill_wait;
-  logic           [NumContexts-1:0]      copy_end;
-  logic           [ NumTenants-1:0]      flush_q;
-  logic           [NumContexts-1:0]      flush_hit_q;
-  logic           [NumContexts-1:0]      credit_hit_q;
+  logic            [NumContexts-1:0]      kill_now;
+  logic            [NumContexts-1:0]      kill_wait;
+  logic            [NumContexts-1:0]      copy_end;
+  logic            [ NumTenants-1:0]      flush_q;
+  logic            [NumContexts-1:0]      flush_hit_q;
+  logic            [NumContexts-1:0]      credit_hit_q;
 
   // loader
-  logic                                  hdr_valid;
-  logic           [   ContextW-1:0]      hdr_ctx;
-  spt_load_hdr_t                         hdr_beat;
-  logic                                  last_valid;
-  logic           [   ContextW-1:0]      last_ctx;
-  logic                                  copy_done;
-  logic           [   ContextW-1:0]      copy_ctx;
-  logic                                  row_wen;
-  logic           [   RowAddrW-1:0]      row_waddr;
-  spt_tse_row_t                          row_even_wdata;
-  spt_tse_row_t                          row_odd_wdata;
-  spt_tse_row_t                          row_even_rdata;
-  spt_tse_row_t                          row_odd_rdata;
+  logic                                   hdr_valid;
+  logic            [   ContextW-1:0]      hdr_ctx;
+  spt_load_hdr_t                          hdr_beat;
+  logic                                   last_valid;
+  logic            [   ContextW-1:0]      last_ctx;
+  logic                                   copy_done;
+  logic            [   ContextW-1:0]      copy_ctx;
+  logic                                   row_wen;
+  logic            [   RowAddrW-1:0]      row_waddr;
+  spt_tse_row_t                           row_even_wdata;
+  spt_tse_row_t                           row_odd_wdata;
+  spt_tse_row_t                           row_even_rdata;
+  spt_tse_row_t                           row_odd_rdata;
+  logic                                   apri_wen;
+  logic            [   ContextW-1:0]      apri_ctx;
+  spt_apri_row_t                          apri_block;
+  spt_apri_level_t                        apri_level;
+  logic            [      ClipW-1:0]      ctx_clip          [NumContexts];
+  logic            [      NvarW-1:0]      ctx_nvar          [NumContexts];
 
   // issue
-  logic           [NumContexts-1:0]      ready;
-  logic           [NumContexts-1:0]      ready_credit;
-  logic           [   ContextW-1:0]      credit_ctx;
-  logic           [   ContextW-1:0]      any_ctx;
-  logic           [   ContextW-1:0]      last_issue_q;
-  logic                                  issue_valid;
-  logic           [   ContextW-1:0]      issue_ctx;
-  spt_tse_op_t                           issue_op;
-  logic signed    [  SymValueW-1:0]      issue_sym_re      [   RowSlots];
-  logic signed    [  SymValueW-1:0]      issue_sym_im      [   RowSlots];
-  logic           [LayerCountW-1:0]      issue_layers;
-  logic           [   RowAddrW-1:0]      issue_row_addr;
-  logic           [    PdAddrW-1:0]      issue_pd_addr;
-  logic           [    MetricW-1:0]      pd_rdata;
+  logic            [NumContexts-1:0]      ready;
+  logic            [NumContexts-1:0]      ready_credit;
+  logic            [   ContextW-1:0]      credit_ctx;
+  logic            [   ContextW-1:0]      any_ctx;
+  logic            [   ContextW-1:0]      last_issue_q;
+  logic                                   issue_valid;
+  logic            [   ContextW-1:0]      issue_ctx;
+  spt_tse_op_t                            issue_op;
+  logic signed     [  SymValueW-1:0]      issue_sym_re      [   RowSlots];
+  logic signed     [  SymValueW-1:0]      issue_sym_im      [   RowSlots];
+  logic            [LayerCountW-1:0]      issue_layers;
+  logic            [   RowAddrW-1:0]      issue_row_addr;
+  logic            [    PdAddrW-1:0]      issue_pd_addr;
+  logic            [    MetricW-1:0]      pd_rdata;
 
   // writeback
-  logic                                  wb_valid;
+  logic                                   wb_valid;
   // the child-order fields of a returning expansion are already in wb_child
   /* verilator lint_off UNUSEDSIGNAL */
-  spt_tse_op_t                           wb_op;
+  spt_tse_op_t                            wb_op;
   /* verilator lint_on UNUSEDSIGNAL */
-  spt_tse_child_t                        wb_child;
-  logic           [    MetricW-1:0]      wb_metric;
-  logic                                  wb_live;
-  logic           [   ContextW-1:0]      wb_ctx;
-  logic                                  wb_prune;
-  logic                                  wb_descend;
-  logic                                  wb_leaf_taken;
-  logic                                  wb_stay;
-  logic           [  MaxLevels-1:0]      wb_open;
-  logic                                  wb_up_found;
-  logic           [     LevelW-1:0]      wb_up_depth;
-  logic                                  wb_complete;
-  logic           [     LevelW-1:0]      wb_next_depth;
-  logic                                  wb_out_of_budget;
-  logic           [      PathW-1:0]      wb_path;
-  logic           [  PathSlots-1:0]      wb_slot;
-  logic                                  list_insert;
+  spt_tse_child_t                         wb_child;
+  logic            [    MetricW-1:0]      wb_dist;
+  logic            [    MetricW-1:0]      wb_metric;
+  logic                                   wb_live;
+  logic            [   ContextW-1:0]      wb_ctx;
+  logic                                   wb_prune;
+  logic                                   wb_reject;
+  logic                                   wb_descend;
+  logic                                   wb_leaf_taken;
+  logic                                   wb_stay;
+  logic            [  MaxLevels-1:0]      wb_open;
+  logic                                   wb_up_found;
+  logic            [     LevelW-1:0]      wb_up_depth;
+  logic                                   wb_complete;
+  logic            [     LevelW-1:0]      wb_next_depth;
+  logic                                   wb_out_of_budget;
+  logic            [      PathW-1:0]      wb_path;
+  logic            [  PathSlots-1:0]      wb_slot;
+  logic                                   list_insert;
 
   // list
-  logic                                  list_radius_valid;
-  logic           [   ContextW-1:0]      list_radius_ctx;
-  logic           [    RadiusW-1:0]      list_radius;
-  logic           [ ListCountW-1:0]      list_size         [NumContexts];
-  logic           [    MetricW-1:0]      clip_radius       [NumContexts];
+  logic                                   list_radius_valid;
+  logic            [   ContextW-1:0]      list_radius_ctx;
+  logic            [    RadiusW-1:0]      list_radius;
+  logic            [ ListCountW-1:0]      list_size         [NumContexts];
 
   // node and free reports
-  logic                                  node_valid_q;
-  spt_tenant_t                           node_tenant_q;
-  logic                                  free_valid_q;
-  logic           [   ContextW-1:0]      free_ctx_q;
-  logic           [NumContexts-1:0]      free_set;
-  logic           [NumContexts-1:0]      free_pick;
-  logic           [ NumTenants-1:0]      flush_done_q;
+  logic                                   node_valid_q;
+  spt_tenant_t                            node_tenant_q;
+  logic                                   free_valid_q;
+  logic            [   ContextW-1:0]      free_ctx_q;
+  logic            [NumContexts-1:0]      free_set;
+  logic            [NumContexts-1:0]      free_pick;
+  logic            [ NumTenants-1:0]      flush_done_q;
 
   spt_tse_load u_load (
       .clk                  (clk),
@@ -159,7 +168,10 @@ module spt_tse
       .load_row_wen_o       (row_wen),
       .load_row_waddr_o     (row_waddr),
       .load_row_even_o      (row_even_wdata),
-      .load_row_odd_o       (row_odd_wdata)
+      .load_row_odd_o       (row_odd_wdata),
+      .load_apri_wen_o      (apri_wen),
+      .load_apri_ctx_o      (apri_ctx),
+      .load_apri_o          (apri_block)
   );
 
   // context rows, even and odd sorted layers
@@ -187,6 +199,31 @@ module spt_tse
       .ren_i  (issue_valid),
       .raddr_i(issue_row_addr),
       .rdata_o(row_odd_rdata)
+  );
+
+  // a-priori bytes and list radius of each context
+  always_comb begin
+    for (int c = 0; c < NumContexts; c++) begin
+      ctx_clip[c] = hdr_q[c].job.clip;
+      ctx_nvar[c] = hdr_q[c].job.nvar;
+    end
+  end
+
+  spt_tse_apri u_apri (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .load_apri_wen_i(apri_wen),
+      .load_apri_ctx_i(apri_ctx),
+      .load_apri_i    (apri_block),
+      .ctx_clip_i     (ctx_clip),
+      .ctx_nvar_i     (ctx_nvar),
+      .rd_en_i        (issue_valid),
+      .rd_ctx_i       (issue_ctx),
+      .rd_layer_i     (issue_op.layer),
+      .rd_part_i      (issue_op.part),
+      .rd_level_o     (apri_level),
+      .apri_o         (tse_apri_o),
+      .list_radius_o  (tse_list_radius_o)
   );
 
   // partial distances of the fixed path, one per level
@@ -306,20 +343,26 @@ module spt_tse
       .row_even_i    (row_even_rdata),
       .row_odd_i     (row_odd_rdata),
       .pd_i          (pd_rdata),
+      .apri_i        (apri_level),
+      .ctx_nvar_i    (ctx_nvar),
       .out_valid_o   (wb_valid),
       .out_op_o      (wb_op),
       .out_child_o   (wb_child),
+      .out_dist_o    (wb_dist),
       .out_metric_o  (wb_metric)
   );
 
   // outcome of the returning expansion
+  // The distance alone decides whether the level's remaining children are dropped. A child that is
+  // inside the radius by distance but not with its penalty yields nothing, and its siblings follow.
   assign wb_ctx = wb_op.ctx;
   assign wb_live = wb_valid && wb_op.gen == gen_q[wb_ctx] && phase_q[wb_ctx] == CtxSearch &&
       !kill_now[wb_ctx];
-  assign wb_prune = {1'b0, wb_metric} >= radius_q[wb_ctx];
-  assign wb_descend = wb_live && !wb_prune && !wb_op.leaf;
-  assign wb_leaf_taken = wb_live && !wb_prune && wb_op.leaf;
-  assign wb_stay = wb_leaf_taken && wb_child.remaining != '0;
+  assign wb_prune = {1'b0, wb_dist} >= radius_q[wb_ctx];
+  assign wb_reject = !wb_prune && {1'b0, wb_metric} >= radius_q[wb_ctx];
+  assign wb_descend = wb_live && !wb_prune && !wb_reject && !wb_op.leaf;
+  assign wb_leaf_taken = wb_live && !wb_prune && !wb_reject && wb_op.leaf;
+  assign wb_stay = (wb_leaf_taken || wb_live && wb_reject) && wb_child.remaining != '0;
   assign list_insert = wb_leaf_taken && !wb_op.constrained;
 
   always_comb begin
@@ -357,8 +400,7 @@ module spt_tse
 
   always_comb begin
     for (int c = 0; c < NumContexts; c++) begin
-      list_size[c]   = hdr_q[c].job.list;
-      clip_radius[c] = hdr_q[c].job.clip_radius;
+      list_size[c] = hdr_q[c].job.list;
     end
   end
 
@@ -372,7 +414,7 @@ module spt_tse
       .insert_metric_i(wb_metric),
       .insert_path_i  (wb_path),
       .list_size_i    (list_size),
-      .clip_radius_i  (clip_radius),
+      .list_radius_i  (tse_list_radius_o),
       .radius_valid_o (list_radius_valid),
       .radius_ctx_o   (list_radius_ctx),
       .radius_o       (list_radius),

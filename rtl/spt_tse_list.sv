@@ -11,7 +11,7 @@ module spt_tse_list
     input  logic [   MetricW-1:0] insert_metric_i,
     input  logic [     PathW-1:0] insert_path_i,
     input  logic [ListCountW-1:0] list_size_i    [NumContexts],
-    input  logic [   MetricW-1:0] clip_radius_i  [NumContexts],
+    input  logic [   MetricW-1:0] list_radius_i  [NumContexts],
     output logic                  radius_valid_o,
     output logic [  ContextW-1:0] radius_ctx_o,
     output logic [   RadiusW-1:0] radius_o,
@@ -45,7 +45,7 @@ module spt_tse_list
   logic [ContextW-1:0] ctx_r1;
   logic [MetricW-1:0] live_metric_r1[MaxList];
   logic [MetricW-1:0] best_r1;
-  logic [MetricW-1:0] clip_r1;
+  logic [MetricW-1:0] list_radius_r1;
   logic full_r1;
   logic [MetricW-1:0] quarter_metric[Quarters];
   logic [ListIndexW-1:0] quarter_index[Quarters];
@@ -140,7 +140,7 @@ module spt_tse_list
       ctx_r1         <= ctx_r0;
       live_metric_r1 <= live_metric;
       best_r1        <= best_q[ctx_r0];
-      clip_r1        <= clip_radius_i[ctx_r0];
+      list_radius_r1 <= list_radius_i[ctx_r0];
       full_r1        <= count_q[ctx_r0] >= list_size_i[ctx_r0];
     end
   end
@@ -176,7 +176,7 @@ module spt_tse_list
       ctx_r2            <= ctx_r1;
       quarter_metric_r2 <= quarter_metric;
       quarter_index_r2  <= quarter_index;
-      reach_r2          <= {1'b0, best_r1} + {1'b0, clip_r1};
+      reach_r2          <= {1'b0, best_r1} + {1'b0, list_radius_r1};
       full_r2           <= full_r1;
     end
   end

@@ -19,7 +19,10 @@ module spt_tse_load
     output logic                          load_row_wen_o,
     output logic           [RowAddrW-1:0] load_row_waddr_o,
     output spt_tse_row_t                  load_row_even_o,
-    output spt_tse_row_t                  load_row_odd_o
+    output spt_tse_row_t                  load_row_odd_o,
+    output logic                          load_apri_wen_o,
+    output logic           [ContextW-1:0] load_apri_ctx_o,
+    output spt_apri_row_t                 load_apri_o
 );
 
   localparam int unsigned LaneW = 3;
@@ -60,33 +63,40 @@ module spt_tse_load
     return lane;
   endfunction
 
-  logic                               beat_mine;
-  logic                               beat_header;
-  logic             [LayerCountW-1:0] beat_layers;
-  logic             [  LoadBeatW-1:0] beat_index;
-  logic             [  LoadDataW-1:0] beat_data;
-  spt_load_hdr_t                      beat_hdr;
-  logic             [LayerCountW-1:0] layers_q;
-  logic             [  LoadBeatW-1:0] vec_base;
+  logic                                               beat_mine;
+  logic                                               beat_header;
+  logic             [    LayerCountW-1:0]             beat_layers;
+  logic             [      LoadBeatW-1:0]             beat_index;
+  logic             [      LoadDataW-1:0]             beat_data;
+  spt_load_hdr_t                                      beat_hdr;
+  logic             [    LayerCountW-1:0]             layers_q;
+  logic                                               apri_q;
+  logic             [      MaxLayers-1:0][LayerW-1:0] perm_q;
+  logic             [      MaxLayers-1:0][       1:0] qam_q;
+  logic             [      LoadBeatW-1:0]             vec_base;
+  logic             [      LoadBeatW-1:0]             apri_base;
 
-  logic             [     EntryW-1:0] stage_rs            [MaxLayers] [RowSlots];
-  logic             [     2*VecW-1:0] stage_ybar_q        [MaxLayers];
-  spt_layer_const_t                   stage_lc_q          [MaxLayers];
+  logic             [         EntryW-1:0]             stage_rs            [MaxLayers] [RowSlots];
+  logic             [         2*VecW-1:0]             stage_ybar_q        [MaxLayers];
+  spt_layer_const_t                                   stage_lc_q          [MaxLayers];
+  logic             [MaxBitsPerLayer-1:0][  LlrW-1:0] stage_apri_q        [MaxLayers];
 
-  logic                               copy_active_q;
-  logic             [   ContextW-1:0] copy_ctx_q;
-  logic             [      PairW-1:0] copy_pair_q;
-  logic             [      PairW-1:0] copy_last_pair_q;
-  logic             [LayerCountW-1:0] copy_layers_q;
-  logic                               copy_done_q;
-  logic             [   ContextW-1:0] copy_done_ctx_q;
-  logic                               pending_q;
-  logic             [   ContextW-1:0] pending_ctx_q;
-  logic             [      PairW-1:0] pending_last_pair_q;
-  logic             [LayerCountW-1:0] pending_layers_q;
-  logic             [      PairW-1:0] last_pair;
-  logic                               copy_finish;
-  logic                               start_now;
+  logic                                               copy_active_q;
+  logic             [       ContextW-1:0]             copy_ctx_q;
+  logic             [          PairW-1:0]             copy_pair_q;
+  logic             [          PairW-1:0]             copy_last_pair_q;
+  logic             [    LayerCountW-1:0]             copy_layers_q;
+  logic                                               copy_apri_q;
+  logic                                               copy_done_q;
+  logic             [       ContextW-1:0]             copy_done_ctx_q;
+  logic                                               pending_q;
+  logic             [       ContextW-1:0]             pending_ctx_q;
+  logic             [          PairW-1:0]             pending_last_pair_q;
+  logic             [    LayerCountW-1:0]             pending_layers_q;
+  logic                                               pending_apri_q;
+  logic             [          PairW-1:0]             last_pair;
+  logic                                               copy_finish;
+  logic                                               start_now;
 
   assign beat_mine = sto_eng_load_valid_i;
   assign beat_index = sto_eng_load_i.beat;
@@ -94,6 +104,7 @@ module spt_tse_load
   assign beat_data = sto_eng_load_i.data;
   assign beat_hdr = spt_load_hdr_t'(beat_data[$bits(spt_load_hdr_t)-1:0]);
   assign vec_base = slot_words(layers_q);
+  assign apri_base = load_words(layers_q);
 
   // header
   assign load_tse_hdr_valid_o = beat_header;
@@ -105,8 +116,14 @@ module spt_tse_load
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       layers_q <= '0;
+      apri_q   <= 1'b0;
+      perm_q   <= '0;
+      qam_q    <= '0;
     end else if (beat_header) begin
       layers_q <= beat_hdr.job.layers;
+      apri_q   <= beat_hdr.job.apri;
+      perm_q   <= beat_hdr.job.perm;
+      qam_q    <= beat_hdr.job.qam;
     end
   end
 
@@ -173,6 +190,33 @@ module spt_tse_load
     end
   end
 
+  // a-priori bytes of each sorted layer, from the block word that holds its original layer
+  // Word 0 of the block (original layers 0 to 3) follows the vector words and word 1 comes next.
+  // The bytes are kept in tree order within the layer, real part first, and labels past the
+  // layer's order are zeroed here, so every reader can take the block as it is.
+  for (genvar m = 0; m < MaxLayers; m++) begin : gen_apri_stage
+    logic [      LayerW-1:0] source;
+    logic [   LoadBeatW-1:0] apri_word;
+    logic [   SlotDataW-1:0] word_data;
+    logic [LabelsPerDim-1:0] labels;
+
+    assign source = perm_q[m];
+    assign apri_word = apri_base + LoadBeatW'(source[LayerW-1]);
+    assign word_data = apri_word[0] ? beat_data[SlotDataW+:SlotDataW] : beat_data[SlotDataW-1:0];
+    assign labels = label_valid(spt_qam_e'(qam_q[source]));
+
+    always_ff @(posedge clk) begin
+      if (beat_mine && apri_q && LayerCountW'(m) < layers_q && beat_index == apri_word >> 1) begin
+        for (int part = 0; part < 2; part++) begin
+          for (int label = 0; label < LabelsPerDim; label++) begin
+            stage_apri_q[m][part*LabelsPerDim+label] <= labels[label] ?
+                word_data[source[1:0]*MaxBitsPerLayer*LlrW+(2*label+part)*LlrW+:LlrW] : '0;
+          end
+        end
+      end
+    end
+  end
+
   // row copy, two sorted layers a cycle
   assign last_pair   = PairW'((layers_q - 1'b1) >> 1);
   assign copy_finish = copy_active_q && copy_pair_q == copy_last_pair_q;
@@ -185,10 +229,12 @@ module spt_tse_load
       copy_pair_q         <= '0;
       copy_last_pair_q    <= '0;
       copy_layers_q       <= '0;
+      copy_apri_q         <= 1'b0;
       pending_q           <= 1'b0;
       pending_ctx_q       <= '0;
       pending_last_pair_q <= '0;
       pending_layers_q    <= '0;
+      pending_apri_q      <= 1'b0;
       copy_done_q         <= 1'b0;
       copy_done_ctx_q     <= '0;
     end else begin
@@ -201,12 +247,14 @@ module spt_tse_load
         copy_pair_q      <= '0;
         copy_last_pair_q <= last_pair;
         copy_layers_q    <= layers_q;
+        copy_apri_q      <= apri_q;
       end else if (copy_finish && pending_q) begin
         copy_active_q    <= 1'b1;
         copy_ctx_q       <= pending_ctx_q;
         copy_pair_q      <= '0;
         copy_last_pair_q <= pending_last_pair_q;
         copy_layers_q    <= pending_layers_q;
+        copy_apri_q      <= pending_apri_q;
       end else if (copy_finish) begin
         copy_active_q <= 1'b0;
       end else if (copy_active_q) begin
@@ -219,6 +267,7 @@ module spt_tse_load
         pending_ctx_q       <= load_tse_last_ctx_o;
         pending_last_pair_q <= last_pair;
         pending_layers_q    <= layers_q;
+        pending_apri_q      <= apri_q;
       end else if (copy_finish) begin
         pending_q <= 1'b0;
       end
@@ -246,6 +295,22 @@ module spt_tse_load
       if (LayerCountW'(j + 1) < copy_layers_q) begin
         load_row_even_o.rs[j] = stage_rs[{copy_pair_q, 1'b0}][j];
         load_row_odd_o.rs[j]  = stage_rs[{copy_pair_q, 1'b1}][j];
+      end
+    end
+  end
+
+  // the block goes to the context in the first cycle of its copy
+  // A copy starts at most two cycles after the element's last beat, and the next element's
+  // a-priori words are written to the stage in the third cycle after that beat at the earliest, so
+  // the stage still holds this element. An unflagged element writes zeros.
+  assign load_apri_wen_o = copy_active_q && copy_pair_q == '0;
+  assign load_apri_ctx_o = copy_ctx_q;
+
+  always_comb begin
+    load_apri_o = '0;
+    for (int m = 0; m < MaxLayers; m++) begin
+      if (copy_apri_q && LayerCountW'(m) < copy_layers_q) begin
+        load_apri_o[(MaxLayers-1-m)*MaxBitsPerLayer+:MaxBitsPerLayer] = stage_apri_q[m];
       end
     end
   end

@@ -2,19 +2,22 @@ module spt_tse_pd
   import spt_pkg::*;
   import spt_tse_pkg::*;
 (
-    input  logic                           clk,
-    input  logic                           rst_n,
-    input  logic                           issue_valid_i,
-    input  spt_tse_op_t                    issue_op_i,
-    input  logic signed    [SymValueW-1:0] issue_sym_re_i[RowSlots],
-    input  logic signed    [SymValueW-1:0] issue_sym_im_i[RowSlots],
-    input  spt_tse_row_t                   row_even_i,
-    input  spt_tse_row_t                   row_odd_i,
-    input  logic           [  MetricW-1:0] pd_i,
-    output logic                           out_valid_o,
-    output spt_tse_op_t                    out_op_o,
-    output spt_tse_child_t                 out_child_o,
-    output logic           [  MetricW-1:0] out_metric_o
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  logic                            issue_valid_i,
+    input  spt_tse_op_t                     issue_op_i,
+    input  logic signed     [SymValueW-1:0] issue_sym_re_i[   RowSlots],
+    input  logic signed     [SymValueW-1:0] issue_sym_im_i[   RowSlots],
+    input  spt_tse_row_t                    row_even_i,
+    input  spt_tse_row_t                    row_odd_i,
+    input  logic            [  MetricW-1:0] pd_i,
+    input  spt_apri_level_t                 apri_i,
+    input  logic            [    NvarW-1:0] ctx_nvar_i    [NumContexts],
+    output logic                            out_valid_o,
+    output spt_tse_op_t                     out_op_o,
+    output spt_tse_child_t                  out_child_o,
+    output logic            [  MetricW-1:0] out_dist_o,
+    output logic            [  MetricW-1:0] out_metric_o
 );
 
   localparam int unsigned HalfSlots = 4;
@@ -46,17 +49,21 @@ module spt_tse_pd
   // stage 1: products of Rs and the fixed symbols, two partial sums
   logic                                        valid_s1;
   spt_tse_op_t                                 op_s1;
-  logic signed      [           SymValueW-1:0] sym_re_s1        [  RowSlots];
-  logic signed      [           SymValueW-1:0] sym_im_s1        [  RowSlots];
+  logic signed      [           SymValueW-1:0] sym_re_s1        [    RowSlots];
+  logic signed      [           SymValueW-1:0] sym_im_s1        [    RowSlots];
   spt_tse_row_t                                row_s1;
-  logic signed      [            ProductW-1:0] term_s1          [  RowSlots];
+  logic signed      [            ProductW-1:0] term_s1          [    RowSlots];
   logic signed      [       InterferenceW-1:0] low_sum_s1;
   logic signed      [       InterferenceW-1:0] high_sum_s1;
   logic signed      [                VecW-1:0] target_s1;
   logic             [             MetricW-1:0] pd_s1;
 
-  // stage 2: residual
+  // stage 2: residual, and the products |a| v of the level's labels
   logic                                        valid_s2;
+  logic             [            ApriMagW-1:0] magnitude_s2     [LabelsPerDim];
+  logic             [        LabelsPerDim-1:0] hard_s2;
+  logic             [               NvarW-1:0] nvar_s2;
+  logic             [        ApriProductW-1:0] product_s2       [LabelsPerDim];
   spt_tse_op_t                                 op_s2;
   logic signed      [       InterferenceW-1:0] low_sum_s2;
   logic signed      [       InterferenceW-1:0] high_sum_s2;
@@ -66,8 +73,13 @@ module spt_tse_pd
   logic signed      [       InterferenceW+1:0] residual_full_s2;
   logic signed      [           ResidualW-1:0] residual_s2;
 
-  // stage 3: center, square and cross term
+  // stage 3: center, square and cross term, and the penalty of each label pair on the parent
   logic                                        valid_s3;
+  logic             [        ApriProductW-1:0] product_s3       [LabelsPerDim];
+  logic             [        LabelsPerDim-1:0] hard_s3;
+  logic             [        ApriProductW-1:0] cost_s3          [LabelsPerDim] [2];
+  logic             [            PairLowW-1:0] pair_low_s3      [  LabelPairs];
+  logic             [           PairHighW-1:0] pair_high_s3     [  LabelPairs];
   spt_tse_op_t                                 op_s3;
   logic signed      [           ResidualW-1:0] residual_s3;
   spt_layer_const_t                            lc_s3;
@@ -76,7 +88,7 @@ module spt_tse_pd
   logic signed      [             CenterW-1:0] center_s3;
   logic signed      [             SquareW-1:0] square_s3;
   logic signed      [              CrossW-1:0] cross_s3;
-  logic             [         EnergyTermW-1:0] energy_term_s3   [Magnitudes];
+  logic             [         EnergyTermW-1:0] energy_term_s3   [  Magnitudes];
 
   // stage 4: increments of every symbol value, then the child choice
   logic                                        valid_s4;
@@ -84,12 +96,15 @@ module spt_tse_pd
   logic signed      [             CenterW-1:0] center_s4;
   logic signed      [             SquareW-1:0] square_s4;
   logic signed      [              CrossW-1:0] cross_s4;
-  logic             [         EnergyTermW-1:0] energy_term_s4   [Magnitudes];
+  logic             [         EnergyTermW-1:0] energy_term_s4   [  Magnitudes];
   logic             [             MetricW-1:0] pd_s4;
-  logic signed      [             LinearW-1:0] scaled_s4        [ PamPoints];
-  logic             [             MetricW-1:0] candidate_s4     [ PamPoints];
+  logic signed      [             LinearW-1:0] scaled_s4        [   PamPoints];
+  logic             [             MetricW-1:0] candidate_s4     [   PamPoints];
   spt_tse_child_t                              child_s4;
   logic             [           SymIndexW-1:0] value_index_s4;
+  logic             [            PairLowW-1:0] pair_low_s4      [  LabelPairs];
+  logic             [           PairHighW-1:0] pair_high_s4     [  LabelPairs];
+  logic             [      PenaltyMetricW-1:0] penalized_s4     [   PamPoints];
 
   // stage 5: partial distance
   logic                                        valid_s5;
@@ -97,6 +112,8 @@ module spt_tse_pd
   spt_tse_child_t                              child_s5;
   logic             [             MetricW-1:0] pd_s5;
   logic             [             MetricW-1:0] increment_s5;
+  logic             [      PenaltyMetricW-1:0] penalized_s5;
+  logic             [      PenaltyMetricW+1:0] metric_full_s5;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -161,6 +178,23 @@ module spt_tse_pd
     end
   end
 
+  // sign and magnitude of each label's a-priori byte, zero for an unflagged element
+  always_ff @(posedge clk) begin
+    if (valid_s1) begin
+      for (int i = 0; i < LabelsPerDim; i++) begin
+        magnitude_s2[i] <= apri_magnitude(apri_i[i]);
+        hard_s2[i]      <= apri_i[i][LlrW-1];
+      end
+      nvar_s2 <= ctx_nvar_i[op_s1.ctx];
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < LabelsPerDim; i++) begin
+      product_s2[i] = ApriProductW'(magnitude_s2[i] * nvar_s2);
+    end
+  end
+
   assign residual_full_s2 = (InterferenceW + 2)'(target_s2) - (InterferenceW + 2)'(low_sum_s2) -
       (InterferenceW + 2)'(high_sum_s2);
 
@@ -181,6 +215,26 @@ module spt_tse_pd
       residual_s3 <= residual_s2;
       lc_s3       <= lc_s2;
       pd_s3       <= pd_s2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s2) begin
+      product_s3 <= product_s2;
+      hard_s3    <= hard_s2;
+    end
+  end
+
+  // a label costs |a| v when the symbol's label differs from the sign of a
+  always_comb begin
+    for (int i = 0; i < LabelsPerDim; i++) begin
+      cost_s3[i][0] = hard_s3[i] ? product_s3[i] : '0;
+      cost_s3[i][1] = hard_s3[i] ? '0 : product_s3[i];
+    end
+    for (int pair = 0; pair < LabelPairs; pair++) begin
+      pair_low_s3[pair] = PairLowW'(pd_s3) + PairLowW'(cost_s3[0][pair%2]) +
+          PairLowW'(cost_s3[1][pair/2]);
+      pair_high_s3[pair] = PairHighW'(cost_s3[2][pair%2]) + PairHighW'(cost_s3[3][pair/2]);
     end
   end
 
@@ -220,6 +274,8 @@ module spt_tse_pd
       cross_s4       <= cross_s3;
       pd_s4          <= pd_s3;
       energy_term_s4 <= energy_term_s3;
+      pair_low_s4    <= pair_low_s3;
+      pair_high_s4   <= pair_high_s3;
     end
   end
 
@@ -276,6 +332,16 @@ module spt_tse_pd
   // candidate j holds symbol value 2 j - 15
   assign value_index_s4 = child_s4.index + SymIndexW'((4'd15 - qam_amax(op_s4.qam)) >> 1);
 
+  // parent distance plus penalty for every symbol value, picked with the increment
+  always_comb begin
+    for (int j = 0; j < PamPoints; j++) begin
+      logic [LabelsPerDim-1:0] labels;
+      labels = value_labels(op_s4.qam, SymIndexW'(j));
+      penalized_s4[j] = PenaltyMetricW'(pair_low_s4[labels[1:0]]) +
+          PenaltyMetricW'(pair_high_s4[labels[3:2]]);
+    end
+  end
+
   // stage 5
   // The returning operation is reset although its valid masks it, because synthesis can merge its
   // context and depth into the context phase logic in a form that a netlist started from X cannot
@@ -293,12 +359,18 @@ module spt_tse_pd
       child_s5     <= child_s4;
       increment_s5 <= candidate_s4[value_index_s4];
       pd_s5        <= pd_s4;
+      penalized_s5 <= penalized_s4[value_index_s4];
     end
   end
 
-  assign out_valid_o  = valid_s5;
-  assign out_op_o     = op_s5;
-  assign out_child_o  = child_s5;
-  assign out_metric_o = usat_metric({1'b0, pd_s5} + {1'b0, increment_s5});
+  // the distance alone ends the zigzag, the penalized metric goes on down the tree
+  assign metric_full_s5 = (PenaltyMetricW + 2)'(penalized_s5) + (PenaltyMetricW + 2)'(increment_s5);
+
+  assign out_valid_o = valid_s5;
+  assign out_op_o = op_s5;
+  assign out_child_o = child_s5;
+  assign out_dist_o = usat_metric({1'b0, pd_s5} + {1'b0, increment_s5});
+  assign out_metric_o = |metric_full_s5[PenaltyMetricW+1:MetricW] ? MetricMax :
+      metric_full_s5[MetricW-1:0];
 
 endmodule

@@ -38,6 +38,15 @@ package spt_tse_pkg;
   localparam int unsigned LinearW = CrossW + 5;
   localparam int unsigned EnergyTermW = MetricW + 9;
 
+  // a-priori penalty: |a| times v per label, pair sums with the parent's distance, and the sum
+  localparam int unsigned ApriMagW = LlrW;
+  localparam int unsigned ApriProductW = NvarW + ApriMagW - 1;
+  localparam int unsigned LabelPairs = 4;
+  localparam int unsigned PairLowW = MetricW + 1;
+  localparam int unsigned PairHighW = ApriProductW + 1;
+  localparam int unsigned PenaltyMetricW = MetricW + 2;
+  localparam int unsigned RadiusProductW = NvarW + LlrW;
+
   // counter-hypothesis metric: missing flag above the metric
   typedef struct packed {
     logic               missing;
@@ -45,6 +54,12 @@ package spt_tse_pkg;
   } spt_lambda_t;
 
   typedef spt_lambda_t [BitPositions-1:0] spt_lambda_row_t;
+
+  // a-priori bytes of an element, one per bit position in tree order, zero where no bit is coded
+  typedef logic [BitPositions-1:0][LlrW-1:0] spt_apri_row_t;
+
+  // a-priori bytes of one real level, labels 0 to 3 of its part
+  typedef logic [LabelsPerDim-1:0][LlrW-1:0] spt_apri_level_t;
 
   typedef struct packed {
     logic [RowSlots-1:0][2*RW-1:0] rs;
@@ -134,6 +149,17 @@ package spt_tse_pkg;
         sym_labels[3] = magnitude == 1 || magnitude == 7 || magnitude == 9 || magnitude == 15;
       end
     endcase
+  endfunction
+
+  // labels of the symbol that candidate j of the partial-distance pipeline holds (value 2 j - 15)
+  function automatic logic [LabelsPerDim-1:0] value_labels(spt_qam_e qam,
+                                                           logic [SymIndexW-1:0] value_index);
+    value_labels = sym_labels(qam, value_index - SymIndexW'((4'd15 - qam_amax(qam)) >> 1));
+  endfunction
+
+  // magnitude of a signed byte, 128 for -128
+  function automatic logic [ApriMagW-1:0] apri_magnitude(logic [LlrW-1:0] value);
+    apri_magnitude = value[LlrW-1] ? ApriMagW'(-value) : ApriMagW'(value);
   endfunction
 
   // labels of a whole path, indexed by tree-order bit position

@@ -17,7 +17,10 @@ module spt_llr_checker
     input logic                             llr_rts_row_req_o,
     input logic                             rts_llr_row_gnt_i,
     input logic                             rts_llr_row_valid_i,
-    input logic                             row_wait
+    input logic                             row_wait,
+    input logic                             valid_m2,
+    input logic             [     LlrW-1:0] byte_m2,
+    input spt_load_hdr_t                    hdr_q
 );
 
   logic [1:0] row_read_q;
@@ -57,6 +60,18 @@ module spt_llr_checker
   assert property (@(posedge clk) disable iff (!rst_n) landed_q <= walk_index_q);
 
   assert property (@(posedge clk) disable iff (!rst_n) walk_active_q |-> !assembly_full_q);
+
+  // the extrinsic byte never passes the clip level
+  assert property (@(posedge clk) disable iff (!rst_n) valid_m2 |-> $signed(
+      byte_m2
+  ) <= $signed(
+      {1'b0, hdr_q.job.clip}
+  ) && $signed(
+      byte_m2
+  ) >= -$signed(
+      {1'b0, hdr_q.job.clip}
+  ))
+  else $error("llr byte %0d outside the clip %0d", $signed(byte_m2), hdr_q.job.clip);
 
 endmodule
 

@@ -49,11 +49,20 @@ module spt_rts_checker
         ram_wen[group] == ram_wen[0] && ram_waddr[group] == ram_waddr[0]);
   end
 
-  // a constrained search starts inside the ml metric plus the clip radius
+  // a constrained search starts inside the ml metric plus the clip radius, widened by at most
+  // 128 v for a flagged element
+  logic [RadiusW:0] start_bound;
+
+  always_comb begin
+    spt_slot_hdr_t job;
+    job = tse_hdr_i[rts_tse_start_ctx_o].job;
+    start_bound = (RadiusW + 1)'(tse_best_i[rts_tse_start_ctx_o]) + (RadiusW + 1)'(job.clip_radius) +
+        (job.apri ? (RadiusW + 1)'(job.nvar) << 7 : '0);
+  end
+
   assert property (@(posedge clk) disable iff (!rst_n)
       rts_tse_start_done_o && rts_tse_start_search_o |->
-      rts_tse_start_radius_o <= {1'b0, tse_best_i[rts_tse_start_ctx_o]} +
-      {1'b0, tse_hdr_i[rts_tse_start_ctx_o].job.clip_radius});
+      (RadiusW + 1)'(rts_tse_start_radius_o) <= start_bound);
 
   assert property (@(posedge clk) disable iff (!rst_n) !(rts_tse_start_done_o && rts_tse_init_done_o));
 

@@ -40,8 +40,13 @@ module spt_tse_checker
     input spt_tse_child_t                   wb_child,
     input logic                             wb_live,
     input logic           [   ContextW-1:0] wb_ctx,
+    input logic           [    MetricW-1:0] wb_dist,
     input logic           [    MetricW-1:0] wb_metric,
     input logic                             wb_prune,
+    input logic                             wb_reject,
+    input logic                             apri_wen,
+    input logic           [   ContextW-1:0] apri_ctx,
+    input spt_apri_row_t                    apri_block,
     input logic                             wb_leaf_taken,
     input logic                             list_insert,
     input logic                             list_radius_valid,
@@ -177,6 +182,24 @@ module spt_tse_checker
       wb_leaf_taken |-> {1'b0, wb_metric} < radius_q[wb_ctx]);
 
   assert property (@(posedge clk) disable iff (!rst_n) list_insert |-> wb_live && !wb_prune);
+
+  // the penalty is never negative, an unflagged element has none, and a child inside the radius
+  // by distance alone is the only one that can be rejected
+  assert property (@(posedge clk) disable iff (!rst_n) wb_valid |-> wb_metric >= wb_dist);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wb_live && !hdr_q[wb_ctx].job.apri |-> wb_metric == wb_dist)
+  else $error("context %0d has a penalty without a-priori bytes", wb_ctx);
+
+  assert property (@(posedge clk) disable iff (!rst_n) wb_reject |-> !wb_prune);
+
+  // an unflagged element's block is zero, and a block is written while its context is copied
+  assert property (@(posedge clk) disable iff (!rst_n)
+      apri_wen |-> phase_q[apri_ctx] == CtxCopy && (hdr_q[apri_ctx].job.apri || apri_block == '0));
+
+  cover property (@(posedge clk) disable iff (!rst_n) wb_live && wb_reject && wb_op.leaf);
+
+  cover property (@(posedge clk) disable iff (!rst_n) wb_live && wb_reject && !wb_op.leaf);
 
   // the partial-distance pipeline holds increments for constellation points only
   logic [PamPoints-1:0] wb_points;

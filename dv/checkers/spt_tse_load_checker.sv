@@ -8,6 +8,7 @@ module spt_tse_load_checker
     input logic                   beat_header,
     input logic [  LoadBeatW-1:0] beat_index,
     input logic [LayerCountW-1:0] layers_q,
+    input logic                   apri_q,
     input logic                   load_tse_last_valid_o,
     input logic                   start_now,
     input logic                   pending_q,
@@ -20,13 +21,13 @@ module spt_tse_load_checker
 
   assert property (@(posedge clk) disable iff (!rst_n)
       beat_mine && beat_index != '0 |-> layers_q inside {[1 : MaxLayers]} &&
-      beat_index < load_beats(
-      layers_q
+      beat_index < elem_load_beats(
+      layers_q, apri_q
   ));
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      load_tse_last_valid_o |-> beat_index == load_beats(
-      layers_q
+      load_tse_last_valid_o |-> beat_index == elem_load_beats(
+      layers_q, apri_q
   ) - 1'b1);
 
   // the load bus leaves a cycle without a beat for this engine after the last beat of an element
@@ -37,6 +38,10 @@ module spt_tse_load_checker
       load_tse_last_valid_o && !start_now |-> !pending_q && copy_active_q);
 
   assert property (@(posedge clk) disable iff (!rst_n) pending_q |-> copy_active_q);
+
+  // no data beat reaches the a-priori stage while an element waits for its copy, which would
+  // overwrite that element's bytes before its block is written
+  assert property (@(posedge clk) disable iff (!rst_n) pending_q |-> !(beat_mine && beat_index != '0));
 
   assert property (@(posedge clk) disable iff (!rst_n) pending_q |=> !pending_q || copy_finish);
 

@@ -5,7 +5,9 @@ rtl/spt_tse_order.sv
 rtl/spt_tse_load.sv
 rtl/spt_tse_pd.sv
 rtl/spt_tse_list.sv
+rtl/spt_tse_apri.sv
 rtl/spt_tse.sv
+rtl/spt_rts_apri.sv
 rtl/spt_rts.sv
 rtl/spt_llr.sv
 rtl/spt_engine.sv

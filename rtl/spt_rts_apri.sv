@@ -1,0 +1,120 @@
+module spt_rts_apri
+  import spt_pkg::*;
+  import spt_tse_pkg::*;
+(
+    input  logic                               clk,
+    input  logic                               rst_n,
+    input  spt_apri_row_t                      tse_apri_i       [NumContexts],
+    input  logic            [    ContextW-1:0] ctx_i,
+    input  logic            [       NvarW-1:0] nvar_i,
+    input  logic            [       ClipW-1:0] clip_i,
+    input  logic            [     MetricW-1:0] lambda_ml_i,
+    input  logic            [     MetricW-1:0] thr_radius_i,
+    input  logic            [BitPositions-1:0] ml_labels_i,
+    input  logic            [BitPositions-1:0] valid_positions_i,
+    input  spt_lambda_row_t                    acc_i,
+    input  logic                               class_clear_i,
+    input  logic                               class_valid_i,
+    input  logic            [      LayerW-1:0] class_layer_i,
+    output logic            [BitPositions-1:0] class2_o,
+    input  logic                               reach_en_i,
+    input  logic            [     BitPosW-1:0] bit_i,
+    output logic            [     RadiusW-1:0] reach_o
+);
+
+  localparam int unsigned SignedApriW = LlrW + 1;
+  localparam int unsigned SignedProductW = ApriProductW + 1;
+  localparam int unsigned ExtrinsicW = MetricW + 2;
+  localparam int unsigned RowBytes = MaxBitsPerLayer;
+
+  spt_apri_row_t                                block;
+  logic          [        LayerW-1:0]           row;
+  logic          [      RowBytes-1:0][LlrW-1:0] row_bytes;
+  logic          [      RowBytes-1:0]           row_labels;
+  logic signed   [SignedProductW-1:0]           product       [RowBytes];
+  logic                                         stage_valid_q;
+  logic          [        LayerW-1:0]           stage_row_q;
+  logic signed   [SignedProductW-1:0]           product_q     [RowBytes];
+  logic signed   [    ExtrinsicW-1:0]           lower_q;
+  logic signed   [    ExtrinsicW-1:0]           upper_q;
+  logic          [      RowBytes-1:0]           row_class2;
+  logic          [  BitPositions-1:0]           class2_q;
+  logic          [          LlrW-1:0]           reach_limit;
+  logic          [         MetricW:0]           reach_sum;
+  logic          [       RadiusW-1:0]           reach_q;
+
+  assign block = tse_apri_i[ctx_i];
+
+  // class-2 test on one sorted layer: its eight positions form tree row 7 - layer
+  // With s the sign of the ml label, |E| < T becomes lambda_ML - T < lambda_bar - s a v <
+  // lambda_ML + T, so one product a v per position serves both bounds.
+  assign row = LayerW'(MaxLayers - 1) - class_layer_i;
+  assign row_bytes = block[row*RowBytes+:RowBytes];
+  assign row_labels = ml_labels_i[row*RowBytes+:RowBytes];
+
+  always_comb begin
+    for (int i = 0; i < RowBytes; i++) begin
+      logic signed [SignedApriW-1:0] value;
+      value = SignedApriW'($signed(row_bytes[i]));
+      if (row_labels[i]) value = -value;
+      product[i] = SignedProductW'(value * $signed({1'b0, nvar_i}));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_valid_q <= 1'b0;
+    end else begin
+      stage_valid_q <= class_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (class_valid_i) begin
+      stage_row_q <= row;
+      product_q   <= product;
+    end
+  end
+
+  // bounds of the element, a cycle behind the context like the sequencer's own constants
+  always_ff @(posedge clk) begin
+    lower_q <= ExtrinsicW'(lambda_ml_i) - ExtrinsicW'(thr_radius_i);
+    upper_q <= ExtrinsicW'(lambda_ml_i) + ExtrinsicW'(thr_radius_i);
+  end
+
+  always_comb begin
+    for (int i = 0; i < RowBytes; i++) begin
+      spt_lambda_t lambda;
+      logic signed [ExtrinsicW-1:0] shifted;
+      lambda = acc_i[stage_row_q*RowBytes+i];
+      shifted = ExtrinsicW'(lambda.metric) - ExtrinsicW'(product_q[i]);
+      row_class2[i] = valid_positions_i[stage_row_q*RowBytes+i] && !lambda.missing &&
+          shifted > lower_q && shifted < upper_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      class2_q <= '0;
+    end else if (class_clear_i) begin
+      class2_q <= '0;
+    end else if (stage_valid_q) begin
+      class2_q[stage_row_q*RowBytes+:RowBytes] <= row_class2;
+    end
+  end
+
+  assign class2_o = class2_q;
+
+  // radius of a constrained search, lambda_ML + (C + |a_b|) v saturated to 36 bits
+  assign reach_limit = LlrW'(clip_i) + apri_magnitude(block[bit_i]);
+  assign reach_sum = (MetricW + 1)'(lambda_ml_i) + (MetricW + 1)'(reach_limit) * (MetricW + 1)'(nvar_i);
+
+  always_ff @(posedge clk) begin
+    if (reach_en_i) begin
+      reach_q <= {1'b0, usat_metric(reach_sum)};
+    end
+  end
+
+  assign reach_o = reach_q;
+
+endmodule
