@@ -1174,8 +1174,9 @@ for an overrun of the a-priori or antenna buffer. The good jobs must deliver all
 ``top_apri_mixed`` submits twelve jobs per tenant, flagged and unflagged in a pattern with at most
 two unflagged jobs in a row, of 16 elements so that two flagged jobs fit in the a-priori buffer. The
 element stream of each job waits until the next flagged job has closed on the a-priori stream, and
-the test fails unless that happened for at least three jobs of each tenant. Two a-priori beats with
-the tag of a queued unflagged job must be dropped and counted without a fault.
+the test fails unless that happened for at least three jobs of each tenant. A malformed flagged job
+(L = 0) among them has all its beats sent, and they must be dropped and counted on every stream, as
+must two a-priori beats with the tag of a queued unflagged job, without a fault of any other job.
 
 ``top_apri_zero`` sends each job twice with the same samples, once flagged with zero a-priori bytes
 and once unflagged, and compares the two outputs byte by byte. ``top_apri_large`` changes CLIP and

@@ -20,6 +20,7 @@ constexpr int kEarlyLast = 8;
 constexpr int kLateLast = 9;
 constexpr int kOverrun = 10;
 constexpr int kCut = 11;
+constexpr int kListFault = 5;
 constexpr uint32_t kApriUnits = 32;
 constexpr int kOffsetLow = -10;
 constexpr int kOffsetHigh = 10;
@@ -290,8 +291,18 @@ int test_apri_mixed(Bench& bench) {
     bench.fail("the a-priori stream can run a whole job ahead only when two jobs fit in the 32-unit buffer");
     return bench.errors();
   }
+  // a malformed flagged job whose beats are sent all the same, to be dropped on every stream
+  constexpr size_t kMalformedAt = 6;
+  JobSpec malformed = flagged_spec(opt);
+  malformed.desc.list = 0;
+  malformed.send_when_malformed = true;
+  int dropped_sent = 0;
   for (int tenant = 0; tenant < opt.tenants; ++tenant) {
     for (size_t index = 0; index < pattern.size(); ++index) {
+      if (index == kMalformedAt) {
+        bench.add_job(tenant, malformed);
+        dropped_sent += int(stream_total(malformed.desc, Stream::apri));
+      }
       bool flag = pattern[(index + size_t(tenant) * 5) % pattern.size()];
       bench.add_job(tenant, flag ? flagged_spec(opt) : plain_spec(opt));
     }
@@ -314,7 +325,6 @@ int test_apri_mixed(Bench& bench) {
   }
 
   // a-priori beats with the tag of a queued unflagged job are dropped and fault nothing
-  int dropped_sent = 0;
   for (int tenant = 0; tenant < opt.tenants; ++tenant) {
     Job* target = nullptr;
     for (auto& job : bench.jobs(tenant)) {
@@ -333,8 +343,10 @@ int test_apri_mixed(Bench& bench) {
 
   for (int tenant = 0; tenant < opt.tenants; ++tenant) {
     for (const auto& job : bench.jobs(tenant)) {
-      expect_done(bench, *job, 0, job->spec.desc.elems,
-                  std::string(is_flagged(*job) ? "flagged" : "unflagged") + " job of tenant " + std::to_string(tenant));
+      bool bad = job->spec.desc.list == 0;
+      expect_done(bench, *job, bad ? kListFault : 0, bad ? 0 : job->spec.desc.elems,
+                  std::string(bad ? "malformed flagged" : is_flagged(*job) ? "flagged" : "unflagged") +
+                      " job of tenant " + std::to_string(tenant));
     }
     size_t count = ahead[size_t(tenant)].size();
     std::printf("tenant %d: %zu jobs started on the element stream after the next flagged job's a-priori units\n",
@@ -345,7 +357,7 @@ int test_apri_mixed(Bench& bench) {
   for (int tenant = 0; tenant < opt.tenants; ++tenant) apri_dropped += bench.model_counters(tenant).apri_dropped;
   if (int(apri_dropped) != dropped_sent) {
     bench.fail("the model dropped " + std::to_string(apri_dropped) + " a-priori beats, " + std::to_string(dropped_sent) +
-               " were sent with an unflagged job's tag");
+               " were sent with an unflagged or malformed job's tag");
   }
   return bench.errors();
 }
