@@ -210,7 +210,8 @@ int test_apri_stream_error(Bench& bench, const std::string& kind) {
       code = kLateLast;
       accepted = desc.elems;
     } else if (kind == "wrong_tag") {
-      inject.wrong_tag_at = int(unit * 2);
+      // the beat must start a unit, so on the front-end stream it is the third vector's
+      inject.wrong_tag_at = int(stream == Stream::frontend ? 1 + desc.layers + 2 : unit * 2);
       accepted = desc.elems;
     } else if (kind == "overrun") {
       inject.overrun_from_unit = 2;
@@ -262,6 +263,14 @@ int test_apri_stream_error(Bench& bench, const std::string& kind) {
     if (kind == "overrun" && !item.job->overran) bench.fail(std::string("no overrun on the ") + stream_label(item.stream) + " stream");
   }
   for (const Job* job : followers) expect_done(bench, *job, 0, desc.elems, "good flagged job after the fault");
+  if (kind == "wrong_tag") {
+    Counters counters = bench.model_counters(0);
+    if (counters.dropped != streams.size() || counters.apri_dropped != 1) {
+      bench.fail("the model dropped " + std::to_string(counters.dropped) + " beats, " +
+                 std::to_string(counters.apri_dropped) + " of them a-priori, after one beat with another tag on each of " +
+                 std::to_string(streams.size()) + " streams");
+    }
+  }
 
   // the event of the a-priori bit's rule that the fault makes
   const ReadyModel& ready = bench.ready_model();
