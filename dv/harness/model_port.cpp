@@ -26,6 +26,7 @@ spt::Descriptor model_descriptor(const Descriptor& desc) {
   out.list = desc.list;
   out.sparse = desc.sparse;
   out.budget = desc.budget;
+  out.apri = (desc.flags & kDescFlagApri) != 0;
   return out;
 }
 
@@ -57,6 +58,7 @@ void ModelPort::beat(Stream stream, int tenant, int tag, bool last, const uint32
     case Stream::antenna: impl_->model.ant_beat(tenant, tag, last, words, tenant_ready); break;
     case Stream::channel: impl_->model.chan_beat(tenant, tag, last, words, tenant_ready); break;
     case Stream::frontend: impl_->model.fe_beat(tenant, tag, last, words, tenant_ready); break;
+    case Stream::apri: impl_->model.apri_beat(tenant, tag, last, words, tenant_ready); break;
   }
 }
 
@@ -107,6 +109,8 @@ Counters ModelPort::counters(int tenant) const {
   out.faults = source.faults;
   out.dropped = source.dropped;
   out.refused = source.refused;
+  out.apri_in = source.apri_in;
+  out.apri_dropped = source.apri_dropped;
   return out;
 }
 

@@ -25,6 +25,8 @@ uint32_t group_size(const Descriptor& desc, int group) {
   return std::min(desc.group, desc.elems - static_cast<uint32_t>(group) * desc.group);
 }
 
+int element_bits(const Descriptor& desc) { return coded_bits(desc.qam, static_cast<int>(desc.layers)); }
+
 }  // namespace
 
 JobModel::JobModel(bool reduced) : reduced_(reduced) {}
@@ -59,6 +61,9 @@ SubmitResult JobModel::submit(int tenant, const Descriptor& desc, int clip, int 
   Job job;
   job.job = job_constants(desc, clip, threshold, budget_cap);
   job.tag = state.next_tag;
+  job.flagged = desc.apri;
+  // an unflagged job is closed on the a-priori stream at submit
+  job.streams[kApri].closed = !desc.apri;
   state.next_tag = (state.next_tag + 1) & 0xff;
   result.ok = true;
   result.tag = job.tag;
@@ -87,20 +92,24 @@ void JobModel::fe_beat(int tenant, int tag, bool last, const uint32_t* data, boo
   if (reduced_) beat(tenant, kFe, tag, last, data, ready);
 }
 
+void JobModel::apri_beat(int tenant, int tag, bool last, const uint32_t* data, bool ready) {
+  beat(tenant, kApri, tag, last, data, ready);
+}
+
 // beat classification
 
 void JobModel::beat(int tenant, Stream stream, int tag, bool last, const uint32_t* data, bool ready) {
   Tenant& state = tenants_[tenant];
   tag &= 0xff;
   if (!state.enabled || state.in_reset) {
-    ++state.counters.dropped;
+    drop(tenant, stream);
     return;
   }
 
   auto ingest = std::find_if(state.jobs.begin(), state.jobs.end(),
                              [&](const Job& job) { return !job.streams[stream].closed; });
   if (ingest == state.jobs.end()) {
-    ++state.counters.dropped;
+    drop(tenant, stream);
     return;
   }
   Job& current = *ingest;
@@ -109,9 +118,11 @@ void JobModel::beat(int tenant, Stream stream, int tag, bool last, const uint32_
     return;
   }
 
-  auto next = std::find_if(ingest + 1, state.jobs.end(), [](const Job& job) { return !job.malformed; });
+  // the next job of the a-priori stream is a flagged one, so an unflagged job's tag is unknown there
+  auto next = std::find_if(ingest + 1, state.jobs.end(),
+                           [&](const Job& job) { return !job.malformed && (stream != kApri || job.flagged); });
   if (next == state.jobs.end() || next->tag != tag) {
-    ++state.counters.dropped;
+    drop(tenant, stream);
     return;
   }
   Job& following = *next;
@@ -119,11 +130,22 @@ void JobModel::beat(int tenant, Stream stream, int tag, bool last, const uint32_
   take(tenant, following, stream, last, data, ready);
 }
 
+void JobModel::drop(int tenant, Stream stream) {
+  TenantCounters& counters = tenants_[tenant].counters;
+  ++counters.dropped;
+  if (stream == kApri) ++counters.apri_dropped;
+}
+
+uint32_t JobModel::apri_unit_beats(const Job& job) const {
+  return static_cast<uint32_t>(apri_beats(job.job.desc.qam, static_cast<int>(job.job.desc.layers)));
+}
+
 uint32_t JobModel::expected_beats(const Job& job, Stream stream) const {
   const Descriptor& desc = job.job.desc;
   switch (stream) {
     case kAnt: return 4 * desc.elems;
     case kChan: return 8 * desc.layers * group_count(desc);
+    case kApri: return apri_unit_beats(job) * desc.elems;
     default: return group_count(desc) * (1 + desc.layers) + desc.elems;
   }
 }
@@ -133,6 +155,7 @@ bool JobModel::unit_start(const Job& job, Stream stream) const {
   switch (stream) {
     case kAnt: return beats % 4 == 0;
     case kChan: return beats % (8 * job.job.desc.layers) == 0;
+    case kApri: return beats % apri_unit_beats(job) == 0;
     default: return job.fe_position == 0 || job.fe_position > static_cast<int>(job.job.desc.layers);
   }
 }
@@ -143,14 +166,28 @@ bool JobModel::take(int tenant, Job& job, Stream stream, bool last, const uint32
   const int n = static_cast<int>(desc.layers);
   StreamState& input = job.streams[stream];
 
+  // Past vector A of a flagged job that closed short on the a-priori stream, the job's beats are
+  // taken unparsed and unjudged, and only a TLAST closes it.
+  if (stream == kFe && job.fe_discarding) {
+    ++input.beats;
+    if (last) close(tenant, job, stream, kFaultNone);
+    return true;
+  }
+
   if (unit_start(job, stream) && !ready) {
-    ++state.counters.dropped;
+    drop(tenant, stream);
     close(tenant, job, stream, kFaultOverrun);
     return false;
   }
 
   // store the beat
-  if (stream == kAnt) {
+  if (stream == kApri) {
+    const uint32_t beats = apri_unit_beats(job);
+    const uint32_t within = input.beats % beats;
+    std::copy(data, data + 4, job.apri_words.begin() + 4 * within);
+    if (within == beats - 1) job.apri_units.push_back(apri_unit(job.apri_words.data(), element_bits(desc)));
+    ++state.counters.apri_in;
+  } else if (stream == kAnt) {
     const uint32_t element = input.beats / 4;
     const int part = static_cast<int>(input.beats % 4);
     if (part == 0) job.elements.resize(element + 1);
@@ -211,6 +248,7 @@ bool JobModel::take(int tenant, Job& job, Stream stream, bool last, const uint32
         const Cplx code = code_pair(data[k]);
         ybar[k] = Cplx{code.re * 16, code.im * 16};
       }
+      job.fe_discarding = job.flagged && job.streams[kApri].closed && job.vectors.size() == job.apri_units.size();
       job.vectors.push_back(ybar);
       job.vector_group.push_back(job.fe_group);
     }
@@ -246,6 +284,7 @@ void JobModel::close(int tenant, Job& job, Stream stream, int code) {
 }
 
 bool JobModel::ingest_complete(const Job& job) const {
+  if (!job.streams[kApri].closed) return false;
   if (reduced_) return job.streams[kFe].closed;
   return job.streams[kAnt].closed && job.streams[kChan].closed;
 }
@@ -262,6 +301,9 @@ void JobModel::accept(int tenant, Job& job) {
                                   static_cast<uint32_t>(job.groups.size()) * desc.group);
     accepted = std::min(accepted, desc.elems);
   }
+  // the other streams stop waiting once the job closes on the a-priori stream, and its later
+  // elements are taken and discarded
+  if (job.flagged) accepted = std::min(accepted, static_cast<uint32_t>(job.apri_units.size()));
 
   Tenant& state = tenants_[tenant];
   for (uint32_t e = job.appended; e < accepted; ++e) {
@@ -286,9 +328,11 @@ ExpectedElement JobModel::detect(int tenant, const Job& job, const SlotRecord& s
   load.last_of_job = index + 1 == job.job.desc.elems;
   load.slot = slot;
   load.ybar = ybar;
+  if (job.flagged) set_apri(load, job.apri_units[index]);
   const ElementResult result = search_element(parse_load(pack_load(load)));
 
   ExpectedElement element;
+  element.flagged = job.flagged;
   element.tag = job.tag;
   element.index = static_cast<int>(index);
   element.last_of_job = load.last_of_job;
