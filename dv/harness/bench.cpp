@@ -1197,6 +1197,13 @@ void Bench::packet_done(Packet& packet) {
   uint32_t user = (uint32_t(expected.exhausted) << 9) | (uint32_t(expected.last_of_job) << 8) |
                   uint32_t(expected.tag & 0xFF);
   std::string where = "tenant " + std::to_string(tenant) + " tag " + std::to_string(expected.tag) + ": ";
+  for (size_t index = epoch_start_[t]; index < jobs_[t].size(); ++index) {
+    const Job& job = *jobs_[t][index];
+    if (!job.submitted || job.outcome.tag != expected.tag || job.done) continue;
+    where = "tenant " + std::to_string(tenant) + " tag " + std::to_string(expected.tag) + " element " +
+            std::to_string(job.received) + ": ";
+    break;
+  }
   bool bad = false;
   if (packet.beats != beats) {
     fail(where + std::to_string(packet.beats) + " beats, expected " + std::to_string(beats));

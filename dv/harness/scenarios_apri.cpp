@@ -180,7 +180,9 @@ int test_apri_stream_error(Bench& bench, const std::string& kind) {
     bench.add_job(tenant, plain_spec(opt));
     bench.add_job(tenant, good);
   }
+  // the tenant's a-priori buffer is empty when each faulty job starts
   Job& lead = bench.add_job(0, good);
+  bench.run_until([&] { return bench.tenant_idle(0); }, opt.max_cycles, "the job ahead of the faults");
 
   struct Case {
     Job* job;
@@ -326,7 +328,7 @@ int test_apri_mixed(Bench& bench) {
         const Job& next = *jobs[later];
         if (!is_flagged(next)) continue;
         bool open = next.closed[size_t(Stream::apri)] || next.refused;
-        if (open && !job.first_beat_cycle) ahead[size_t(tenant)].insert(&job);
+        if (open) ahead[size_t(tenant)].insert(&job);
         return open;
       }
       return true;
@@ -502,6 +504,8 @@ int test_apri_reset(Bench& bench) {
   ReadyModel& ready = bench.ready_model();
   bench.run_until([&] { return ready.units_used(Stream::apri, victim) >= kHeld; }, opt.max_cycles,
                   "a-priori units buffered");
+  // the source finishes the last unit that it started
+  steps(bench, 8);
 
   // the first beat of the next unit, so that one unit is partial at the reset
   StreamBeat partial;
