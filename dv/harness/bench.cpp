@@ -1197,12 +1197,13 @@ void Bench::packet_done(Packet& packet) {
   uint32_t user = (uint32_t(expected.exhausted) << 9) | (uint32_t(expected.last_of_job) << 8) |
                   uint32_t(expected.tag & 0xFF);
   std::string where = "tenant " + std::to_string(tenant) + " tag " + std::to_string(expected.tag) + ": ";
-  for (size_t index = epoch_start_[t]; index < jobs_[t].size(); ++index) {
+  const Job* owner = nullptr;
+  for (size_t index = epoch_start_[t]; index < jobs_[t].size() && !owner; ++index) {
     const Job& job = *jobs_[t][index];
     if (!job.submitted || job.outcome.tag != expected.tag || job.done) continue;
+    owner = &job;
     where = "tenant " + std::to_string(tenant) + " tag " + std::to_string(expected.tag) + " element " +
             std::to_string(job.received) + ": ";
-    break;
   }
   bool bad = false;
   if (packet.beats != beats) {
@@ -1232,6 +1233,13 @@ void Bench::packet_done(Packet& packet) {
     for (size_t byte = 0; byte < bytes && byte < packet.bytes.size() && byte < 24; ++byte) {
       detail += " " + std::to_string(int(int8_t(packet.bytes[byte]))) + "/" +
                 std::to_string(int(int8_t(expected.bytes[byte])));
+    }
+    if (owner && owner->received < owner->data.apri.size()) {
+      detail += ", a-priori";
+      for (int8_t value : owner->data.apri[owner->received]) {
+        if (detail.size() > 400) break;
+        detail += " " + std::to_string(int(value));
+      }
     }
     fail(where + std::to_string(wrong) + " LLR bytes differ (got/expected):" + detail);
     bad = true;
