@@ -350,10 +350,6 @@ module spt_core
       .ing_csr_flush_done_o        (ing_csr_flush_done)
   );
 
-  // the ingress does not yet return a-priori blocks, so every element loads as unflagged data
-  assign ing_rot_apri_rd_data = '0;
-  assign ing_sto_vec_apri     = '0;
-
   // array front end
   if (!Reduced) begin : g_array
     logic                            qrd_rot_q_wr_en;
