@@ -115,6 +115,7 @@ module spt_rts
   logic            [      RadiusW-1:0] class2_limit_q;
   logic                                apri;
   logic                                class_valid;
+  logic                                class1_full;
   logic            [ BitPositions-1:0] apri_class2;
   logic            [      RadiusW-1:0] reach;
   logic            [      MetricW-1:0] lambda_ml;
@@ -324,8 +325,19 @@ module spt_rts
 
   // class-2 test of a flagged element and the radius of each constrained search
   // A flagged element's test needs a product per bit, so it runs one sorted layer a cycle after the
-  // list scan. An unflagged element keeps the parallel test above.
-  assign class_valid = state_q == RtsInitClass && class_layer_q < layers;
+  // list scan. An unflagged element keeps the parallel test above. When class 1 alone fills the K
+  // searches, no class-2 bit is ever selected, and the test is skipped after its first cycle.
+  always_comb begin
+    logic [BitCountW-1:0] count;
+    count = '0;
+    for (int i = 0; i < BitPositions; i++) begin
+      count = count + BitCountW'(acc_class1[i]);
+    end
+    class1_full = count >= BitCountW'(tse_hdr_i[ctx].job.sparse);
+  end
+
+  assign class_valid = state_q == RtsInitClass && class_layer_q < layers &&
+      !(class_layer_q == '0 && class1_full);
 
   spt_rts_apri u_apri (
       .clk              (clk),
@@ -439,7 +451,7 @@ module spt_rts
           // one more cycle after the last layer for its comparisons
           RtsInitClass: begin
             class_layer_q <= class_layer_q + 1'b1;
-            if (class_layer_q == layers) begin
+            if (class_layer_q == layers || class_layer_q == '0 && class1_full) begin
               state_q <= RtsInitWrite;
             end
           end

@@ -11,6 +11,10 @@ namespace {
 
 enum Kind { kRayleigh = 0, kZeroVector = 1, kIdenticalColumns = 2 };
 
+// a-priori bytes of a flagged element: all zero, uniform over the byte, small, the extreme
+// values, or drawn from the sent bits like a decoder's output
+enum ApriKind { kApriZero = 0, kApriUniform = 1, kApriSmall = 2, kApriExtreme = 3, kApriConsistent = 4 };
+
 struct Element {
   std::vector<spt::Word> words;
   spt::ElementResult expected;
@@ -30,21 +34,61 @@ int16_t code(double value) {
   return static_cast<int16_t>(std::max(-32768.0, std::min(32767.0, scaled)));
 }
 
-// unit-energy qam point from random labels, real and imaginary odd integers times the scale
-double pam_level(int qam) {
+// odd integer symbol of one real dimension, uniform over the constellation
+int pam_level(int qam) {
   const int amax = spt::qam_amax(qam);
   std::uniform_int_distribution<int> pick(0, amax);
-  return 2.0 * pick(rng) - amax;
+  return 2 * pick(rng) - amax;
 }
 
-}  // namespace
+int uniform(int low, int high) {
+  std::uniform_int_distribution<int> pick(low, high);
+  return pick(rng);
+}
 
-extern "C" void tb_seed(int seed) { rng.seed(static_cast<uint64_t>(seed)); }
+int8_t saturate_byte(double value) {
+  const double rounded = value < 0 ? -std::floor(-value + 0.5) : std::floor(value + 0.5);
+  return static_cast<int8_t>(std::max(-128.0, std::min(127.0, rounded)));
+}
 
-// builds one element and its expected result; returns its handle
-extern "C" int tb_make_element(int layers, int qam_field, int kind, double snr_db, int list, int sparse,
-                               int budget, int clip, int threshold, int tenant, int rob, int tag,
-                               int index) {
+// stream-order a-priori bytes; the consistent kind centres each byte on its sent label, mean in LSBs
+spt::ApriBytes draw_apri(int kind, const std::vector<int>& sent_bits, double mean) {
+  static const int kExtremes[] = {-128, -127, -1, 0, 1, 127};
+  spt::ApriBytes bytes{};
+  for (size_t i = 0; i < sent_bits.size(); ++i) {
+    switch (kind) {
+      case kApriUniform: bytes[i] = static_cast<int8_t>(uniform(-128, 127)); break;
+      case kApriSmall: bytes[i] = static_cast<int8_t>(uniform(-8, 8)); break;
+      case kApriExtreme: bytes[i] = static_cast<int8_t>(kExtremes[uniform(0, 5)]); break;
+      case kApriConsistent: {
+        const double nats = mean / 4.0;
+        const double llr = nats * (1 - 2 * sent_bits[i]) + gauss(2.0 * nats);
+        bytes[i] = saturate_byte(4.0 * llr);
+        break;
+      }
+      default: bytes[i] = 0; break;
+    }
+  }
+  return bytes;
+}
+
+Element finish(const spt::LoadRecord& record) {
+  Element element;
+  element.words = spt::pack_load(record);
+  element.expected = spt::search_element(record);
+  element.bits = static_cast<int>(element.expected.llr.size());
+  return element;
+}
+
+int keep(const Element& element) {
+  elements.push_back(element);
+  return static_cast<int>(elements.size()) - 1;
+}
+
+// one element's load record, with the labels of the sent symbols in output order
+spt::LoadRecord make_record(int layers, int qam_field, int kind, double snr_db, int list, int sparse,
+                            int budget, int clip, int threshold, int tenant, int rob, int tag, int index,
+                            bool apri, std::vector<int>& sent_bits) {
   const int n = layers;
   spt::Descriptor desc;
   desc.elems = 1;
@@ -56,6 +100,7 @@ extern "C" int tb_make_element(int layers, int qam_field, int kind, double snr_d
   desc.list = list;
   desc.sparse = sparse;
   desc.budget = budget;
+  desc.apri = apri;
   const spt::JobConst job = spt::job_constants(desc, clip, threshold, (1u << 20) - 1);
 
   // channel and received codes
@@ -73,11 +118,17 @@ extern "C" int tb_make_element(int layers, int qam_field, int kind, double snr_d
     }
   }
   std::vector<double> sym_re(n), sym_im(n);
+  sent_bits.clear();
   for (int j = 0; j < n; ++j) {
     const int qam = desc.qam[j];
     const double scale = spt::qam_scale(qam) / 65536.0;
-    sym_re[j] = pam_level(qam) * scale;
-    sym_im[j] = pam_level(qam) * scale;
+    const int level_re = pam_level(qam);
+    const int level_im = pam_level(qam);
+    sym_re[j] = level_re * scale;
+    sym_im[j] = level_im * scale;
+    for (int b = 0; b < spt::qam_bits(qam); ++b) {
+      sent_bits.push_back(spt::label(qam, b >> 1, (b & 1) ? level_im : level_re));
+    }
   }
   for (int i = 0; i < spt::kPorts; ++i) {
     double re = 0.0;
@@ -107,25 +158,38 @@ extern "C" int tb_make_element(int layers, int qam_field, int kind, double snr_d
   record.rob = rob & 0xff;
   record.slot = spt::slot_record(job, tag, qr);
   record.ybar = spt::rotate(qr, y);
+  return record;
+}
 
-  Element element;
-  element.words = spt::pack_load(record);
-  element.expected = spt::search_element(record);
-  element.bits = static_cast<int>(element.expected.llr.size());
-  elements.push_back(element);
-  return static_cast<int>(elements.size()) - 1;
+}  // namespace
+
+extern "C" void tb_seed(int seed) { rng.seed(static_cast<uint64_t>(seed)); }
+
+// builds one element and its expected result; returns its handle
+extern "C" int tb_make_element(int layers, int qam_field, int kind, double snr_db, int list, int sparse,
+                               int budget, int clip, int threshold, int tenant, int rob, int tag,
+                               int index) {
+  std::vector<int> sent_bits;
+  return keep(finish(make_record(layers, qam_field, kind, snr_db, list, sparse, budget, clip, threshold,
+                                 tenant, rob, tag, index, false, sent_bits)));
+}
+
+// the same, as an element of a flagged job with a-priori bytes of the given kind
+extern "C" int tb_make_flagged(int layers, int qam_field, int kind, double snr_db, int list, int sparse,
+                               int budget, int clip, int threshold, int tenant, int rob, int tag,
+                               int index, int apri_kind, double apri_mean) {
+  std::vector<int> sent_bits;
+  spt::LoadRecord record = make_record(layers, qam_field, kind, snr_db, list, sparse, budget, clip,
+                                       threshold, tenant, rob, tag, index, true, sent_bits);
+  spt::set_apri(record, draw_apri(apri_kind, sent_bits, apri_mean));
+  return keep(finish(record));
 }
 
 // the same element with another budget, for cuts placed from its full node count
 extern "C" int tb_rebudget(int handle, int budget) {
   spt::LoadRecord record = spt::parse_load(elements[handle].words);
   record.slot.budget = static_cast<uint32_t>(budget);
-  Element element;
-  element.words = spt::pack_load(record);
-  element.expected = spt::search_element(record);
-  element.bits = static_cast<int>(element.expected.llr.size());
-  elements.push_back(element);
-  return static_cast<int>(elements.size()) - 1;
+  return keep(finish(record));
 }
 
 extern "C" int tb_word_count(int handle) { return static_cast<int>(elements[handle].words.size()); }
@@ -142,3 +206,12 @@ extern "C" int tb_llr(int handle, int bit) { return elements[handle].expected.ll
 extern "C" int tb_exhausted(int handle) { return elements[handle].expected.exhausted ? 1 : 0; }
 
 extern "C" int tb_nodes(int handle) { return static_cast<int>(elements[handle].expected.nodes); }
+
+// the list phase ran to its end, so a cut budget ran out in a constrained search
+extern "C" int tb_list_complete(int handle) { return elements[handle].expected.list_complete ? 1 : 0; }
+
+// posterior of a bit past the clip level, so its byte is set by the extrinsic rule alone
+extern "C" int tb_posterior_beyond_clip(int handle, int bit, int clip) {
+  const int posterior = elements[handle].expected.posterior[bit];
+  return posterior > clip || posterior < -clip ? 1 : 0;
+}

@@ -19,6 +19,23 @@ module tb_spt_engine;
     int  tag,
     int  index
   );
+  import "DPI-C" function int tb_make_flagged(
+    int  layers,
+    int  qam_field,
+    int  kind,
+    real snr_db,
+    int  list,
+    int  sparse,
+    int  budget,
+    int  clip,
+    int  threshold,
+    int  tenant,
+    int  rob,
+    int  tag,
+    int  index,
+    int  apri_kind,
+    real apri_mean
+  );
   import "DPI-C" function int tb_rebudget(
     int handle,
     int budget
@@ -36,6 +53,12 @@ module tb_spt_engine;
   );
   import "DPI-C" function int tb_exhausted(int handle);
   import "DPI-C" function int tb_nodes(int handle);
+  import "DPI-C" function int tb_list_complete(int handle);
+  import "DPI-C" function int tb_posterior_beyond_clip(
+    int handle,
+    int bit_index,
+    int clip
+  );
 
   localparam int unsigned LoadEngine = 0;
   localparam int unsigned TimeoutCycles = 4_000_000;
@@ -43,6 +66,11 @@ module tb_spt_engine;
   localparam int KindZero = 1;
   localparam int KindIdentical = 2;
   localparam int BigBudget = 6000;
+  localparam int ApriZero = 0;
+  localparam int ApriUniform = 1;
+  localparam int ApriSmall = 2;
+  localparam int ApriExtreme = 3;
+  localparam int ApriConsistent = 4;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -83,6 +111,10 @@ module tb_spt_engine;
   int unsigned checked_elements = 0;
   int unsigned checked_bytes = 0;
   int unsigned exhausted_seen = 0;
+  int unsigned flagged_elements = 0;
+  int unsigned flagged_bytes = 0;
+  int unsigned beyond_clip_bytes = 0;
+  int unsigned inside_clip_bytes = 0;
   int pending[$];
   bit ctx_free[NumContexts];
   int ctx_handle[NumContexts];
@@ -93,6 +125,8 @@ module tb_spt_engine;
   int rob_next_beat[256];
   bit rob_live[256];
   bit rob_flushed[256];
+  bit rob_flagged[256];
+  int rob_clip[256];
   int unsigned rob_counter = 0;
   int unsigned outstanding = 0;
   int unsigned ready_percent = 100;
@@ -226,6 +260,19 @@ module tb_spt_engine;
           int expected;
           expected = tb_llr(handle, first + i);
           checked_bytes++;
+          if (rob_flagged[res.rob]) begin
+            flagged_bytes++;
+            if (tb_posterior_beyond_clip(handle, first + i, rob_clip[res.rob]) != 0) begin
+              beyond_clip_bytes++;
+            end
+            if ($signed(
+                    8'(expected)
+                ) > -rob_clip[res.rob] && $signed(
+                    8'(expected)
+                ) < rob_clip[res.rob]) begin
+              inside_clip_bytes++;
+            end
+          end
           if (res.data[8*i+:8] != 8'(expected)) begin
             fail($sformatf(
                  "handle %0d byte %0d: 0x%02x, expected 0x%02x",
@@ -249,6 +296,7 @@ module tb_spt_engine;
                  ));
           end
           if (res.exhausted) exhausted_seen++;
+          if (rob_flagged[res.rob]) flagged_elements++;
           expected_total_nodes += longint'(tb_nodes(handle));
           rob_live[res.rob] = 1'b0;
           checked_elements++;
@@ -305,8 +353,10 @@ module tb_spt_engine;
     rob_next_beat[rob] = 0;
     rob_live[rob] = 1'b1;
     rob_flushed[rob] = 1'b0;
+    rob_flagged[rob] = header.job.apri;
+    rob_clip[rob] = int'(header.job.clip);
     outstanding++;
-    if (beats != int'(load_beats(header.job.layers))) begin
+    if (beats != int'(elem_load_beats(header.job.layers, header.job.apri))) begin
       fail($sformatf("handle %0d: %0d beats, the package gives another count", handle, beats));
     end
     for (int b = 0; b < beats; b++) begin
@@ -419,6 +469,43 @@ module tb_spt_engine;
         $urandom_range(
             65535)
     );
+  endfunction
+
+  function automatic int make_flagged(int layers, int qam_field, int kind, real snr, int list,
+                                      int sparse, int budget, int clip, int threshold,
+                                      int apri_kind, real apri_mean = 16.0);
+    return tb_make_flagged(
+        layers,
+        qam_field,
+        kind,
+        snr,
+        list,
+        sparse,
+        budget,
+        clip,
+        threshold,
+        $urandom_range(
+            NumTenants - 1
+        ),
+        0,
+        $urandom_range(
+            255
+        ),
+        $urandom_range(
+            65535
+        ),
+        apri_kind,
+        apri_mean
+    );
+  endfunction
+
+  // a small or a large clip level, and an a-priori kind other than zero
+  function automatic int random_clip();
+    return $urandom_range(1) == 0 ? 1 + $urandom_range(7) : 100 + $urandom_range(27);
+  endfunction
+
+  function automatic int random_apri_kind();
+    return 1 + $urandom_range(3);
   endfunction
 
   initial begin
@@ -695,6 +782,8 @@ module tb_spt_engine;
     run_pending("result_stalls");
     stall_period = 0;
 
+    run_flagged();
+
     // throughput: four layers of 64-qam, 20 db, budget 128, contexts kept full
     all_busy_cycles = 0;
     all_busy_issues = 0;
@@ -723,6 +812,7 @@ module tb_spt_engine;
              phase_cycles[CtxFree], phase_cycles[CtxLoad], phase_cycles[CtxCopy],
              phase_cycles[CtxSearch], phase_cycles[CtxInit], phase_cycles[CtxStart],
              phase_cycles[CtxOut]);
+    flagged_throughput(throughput_list, throughput_sparse);
     repeat (4) @(posedge clk);
     if (longint'(node_reports) != expected_total_nodes) begin
       fail($sformatf(
@@ -734,10 +824,306 @@ module tb_spt_engine;
     repeat (20) @(posedge clk);
     $display("checked %0d elements, %0d bytes, %0d exhausted", checked_elements, checked_bytes,
              exhausted_seen);
+    $display(
+        "flagged: %0d elements, %0d bytes, %0d with the posterior past the clip, %0d inside the clip",
+        flagged_elements, flagged_bytes, beyond_clip_bytes, inside_clip_bytes);
+    if (beyond_clip_bytes == 0) fail("no flagged byte had its posterior past the clip level");
+    if (inside_clip_bytes == 0) fail("no flagged byte fell inside the clip level");
     if (errors == 0 && checked_elements > 0) $display("PASS");
     else $display("FAIL: %0d errors", errors);
     $finish;
   end
+
+  // elements of flagged jobs, checked like every other against the model
+  task automatic run_flagged();
+    int handle;
+    int unsigned list_cuts;
+    int unsigned search_cuts;
+
+    // all-zero bytes, which must give the unflagged result
+    for (int i = 0; i < 60; i++) begin
+      int layers;
+      layers = 1 + $urandom_range(3);
+      pending.push_back(make_flagged(
+                        layers,
+                        random_qam_field(
+                            layers, -1
+                        ),
+                        KindRayleigh,
+                        real'($urandom_range(
+                            25
+                        )),
+                        1 + $urandom_range(
+                            15
+                        ),
+                        $urandom_range(
+                            16
+                        ),
+                        BigBudget,
+                        1 + $urandom_range(
+                            126
+                        ),
+                        $urandom_range(
+                            40
+                        ),
+                        ApriZero
+                        ));
+    end
+    run_pending("apri_zero");
+
+    // every qam order and layer count, list phase and a few constrained searches
+    for (int i = 0; i < 120; i++) begin
+      int layers;
+      int qam;
+      layers = 1 + $urandom_range(7);
+      qam = $urandom_range(3);
+      pending.push_back(make_flagged(
+                        layers,
+                        random_qam_field(
+                            layers, layers > 4 && qam == 3 ? 2 : qam
+                        ),
+                        KindRayleigh,
+                        10.0 + $urandom_range(
+                            20
+                        ),
+                        1 + $urandom_range(
+                            15
+                        ),
+                        layers > 4 ? $urandom_range(
+                            4
+                        ) : $urandom_range(
+                            16
+                        ),
+                        BigBudget,
+                        random_clip(),
+                        $urandom_range(
+                            40
+                        ),
+                        random_apri_kind()
+                        ));
+    end
+    run_pending("apri_qam_layers");
+
+    // repeated-tree search at low snr, with unflagged elements mixed in
+    for (int i = 0; i < 200; i++) begin
+      int layers;
+      int qam_field;
+      layers = 1 + $urandom_range(3);
+      qam_field = random_qam_field(layers, $urandom_range(1) == 0 ? -1 : $urandom_range(3));
+      if ($urandom_range(3) == 0) begin
+        pending.push_back(make(
+                          layers,
+                          qam_field,
+                          KindRayleigh,
+                          real'($urandom_range(
+                              20
+                          )),
+                          1 + $urandom_range(
+                              15
+                          ),
+                          $urandom_range(
+                              16
+                          ),
+                          BigBudget,
+                          random_clip(),
+                          $urandom_range(
+                              127)
+                          ));
+      end else begin
+        pending.push_back(make_flagged(
+                          layers,
+                          qam_field,
+                          KindRayleigh,
+                          real'($urandom_range(
+                              20
+                          )),
+                          1 + $urandom_range(
+                              15
+                          ),
+                          $urandom_range(
+                              16
+                          ),
+                          BigBudget,
+                          random_clip(),
+                          $urandom_range(
+                              127
+                          ),
+                          1 + $urandom_range(
+                              3
+                          ),
+                          real'(2 + $urandom_range(
+                              40))
+                          ));
+      end
+    end
+    run_pending("apri_rts");
+
+    // budgets that run out in the list phase and in constrained searches
+    list_cuts   = 0;
+    search_cuts = 0;
+    for (int i = 0; i < 120; i++) begin
+      int layers;
+      int full;
+      int budget;
+      layers = 1 + $urandom_range(3);
+      handle = make_flagged(
+          layers,
+          random_qam_field(
+              layers, $urandom_range(3)
+          ),
+          KindRayleigh,
+          real'($urandom_range(
+              15
+          )),
+          1 + $urandom_range(
+              15
+          ),
+          1 + $urandom_range(
+              15
+          ),
+          BigBudget,
+          random_clip(),
+          64,
+          1 + $urandom_range(
+              3
+          ),
+          16.0
+      );
+      full = tb_nodes(handle);
+      budget = 2 * layers + $urandom_range(full > 2 * layers ? full - 2 * layers : 0);
+      handle = tb_rebudget(handle, budget);
+      if (tb_exhausted(handle) != 0) begin
+        if (tb_list_complete(handle) != 0) search_cuts++;
+        else list_cuts++;
+      end
+      pending.push_back(handle);
+    end
+    run_pending("apri_budget_cuts");
+    $display("apri_budget_cuts: %0d cut in the list phase, %0d in a constrained search", list_cuts,
+             search_cuts);
+    if (list_cuts == 0 || search_cuts == 0) fail("flagged budget cuts missed a phase");
+
+    // flagged and unflagged elements of every pair of layer counts at the shortest gap, so that a
+    // short element's a-priori words arrive while a long element's row copy still runs; low snr and
+    // a large clip keep the bytes short of the clip, so a byte taken from the wrong element shows
+    begin
+      int unsigned start;
+      int unsigned start_elements;
+      start = cycle;
+      start_elements = checked_elements;
+      for (int first = 1; first <= MaxLayers; first++) begin
+        for (int second = 1; second <= MaxLayers; second++) begin
+          int burst [$];
+          int counts[3];
+          counts = '{first, second, 1 + $urandom_range(MaxLayers - 1)};
+          burst  = {};
+          for (int i = 0; i < 3; i++) begin
+            int qam_field;
+            qam_field = random_qam_field(counts[i], $urandom_range(1));
+            if (i != 0 && $urandom_range(3) == 0) begin
+              burst.push_back(make(
+                              counts[i],
+                              qam_field,
+                              KindRayleigh,
+                              real'($urandom_range(
+                                  6
+                              )),
+                              1 + $urandom_range(
+                                  3
+                              ),
+                              $urandom_range(
+                                  2
+                              ),
+                              1500,
+                              120,
+                              8
+                              ));
+            end else begin
+              burst.push_back(make_flagged(
+                              counts[i],
+                              qam_field,
+                              KindRayleigh,
+                              real'($urandom_range(
+                                  6
+                              )),
+                              1 + $urandom_range(
+                                  3
+                              ),
+                              $urandom_range(
+                                  2
+                              ),
+                              1500,
+                              120,
+                              8,
+                              ApriUniform
+                              ));
+            end
+          end
+          run_burst(burst);
+        end
+      end
+      while (outstanding != 0 && cycle - start < TimeoutCycles) drive_idle();
+      if (outstanding != 0) fail("apri_layer_pairs: elements lost");
+      $display("scenario %-16s elements %4d cycles %8d", "apri_layer_pairs",
+               checked_elements - start_elements, cycle - start);
+    end
+
+    // corner cases with a-priori bytes: all-zero vector, identical columns
+    for (int i = 0; i < 40; i++) begin
+      int layers;
+      layers = 2 + $urandom_range(2);
+      pending.push_back(make_flagged(
+                        layers,
+                        random_qam_field(
+                            layers, $urandom_range(3)
+                        ),
+                        i % 2 == 0 ? KindZero : KindIdentical,
+                        15.0,
+                        1 + $urandom_range(
+                            15
+                        ),
+                        $urandom_range(
+                            16
+                        ),
+                        BigBudget,
+                        random_clip(),
+                        32,
+                        random_apri_kind()
+                        ));
+    end
+    run_pending("apri_corners");
+  endtask
+
+  // the throughput condition with a-priori bytes of a decoder-like quality
+  task automatic flagged_throughput(int list, int sparse);
+    int unsigned start_nodes;
+    all_busy_cycles = 0;
+    all_busy_issues = 0;
+    for (int i = 0; i < 200; i++) begin
+      pending.push_back(make_flagged(
+                        4,
+                        random_qam_field(
+                            4, 2
+                        ),
+                        KindRayleigh,
+                        20.0,
+                        list,
+                        sparse,
+                        128,
+                        64,
+                        8,
+                        ApriConsistent,
+                        8.0
+                        ));
+    end
+    start_nodes = node_reports;
+    run_pending("apri_throughput");
+    $display("apri_throughput: mean %.1f nodes an element",
+             real'(node_reports - start_nodes) / 200.0);
+    $display(
+        "apri_throughput: %0d expansions in %0d cycles with all eight contexts held (%.3f a cycle)",
+        all_busy_issues, all_busy_cycles, real'(all_busy_issues) / real'(all_busy_cycles));
+  endtask
 
   // tenant flush in mid-search: the tenant's contexts come back free and send nothing more
   task automatic flush_test();
