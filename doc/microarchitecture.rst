@@ -686,6 +686,68 @@ loading is freed at once, because the store cuts the remaining beats of a tenant
 first flush cycle. A result beat of a killed context can still be offered in the first two cycles of
 the flush, and the egress drops it.
 
+Each context keeps its element's a-priori block in flops (``spt_tse_apri``), in tree order: bit
+position (7 - k) * 8 + part * 4 + i holds the byte of label 2i + part of original layer perm[k]. The
+loader stages a flagged element's bytes in one row per sorted layer, taken from the block word that
+holds the layer's original index as that word arrives, with the labels past the layer's order set
+to zero. It writes the stage to the context's block in the first cycle of the row copy, and it
+writes zeros for an unflagged element. The copy starts at most two cycles after the element's last
+beat, and the next element's a-priori words reach the stage in the third cycle after that beat at
+the earliest, so one stage serves every pair of layer counts at the one-cycle gap of the load bus.
+In the two cycles after the write, the context's list radius (C + amax) v is formed from the
+block's largest magnitude, long before the first leaf of the search.
+
+The penalty is formed beside the distance in the same six stages, and each stage's new logic works
+in parallel with the distance path of that stage.
+
+.. list-table:: Partial-distance pipeline of ``spt_tse_pd``
+   :header-rows: 1
+
+   * - Stage
+     - Distance
+     - Penalty
+   * - issue
+     - row and partial-distance reads
+     - the level's four bytes from the block, addressed by context, sorted layer and part
+   * - 1
+     - products of Rs and the fixed symbols, two partial sums
+     - magnitude and sign of each byte, and v of the context
+   * - 2
+     - residual b
+     - |a| v for each of the four labels
+   * - 3
+     - center, b^2 and the cross term
+     - pd plus the cost of labels 0 and 1 for each of their four value pairs, and the cost of
+       labels 2 and 3 for theirs
+   * - 4
+     - increment of every symbol value and the child choice
+     - pd + pen(s) for every symbol value, picked by the child with its increment
+   * - 5
+     - q = pd + inc_d
+     - p = (pd + pen) + inc_d
+
+Writeback compares both sums with the context's radius. When q reaches the radius the level's
+remaining children are dropped as before. When only p reaches it, the child yields nothing, and the
+next child of the same level follows, or the search moves up when the level has none left.
+Otherwise p is the child's partial distance, or its metric when it is a leaf. For an unflagged
+element every cost is zero, so p equals q.
+
+For an unflagged element ``spt_rts`` tests class 2 on all 64 positions in parallel as before. A
+flagged element's test needs the product a v of every position, so ``spt_rts_apri`` runs it after
+the list scan, one sorted layer a cycle. The first cycle forms s a v for the layer's eight
+positions (s the sign of the ml label), and the next compares lambda_bar - s a v with
+lambda_ML - T and lambda_ML + T, which is the test |E| < T. The init phase of a flagged element
+therefore takes n + 1 more cycles, or one more when class 1 alone fills the K searches, because no
+class-2 bit is then ever selected. The radius of each constrained search, lambda_ML + (C + |a_b|) v
+saturated to 36 bits, is formed in the wait cycle of its start, for every element.
+
+``spt_llr`` clips delta to the list radius and forms the byte in the same stage as before. With s
+the sign of the ml label and Q the rounded quotient, it computes s clamp(Q - s a) with the clamp to
+[-C, C]. This equals the specified clamp(s min(C + |a|, Q) - a), because the two differ only where
+one of them saturates, and it needs only a subtraction of eight bits and two comparisons with bounds
+taken from the previous stage. Unflagged elements keep their cycle timing in every part of the
+engine.
+
 spt_egress
 ----------
 
@@ -881,6 +943,9 @@ Memories
    * - engine contexts
      - eng
      - per engine 8 contexts of R, constants and vector
+   * - a-priori blocks
+     - eng
+     - per engine 8 x 512 bits, in flops
    * - leaf lists
      - eng
      - per engine 8 x 16 leaves

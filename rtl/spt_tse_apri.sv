@@ -54,8 +54,8 @@ module spt_tse_apri
   assign rd_row = LayerW'(MaxLayers - 1) - rd_layer_q;
   assign rd_level_o = block_q[rd_ctx_q][{rd_row, rd_part_q, 2'b00}+:LabelsPerDim];
 
-  // list radius (C + amax) v, formed in the two cycles after the block is written
-  // largest |a| of the block, a tree of pairwise maxima
+  // list radius (C + amax) v, formed in the two cycles after the block is written, amax by a tree
+  // of pairwise maxima
   always_comb begin
     for (int i = 0; i < BitPositions; i++) begin
       magnitude[i] = apri_magnitude(load_apri_i[i]);
