@@ -234,11 +234,8 @@ module spt_ingress_ant
 
   // a-priori flags of the buffered elements
   logic       [NumTenants-1:0][AntBufElems-1:0] has_unit_q;
-  logic       [NumTenants-1:0][AntBufElems-1:0] has_unit_d;
-  logic       [NumTenants-1:0][AntBufElems-1:0] apri_wait_q;
-  logic       [NumTenants-1:0][AntBufElems-1:0] apri_wait_d;
   spt_elems_t [NumTenants-1:0]                  apri_accepted;
-  logic                                         staged_unit_hit;
+  logic       [NumTenants-1:0]                  retired;
 
   // channel coverage of the element that this beat completes
   logic                                         closed_hit;
@@ -290,12 +287,6 @@ module spt_ingress_ant
       write_uncovered_q <= !accept;
     end
   end
-
-  // the element in the write register looks up its a-priori unit, which may be written now
-  assign apri_query_tenant_o = write_tenant_q;
-  assign apri_query_meta_o = '{tag: write_meta_q.tag, index: write_meta_q.index};
-  assign staged_unit_hit = apri_unit_valid_i && apri_unit_tenant_i == write_tenant_q &&
-      apri_unit_meta_i == apri_query_meta_o;
 
   // a-priori block of the element whose beat 0 the rotation reads
   assign apri_rd_en_o = rot_ing_ant_rd_en_i && rot_ing_ant_rd_beat_i == '0;
@@ -417,6 +408,30 @@ module spt_ingress_ant
     end
   end
 
+  // flagged elements wait for their a-priori units
+  spt_ingress_ant_apri u_apri (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .flush_i            (flush_i),
+      .write_valid_i      (write_valid_q),
+      .write_tenant_i     (write_tenant_q),
+      .write_slot_i       (write_slot_q),
+      .write_meta_i       (write_meta_q),
+      .meta_i             (meta_q),
+      .rd_slot_i          (rd_slot_q),
+      .occ_i              (occ_q),
+      .retire_i           (retired),
+      .uncovered_i        (uncovered_d),
+      .apri_unit_valid_i  (apri_unit_valid_i),
+      .apri_unit_tenant_i (apri_unit_tenant_i),
+      .apri_unit_meta_i   (apri_unit_meta_i),
+      .apri_query_tenant_o(apri_query_tenant_o),
+      .apri_query_meta_o  (apri_query_meta_o),
+      .apri_query_hit_i   (apri_query_hit_i),
+      .has_unit_o         (has_unit_q),
+      .accepted_o         (apri_accepted)
+  );
+
   // per-tenant buffer state and hand-off
   for (genvar t = 0; t < NumTenants; t++) begin : gen_tenant
 
@@ -464,6 +479,7 @@ module spt_ingress_ant
     assign here = beat_tenant == spt_tenant_t'(t);
     assign pop = head_acc_q && rot_ing_elem_pop_i[t];
     assign retire = !flush_i[t] && (pop || head_disc_q || head_adisc_q);
+    assign retired[t] = retire;
     assign cand_slot = rd_slot_q[t] + AntSlotW'(retire);
     assign occ_left = occ_q[t] - AntOccW'(retire);
     assign occ_next = occ_left + AntOccW'(here && complete);
@@ -610,53 +626,6 @@ module spt_ingress_ant
         uncovered_q[t] <= '0;
       end else begin
         uncovered_q[t] <= uncovered_d[t];
-      end
-    end
-
-    // An element of a flagged job is accepted once it is covered and its a-priori unit has
-    // arrived. The unit is looked up among the waiting units when the element is written, and a
-    // unit written later finds its element among the buffered ones.
-    logic [AntBufElems-1:0] unit_hit;
-    logic [AntBufElems-1:0] staged_here;
-    logic [AntBufElems-1:0] apri_wait;
-    logic [AntBufElems-1:0] accepted_now;
-
-    always_comb begin
-      for (int unsigned k = 0; k < AntBufElems; k++) begin
-        logic [AntSlotW-1:0] offset;
-        offset = AntSlotW'(k) - rd_slot_q[t];
-        staged_here[k] = write_valid_q && write_tenant_q == spt_tenant_t'(t) &&
-            write_slot_q == AntSlotW'(k);
-        unit_hit[k] = apri_unit_valid_i && apri_unit_tenant_i == spt_tenant_t'(t) &&
-            AntOccW'(offset) < occ_q[t] && meta_q[t][k].tag == apri_unit_meta_i.tag &&
-            meta_q[t][k].index == apri_unit_meta_i.index;
-        if (flush_i[t]) begin
-          has_unit_d[t][k] = 1'b0;
-        end else if (staged_here[k]) begin
-          has_unit_d[t][k] = apri_query_hit_i || staged_unit_hit;
-        end else begin
-          has_unit_d[t][k] = has_unit_q[t][k] || unit_hit[k];
-        end
-        apri_wait[k] = staged_here[k] ? write_meta_q.apri : apri_wait_q[t][k];
-        accepted_now[k] = !flush_i[t] && apri_wait[k] && has_unit_d[t][k] &&
-            !uncovered_d[t][k] && !(retire && rd_slot_q[t] == AntSlotW'(k));
-        if (flush_i[t] || (retire && rd_slot_q[t] == AntSlotW'(k))) begin
-          apri_wait_d[t][k] = 1'b0;
-        end else begin
-          apri_wait_d[t][k] = apri_wait[k] && !accepted_now[k];
-        end
-      end
-    end
-
-    assign apri_accepted[t] = spt_elems_t'($countones(accepted_now));
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        has_unit_q[t]  <= '0;
-        apri_wait_q[t] <= '0;
-      end else begin
-        has_unit_q[t]  <= has_unit_d[t];
-        apri_wait_q[t] <= apri_wait_d[t];
       end
     end
 

@@ -9,8 +9,8 @@ module spt_csr_collision_checker
     input logic [AxilDataW-1:0]               wr_data_i,
     input logic                               done_valid_i,
     input logic                               fault_valid_i,
-    input logic [          6:0]               counter_write,
-    input logic [          6:0][CounterW-1:0] counter_increment
+    input logic [          8:0]               counter_write,
+    input logic [          8:0][CounterW-1:0] counter_increment
 );
 
   import "DPI-C" function void spt_collision_seen(input int kind);
@@ -20,7 +20,7 @@ module spt_csr_collision_checker
   localparam int KindIrqFault = 8;
   localparam int KindResetEndWrite = 9;
 
-  // report same-cycle collisions to the harness, which aims at them
+  // report same-cycle collisions to the harness, which aims at them in the first seven counters
   always_ff @(posedge clk) begin
     if (rst_n) begin
       for (int index = 0; index < 7; index++) begin

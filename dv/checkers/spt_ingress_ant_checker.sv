@@ -20,6 +20,10 @@ module spt_ingress_ant_checker
     input spt_elems_t [NumTenants-1:0] elem_in_o,
     input logic [NumTenants-1:0] closed_insert,
     input logic [NumTenants-1:0] closed_found,
+    input logic [NumTenants-1:0][ApriOccW-1:0] apri_pend_i,
+    input spt_ing_apri_meta_t [NumTenants-1:0] apri_head_meta_i,
+    input logic [NumTenants-1:0] apri_consume_o,
+    input logic [NumTenants-1:0] discard_o,
     // verilator lint_off UNUSEDSIGNAL
     // only the valid bit of an entry is counted
     input logic [NumTenants-1:0][ClosedCoverDepth-1:0][ClosedEntryW-1:0] closed_q
@@ -110,6 +114,18 @@ module spt_ingress_ant_checker
         ing_rot_elem_valid_o[t] |-> occ_q[t] != '0);
 
     assert property (@(posedge clk) disable iff (!rst_n) lookup_take_i[t] |-> lookup_req_o[t]);
+
+    // an offered element of a flagged job has its own a-priori unit first in line, and the pop
+    // takes that unit
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ing_rot_elem_valid_o[t] && ing_rot_elem_o[t].apri |-> apri_pend_i[t] != '0 &&
+        apri_head_meta_i[t].tag == ing_rot_elem_o[t].elem.tag &&
+        apri_head_meta_i[t].index == ing_rot_elem_o[t].elem.index);
+    assert property (@(posedge clk) disable iff (!rst_n)
+        apri_consume_o[t] |-> ing_rot_elem_valid_o[t] && rot_ing_elem_pop_i[t] &&
+        ing_rot_elem_o[t].apri);
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(discard_o[t] && ing_rot_elem_valid_o[t]));
 
     // the done tag never passes an offered element and never moves back between flushes
     assert property (@(posedge clk) disable iff (!rst_n)

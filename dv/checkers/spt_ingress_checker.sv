@@ -12,6 +12,9 @@ module spt_ingress_checker
     input logic        [NumTenants-1:0] ant_tenant_ready_o,
     input logic        [NumTenants-1:0] chan_tenant_ready_o,
     input logic        [NumTenants-1:0] fe_tenant_ready_o,
+    input logic                         s_axis_apri_tready_o,
+    input logic        [NumTenants-1:0] apri_tenant_ready_o,
+    input logic        [NumTenants-1:0] ing_apri_release_o,
     input logic                         ing_desc_rd_req_o,
     input spt_tenant_t                  ing_desc_rd_tenant_o,
     input spt_tag_t                     ing_desc_rd_tag_o,
@@ -31,11 +34,17 @@ module spt_ingress_checker
       ing_desc_rd_tag_o
   ));
 
+  // the a-priori stream is never stalled out of reset
+  assert property (@(posedge clk) disable iff (!rst_n) s_axis_apri_tready_o);
+
   // ready bits and closes stay quiet for a disabled or flushed tenant
   for (genvar t = 0; t < NumTenants; t++) begin : gen_tenant
     assert property (@(posedge clk) disable iff (!rst_n)
         (cfg_i.tenant_flush[t] || !cfg_i.tenant_en[t]) |->
-        !ant_tenant_ready_o[t] && !chan_tenant_ready_o[t] && !fe_tenant_ready_o[t]);
+        !ant_tenant_ready_o[t] && !chan_tenant_ready_o[t] && !fe_tenant_ready_o[t] &&
+        !apri_tenant_ready_o[t]);
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ing_apri_release_o[t] |-> !cfg_i.tenant_flush[t]);
     assert property (@(posedge clk) disable iff (!rst_n) ing_csr_flush_done_o[t] |-> $past(
         cfg_i.tenant_flush[t]
     ));

@@ -2,30 +2,42 @@ module spt_ingress_fe_checker
   import spt_pkg::*;
   import spt_ingress_pkg::*;
 (
-    input logic                                         clk,
-    input logic                                         rst_n,
-    input logic           [NumTenants-1:0]              flush_i,
-    input logic           [NumTenants-1:0][CreditW-1:0] credit_q,
-    input logic           [NumTenants-1:0]              record_pend_q,
-    input logic           [NumTenants-1:0]              release_pend_q,
-    input logic           [NumTenants-1:0]              room_q,
-    input spt_fe_state_t  [NumTenants-1:0]              state_q,
-    input logic           [NumTenants-1:0]              sto_slot_avail_i,
-    input logic                                         vec_write,
-    input logic                                         row_write,
-    input spt_tenant_t                                  beat_tenant,
-    input logic                                         cut,
-    input logic                                         cut_open,
-    input logic                                         drop,
-    input logic                                         closing,
-    input spt_fault_e                                   close_fault,
-    input logic                                         ing_sto_vec_valid_o,
+    input logic                                              clk,
+    input logic                                              rst_n,
+    input logic               [NumTenants-1:0]               flush_i,
+    input logic               [NumTenants-1:0][ CreditW-1:0] credit_q,
+    input logic               [NumTenants-1:0]               record_pend_q,
+    input logic               [NumTenants-1:0]               release_pend_q,
+    input logic               [NumTenants-1:0]               room_q,
+    input spt_fe_state_t      [NumTenants-1:0]               state_q,
+    input logic               [NumTenants-1:0]               sto_slot_avail_i,
+    input logic                                              vec_write,
+    input logic                                              row_write,
+    input spt_tenant_t                                       beat_tenant,
+    input logic                                              cut,
+    input logic                                              cut_open,
+    input logic                                              drop,
+    input logic                                              closing,
+    input spt_fault_e                                        close_fault,
+    input logic                                              ing_sto_vec_valid_o,
     // verilator lint_off UNUSEDSIGNAL
     // only the kind and identity of an entry are checked
-    input spt_tenant_t                                  ing_sto_vec_tenant_o,
-    input spt_vec_entry_t                               ing_sto_vec_entry_o,
+    input spt_tenant_t                                       ing_sto_vec_tenant_o,
+    input spt_vec_entry_t                                    ing_sto_vec_entry_o,
     // verilator lint_on UNUSEDSIGNAL
-    input logic           [NumTenants-1:0]              sto_vec_pop_i
+    input logic               [NumTenants-1:0]               sto_vec_pop_i,
+    // verilator lint_off UNUSEDSIGNAL
+    // only the flag of the job and the close order are read
+    input spt_job_t                                          job,
+    input spt_tag_t                                          job_tag,
+    input spt_tag_t           [NumTenants-1:0]               apri_pos_i,
+    input spt_tag_t           [NumTenants-1:0]               cur_tag_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic               [NumTenants-1:0][ApriOccW-1:0] apri_pend_i,
+    input spt_ing_apri_meta_t [NumTenants-1:0]               apri_head_meta_i,
+    input logic               [NumTenants-1:0]               apri_consume_o,
+    input logic                                              vec_discard,
+    input logic                                              vec_paired
 );
 
   // store places written and not yet given back
@@ -111,6 +123,19 @@ module spt_ingress_fe_checker
       ing_sto_vec_valid_o && ing_sto_vec_entry_o.kind == VecKindRelease |->
       ing_sto_vec_entry_o.elem == '0);
   assert property (@(posedge clk) disable iff (!rst_n) !(vec_write && row_write));
+
+  // a vector of a flagged job takes the unit of its own index, or is discarded after the job
+  // closed short on the a-priori stream
+  assert property (@(posedge clk) disable iff (!rst_n)
+      vec_write && job.desc.apri |-> vec_paired && apri_consume_o[beat_tenant]);
+  assert property (@(posedge clk) disable iff (!rst_n) vec_discard |-> !vec_write && tag_older(
+      job_tag, apri_pos_i[beat_tenant]
+  ));
+  for (genvar t = 0; t < NumTenants; t++) begin : gen_pair
+    assert property (@(posedge clk) disable iff (!rst_n)
+        apri_consume_o[t] |-> apri_pend_i[t] != '0 && apri_head_meta_i[t].tag == cur_tag_i[t] &&
+        apri_head_meta_i[t].index == state_q[t].elem);
+  end
 
 endmodule
 
