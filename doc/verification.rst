@@ -1180,8 +1180,9 @@ must two a-priori beats with the tag of a queued unflagged job, without a fault 
 
 ``top_apri_zero`` sends each job twice with the same samples, once flagged with zero a-priori bytes
 and once unflagged, and compares the two outputs byte by byte. ``top_apri_large`` changes CLIP and
-RTS_THR between flagged jobs with large and uniform a-priori bytes and requires every byte within the
-job's clip, and bytes at the clip, inside it, and against the sign of the a-priori value.
+RTS_THR between flagged jobs with large and uniform a-priori bytes, at 0 dB with the unlimited
+budget and L = K = 16 so that no element is cut short, and requires every byte within the job's
+clip, and bytes at the clip, inside it, and against the sign of the a-priori value.
 ``top_apri_reset`` holds the victim's element stream, lets 20 a-priori units in and the first beat of
 the 21st, resets the tenant, replays three beats of the old tag and runs new jobs, with the accesses
 of the first cycles after the reset that every tenant reset of the harness makes.
