@@ -1195,9 +1195,9 @@ before the first BVALID of the write or later must be counted, because the write
 the edge that raises BVALID. No collision checker marks these counters, so the same-cycle trial is
 not identified as such. DROPPED must count every dropped beat of the sweep once.
 
-The register test ``top_csr`` reads the new registers with the rest of the tenant page, and uses
-0x1048 and 0x1074 as unmapped tenant-page addresses, because DESC_FLAGS (0x03C) and APRI_IN (0x06C)
-now take the two it used before.
+The register tests ``top_csr`` and ``top_axil_overlap`` treat the new registers as the rest of the
+tenant page, and aim at 0x048 and 0x074 of the tenant pages as unmapped words, because DESC_FLAGS
+(0x03C) and APRI_IN (0x06C) now take the two that they used before.
 
 Channel stream ahead
 --------------------

@@ -57,6 +57,7 @@ class RegisterModel {
       add(page + reg::desc_list, Kind::field, 0x1F, 0);
       add(page + reg::desc_sparse, Kind::field, 0x1F, 0);
       add(page + reg::desc_budget, Kind::field, 0xFFFFF, 0);
+      add(page + reg::desc_flags, Kind::field, 0x1, 0);
       add(page + reg::submit, Kind::submit, 0, 0);
       for (uint32_t offset : {reg::next_tag, reg::queue, reg::done_count, reg::last_done, reg::last_fault,
                               reg::ctx_held}) {
@@ -64,7 +65,9 @@ class RegisterModel {
       }
       add(page + reg::irq_status, Kind::status, 0, 0);
       add(page + reg::irq_enable, Kind::field, 0x3, 0);
-      for (uint32_t offset = reg::elems_in; offset <= reg::refused; offset += 4) add(page + offset, Kind::counter, 0, 0);
+      for (uint32_t offset = reg::elems_in; offset <= reg::apri_dropped; offset += 4) {
+        add(page + offset, Kind::counter, 0, 0);
+      }
     }
   }
 
@@ -367,7 +370,7 @@ class Master {
 // addresses to aim at: most registers, a few unmapped words, and low address bits at random
 std::vector<uint32_t> targets(const RegisterModel& model) {
   std::vector<uint32_t> list = model.addresses();
-  for (uint32_t addr : {0x024u, 0x02Cu, 0x080u, 0x0FFCu, 0x103Cu, 0x1048u, 0x206Cu, 0x5000u, 0xFFFCu}) {
+  for (uint32_t addr : {0x024u, 0x02Cu, 0x080u, 0x0FFCu, 0x1074u, 0x1048u, 0x204Cu, 0x5000u, 0xFFFCu}) {
     list.push_back(addr);
   }
   return list;
