@@ -183,13 +183,32 @@ module spt_ingress_jobs
   assign fetch_tag_o    = fetch_s2_tag_q;
   assign fetch_job_o    = desc_ing_rd_job_i;
 
+  // jobs that the close emitter passes in this cycle
+  spt_tag_t          [NumTenants-1:0]                          close_pos_q;
+  logic              [NumTenants-1:0]                          close_skip;
+  logic                                                        close_found;
+  spt_tenant_t                                                 close_tenant;
+  logic              [NumTenants-1:0]                          close_unflagged;
+
   // close records, one write a cycle per stream
-  spt_tag_t          [ Streams-1:0][NumTenants-1:0]          closed_pos_q;
-  logic              [ Streams-1:0][NumTenants-1:0]          fifo_busy;
-  logic              [ Streams-1:0][NumTenants-1:0][FifoW:0] fifo_count_q;
-  logic              [ Streams-1:0]                          rec_ren;
-  logic              [RecAddrW-1:0]                          rec_raddr    [Streams];
-  spt_ing_rec_data_t [ Streams-1:0]                          rec_rdata;
+  spt_tag_t          [   Streams-1:0][NumTenants-1:0]          closed_pos_q;
+  logic              [   Streams-1:0][NumTenants-1:0]          fifo_busy;
+  logic              [   Streams-1:0][NumTenants-1:0][FifoW:0] fifo_count_q;
+  logic              [   Streams-1:0]                          rec_ren;
+  logic              [  RecAddrW-1:0]                          rec_raddr       [Streams];
+  spt_ing_rec_data_t [   Streams-1:0]                          rec_rdata;
+
+  // An unflagged or malformed job never has an a-priori close record, so the a-priori stream's
+  // closed position follows the emitter past it. Otherwise a run of 128 such jobs would wrap the
+  // tag window and show the next flagged job as closed.
+  always_comb begin
+    for (int unsigned t = 0; t < NumTenants; t++) begin
+      close_unflagged[t] = ((close_found && close_tenant == spt_tenant_t'(t)) || close_skip[t]) &&
+          (malformed_q[t][close_pos_q[t][QueueSlotW-1:0]] ||
+           !apri_q[t][close_pos_q[t][QueueSlotW-1:0]]) &&
+          closed_pos_q[ApriStream][t] == close_pos_q[t];
+    end
+  end
 
   for (genvar s = 0; s < Streams; s++) begin : gen_stream
 
@@ -252,6 +271,8 @@ module spt_ingress_jobs
             if (fifo_pop[t]) begin
               fifo_rd_q[t]       <= fifo_rd_q[t] + 1'b1;
               closed_pos_q[s][t] <= fifo_q[t][fifo_rd_q[t]].tag + 1'b1;
+            end else if (s == ApriStream && close_unflagged[t]) begin
+              closed_pos_q[s][t] <= close_pos_q[t] + 1'b1;
             end
           end
         end
@@ -291,11 +312,7 @@ module spt_ingress_jobs
   assign closed_pos_o = closed_pos_q;
 
   // close emitter in tag order per tenant
-  spt_tag_t    [NumTenants-1:0] close_pos_q;
   logic        [NumTenants-1:0] close_ready;
-  logic        [NumTenants-1:0] close_skip;
-  logic                         close_found;
-  spt_tenant_t                  close_tenant;
   spt_tenant_t                  close_last_q;
   logic                         emit_s1_q;
   spt_tenant_t                  emit_s1_tenant_q;
