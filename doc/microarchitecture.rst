@@ -160,14 +160,17 @@ tenant, and the check registers the tenant's next tag (``sub_tag_q``) and a one-
 malformed bits from these registers, so the macro address pins and the queue state are driven from
 flops. The tag cannot change between the check and the write, because only the write advances it.
 The write waits for a cycle without a close from the ingress, because both write the close RAM.
+It also sets the job's bit in ``desc_ing_apri_o`` when the APRI field is set, and the completion of
+the job or a tenant reset clears it, as they clear the malformed bit.
 
 spt_ingress
 -----------
 
 Per-tenant antenna buffers (32 elements) and channel buffers (two matrices), or the front-end record
-parser in the reduced build (parameter ``Reduced``). It keeps an ingest pointer and beat count per
-stream per tenant, drives the tenant-ready bits, classifies and drops beats, closes jobs, and hands
-accepted elements on in order.
+parser in the reduced build (parameter ``Reduced``), and in both builds the a-priori unit buffers
+(32 units). It keeps an ingest pointer and beat count per stream per tenant, drives the tenant-ready
+bits, classifies and drops beats, closes jobs, and hands accepted elements on in order. The
+a-priori signals are listed under A-priori path.
 
 .. list-table::
    :header-rows: 1
@@ -328,6 +331,64 @@ The new record therefore asks the level-constant path for its commit only while 
 slot, a free credit and no release entry waiting. Until then the record stays in the row RAM, which
 no other record of the tenant can write because the bit is low. A cancelled record asks at once,
 since it writes nothing.
+
+Job closes
+~~~~~~~~~~
+
+Each stream writes its closes, with the accepted count and the fault, into a close RAM of its own
+(``spt_ingress_jobs``), and a job is reported closed once every stream has closed it, in tag order
+per tenant. The a-priori stream is the last stream in both builds. Its tracker treats an unflagged
+job like a malformed one, and the emitter counts an unflagged job as closed on that stream. Such a
+job never gets a close record there, so the a-priori stream's closed position follows the emitter
+past it, or a long run of unflagged jobs would wrap the tag window. The accepted count is the least
+over the streams that carry the job. Each close record also holds a
+rank, the number of other streams whose ingest position had already passed the job. A stream closes
+a job once, so ranks order the closes in time, equal ranks meaning the same cycle, and the job's
+fault is the fault of the lowest rank, the first stream on a tie.
+
+A-priori intake
+~~~~~~~~~~~~~~~
+
+``spt_ingress_apri`` takes the a-priori stream without an input register. A beat is classified
+against the tenant's ingest and next flagged job in its arrival cycle, and the earlier beats of a
+unit wait in a staging register per tenant. The last beat of a unit loads a write register with the
+stream bytes and the job's QAM fields, and in the next cycle the bytes are unpacked into layer order
+on their way into the unit RAM (4 x 32 x 512 bits). The tag and element index of the unit go into a
+table of 4 x 32 flop entries in its arrival cycle.
+
+Each tenant's buffer has three pointers: the write slot, the read slot of the next unit to pair,
+and the oldest slot not yet released. A unit that is paired or passed over moves the read slot, and
+the release pointer follows one unit a cycle, each step a pulse on ``ing_apri_release_o``. A pairing
+in a cycle without a backlog is released in the same cycle. The tenant-ready bit is a flop of the
+units held, the partial unit included, after the beats and releases of its cycle.
+
+The consumer of the units reports a position, a tag and an element index: in the array build the
+oldest element of the antenna buffer (or the stream's position when it is empty), in the reduced
+build the front-end parser's job and next vector. The waiting units before that position will never
+be paired. They form a prefix of the waiting units, so the read slot passes all of them in one
+cycle, by their count. A vector in the reduced build can therefore always take the unit at the read
+slot. The element index takes part in the comparison because the antenna buffer can discard an
+element before its unit arrives.
+
+In the array build the antenna buffer shows a flagged element only when the unit at the read slot
+(the one after it, when the shown element is popped in that cycle) carries the element's tag and
+index. The beat-0 read of the rotation reads the unit at the read slot, and the block comes out
+zero for an unflagged element. A flagged element at the head without a unit is discarded once the
+job has closed on the a-priori stream. That close is seen a cycle late, so that a unit written in
+the closing cycle has reached the element's flags. ``spt_ingress_ant_apri`` keeps two flags per
+buffered element: its unit has arrived, and it is flagged and not yet counted. The written element
+looks up its unit among the waiting units, and a written unit looks up its element among the
+buffered ones. An element is counted in ELEMS_IN in the cycle in which it is covered and has its
+unit, which is always before the rotation can take it, whereas unflagged elements keep the coverage
+counting above.
+
+In the reduced build a vector of a flagged job takes the unit at the read slot when its tag matches
+and reads its block, which is written with the vector entry a cycle later. Because the bit may offer
+the vector in the cycle after the unit's last beat, while the unit is still in the write register,
+the read takes the block from the write register then. Once the job has closed short, a vector
+without a unit is discarded and sets the parser's discard flag, under which the job's beats are
+taken unparsed until its TLAST or a cut. The front-end bit takes the a-priori stream's count of
+units for the parser's job and its close after the beat of the same cycle.
 
 spt_qrd (array build)
 ---------------------

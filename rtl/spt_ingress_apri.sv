@@ -75,7 +75,7 @@ module spt_ingress_apri
         bits += BitCountW'(qam_bits(spt_qam_e'(qam[l])));
       end
     end
-    unit_beats = UnitBeatsW'((bits + BitCountW'(LlrKeepW - 1)) >> $clog2(LlrKeepW));
+    unit_beats = UnitBeatsW'((bits + BitCountW'(ApriKeepW - 1)) >> $clog2(ApriKeepW));
   endfunction
 
   // stream byte order to layer order: label j of layer l from byte offset(l) + j to byte 8l + j
@@ -133,6 +133,17 @@ module spt_ingress_apri
   assign beat_tenant = s_axis_apri_tuser_i[InUserW-1:TagW];
   assign beat_tag    = s_axis_apri_tuser_i[TagW-1:0];
 
+  // other streams that had closed the ingest or the next job before this beat
+  logic [RankW-1:0] cur_rank;
+  logic [RankW-1:0] next_rank;
+
+  assign cur_rank = close_rank(
+      cur_tag_i[beat_tenant], other_pos_i[0][beat_tenant], other_pos_i[1][beat_tenant], !Reduced
+  );
+  assign next_rank = close_rank(
+      nxt_tag_i[beat_tenant], other_pos_i[0][beat_tenant], other_pos_i[1][beat_tenant], !Reduced
+  );
+
   always_comb begin
     state = state_q[beat_tenant];
     job = cur_job_i[beat_tenant];
@@ -157,11 +168,7 @@ module spt_ingress_apri
             tenant: beat_tenant,
             tag: job_tag,
             fault: FaultCut,
-            rank:
-            close_rank
-            (
-              job_tag, other_pos_i[0][beat_tenant], other_pos_i[1][beat_tenant], !Reduced
-            ),
+            rank: cur_rank,
             count: CountW'(state.elem)
         };
         state = Fresh;
@@ -213,11 +220,7 @@ module spt_ingress_apri
           tenant: beat_tenant,
           tag: job_tag,
           fault: close_fault,
-          rank:
-          close_rank
-          (
-            job_tag, other_pos_i[0][beat_tenant], other_pos_i[1][beat_tenant], !Reduced
-          ),
+          rank: cut ? next_rank : cur_rank,
           count: close_count
       };
     end

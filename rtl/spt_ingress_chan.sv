@@ -116,6 +116,13 @@ module spt_ingress_chan
 
   assign beat_tenant = beat.tenant;
 
+  // other streams that had closed the job before this beat
+  logic [RankW-1:0] job_rank;
+
+  assign job_rank = close_rank(
+      job_tag, other_pos_i[0][beat_tenant], other_pos_i[1][beat_tenant], 1'b1
+  );
+
   always_comb begin
     state = state_q[beat_tenant];
     drop = beat_drop;
@@ -177,11 +184,7 @@ module spt_ingress_chan
           tenant: beat_tenant,
           tag: job_tag,
           fault: close_fault,
-          rank:
-          close_rank
-          (
-            job_tag, other_pos_i[0][beat_tenant], other_pos_i[1][beat_tenant], 1'b1
-          ),
+          rank: job_rank,
           count: state_next.count
       };
       state_next = Fresh;

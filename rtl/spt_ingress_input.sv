@@ -79,6 +79,13 @@ module spt_ingress_input
 
   assign tenant = beat_q.tenant;
 
+  // other streams that had closed the job before this beat
+  logic [RankW-1:0] cut_rank;
+
+  assign cut_rank = close_rank(
+      cur_tag_i[tenant], other_pos_i[0][tenant], other_pos_i[1][tenant], 1'b1
+  );
+
   always_comb begin
     handle_o = 1'b0;
     cut_o = 1'b0;
@@ -109,11 +116,7 @@ module spt_ingress_input
           tenant: tenant,
           tag: cur_tag_i[tenant],
           fault: FaultCut,
-          rank:
-          close_rank
-          (
-              cur_tag_i[tenant], other_pos_i[0][tenant], other_pos_i[1][tenant], 1'b1
-          ),
+          rank: cut_rank,
           count: cut_count_i
       };
 
