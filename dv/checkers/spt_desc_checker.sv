@@ -33,6 +33,7 @@ module spt_desc_checker
     input spt_tag_t    [NumTenants-1:0]                 head_q,
     input logic        [NumTenants-1:0][QueueDepth-1:0] closed_q,
     input logic        [NumTenants-1:0][QueueDepth-1:0] malformed_q,
+    input logic        [NumTenants-1:0][QueueDepth-1:0] apri_q,
     input logic        [NumTenants-1:0]                 head_loaded_q,
     input logic        [NumTenants-1:0][  ElemCountW:0] head_accepted_q,
     input logic        [NumTenants-1:0]                 sent_valid_q,
@@ -83,10 +84,10 @@ module spt_desc_checker
   endfunction
 
   // submit handshake
-  logic        submit_held_q;
+  logic                         submit_held_q;
   logic        [NumTenants-1:0] submit_flush_prev_q;
-  spt_tenant_t submit_tenant_prev_q;
-  spt_desc_t   submit_desc_prev_q;
+  spt_tenant_t                  submit_tenant_prev_q;
+  spt_desc_t                    submit_desc_prev_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -154,6 +155,10 @@ module spt_desc_checker
         closed_q[t], head_q[t], next_tag_q[t]
     ));
     assert property (@(posedge clk) disable iff (!rst_n) (malformed_q[t] & ~closed_q[t]) == '0);
+    // a job is marked flagged only while it is queued
+    assert property (@(posedge clk) disable iff (!rst_n) bits_in_queue(
+        apri_q[t], head_q[t], next_tag_q[t]
+    ));
     assert property (@(posedge clk) disable iff (!rst_n) sent_valid_q[t] |-> in_queue(
         sent_tag_q[t], head_q[t], next_tag_q[t]
     ));
