@@ -13,6 +13,7 @@ module spt_ingress_jobs_checker
     input spt_ing_rec_t [Streams-1:0][1:0] rec_i,
     input logic [Streams-1:0][NumTenants-1:0][$clog2(CloseFifoDepth):0] fifo_count_q,
     input spt_tag_t [NumTenants-1:0] close_pos_q,
+    input spt_tag_t [Streams-1:0][NumTenants-1:0] closed_pos_q,
     input logic ing_desc_close_valid_o,
     // verilator lint_off UNUSEDSIGNAL
     // the order check reads the tenant and tag of a close
@@ -27,6 +28,11 @@ module spt_ingress_jobs_checker
         desc_ing_next_tag_i[t] == next_tag_q[t] || desc_ing_next_tag_i[t] == next_tag_q[t] + 1'b1);
     assert property (@(posedge clk) disable iff (!rst_n)
         TagW'(next_tag_q[t] - close_pos_q[t]) <= TagW'(QueueDepth));
+    // the a-priori stream's closed position never falls behind the emitter, whatever the share of
+    // unflagged jobs
+    assert property (@(posedge clk) disable iff (!rst_n || flush_i[t]) !tag_older(
+        closed_pos_q[Streams-1][t], close_pos_q[t]
+    ));
   end
 
   // close records: two at most, of one tenant, second only behind a first
