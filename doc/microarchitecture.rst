@@ -694,7 +694,7 @@ to zero. It writes the stage to the context's block in the first cycle of the ro
 writes zeros for an unflagged element. The copy starts at most two cycles after the element's last
 beat, and the next element's a-priori words reach the stage in the third cycle after that beat at
 the earliest, so one stage serves every pair of layer counts at the one-cycle gap of the load bus.
-In the two cycles after the write, the context's list radius (C + amax) v is formed from the
+In the three cycles after the write, the context's list radius (C + amax) v is formed from the
 block's largest magnitude, long before the first leaf of the search.
 
 The penalty is formed beside the distance in the same six stages, and each stage's new logic works
@@ -739,14 +739,19 @@ positions (s the sign of the ml label), and the next compares lambda_bar - s a v
 lambda_ML - T and lambda_ML + T, which is the test |E| < T. The init phase of a flagged element
 therefore takes n + 1 more cycles, or one more when class 1 alone fills the K searches, because no
 class-2 bit is then ever selected. The radius of each constrained search, lambda_ML + (C + |a_b|) v
-saturated to 36 bits, is formed in the wait cycle of its start, for every element.
+saturated to 36 bits, is formed in the wait cycle of its start, for every element. Both work on
+copies, registered a cycle behind the sequencer's context, of the context's block, ml labels and
+constants. The block copy is selected by a second context register and the radius byte by a second
+copy of the selected bit, so the 4,096 inputs of these selections load neither the sequencer's own
+context nor its lambda row selection.
 
 ``spt_llr`` clips delta to the list radius and forms the byte in the same stage as before. With s
 the sign of the ml label and Q the rounded quotient, it computes s clamp(Q - s a) with the clamp to
 [-C, C]. This equals the specified clamp(s min(C + |a|, Q) - a), because the two differ only where
 one of them saturates, and it needs only a subtraction of eight bits and two comparisons with bounds
-taken from the previous stage. Unflagged elements keep their cycle timing in every part of the
-engine.
+taken from the previous stage. The a-priori byte is selected by a registered copy of the walk
+position, one cycle after the lambda row. Unflagged elements keep their cycle timing in every part
+of the engine.
 
 spt_egress
 ----------

@@ -70,6 +70,7 @@ module spt_llr
   logic             [   BitCountW-1:0] index_m1;
   logic                                sign_m1;
   logic             [     MetricW-1:0] delta_m1;
+  logic             [     BitPosW-1:0] position_m1;
   logic             [        LlrW-1:0] apri_m1;
   logic                                valid_m2;
   logic             [   BitCountW-1:0] index_m2;
@@ -86,7 +87,6 @@ module spt_llr
   logic             [        LlrW-1:0] clipped_m2;
   logic             [        LlrW-1:0] byte_m2;
   spt_lambda_t                         walk_lambda;
-  logic             [        LlrW-1:0] walk_apri;
   logic             [     MetricW-1:0] walk_delta;
   logic             [     MetricW-1:0] walk_gap;
 
@@ -233,7 +233,6 @@ module spt_llr
 
   // delta, clipped to the list radius (C + amax) v, whose magnitude reaches every bit's C + |a|
   assign walk_lambda = row_q[walk_position];
-  assign walk_apri = tse_apri_i[ctx_q][walk_position];
   assign walk_gap = walk_lambda.metric > lambda_ml_q ? walk_lambda.metric - lambda_ml_q : '0;
   always_comb begin
     walk_delta = list_radius_q;
@@ -252,12 +251,16 @@ module spt_llr
     end
   end
 
+  // the a-priori byte is picked from a registered position, to keep its 4,096 mux inputs off the
+  // walk position, which already selects the counter-hypothesis row
+  assign apri_m1 = tse_apri_i[ctx_q][position_m1];
+
   always_ff @(posedge clk) begin
     if (walk_issue) begin
       index_m1 <= walk_index_q;
-      sign_m1  <= ml_labels_q[walk_position];
+      sign_m1 <= ml_labels_q[walk_position];
       delta_m1 <= walk_delta;
-      apri_m1  <= walk_apri;
+      position_m1 <= walk_position;
     end
     if (valid_m1) begin
       logic signed [ExtrinsicW-1:0] apri;

@@ -59,11 +59,13 @@ module spt_rts
 
   spt_rts_state_e                      state_q;
   logic            [     ContextW-1:0] seq_ctx_q;
+  logic            [     ContextW-1:0] apri_ctx_q;
   logic            [     ContextW-1:0] last_pick_q;
   logic                                settle_q;
   logic            [   ListCountW-1:0] scan_index_q;
   spt_lambda_row_t                     acc_q;
   logic            [      BitPosW-1:0] bit_q;
+  logic            [      BitPosW-1:0] apri_bit_q;
   logic            [ BitPositions-1:0] ml_labels_q       [NumContexts];
   logic            [ BitPositions-1:0] class1_q          [NumContexts];
   logic            [ BitPositions-1:0] class2_q          [NumContexts];
@@ -150,6 +152,27 @@ module spt_rts
     if (state_q != RtsIdle) begin
       valid_positions_q <= position_valid(layers, tse_qam_i[ctx]);
       class2_limit_q    <= {1'b0, lambda_ml} + {1'b0, tse_hdr_i[ctx].job.thr_radius};
+    end
+  end
+
+  // copy of the sequencer's context for the a-priori block selection, which has 4,096 inputs; keep
+  // stops synthesis from merging it with the context register
+  (* keep *)
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      apri_ctx_q <= '0;
+    end else if (state_q == RtsIdle && pick_valid && !settle_q) begin
+      apri_ctx_q <= pick_ctx;
+    end
+  end
+
+  // copy of the selected bit for the byte of its radius, off the lambda row selection
+  (* keep *)
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      apri_bit_q <= '0;
+    end else if (state_q == RtsStartPick && !seq_kill && !finish) begin
+      apri_bit_q <= next_bit;
     end
   end
 
@@ -343,7 +366,7 @@ module spt_rts
       .clk              (clk),
       .rst_n            (rst_n),
       .tse_apri_i       (tse_apri_i),
-      .ctx_i            (ctx),
+      .apri_ctx_i       (apri_ctx_q),
       .nvar_i           (tse_hdr_i[ctx].job.nvar),
       .clip_i           (tse_hdr_i[ctx].job.clip),
       .lambda_ml_i      (lambda_ml),
@@ -356,7 +379,7 @@ module spt_rts
       .class_layer_i    (class_layer_q[LayerW-1:0]),
       .class2_o         (apri_class2),
       .reach_en_i       (state_q == RtsStartRead || state_q == RtsStartWait),
-      .bit_i            (bit_q),
+      .bit_i            (apri_bit_q),
       .reach_o          (reach)
   );
 

@@ -5,7 +5,7 @@ module spt_rts_apri
     input  logic                               clk,
     input  logic                               rst_n,
     input  spt_apri_row_t                      tse_apri_i       [NumContexts],
-    input  logic            [    ContextW-1:0] ctx_i,
+    input  logic            [    ContextW-1:0] apri_ctx_i,
     input  logic            [       NvarW-1:0] nvar_i,
     input  logic            [       ClipW-1:0] clip_i,
     input  logic            [     MetricW-1:0] lambda_ml_i,
@@ -27,7 +27,11 @@ module spt_rts_apri
   localparam int unsigned ExtrinsicW = MetricW + 2;
   localparam int unsigned RowBytes = MaxBitsPerLayer;
 
-  spt_apri_row_t                                block;
+  spt_apri_row_t                                block_q;
+  logic          [         NvarW-1:0]           nvar_q;
+  logic          [         ClipW-1:0]           clip_q;
+  logic          [       MetricW-1:0]           lambda_ml_q;
+  logic          [  BitPositions-1:0]           labels_q;
   logic          [        LayerW-1:0]           row;
   logic          [      RowBytes-1:0][LlrW-1:0] row_bytes;
   logic          [      RowBytes-1:0]           row_labels;
@@ -43,21 +47,31 @@ module spt_rts_apri
   logic          [         MetricW:0]           reach_sum;
   logic          [       RadiusW-1:0]           reach_q;
 
-  assign block = tse_apri_i[ctx_i];
+  // the sequencer's context, a cycle behind like its own constants
+  // A context's block, labels and constants do not change while the sequencer serves it, and the
+  // first use comes two cycles after the pick, so the copies cost no cycle and keep the selection
+  // by context out of the product paths.
+  always_ff @(posedge clk) begin
+    block_q     <= tse_apri_i[apri_ctx_i];
+    nvar_q      <= nvar_i;
+    clip_q      <= clip_i;
+    lambda_ml_q <= lambda_ml_i;
+    labels_q    <= ml_labels_i;
+  end
 
   // class-2 test on one sorted layer: its eight positions form tree row 7 - layer
   // With s the sign of the ml label, |E| < T becomes lambda_ML - T < lambda_bar - s a v <
   // lambda_ML + T, so one product a v per position serves both bounds.
   assign row = LayerW'(MaxLayers - 1) - class_layer_i;
-  assign row_bytes = block[row*RowBytes+:RowBytes];
-  assign row_labels = ml_labels_i[row*RowBytes+:RowBytes];
+  assign row_bytes = block_q[row*RowBytes+:RowBytes];
+  assign row_labels = labels_q[row*RowBytes+:RowBytes];
 
   always_comb begin
     for (int i = 0; i < RowBytes; i++) begin
       logic signed [SignedApriW-1:0] value;
       value = SignedApriW'($signed(row_bytes[i]));
       if (row_labels[i]) value = -value;
-      product[i] = SignedProductW'(value * $signed({1'b0, nvar_i}));
+      product[i] = SignedProductW'(value * $signed({1'b0, nvar_q}));
     end
   end
 
@@ -106,8 +120,8 @@ module spt_rts_apri
   assign class2_o = class2_q;
 
   // radius of a constrained search, lambda_ML + (C + |a_b|) v saturated to 36 bits
-  assign reach_limit = LlrW'(clip_i) + apri_magnitude(block[bit_i]);
-  assign reach_sum = (MetricW + 1)'(lambda_ml_i) + (MetricW + 1)'(reach_limit) * (MetricW + 1)'(nvar_i);
+  assign reach_limit = LlrW'(clip_q) + apri_magnitude(block_q[bit_i]);
+  assign reach_sum = (MetricW + 1)'(lambda_ml_q) + (MetricW + 1)'(reach_limit) * (MetricW + 1)'(nvar_q);
 
   always_ff @(posedge clk) begin
     if (reach_en_i) begin

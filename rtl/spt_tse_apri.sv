@@ -18,19 +18,24 @@ module spt_tse_apri
     output logic            [ MetricW-1:0] list_radius_o  [NumContexts]
 );
 
-  spt_apri_row_t                block_q        [ NumContexts];
+  localparam int unsigned RowBytes = MaxBitsPerLayer;
+
+  spt_apri_row_t                block_q         [NumContexts];
   logic          [ContextW-1:0] rd_ctx_q;
   logic          [  LayerW-1:0] rd_layer_q;
   logic                         rd_part_q;
   logic          [  LayerW-1:0] rd_row;
-  logic          [ApriMagW-1:0] magnitude      [BitPositions];
+  logic          [ApriMagW-1:0] magnitude       [   RowBytes];
+  logic          [ApriMagW-1:0] row_largest     [  MaxLayers];
   logic          [ApriMagW-1:0] largest;
-  logic                         radius_valid_q;
-  logic          [ContextW-1:0] radius_ctx_q;
-  logic          [ApriMagW-1:0] largest_q;
-  logic          [    LlrW-1:0] radius_limit;
+  logic                         largest_valid_q;
+  logic          [ContextW-1:0] largest_ctx_q;
+  logic          [ApriMagW-1:0] row_largest_q   [  MaxLayers];
+  logic                         limit_valid_q;
+  logic          [ContextW-1:0] limit_ctx_q;
+  logic          [    LlrW-1:0] limit_q;
   logic          [ MetricW-1:0] radius_value;
-  logic          [ MetricW-1:0] radius_q       [ NumContexts];
+  logic          [ MetricW-1:0] radius_q        [NumContexts];
 
   // blocks of the loaded elements, written once per element before its search starts
   always_ff @(posedge clk) begin
@@ -42,6 +47,9 @@ module spt_tse_apri
   end
 
   // level read, data in the cycle after the issue like the row memories
+  // The address flops equal the pipeline's own context and layer flops, and keep stops synthesis
+  // from merging them, which would hang the 4,096 inputs of this read on the stage-1 row select.
+  (* keep *)
   always_ff @(posedge clk) begin
     if (rd_en_i) begin
       rd_ctx_q   <= rd_ctx_i;
@@ -54,42 +62,60 @@ module spt_tse_apri
   assign rd_row = LayerW'(MaxLayers - 1) - rd_layer_q;
   assign rd_level_o = block_q[rd_ctx_q][{rd_row, rd_part_q, 2'b00}+:LabelsPerDim];
 
-  // list radius (C + amax) v, formed in the two cycles after the block is written, amax by a tree
-  // of pairwise maxima
+  // list radius (C + amax) v in three steps after the block is written: the largest |a| of each
+  // tree row, then of the block plus C, then the product
   always_comb begin
-    for (int i = 0; i < BitPositions; i++) begin
-      magnitude[i] = apri_magnitude(load_apri_i[i]);
+    for (int row = 0; row < MaxLayers; row++) begin
+      for (int i = 0; i < RowBytes; i++) begin
+        magnitude[i] = apri_magnitude(load_apri_i[row*RowBytes+i]);
+      end
+      for (int width = RowBytes / 2; width >= 1; width = width / 2) begin
+        for (int i = 0; i < width; i++) begin
+          magnitude[i] = magnitude[2*i+1] > magnitude[2*i] ? magnitude[2*i+1] : magnitude[2*i];
+        end
+      end
+      row_largest[row] = magnitude[0];
     end
-    for (int width = BitPositions / 2; width >= 1; width = width / 2) begin
+  end
+
+  always_comb begin
+    logic [ApriMagW-1:0] pair[MaxLayers];
+    pair = row_largest_q;
+    for (int width = MaxLayers / 2; width >= 1; width = width / 2) begin
       for (int i = 0; i < width; i++) begin
-        magnitude[i] = magnitude[2*i+1] > magnitude[2*i] ? magnitude[2*i+1] : magnitude[2*i];
+        pair[i] = pair[2*i+1] > pair[2*i] ? pair[2*i+1] : pair[2*i];
       end
     end
-    largest = magnitude[0];
+    largest = pair[0];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      radius_valid_q <= 1'b0;
+      largest_valid_q <= 1'b0;
+      limit_valid_q   <= 1'b0;
     end else begin
-      radius_valid_q <= load_apri_wen_i;
+      largest_valid_q <= load_apri_wen_i;
+      limit_valid_q   <= largest_valid_q;
     end
   end
 
   always_ff @(posedge clk) begin
     if (load_apri_wen_i) begin
-      radius_ctx_q <= load_apri_ctx_i;
-      largest_q    <= largest;
+      largest_ctx_q <= load_apri_ctx_i;
+      row_largest_q <= row_largest;
+    end
+    if (largest_valid_q) begin
+      limit_ctx_q <= largest_ctx_q;
+      limit_q     <= LlrW'(ctx_clip_i[largest_ctx_q]) + LlrW'(largest);
     end
   end
 
   // C + amax is at most 127 + 128
-  assign radius_limit = LlrW'(ctx_clip_i[radius_ctx_q]) + LlrW'(largest_q);
-  assign radius_value = RadiusProductW'(radius_limit) * RadiusProductW'(ctx_nvar_i[radius_ctx_q]);
+  assign radius_value = RadiusProductW'(limit_q) * RadiusProductW'(ctx_nvar_i[limit_ctx_q]);
 
   always_ff @(posedge clk) begin
     for (int c = 0; c < NumContexts; c++) begin
-      if (radius_valid_q && radius_ctx_q == ContextW'(c)) begin
+      if (limit_valid_q && limit_ctx_q == ContextW'(c)) begin
         radius_q[c] <= radius_value;
       end
     end

@@ -332,11 +332,12 @@ module spt_tse_pd
   // candidate j holds symbol value 2 j - 15
   assign value_index_s4 = child_s4.index + SymIndexW'((4'd15 - qam_amax(op_s4.qam)) >> 1);
 
-  // parent distance plus penalty for every symbol value, picked with the increment
+  // parent distance plus penalty for every child index, picked by the child before its offset to
+  // the candidate index is added
   always_comb begin
     for (int j = 0; j < PamPoints; j++) begin
       logic [LabelsPerDim-1:0] labels;
-      labels = value_labels(op_s4.qam, SymIndexW'(j));
+      labels = sym_labels(op_s4.qam, SymIndexW'(j));
       penalized_s4[j] = PenaltyMetricW'(pair_low_s4[labels[1:0]]) +
           PenaltyMetricW'(pair_high_s4[labels[3:2]]);
     end
@@ -359,7 +360,7 @@ module spt_tse_pd
       child_s5     <= child_s4;
       increment_s5 <= candidate_s4[value_index_s4];
       pd_s5        <= pd_s4;
-      penalized_s5 <= penalized_s4[value_index_s4];
+      penalized_s5 <= penalized_s4[child_s4.index];
     end
   end
 

@@ -151,12 +151,6 @@ package spt_tse_pkg;
     endcase
   endfunction
 
-  // labels of the symbol that candidate j of the partial-distance pipeline holds (value 2 j - 15)
-  function automatic logic [LabelsPerDim-1:0] value_labels(spt_qam_e qam,
-                                                           logic [SymIndexW-1:0] value_index);
-    value_labels = sym_labels(qam, value_index - SymIndexW'((4'd15 - qam_amax(qam)) >> 1));
-  endfunction
-
   // magnitude of a signed byte, 128 for -128
   function automatic logic [ApriMagW-1:0] apri_magnitude(logic [LlrW-1:0] value);
     apri_magnitude = value[LlrW-1] ? ApriMagW'(-value) : ApriMagW'(value);

@@ -10,6 +10,9 @@ module spt_rts_checker
     input logic          [ MetricW-1:0] tse_best_i            [NumContexts],
     input logic          [ SparseW-1:0] selected_q            [NumContexts],
     input logic          [ContextW-1:0] seq_ctx_q,
+    input logic          [ContextW-1:0] apri_ctx_q,
+    input logic          [ BitPosW-1:0] bit_q,
+    input logic          [ BitPosW-1:0] apri_bit_q,
     input logic                         ram_ren,
     input logic          [ContextW-1:0] ram_raddr,
     input logic                         ram_ren_b             [  RamGroups],
@@ -40,6 +43,8 @@ module spt_rts_checker
   ));
 
   assert property (@(posedge clk) disable iff (!rst_n) !ram_ren |=> !ram_ren_b[0]);
+
+  assert property (@(posedge clk) disable iff (!rst_n) apri_ctx_q == seq_ctx_q && apri_bit_q == bit_q);
 
   for (genvar group = 0; group < RamGroups; group++) begin : gen_group
     assert property (@(posedge clk) disable iff (!rst_n) ram_ctx_q[group] == seq_ctx_q);
