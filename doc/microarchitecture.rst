@@ -160,14 +160,17 @@ tenant, and the check registers the tenant's next tag (``sub_tag_q``) and a one-
 malformed bits from these registers, so the macro address pins and the queue state are driven from
 flops. The tag cannot change between the check and the write, because only the write advances it.
 The write waits for a cycle without a close from the ingress, because both write the close RAM.
+It also sets the job's bit in ``desc_ing_apri_o`` when the APRI field is set, and the completion of
+the job or a tenant reset clears it, as they clear the malformed bit.
 
 spt_ingress
 -----------
 
 Per-tenant antenna buffers (32 elements) and channel buffers (two matrices), or the front-end record
-parser in the reduced build (parameter ``Reduced``). It keeps an ingest pointer and beat count per
-stream per tenant, drives the tenant-ready bits, classifies and drops beats, closes jobs, and hands
-accepted elements on in order.
+parser in the reduced build (parameter ``Reduced``), and in both builds the a-priori unit buffers
+(32 units). It keeps an ingest pointer and beat count per stream per tenant, drives the tenant-ready
+bits, classifies and drops beats, closes jobs, and hands accepted elements on in order. The
+a-priori signals are listed under A-priori path.
 
 .. list-table::
    :header-rows: 1
@@ -329,6 +332,64 @@ slot, a free credit and no release entry waiting. Until then the record stays in
 no other record of the tenant can write because the bit is low. A cancelled record asks at once,
 since it writes nothing.
 
+Job closes
+~~~~~~~~~~
+
+Each stream writes its closes, with the accepted count and the fault, into a close RAM of its own
+(``spt_ingress_jobs``), and a job is reported closed once every stream has closed it, in tag order
+per tenant. The a-priori stream is the last stream in both builds. Its tracker treats an unflagged
+job like a malformed one, and the emitter counts an unflagged job as closed on that stream. Such a
+job never gets a close record there, so the a-priori stream's closed position follows the emitter
+past it, or a long run of unflagged jobs would wrap the tag window. The accepted count is the least
+over the streams that carry the job. Each close record also holds a
+rank, the number of other streams whose ingest position had already passed the job. A stream closes
+a job once, so ranks order the closes in time, equal ranks meaning the same cycle, and the job's
+fault is the fault of the lowest rank, the first stream on a tie.
+
+A-priori intake
+~~~~~~~~~~~~~~~
+
+``spt_ingress_apri`` takes the a-priori stream without an input register. A beat is classified
+against the tenant's ingest and next flagged job in its arrival cycle, and the earlier beats of a
+unit wait in a staging register per tenant. The last beat of a unit loads a write register with the
+stream bytes and the job's QAM fields, and in the next cycle the bytes are unpacked into layer order
+on their way into the unit RAM (4 x 32 x 512 bits). The tag and element index of the unit go into a
+table of 4 x 32 flop entries in its arrival cycle.
+
+Each tenant's buffer has three pointers: the write slot, the read slot of the next unit to pair,
+and the oldest slot not yet released. A unit that is paired or passed over moves the read slot, and
+the release pointer follows one unit a cycle, each step a pulse on ``ing_apri_release_o``. A pairing
+in a cycle without a backlog is released in the same cycle. The tenant-ready bit is a flop of the
+units held, the partial unit included, after the beats and releases of its cycle.
+
+The consumer of the units reports a position, a tag and an element index: in the array build the
+oldest element of the antenna buffer (or the stream's position when it is empty), in the reduced
+build the front-end parser's job and next vector. The waiting units before that position will never
+be paired. They form a prefix of the waiting units, so the read slot passes all of them in one
+cycle, by their count. A vector in the reduced build can therefore always take the unit at the read
+slot. The element index takes part in the comparison because the antenna buffer can discard an
+element before its unit arrives.
+
+In the array build the antenna buffer shows a flagged element only when the unit at the read slot
+(the one after it, when the shown element is popped in that cycle) carries the element's tag and
+index. The beat-0 read of the rotation reads the unit at the read slot, and the block comes out
+zero for an unflagged element. A flagged element at the head without a unit is discarded once the
+job has closed on the a-priori stream. That close is seen a cycle late, so that a unit written in
+the closing cycle has reached the element's flags. ``spt_ingress_ant_apri`` keeps two flags per
+buffered element: its unit has arrived, and it is flagged and not yet counted. The written element
+looks up its unit among the waiting units, and a written unit looks up its element among the
+buffered ones. An element is counted in ELEMS_IN in the cycle in which it is covered and has its
+unit, which is always before the rotation can take it, whereas unflagged elements keep the coverage
+counting above.
+
+In the reduced build a vector of a flagged job takes the unit at the read slot when its tag matches
+and reads its block, which is written with the vector entry a cycle later. Because the bit may offer
+the vector in the cycle after the unit's last beat, while the unit is still in the write register,
+the read takes the block from the write register then. Once the job has closed short, a vector
+without a unit is discarded and sets the parser's discard flag, under which the job's beats are
+taken unparsed until its TLAST or a cut. The front-end bit takes the a-priori stream's count of
+units for the parser's job and its close after the beat of the same cycle.
+
 spt_qrd (array build)
 ---------------------
 
@@ -484,6 +545,14 @@ granted, but it still blocks the refill while its deficit is positive, as it wou
 requesting. Otherwise a tenant with no deficit left could be refilled in the cycle of another
 tenant's pop, and the shares would drift from the weights.
 
+The a-priori block of an element arrives one cycle after the beat-0 read that its load takes, and it
+is written into a queue of four blocks in flops. Blocks leave the queue in load order, each in the
+cycle of its element's vector write, eight cycles after the element's last column step, and a
+release entry is written with zeros. Four places are enough. The second load after an element uses
+the same y buffer, so it reads its beat 0 no earlier than that element's last column step, and
+beat-0 reads are at least four cycles apart. At most three more blocks therefore arrive while one
+waits for its vector write.
+
 .. list-table::
    :header-rows: 1
 
@@ -495,10 +564,14 @@ tenant's pop, and the shares would drift from the weights.
      - in/out
      -
      - as above
-   * - ``rot_sto_vec_valid_o``, ``_tenant_o``, ``_entry_o``
+   * - ``ing_rot_apri_rd_data_i``
+     - in
+     - 512
+     - a-priori block of the element whose beat 0 was read in the previous cycle
+   * - ``rot_sto_vec_valid_o``, ``_tenant_o``, ``_entry_o``, ``_apri_o``
      - out
-     - pulse, 2, spt_vec_entry_t
-     - write one entry to the tenant's vector queue
+     - pulse, 2, spt_vec_entry_t, 512
+     - write one entry to the tenant's vector queue, with the element's a-priori block
    * - ``sto_vec_pop_i``
      - in
      - 4
@@ -524,11 +597,18 @@ after the commit, which is before the head of any entry that points to the slot 
 
 An element leaves the head of its queue when the scheduler issues it, but the store reads its vector
 only when the element's load starts. The load path holds one started element and one pending
-command, so an issued entry is read up to ``load_beats(8)`` + 2 = 9 cycles after its issue, when an
-8-layer element starts its load after the previous element and a gap cycle. The place of an entry is therefore handed back
-to the writer, as a ``sto_vec_pop_o`` pulse in the next cycle, only by the read of a vector entry or
-by the consumption of a release entry, never at the issue. Writers keep no timing margin of their own,
-and a delayed read only delays the credit.
+command, so an issued entry is read up to ``elem_load_beats(8, 1)`` + 2 = 10 cycles after its issue,
+when a flagged 8-layer element starts its load after the previous element and a gap cycle. Behind an
+unflagged 8-layer element the wait is at most ``load_beats(8)`` + 2 = 9 cycles. The place of an
+entry is therefore handed back to the writer, as a ``sto_vec_pop_o`` pulse in the next cycle, only by
+the read of a vector entry or by the consumption of a release entry, never at the issue. Writers keep
+no timing margin of their own, and a delayed read only delays the credit.
+
+The a-priori RAM is addressed like the vector RAM. It is written from the same registered copy of
+the port, in the same cycle, with every entry, and the block of an unflagged element or a release
+entry is zero. A load reads it with the vector, in the first cycle of the element, only when the slot
+metadata marks the element flagged, and keeps the block in a register until its words go out. An
+unflagged element leaves the RAM unread, so one read pointer and one credit cover both RAMs.
 
 .. list-table::
    :header-rows: 1
@@ -548,7 +628,7 @@ and a delayed read only delays the credit.
    * - ``fe_sto_vec_*``, ``sto_vec_pop_o``
      - in/out
      -
-     - from the rot (array) or the ingress (reduced)
+     - from the rot (array) or the ingress (reduced), ``fe_sto_vec_apri_i`` (512) beside the entry
    * - ``sto_sch_head_valid_o``, ``sto_sch_head_meta_o``
      - out
      - 4, 4 x spt_slot_meta_t
@@ -579,6 +659,13 @@ perm entries from n upward are unused, and its budget field is the element's eff
 slot record holds the header's job part in word 0, then the constant and Rs words in the same
 layout, and is written one word a cycle.
 
+An element of a flagged job (``apri`` in the header's job part) carries ``apri_words(n, 1)`` more
+words after its vector words: word 0 of its a-priori block (bits [255:0]) and, above 4 layers, word
+1 (bits [511:256]). Its words and beats are ``elem_load_words(n, 1)`` and ``elem_load_beats(n, 1)``
+(2, 3, 3, 4, 5, 6, 7 and 8 beats at n = 1 to 8). The a-priori words start in either half of a beat,
+depending on the parity of ``load_words(n)``, and never in the header beat. The upper half of the
+last beat is zero when ``elem_load_words(n, 1)`` is odd.
+
 The bus carries beats of one element back to back. Two elements for the same engine are separated
 by at least one cycle without a beat for that engine, because the engine's row copy of the first
 element reads its staging registers in the cycles after its last beat. Elements for different
@@ -594,6 +681,13 @@ element's header beat, before that beat's write. Without the gap, the second bea
 would overwrite layers 4 and 5 of an element with five or more layers before their copy. An element therefore occupies the bus for at most
 ``load_beats(n)`` + 1 cycles, which is within max(4, n) at every n, and the load path carries one
 element in at most max(4, n) cycles whatever engines are chosen.
+
+The a-priori words of a flagged element come after every word that the row copy reads, so the same
+gap serves flagged elements. A flagged element occupies the bus for ``elem_load_beats(n, 1)``
+cycles, or one more when the next element goes to the same engine, which is 5 cycles at 4 layers and
+9 at 8 layers. With the gap the load path is therefore one cycle slower than max(4, n) from 4 layers
+up. At 4 layers it still carries a flagged element at least every 5 cycles (76.8 million a second),
+and every 4 cycles, the rotation's rate, while consecutive elements go to different engines.
 
 spt_sched
 ---------
@@ -694,6 +788,73 @@ the flush. Its expansions in flight are squashed and it is reported free. A cont
 loading is freed at once, because the store cuts the remaining beats of a tenant in reset from the
 first flush cycle. A result beat of a killed context can still be offered in the first two cycles of
 the flush, and the egress drops it.
+
+Each context keeps its element's a-priori block in flops (``spt_tse_apri``), in tree order: bit
+position (7 - k) * 8 + part * 4 + i holds the byte of label 2i + part of original layer perm[k]. The
+loader stages a flagged element's bytes in one row per sorted layer, taken from the block word that
+holds the layer's original index as that word arrives, with the labels past the layer's order set
+to zero. It writes the stage to the context's block in the first cycle of the row copy, and it
+writes zeros for an unflagged element. The copy starts at most two cycles after the element's last
+beat, and the next element's a-priori words reach the stage in the third cycle after that beat at
+the earliest, so one stage serves every pair of layer counts at the one-cycle gap of the load bus.
+In the three cycles after the write, the context's list radius (C + amax) v is formed from the
+block's largest magnitude, long before the first leaf of the search.
+
+The penalty is formed beside the distance in the same six stages, and each stage's new logic works
+in parallel with the distance path of that stage.
+
+.. list-table:: Partial-distance pipeline of ``spt_tse_pd``
+   :header-rows: 1
+
+   * - Stage
+     - Distance
+     - Penalty
+   * - issue
+     - row and partial-distance reads
+     - the level's four bytes from the block, addressed by context, sorted layer and part
+   * - 1
+     - products of Rs and the fixed symbols, two partial sums
+     - magnitude and sign of each byte, and v of the context
+   * - 2
+     - residual b
+     - |a| v for each of the four labels
+   * - 3
+     - center, b^2 and the cross term
+     - pd plus the cost of labels 0 and 1 for each of their four value pairs, and the cost of
+       labels 2 and 3 for theirs
+   * - 4
+     - increment of every symbol value and the child choice
+     - pd + pen(s) for every symbol value, picked by the child with its increment
+   * - 5
+     - q = pd + inc_d
+     - p = (pd + pen) + inc_d
+
+Writeback compares both sums with the context's radius. When q reaches the radius the level's
+remaining children are dropped as before. When only p reaches it, the child yields nothing, and the
+next child of the same level follows, or the search moves up when the level has none left.
+Otherwise p is the child's partial distance, or its metric when it is a leaf. For an unflagged
+element every cost is zero, so p equals q.
+
+For an unflagged element ``spt_rts`` tests class 2 on all 64 positions in parallel as before. A
+flagged element's test needs the product a v of every position, so ``spt_rts_apri`` runs it after
+the list scan, one sorted layer a cycle. The first cycle forms s a v for the layer's eight
+positions (s the sign of the ml label), and the next compares lambda_bar - s a v with
+lambda_ML - T and lambda_ML + T, which is the test |E| < T. The init phase of a flagged element
+therefore takes n + 1 more cycles, or one more when class 1 alone fills the K searches, because no
+class-2 bit is then ever selected. The radius of each constrained search, lambda_ML + (C + |a_b|) v
+saturated to 36 bits, is formed in the wait cycle of its start, for every element. Both work on
+copies, registered a cycle behind the sequencer's context, of the context's block, ml labels and
+constants. The block copy is selected by a second context register and the radius byte by a second
+copy of the selected bit, so the 4,096 inputs of these selections load neither the sequencer's own
+context nor its lambda row selection.
+
+``spt_llr`` clips delta to the list radius and forms the byte in the same stage as before. With s
+the sign of the ml label and Q the rounded quotient, it computes s clamp(Q - s a) with the clamp to
+[-C, C]. This equals the specified clamp(s min(C + |a|, Q) - a), because the two differ only where
+one of them saturates, and it needs only a subtraction of eight bits and two comparisons with bounds
+taken from the previous stage. The a-priori byte is selected by a registered copy of the walk
+position, one cycle after the lambda row. Unflagged elements keep their cycle timing in every part
+of the engine.
 
 spt_egress
 ----------
@@ -890,6 +1051,9 @@ Memories
    * - engine contexts
      - eng
      - per engine 8 contexts of R, constants and vector
+   * - a-priori blocks
+     - eng
+     - per engine 8 x 512 bits, in flops
    * - leaf lists
      - eng
      - per engine 8 x 16 leaves

@@ -11,8 +11,10 @@ rtl/spt_lvlconst.sv
 rtl/spt_ingress_track.sv
 rtl/spt_ingress_jobs.sv
 rtl/spt_ingress_input.sv
+rtl/spt_ingress_ant_apri.sv
 rtl/spt_ingress_ant.sv
 rtl/spt_ingress_chan.sv
+rtl/spt_ingress_apri.sv
 rtl/spt_ingress_fe.sv
 rtl/spt_ingress_rec.sv
 rtl/spt_ingress.sv
@@ -36,7 +38,9 @@ rtl/spt_tse_load.sv
 rtl/spt_tse_order.sv
 rtl/spt_tse_pd.sv
 rtl/spt_tse_list.sv
+rtl/spt_tse_apri.sv
 rtl/spt_tse.sv
+rtl/spt_rts_apri.sv
 rtl/spt_rts.sv
 rtl/spt_llr.sv
 rtl/spt_engine.sv

@@ -10,6 +10,9 @@ module spt_rts_checker
     input logic          [ MetricW-1:0] tse_best_i            [NumContexts],
     input logic          [ SparseW-1:0] selected_q            [NumContexts],
     input logic          [ContextW-1:0] seq_ctx_q,
+    input logic          [ContextW-1:0] apri_ctx_q,
+    input logic          [ BitPosW-1:0] bit_q,
+    input logic          [ BitPosW-1:0] apri_bit_q,
     input logic                         ram_ren,
     input logic          [ContextW-1:0] ram_raddr,
     input logic                         ram_ren_b             [  RamGroups],
@@ -41,6 +44,8 @@ module spt_rts_checker
 
   assert property (@(posedge clk) disable iff (!rst_n) !ram_ren |=> !ram_ren_b[0]);
 
+  assert property (@(posedge clk) disable iff (!rst_n) apri_ctx_q == seq_ctx_q && apri_bit_q == bit_q);
+
   for (genvar group = 0; group < RamGroups; group++) begin : gen_group
     assert property (@(posedge clk) disable iff (!rst_n) ram_ctx_q[group] == seq_ctx_q);
 
@@ -49,11 +54,20 @@ module spt_rts_checker
         ram_wen[group] == ram_wen[0] && ram_waddr[group] == ram_waddr[0]);
   end
 
-  // a constrained search starts inside the ml metric plus the clip radius
+  // a constrained search starts inside the ml metric plus the clip radius, widened by at most
+  // 128 v for a flagged element
+  logic [RadiusW:0] start_bound;
+
+  always_comb begin
+    spt_slot_hdr_t job;
+    job = tse_hdr_i[rts_tse_start_ctx_o].job;
+    start_bound = (RadiusW + 1)'(tse_best_i[rts_tse_start_ctx_o]) + (RadiusW + 1)'(job.clip_radius) +
+        (job.apri ? (RadiusW + 1)'(job.nvar) << 7 : '0);
+  end
+
   assert property (@(posedge clk) disable iff (!rst_n)
       rts_tse_start_done_o && rts_tse_start_search_o |->
-      rts_tse_start_radius_o <= {1'b0, tse_best_i[rts_tse_start_ctx_o]} +
-      {1'b0, tse_hdr_i[rts_tse_start_ctx_o].job.clip_radius});
+      (RadiusW + 1)'(rts_tse_start_radius_o) <= start_bound);
 
   assert property (@(posedge clk) disable iff (!rst_n) !(rts_tse_start_done_o && rts_tse_init_done_o));
 
