@@ -241,7 +241,7 @@ PNR_PARTS_spt_tse ?= spt_tse_pd spt_tse_list spt_tse_load
 PNR_PARTS_spt_ingress ?= spt_ingress_ant spt_ingress_chan spt_ingress_jobs spt_ingress_track
 
 # units and parts past about 40,000 cells that neither a parameter nor parts bring under
-PNR_OVERSIZE ?= spt_qrd spt_rot spt_rts spt_tse_pd spt_tse_list
+PNR_OVERSIZE ?= spt_qrd spt_rot spt_rts spt_tse_pd
 
 ifeq ($(origin DESIGN),command line)
 ifneq ($(PNR_PARTS_$(DESIGN)),)

@@ -895,7 +895,8 @@ placement density of 0.60. ``spt_llr`` uses 18 %, because its pins need a longer
 cells give at 40 %. ``spt_egress``, ``spt_ingress_track``, ``spt_csr`` and ``spt_rstore`` use 25 %
 and 0.45, because at 40 % the egress routed with overflow, the channel tracker and the register file
 ended detailed routing with thousands of violations, and the store could not place its hold buffers.
-The store has its own macro halo, clock pin and clock-tree settings, given below. A larger unit is laid
+The store has its own macro halo, clock pin and clock-tree settings, given below. ``spt_tse_list``
+(43,339 cells) is laid out whole with settings of its own, given after the table. A larger unit is laid
 out by its parts (``PNR_PARTS_<unit>``), each as a design of its own in ``build/pnr/<part>``, and the
 unit fails if any part fails. Its own logic outside the parts is not laid out, and
 ``make synth-glue DESIGN=<unit>`` gives its size. A part synthesized alone keeps every port, so it is
@@ -1041,14 +1042,14 @@ with the same ports and no parameters, so one layout covers both. ``spt_ingress_
      -
    * - ``spt_tse_list``
      - 43,339 with 1 macro
-     - past the size
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+     - 42,301 with 1 macro
+     - 5,888
+     - +103.00 ps
+     - +37.87 ps
+     - +1066.99 ps
+     - +29.63 ps
+     - 0
+     - 0
    * - ``spt_qrd``
      - 497,150 with 24 macros
      - past the size
@@ -1094,6 +1095,21 @@ flow's clock skew report has a macro clock pin at 930.9 ps, a register leaf buff
 wire of 160.2 ps, and detailed placement after clock-tree synthesis moved cells by up to 145.9 um.
 The store's macro halo has not been tried on the egress. ``spt_ingress_ant`` and
 ``spt_ingress_chan`` have not been laid out since their input register became one shared module.
+
+``spt_tse_list`` passes ``make pnr DESIGN=spt_tse_list`` on the RTL of commit 65e70b0, in 1 h 49 min
+with 3 cores. Detailed routing takes 1 h 20 min of that, ends its first pass with 11,551 violations
+and its seventh with none, and peaks at 13.3 GB. Its worst setup path at WC runs from
+``quarter_metric_r2`` through the last comparison of the worst-leaf search and the radius selection
+to ``radius_o``, which leaves the unit without a register. The first layout stopped in global
+routing with one overflow on M5. The macro placer had put the path RAM 2 um from the left edge,
+and the pin placer put most of the 949 pins on the left and bottom edges at 0.096 um spacing, so
+the vertical channel between the macro and the die edge beside the pins was full. That layout also
+had its clock pin at a corner and, after clock-tree synthesis, 365 ps of clock latency at the launch
+flop of the radius path and 7.9 ps of setup slack at ``radius_o``. ``syn/pnr_list_macro.tcl`` now
+moves the macro to the middle of the core after macro placement, ``syn/pnr_clock_pin.tcl`` places
+the clock pin at the middle of the top edge, and setup repair aims 50 ps past zero
+(``SETUP_SLACK_MARGIN``). The latency at that flop is then 260 ps, the hold repair after clock-tree
+synthesis inserts 70 buffers instead of 341, and global routing ends without overflow.
 
 Clock tree of the store
 -----------------------
@@ -1247,10 +1263,8 @@ positions) and its list scan with the working row (``acc_q``) are the largest gr
 sub-module for each would bring it under the size.
 
 In ``spt_tse_pd`` a cut between pipeline stages 2 and 3 (the products of the R row and the fixed
-symbols, their partial sums and the residual ahead of it) gives two parts and costs no cycle. In
-``spt_tse_list`` the worst-leaf search can move into a sub-module, or each leaf's metric can be kept
-beside its path in ``u_path_ram`` so that the metric read port needs no selection. Any new part must
-be synthesized with ``make synth`` before it is laid out.
+symbols, their partial sums and the residual ahead of it) gives two parts and costs no cycle. Any
+new part must be synthesized with ``make synth`` before it is laid out.
 
 Netlist simulation
 ------------------

@@ -29,6 +29,12 @@ export MACRO_ROWS_HALO_X = 1
 endif
 export MACRO_PLACE_HALO ?= 2 2
 
+# The list's one register-file macro goes to the middle of the core, because the macro placer put
+# it 2 um from the left edge, beside the densest run of pins, and global routing overflowed there.
+ifeq ($(SPT_DESIGN),spt_tse_list)
+export POST_MACRO_PLACE_TCL = $(SPT_ROOT)/syn/pnr_list_macro.tcl
+endif
+
 # corners
 export CORNER = WC
 export CORNERS = WC BC
@@ -53,9 +59,13 @@ export TNS_END_PERCENT = 100
 
 # The store's clock tree is longer than its minimum input delay at the fast corner, so the clock
 # pin is placed at the middle of an edge and the wide input ports still need extra hold buffers.
-# Every macro gets a leaf buffer of its own beside its clock pins.
-ifeq ($(SPT_DESIGN),spt_rstore)
+# The list takes the same pin, because its radius output is combinational from the last search
+# stage and had 7.9 ps of setup slack after clock-tree synthesis with the pin at a corner.
+ifneq ($(filter spt_rstore spt_tse_list,$(SPT_DESIGN)),)
 export PRE_IO_PLACEMENT_TCL = $(SPT_ROOT)/syn/pnr_clock_pin.tcl
+endif
+# Every macro of the store gets a leaf buffer of its own beside its clock pins.
+ifeq ($(SPT_DESIGN),spt_rstore)
 export PRE_CTS_TCL = $(SPT_ROOT)/syn/pnr_hold_buffers.tcl
 export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -macro_clustering_size 2 \
   -macro_clustering_max_diameter 5
@@ -64,6 +74,10 @@ endif
 # hold repair aims past zero, because the fast-corner slack moves by a few ps once the routes
 # are extracted and the repair would otherwise stop just short
 export HOLD_SLACK_MARGIN ?= 20
+# setup repair of the list aims past zero for the same reason, on its radius output
+ifeq ($(SPT_DESIGN),spt_tse_list)
+export SETUP_SLACK_MARGIN = 50
+endif
 
 # per-corner slack, cell count and unrouted nets of the finished layout
 export POST_FINAL_REPORT_TCL = $(SPT_ROOT)/syn/pnr_signoff.tcl

@@ -15,10 +15,10 @@ descriptor queue, buffers, engine-context quota and interrupt. Everything runs o
 
 This is release 1.0. Both builds contain every feature of the requirements and pass their test
 lists, and no known issue corrupts data or hangs. The release criteria that are not met: `make pnr`
-passes for six units only (the rest fail, have no finished layout of the current RTL or are past the
-layout size), `spt_rot` and the array top have not been synthesized or timed since their last RTL
-change, and the netlist simulation runs the reduced build at one engine on an earlier RTL
-(see Known issues).
+passes for seven units and parts only (the rest fail, have no finished layout of the current RTL or
+are past the layout size), `spt_rot` and the array top have not been synthesized or timed since
+their last RTL change, and the netlist simulation runs the reduced build at one engine on an earlier
+RTL (see Known issues).
 
 ## Builds
 
@@ -121,7 +121,7 @@ built with coverage.
 | Timing of `spt_top_array` with the engine, QR and rotation models | no negative slack at 384 MHz at WC and BC | not run on the current RTL; on the RTL before the shared ingress input stage and the third Q buffer, setup +305.5 ps (WC) and hold -1.7 ps (BC) at the Q buffer macros of `spt_rot` | `make sta DESIGN=spt_top_array` |
 | Synthesized `spt_top_reduced` at one engine, from X in Icarus, on the RTL before this release's ingress changes | every control output known after reset | known in all 256 cycles after reset, ID read correct | `make netsim` (`netsim-reset`) |
 | The same netlist, `NETSIM_TEST` replayed from X | passes one top-level test against the model | every output as in the RTL in all 2,640 cycles, 64 of 64 beats as in the model | `make netsim` (`netsim-replay`) |
-| Layout of each unit | every net routed, no DRC violation, no negative slack at WC and BC | passes for `spt_desc`, `spt_tse_load`, `spt_sched`, `spt_llr`, `spt_ingress_jobs` and `spt_csr` (setup +954.0 ps WC, +1142.3 ps BC, hold +81.9 ps WC, +36.8 ps BC); the others fail or were not finished (known issue) | `make pnr DESIGN=<unit or part>`, read by `scripts/pnr_report.py` |
+| Layout of each unit | every net routed, no DRC violation, no negative slack at WC and BC | passes for `spt_desc`, `spt_tse_load`, `spt_sched`, `spt_llr`, `spt_ingress_jobs`, `spt_csr` (setup +954.0 ps WC, +1142.3 ps BC, hold +81.9 ps WC, +36.8 ps BC) and `spt_tse_list` (setup +103.00 ps WC, +1066.99 ps BC, hold +29.63 ps WC, +37.87 ps BC, 0 DRC violations, 0 unrouted nets, `make pnr DESIGN=spt_tse_list` on the RTL of commit 65e70b0); the others fail or were not finished (known issue) | `make pnr DESIGN=<unit or part>`, read by `scripts/pnr_report.py` |
 
 Synthesis, timing per unit, layout and netlist simulation are described in `doc/implementation.rst`.
 
@@ -138,7 +138,7 @@ runner reads.
 | `top_tenant_reconfig` and `top_reduced_tenant_reconfig` fail | The reconfigured tenant holds its whole quota of 64 contexts at a refill in every window, so by the specification it is not contending and no window can be judged. With a quota of 96, `top_tenant_reconfig_large_quota` and `top_reduced_tenant_reconfig_large_quota` judge 20 windows each and pass. `top_reduced_tenant_reconfig` passed while every window was judged. |
 | Array top and `spt_rot` not timed on the current RTL | The last syntheses of `spt_rot` and the array top predate the third Q buffer and the shared ingress input stage. A full synthesis of `spt_rot` takes over an hour here, and the array top needs it. On the earlier RTL the array top missed hold by 1.7 ps at the Q buffer write pins, which are driven straight from output flops of `spt_qrd`. |
 | Layout incomplete | `spt_rstore` now passes clock-tree synthesis with hold met (+20.0 ps at BC, setup +211.4 ps at WC) once its macros have rows and a leaf buffer each, but its hold repair still adds 7,463 buffers, because the last level of the macro clock tree fans out along the die edge and its slot write port runs straight from input pins to the macros. Its layout was not finished. The detailed router of `spt_ingress_track` was killed for lack of memory (6.5 GB) at 30 % of its first pass. `spt_egress` was stopped in global routing and misses hold after clock-tree synthesis at a flop fed from an input pin, with the store's macro placement fault. `spt_ingress_ant` and `spt_ingress_chan` were not laid out after their input stage became one module. |
-| Units past the layout size | `spt_qrd`, `spt_rot`, `spt_rts`, `spt_tse_pd` and `spt_tse_list` are over 40,000 cells, with no parameter or parts that bring them under. |
+| Units past the layout size | `spt_qrd`, `spt_rot`, `spt_rts` and `spt_tse_pd` are over 40,000 cells, with no parameter or parts that bring them under, so `spt_tse` fails `make pnr` although its parts `spt_tse_list` (43,339 cells, laid out whole in 1 h 49 min with a peak of 13.3 GB) and `spt_tse_load` pass. |
 | Netlist simulation at one engine, on an earlier RTL | The full-size reduced build is too large to simulate here, and the array build has no netlist simulation. The one-engine netlist was not made again after this release's changes to the ingress and the repeated-tree search. |
 | Coverage is line and branch only | Toggle and expression coverage are not collected. |
 | Power-up cycle of the tenant-ready bits not compared | The model is not compared in the first simulated cycle, before the first clock edge, where the asynchronous reset has not yet acted on flops that start at random values in Verilator. |
