@@ -1,7 +1,7 @@
 # the mutated comparison feeds only scan_row, so both sides keep just its input cone, cut at the
 # flops and at scan_differ, whose own lines are unchanged, and the cut points become free inputs
 [gold]
-read_slang --top spt_rts spt_pkg.sv spt_tse_pkg.sv spt_ram_1r1w.sv spt_rts.sv
+read_slang --top spt_rts spt_pkg.sv spt_tse_pkg.sv spt_ram_1r1w.sv spt_rts_apri.sv spt_rts.sv
 prep -top spt_rts
 memory_map
 opt_clean
@@ -11,7 +11,7 @@ setundef -undriven -expose
 opt_clean
 
 [gate]
-read_slang --top spt_rts spt_pkg.sv spt_tse_pkg.sv spt_ram_1r1w.sv spt_rts_gate.sv
+read_slang --top spt_rts spt_pkg.sv spt_tse_pkg.sv spt_ram_1r1w.sv spt_rts_apri.sv spt_rts_gate.sv
 prep -top spt_rts
 memory_map
 opt_clean
