@@ -9,7 +9,9 @@ close rules, case 18 by a seed sweep and case 19 by a test of the counters read 
 reset. Cases 20 to 22 were found by reading the RTL and the test results against the plan. After cases 16 and 17, the flush, abort and close paths of the ingress, QR, rotation and
 store were read for further state that a tenant reset or an early close leaves half-updated, and
 that reading found no other fault. Case 23 was found by tracing a Q buffer through a top-level
-share run, and case 24 while the exact rule of the tenant-ready bits was written.
+share run, and case 24 while the exact rule of the tenant-ready bits was written. Cases 25 to 29
+come from a review of the soft-input plan before any work on it, and cases 30 to 32 were found while
+its specification was written.
 Each fault below is fixed in the specification or the RTL, and the last column names the test or
 run that covers it, or says that none exists yet.
 
@@ -243,3 +245,79 @@ run that covers it, or says that none exists yet.
      - medium
      - A group closed in the cycle of its record's commit gets a release entry for the new slot.
      - ``top_reduced_record_close``, which fails by the watchdog on the RTL before the fix
+   * - 25
+     - A cut on one stream puts the a-priori buffer out of step. Flagged job 9 (N = 128) gets its
+       a-priori TLAST after unit 39: element 40 waits for a unit that never comes, or takes unit 0
+       of job 10. An early antenna TLAST leaves units 60 to 127 in the buffer for good.
+     - high
+     - Each buffered unit carries its tag and element index. An element is accepted only with its
+       samples, its matrix and its unit, and the accepted count is the smallest of the streams'
+       counts. After a close on any stream the other streams stop waiting for it, and the surplus
+       units and elements are taken and discarded.
+     - ``top_apri_cut``, ``top_apri_early_last``, ``top_apri_late_last``, ``top_apri_overrun`` and
+       their reduced counterparts, each followed by a good flagged job
+   * - 26
+     - An unflagged job ahead of a flagged one is faulted. Job 20 is unflagged and job 21 flagged,
+       and job 21's a-priori beats come early. With one pointer over all jobs the a-priori stream's
+       ingest job is 20, so job 21's first beat closes job 20 with code 11.
+     - medium
+     - Unflagged jobs are closed on the a-priori stream at submit, its ingest and next-job pointers
+       range over flagged jobs only, and a beat with an unflagged job's tag is dropped and counted
+       without a fault.
+     - ``top_apri_mixed``, ``top_reduced_apri_mixed``
+   * - 27
+     - The posterior no longer fits the output byte. At C = 64 with La = +120 and a counter-
+       hypothesis 190 LSB out, LD = 184, which saturates to 127 (LE = 7) or wraps to -72 on the
+       first release's byte path.
+     - medium
+     - LD is held as a sign and an 8-bit magnitude up to C + abs(La) and LE is formed at 10 bits
+       signed, then saturated to plus or minus C.
+     - ``top_apri_large``, ``top_reduced_apri_large`` (clip 1 to 127, bytes of both signs), and the
+       model's self-test of this case
+   * - 28
+     - The extrinsic accuracy target can pass without exercising the feature. At 20 dB with 64
+       ports the counter-hypotheses lie thousands of LSBs out, so LE is plus or minus C in the RTL
+       and the reference whatever the penalty logic does.
+     - medium
+     - The target is set at 4-layer 16-QAM at 0 dB and 2-layer 256-QAM at 5 dB with clip 127, the
+       same a-priori bytes go to both sides, and the run reports the unclipped share.
+     - ``make accuracy`` (unclipped share 0.589 and 0.682), ``top_accuracy_apri_16qam``,
+       ``top_accuracy_apri_256qam`` and their reduced counterparts
+   * - 29
+     - A hog with flagged jobs never loads the engines. A stalled decoder gives no a-priori units,
+       so the hog's flagged elements are never accepted and the isolation run measures an idle
+       hog.
+     - medium
+     - The hog's a-priori units come from stored values at full rate, and the run fails unless the
+       hog held its context quota and spent node expansions in the measured windows.
+     - ISOLATION_TESTS
+   * - 30
+     - The antenna bit cannot wait for a-priori units. Flagged job 20 has units buffered and its
+       antenna bit is high. The source cuts job 20 with element 0 of flagged job 21, whose unit 0
+       has not arrived. The bit was formed for job 20 from state one cycle old and the arriving
+       beat's TVALID, TLAST and tenant, so element 0 enters without its unit. An exact bit would
+       need the a-priori counts of three jobs.
+     - high
+     - The antenna bit keeps its rule, and an element of a flagged job waits in the antenna buffer
+       for its unit as it waits for its group's matrix. The front-end bit keeps the plan's rule,
+       because a beat of the next job there is a record header, which needs no unit.
+     - ``top_apri_cut`` and the tenant-ready model, which checks every bit of every top-level test
+   * - 31
+     - The plan says a flagged element loads within max(4, n) cycles. An element followed by
+       another for the same engine needs one gap cycle, so a flagged element occupies the load bus
+       5 cycles at 4 layers and 9 at 8.
+     - low
+     - None in the RTL. The load bus still carries a flagged element every 5 cycles at 4 layers
+       (76.8 M elements per second) against the 48 M of the throughput target, and the
+       microarchitecture states the figure.
+     - THROUGHPUT_TESTS
+   * - 32
+     - The plan selects class-2 bits by the provisional extrinsic magnitude in LSBs. A test on the
+       quantized value differs from the first release's test in metric units: delta = (T - 0.4) v
+       rounds to T, so an unflagged job, or a flagged one with zero a-priori, would select
+       different bits.
+     - medium
+     - The test is made in metric units, ``abs(D - a v) < thr_radius``, which is the first
+       release's test when a = 0.
+     - ``top_apri_zero``, ``top_reduced_apri_zero``, and the model's self-test of 3,000 elements
+       with zero a-priori against the unflagged search

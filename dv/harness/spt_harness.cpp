@@ -372,7 +372,8 @@ int test_stream_error(Bench& bench, const std::string& kind) {
     } else if (kind == "cut") {
       inject.cut_at = int(total / 2 + (unit > 1 ? 1 : 0));
     } else if (kind == "wrong_tag") {
-      inject.wrong_tag_at = int(unit * 2);
+      // the beat must start a unit, so on the front-end stream it is a vector after the first record
+      inject.wrong_tag_at = int(stream == Stream::frontend ? 1 + n + 2 : unit * 2);
     } else if (kind == "overrun") {
       inject.overrun_from_unit = 2;
     }
@@ -403,6 +404,11 @@ int test_stream_error(Bench& bench, const std::string& kind) {
       bench.set_stall(0, false);
     }
     bench.run_until([&] { return bench.tenant_idle(0); }, opt.max_cycles, "the jobs around the fault");
+  }
+  if (kind == "wrong_tag" && bench.model_counters(0).dropped != streams.size()) {
+    bench.fail("the model dropped " + std::to_string(bench.model_counters(0).dropped) +
+               " beats after one beat with another tag on each of " + std::to_string(streams.size()) +
+               " streams");
   }
   return finish(bench, kind + " on every input stream");
 }

@@ -261,10 +261,12 @@ def line_class_of(code, bits):
     return "data"
 
 
-def candidates(root):
+def candidates(root, files=None):
     found = []
     for path in sorted((root / "rtl").glob("spt_*.sv")):
         if path.name in EXCLUDED or path.name.endswith("_pkg.sv") or not unit_of(path.name):
+            continue
+        if files and path.name not in files:
             continue
         unit, test = unit_of(path.name)
         reset_indent = None
@@ -352,6 +354,9 @@ def main():
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     parser.add_argument("--root", default=".")
+    # a later draw for changed units: that many rows of each class from the named rtl files only
+    parser.add_argument("--add", type=int, default=0)
+    parser.add_argument("--files", nargs="*", default=None)
     args = parser.parse_args()
 
     root = Path(args.root)
@@ -366,11 +371,11 @@ def main():
     used_text = {(row["file"], row["old"]) for row in rows + dropped}
     serial = max([int(row["id"][1:]) for row in rows + dropped] + [0])
 
-    pool = candidates(root)
+    pool = candidates(root, set(args.files) if args.files else None)
     by_key = {f"{c['file']}:{c['line']}:{c['operator']}": c for c in pool}
     added = 0
     for line_class in ("control", "data"):
-        wanted = args.count // 2 - sum(row["class"] == line_class for row in rows)
+        wanted = args.add or args.count // 2 - sum(row["class"] == line_class for row in rows)
         keys = sorted(key for key, c in by_key.items() if c["class"] == line_class)
         for key in shuffled(keys):
             if wanted <= 0:
@@ -385,7 +390,7 @@ def main():
             wanted -= 1
             added += 1
         if wanted > 0:
-            sys.exit(f"draw: only {args.count // 2 - wanted} {line_class} candidates")
+            sys.exit(f"draw: {wanted} {line_class} candidates short")
 
     write_table(table, rows, dropped)
     control = sum(c["class"] == "control" for c in pool)
