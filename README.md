@@ -3,13 +3,16 @@
 Spinetail-MIMO is a soft-output MIMO detector for massive-array base-station receivers. It takes
 64 receive ports and up to 8 spatial layers with QPSK to 256-QAM per layer, searches each resource
 element with a max-log list sphere decoder and a repeated-tree search for the counter-hypotheses
-that the list misses, and returns 8-bit LLRs. Four tenants share the block, each with its own
-descriptor queue, buffers, engine-context quota and interrupt. Everything runs on one 384 MHz clock.
+that the list misses, and returns 8-bit LLRs. A job may also bring a-priori LLRs from its decoder and
+then gets extrinsic LLRs back, for iterative detection and decoding. Four tenants share the block,
+each with its own descriptor queue, buffers, engine-context quota and interrupt. Everything runs on
+one 384 MHz clock.
 
 ```
  s_axis_ant  (512) -+                                              +-> m_axis_llr (128, TDEST = tenant)
  s_axis_chan (256) -+-> spt_ingress -> spt_qrd -> spt_rot -+        |
  s_axis_fe   (256) -+   (reduced build: straight to store) +-> spt_rstore -> load bus -> 16 x spt_engine -> spt_egress
+ s_axis_apri (128) -+   (a-priori LLRs of flagged jobs, both builds)
  s_axil -> spt_csr <-> spt_desc                               spt_sched (DRR, reorder entries, engine choice)
 ```
 
@@ -37,6 +40,9 @@ From the store onward the two builds are identical. Both have a 32-bit AXI4-Lite
 - 16 tree-search engines, each with a six-stage partial-distance pipeline over eight element
   contexts, a list of up to 16 leaves and a constrained repeated-tree search of up to 16 bits.
 - A node budget per element, enforced exactly, with the exhausted flag on the output.
+- Soft-input detection: a job with DESC_FLAGS.APRI set takes one a-priori unit per element on
+  `s_axis_apri`, in the output's byte order and scale, adds the a-priori penalty to every tree
+  metric and returns extrinsic LLRs. A job without the flag gives the first release's bytes.
 - Per-tenant isolation: static buffer partitions, deficit round robin in engine cycles charged as
   nodes are spent, per-tenant context quotas, per-tenant output flow control and tenant reset.
 - Bit-exact C++ transaction-level model and a floating-point NumPy reference with exhaustive max-log
@@ -114,6 +120,8 @@ built with coverage.
 | Hard decision equal to exhaustive ML, 4-layer 16-QAM, 15 dB, budget 128 | at least 99.5 % | 100 % | `make accuracy` (bit-exact model) |
 | LLRs of each build within 1 LSB of exhaustive max-log, 1,024 elements each of 4-layer 16-QAM at 0 dB and 2-layer 256-QAM at 5 dB | at least 99 % of bits | 100 % in every run, largest error 1 LSB | `make test` (`top_accuracy_16qam`, `top_accuracy_256qam` and their reduced counterparts) |
 | Hard decision equal to exhaustive ML at the default budget, read from the LLR signs | at least 99.5 % | 100 % of 2,048 elements in each build | `make test` (`top_accuracy_default_budget`, `top_reduced_accuracy_default_budget`) |
+| Extrinsic LLRs of flagged jobs within 1 LSB of the floating-point exhaustive max-log extrinsic, budget 2^20 - 1, L = K = 16, clip 127, a-priori LLRs at a mutual information of 0.5, 20,000 elements each of 4-layer 16-QAM at 0 dB and 2-layer 256-QAM at 5 dB | at least 99 % of bits | 100 % at both conditions; unclipped extrinsic bytes 58.9 % and 68.2 % | `make accuracy` (bit-exact model) |
+| The same through each build, 1,024 elements a condition | at least 99 % of bits | 100 % in all four runs, largest error 1 LSB; unclipped 60.4 % and 68.2 % (array), 59.0 % and 67.7 % (reduced) | `make test` (`top_accuracy_apri_16qam`, `top_accuracy_apri_256qam` and their reduced counterparts) |
 | QR from group start to last write, 64 x 4 and 64 x 8 | at most 200 and 640 cycles | 187 and 471 cycles, seeds 1 to 4 | `make unit UNIT=spt_qrd SEEDS="1 2 3 4"` |
 | Rotation interval at n layers | every 4 cycles at 4 layers, every 8 at 8 | max(4, n) cycles at every n | `make unit UNIT=spt_rot` |
 | Line and branch-arm coverage of `rtl/` over both builds' top-level tests | at least 90 %, every cover point hit | lines 99.9 %, branch arms 98.8 %, 42 of 42 cover points, every checker cover point hit | `make coverage-merge` in `.ci/run` |
