@@ -504,7 +504,7 @@ of its record's commit now also reaches. The top was synthesized with ``SYN_KEEP
 the engine netlist above, and the engine models pass ``make sta-model`` at all 928 ports at both
 corners, with differences of at most 0.003 ps. ``STA_ENGINE=netlist`` has not been run.
 
-.. list-table:: Timing of ``spt_qrd`` alone (``make synth`` and ``make sta DESIGN=spt_qrd``)
+.. list-table:: Timing of ``spt_qrd`` alone (``make synth`` and ``make sta DESIGN=spt_qrd``, RTL of commit 588427a)
    :header-rows: 1
    :widths: 24 14 14 12 12 12 12
 
@@ -516,94 +516,44 @@ corners, with differences of at most 0.003 ps. ``STA_ENGINE=netlist`` has not be
      - Setup BC
      - Hold BC
    * - ``spt_qrd_arb``
-     - 119
-     - 45
-     - +254.0 ps
-     - +90.9 ps
-     - +1145.6 ps
-     - +42.8 ps
+     - 199
+     - 75
+     - +885.4 ps
+     - +92.1 ps
+     - +1440.8 ps
+     - +43.3 ps
    * - ``spt_qrd_load``
-     - 2,409
-     - 878
-     - +383.9 ps
+     - 2,410
+     - 879
+     - +322.8 ps
      - +101.6 ps
-     - +1536.0 ps
+     - +1504.9 ps
      - +50.0 ps
-   * - ``spt_qrd_seq``
-     - 1,243
-     - 454
-     - +571.7 ps
-     - +85.6 ps
-     - +1620.8 ps
-     - +40.4 ps
-   * - ``spt_qrd_lanes``
-     - 10,056
-     - 3,666
-     - +403.6 ps
-     - +98.6 ps
-     - +1559.3 ps
-     - +49.2 ps
-   * - ``spt_qrd_pivot``
-     - 13,941
-     - 5,082
-     - +340.1 ps
-     - +101.8 ps
-     - +1530.0 ps
-     - +48.0 ps
-   * - ``spt_qrd_sqrt``
-     - 447
-     - 163
-     - +387.1 ps
-     - +102.7 ps
-     - +1550.7 ps
-     - +50.1 ps
-   * - ``spt_lvlconst``
-     - 3,817
-     - 1,392
-     - +524.0 ps
-     - +96.6 ps
-     - +1614.9 ps
-     - +48.2 ps
-   * - ``spt_qrd_out``
-     - 4,566
-     - 1,665
-     - +1409.1 ps
-     - +85.9 ps
-     - +1694.9 ps
-     - +40.1 ps
-   * - buffers (24 ``fakeregfile_64x64``)
-     - 24
-     - 5,504
-     - +1510.5 ps
-     - +111.4 ps
-     - +2106.2 ps
-     - +28.2 ps
    * - ``spt_qrd`` own registers
-     - 245
+     - 246
      - 90
-     - +1277.2 ps
-     - +93.5 ps
-     - +1631.1 ps
-     - +43.4 ps
+     - +1332.4 ps
+     - +96.0 ps
+     - +1655.3 ps
+     - +45.1 ps
    * - whole unit
-     - 540,604 (all cells)
-     - 73,309
-     - +254.0 ps
+     - 541,232 (all cells)
+     - 73,400
+     - +309.7 ps
      - +80.3 ps
-     - +1092.8 ps
+     - +1126.2 ps
      - +28.2 ps
 
-``spt_qrd`` meets setup with +254.0 ps at WC, 6.0 ps short of the margin of 260 ps that the unit
-is pipelined for (Setup margin of the QR unit, below). The worst path runs from the quantum input
-(``cfg_i``), which has a quarter of the period as its input delay, through the product of weight and
-quantum and the refill sum to the deficit counter of the arbiter. It does not pass the count of
-reserved Q buffers, the only logic of the unit that the fourth buffer changed, and the netlist
-before the fourth buffer had +361.8 ps at the same counter. The other parts, whose RTL did not
-change, moved by -58.2 to +167.1 ps between the two syntheses, so the difference is taken as
-variation of the synthesis, and the path is not changed. In the array top the quantum comes from a
-flop of the csr. Every datapath part keeps at least +340.1 ps. Hold is met at both corners, with
-+28.2 ps at the write data of the working-matrix buffers at BC. The unit grew from 497,150 cells
-before the split products to 540,113, and to 540,604 with the third bit of the buffer count.
+``spt_qrd`` meets setup with +309.7 ps at WC, at a pivot register. In the synthesis before, of
+commit fc875be, the worst path ran from the quantum input (``cfg_i``), which has a quarter of the
+period as its input delay, through the product of weight and quantum and the refill sum to the
+deficit counter of the arbiter, with +254.0 ps, 6.0 ps short of the margin of 260 ps that the unit
+is pipelined for. The arbiter now registers the product of weight and quantum, so a write of either
+reaches the next refill one cycle later, and the arbiter keeps +885.4 ps. In the array top the
+quantum comes from a flop of the csr. Every datapath part keeps at least +309.7 ps. Hold is met at
+both corners, with +28.2 ps at the write data of the working-matrix buffers at BC. The unit grew from
+497,150 cells before the split products to 540,113, to 540,604 with the third bit of the buffer
+count, and to 541,232 with the registered product.
 
 .. list-table:: Timing of ``spt_qrd`` alone on the earlier RTL (``make sta DESIGN=spt_qrd``)
    :header-rows: 1

@@ -127,7 +127,7 @@ built with coverage.
 | Line and branch-arm coverage of `rtl/` over both builds' top-level tests | at least 90 %, every cover point hit | lines 99.9 %, branch arms 98.8 %, 42 of 42 cover points, every checker cover point hit | `make coverage-merge` in `.ci/run` |
 | Mutants (30 drawn one-line faults and three placed by hand) | every one killed, proved equivalent or waived (at most two) | 31 killed, 1 proved equivalent by eqy (m06), 1 waived (m35, the direction of a round robin that the specification leaves open) | `make mutants` |
 | Timing of `spt_engine`, netlist without wires | no negative slack at 384 MHz at WC and BC, and at least 260 ps of setup slack at WC | setup +289.2 ps (WC) and +1392.1 ps (BC), hold +67.2 ps (WC) and +14.0 ps (BC) | `make sta DESIGN=spt_engine` |
-| Timing of `spt_qrd` alone, RTL of commit fc875be | the same | setup +254.0 ps (WC, 6.0 ps short of the 260 ps margin, known issue) and +1092.8 ps (BC), hold +80.3 ps (WC) and +28.2 ps (BC), 540,604 cells | `make synth DESIGN=spt_qrd`, `make sta DESIGN=spt_qrd` |
+| Timing of `spt_qrd` alone, RTL of commit 588427a | the same | setup +309.7 ps (WC) and +1126.2 ps (BC), hold +80.3 ps (WC) and +28.2 ps (BC), 541,232 cells | `make synth DESIGN=spt_qrd`, `make sta DESIGN=spt_qrd` |
 | Timing of `spt_rot` alone, RTL of commit fc875be (four Q buffers a tenant) | the same | setup +385.6 ps (WC) and +1200.5 ps (BC), hold +80.3 ps (WC) and +38.5 ps (BC), 516,947 cells | `make synth DESIGN=spt_rot`, `make sta DESIGN=spt_rot` |
 | Timing of `spt_top_reduced` with 16 engine models | no negative slack at 384 MHz at WC and BC | setup +130.5 ps (WC) and +1111.7 ps (BC), hold +66.9 ps (WC) and +19.2 ps (BC) | `make sta DESIGN=spt_top_reduced` |
 | Timing of `spt_top_array` with the engine, QR and rotation models, RTL of commit fc875be | no negative slack at 384 MHz at WC and BC | setup +486.2 ps (WC) and +1240.5 ps (BC), hold +48.2 ps (WC) and -1.7 ps (BC) at the Q buffer write pins of `spt_rot` (known issue) | `make synth DESIGN=spt_top_array SYN_KEEP_UNITS=1`, `make sta DESIGN=spt_top_array` |
@@ -149,7 +149,6 @@ runner reads.
 | `top_reduced_vector_credit_small_quota` fails | 24 of the 32 required reads find the writer out of credit, because the front-end source refills the victim's queue more slowly than the rotation. `top_reduced_vector_credit` passes with 45. |
 | `top_tenant_reconfig` and `top_reduced_tenant_reconfig` fail | The reconfigured tenant holds its whole quota of 64 contexts at a refill in every window, so by the specification it is not contending and no window can be judged. With a quota of 96, `top_tenant_reconfig_large_quota` and `top_reduced_tenant_reconfig_large_quota` judge 20 windows each and pass. `top_reduced_tenant_reconfig` passed while every window was judged. |
 | Array top misses hold before layout | `make sta DESIGN=spt_top_array` fails with hold at BC missed by 1.7 ps (total -3,450.4 ps) at the write-data pins of the Q buffer macros in `spt_rot`, which are driven straight from output flops of `spt_qrd` (48.3 ps against a hold time of 50.0 ps, ideal clocks and no wires). No logic was added in the RTL to delay these pins, and the hold repair of a layout is left to fix them. Every other check of the array top is met. |
-| `spt_qrd` setup margin | `make sta DESIGN=spt_qrd` gives +254.0 ps at WC on the current RTL, 6.0 ps short of the 260 ps margin that the unit is pipelined for. The path runs from the quantum input, with a quarter period of input delay, through the arbiter's refill sum to its deficit counter. It does not pass the Q buffer count, the only logic that the fourth buffer changed, and the same counter had +361.8 ps in the synthesis before, while parts with unchanged RTL moved by up to 167 ps. The RTL was not changed for it. |
 | Layout incomplete | `spt_rstore` now passes clock-tree synthesis with hold met (+20.0 ps at BC, setup +211.4 ps at WC) once its macros have rows and a leaf buffer each, but its hold repair still adds 7,463 buffers, because the last level of the macro clock tree fans out along the die edge and its slot write port runs straight from input pins to the macros. Its layout was not finished. The detailed router of `spt_ingress_track` was killed for lack of memory (6.5 GB) at 30 % of its first pass. `spt_egress` was stopped in global routing and misses hold after clock-tree synthesis at a flop fed from an input pin, with the store's macro placement fault. `spt_ingress_ant` and `spt_ingress_chan` were not laid out after their input stage became one module. |
 | Units past the layout size | `spt_qrd`, `spt_rot`, `spt_rts` and `spt_tse_pd` are over 40,000 cells, with no parameter or parts that bring them under, so `spt_tse` fails `make pnr` although its parts `spt_tse_list` (43,339 cells, laid out whole in 1 h 49 min with a peak of 13.3 GB) and `spt_tse_load` pass. |
 | Netlist simulation at one engine, on an earlier RTL | The full-size reduced build is too large to simulate here, and the array build has no netlist simulation. The one-engine netlist was not made again after the later changes to the ingress and the repeated-tree search. |
