@@ -841,6 +841,13 @@ tested against every check, and the decoder stops when all of them hold or after
 (``--decoder-iterations``). A block is in error when any of its decoded information bits differs from
 the bits sent.
 
+For a second, soft-input pass the decoder also gives each bit an extrinsic byte, its final posterior
+minus the LLR byte it was given, saturated to -128 to 127. Both are in the output's scale, so the
+difference needs no rounding, and the byte goes unchanged to the a-priori stream as the bit's a-priori
+LLR. Bits of the filler after the last whole block get 0. Because a variable-to-check message is held
+to 127, no posterior exceeds 222 in magnitude, and a byte saturates only where the input byte is
+small or of the other sign.
+
 The floating-point decoder in ``dv/harness/link_float.cpp`` runs the same schedule and stopping rule
 in double, with no saturation, and scales m by exactly 0.75. Truncating (3m >> 2) instead of rounding
 cost the 8-bit decoder about 35 % more block errors than double at 2 dB in the decoder test, which
@@ -883,8 +890,12 @@ generator's output and then runs ``dv/link/test_ldpc.cpp`` without the RTL. The 
   double: at every point the 8-bit decoder's block errors are at most 10 % plus two above double's,
   double's block error rate lies from 1 % to 50 % at one point at least, and at the highest point
   there is no block error and the mean iteration count is below a quarter of the limit;
-- an error-free block decodes in one iteration, and LLRs of noise alone run to the limit without
-  satisfying the checks.
+- every extrinsic byte of these blocks is the posterior less the input byte, saturated, and at every
+  point with at most 10 % block errors the extrinsic bytes carry more mutual information about the
+  bits than the input bytes do;
+- an error-free block decodes in one iteration, its extrinsic bytes have the bits' signs and
+  magnitudes of at least 96 (111 for a bit in three checks or more) and reach both ends of the byte,
+  and LLRs of noise alone run to the limit without satisfying the checks.
 
 .. list-table:: Block errors of the decoder test (``make link-ldpc``)
    :header-rows: 1
@@ -932,6 +943,9 @@ generator's output and then runs ``dv/link/test_ldpc.cpp`` without the RTL. The 
      - 0
      - 0
      - 3.15 and 2.01
+
+The extrinsic bytes of the 8-bit decoder carried 0.955 bits of mutual information a bit at 2 dB
+(short code), against 0.643 for its input bytes, and 0.990 against 0.843 at 3 dB (long code).
 
 Runs
 ~~~~

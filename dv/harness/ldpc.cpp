@@ -164,7 +164,17 @@ DecodeResult LdpcDecoder::decode(const std::vector<int8_t>& llr) const {
     result.parity_ok = code_.satisfied(result.bits);
     if (result.parity_ok) break;
   }
+  result.posterior = std::move(posterior);
   return result;
+}
+
+std::vector<int8_t> extrinsic_bytes(const DecodeResult& result, const std::vector<int8_t>& llr) {
+  if (result.posterior.size() != llr.size()) throw std::invalid_argument("extrinsic needs one LLR a posterior");
+  std::vector<int8_t> bytes(llr.size());
+  for (size_t bit = 0; bit < llr.size(); ++bit) {
+    bytes[bit] = int8_t(std::clamp(result.posterior[bit] - int(llr[bit]), kApriByteMin, kApriByteMax));
+  }
+  return bytes;
 }
 
 }  // namespace tb

@@ -39,6 +39,7 @@ class LdpcCode {
 
 struct DecodeResult {
   std::vector<uint8_t> bits;
+  std::vector<int> posterior;
   int iterations = 0;
   bool parity_ok = false;
 };
@@ -49,6 +50,12 @@ constexpr int kLdpcPosteriorMax = 511;
 void min_sum_row(const int* in, int count, int* out);
 
 // layered normalized min-sum on the output's LLR bytes (positive favours bit 0, one LSB 0.25 nat)
+// a-priori bytes for the detector's next pass: the posterior less the LLR byte the decoder was
+// given, in the output's scale, saturated to the signed byte
+constexpr int kApriByteMin = -128;
+constexpr int kApriByteMax = 127;
+std::vector<int8_t> extrinsic_bytes(const DecodeResult& result, const std::vector<int8_t>& llr);
+
 class LdpcDecoder {
  public:
   LdpcDecoder(const LdpcCode& code, int max_iterations);

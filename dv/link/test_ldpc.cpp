@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <cmath>
 #include <cstdio>
 #include <cstdlib>
@@ -95,7 +96,18 @@ struct Point {
   int agree = 0;
   long iterations = 0;
   int unchecked = 0;
+  // channel bytes and extrinsic bytes of the 8-bit decoder, with the bits sent
+  std::vector<std::pair<int, int>> channel;
+  std::vector<std::pair<int, int>> extrinsic;
+  int off_rule = 0;
 };
+
+// mutual information of LLR bytes (0.25 nat a step) with their bits, in bits per bit
+double mutual_information(const std::vector<std::pair<int, int>>& bytes) {
+  double sum = 0.0;
+  for (const auto& [byte, bit] : bytes) sum += std::log2(1.0 + std::exp(-0.25 * byte * (bit ? -1.0 : 1.0)));
+  return bytes.empty() ? 0.0 : 1.0 - sum / double(bytes.size());
+}
 
 // BPSK over AWGN at one Eb/N0, the same quantized LLRs to both decoders
 Point run_point(const tb::LdpcCode& code, double ebn0_db, int blocks, std::mt19937_64& rng) {
@@ -125,6 +137,14 @@ Point run_point(const tb::LdpcCode& code, double ebn0_db, int blocks, std::mt199
     point.agree += mine_wrong == theirs_wrong;
     point.iterations += mine.iterations;
     point.unchecked += mine.iterations < 1 || mine.iterations > kIterations || (mine.parity_ok != code.satisfied(mine.bits));
+
+    auto extrinsic = tb::extrinsic_bytes(mine, bytes);
+    for (size_t bit = 0; bit < word.size(); ++bit) {
+      int expected = std::clamp(mine.posterior[bit] - bytes[bit], -128, 127);
+      point.off_rule += extrinsic[bit] != expected || (mine.posterior[bit] < 0) != (mine.bits[bit] != 0);
+      point.channel.emplace_back(bytes[bit], word[bit]);
+      point.extrinsic.emplace_back(extrinsic[bit], word[bit]);
+    }
   }
   return point;
 }
@@ -132,13 +152,16 @@ Point run_point(const tb::LdpcCode& code, double ebn0_db, int blocks, std::mt199
 void test_decoder(const tb::LdpcCode& code, const std::vector<double>& points, int blocks, std::mt19937_64& rng) {
   std::string who = "decoder " + code.name();
   std::printf("%s, %d iterations at most, BPSK over AWGN, LLRs clipped at %d:\n", who.c_str(), kIterations, kClip);
-  std::printf("  %8s %7s %12s %12s %9s %10s\n", "Eb/N0 dB", "blocks", "8-bit errors", "float errors", "agreement",
-              "iterations");
+  std::printf("  %8s %7s %12s %12s %9s %10s %11s %13s\n", "Eb/N0 dB", "blocks", "8-bit errors", "float errors",
+              "agreement", "iterations", "channel MI", "extrinsic MI");
   bool meaningful = false;
   for (size_t index = 0; index < points.size(); ++index) {
     Point point = run_point(code, points[index], blocks, rng);
-    std::printf("  %8.2f %7d %12d %12d %8.1f%% %10.2f\n", points[index], point.blocks, point.fixed_errors,
-                point.float_errors, 100.0 * point.agree / point.blocks, double(point.iterations) / point.blocks);
+    double channel_mi = mutual_information(point.channel);
+    double extrinsic_mi = mutual_information(point.extrinsic);
+    std::printf("  %8.2f %7d %12d %12d %8.1f%% %10.2f %11.3f %13.3f\n", points[index], point.blocks,
+                point.fixed_errors, point.float_errors, 100.0 * point.agree / point.blocks,
+                double(point.iterations) / point.blocks, channel_mi, extrinsic_mi);
     double rate = double(point.float_errors) / point.blocks;
     meaningful = meaningful || (rate >= 0.01 && rate <= 0.5);
     std::string where = who + " at " + std::to_string(points[index]) + " dB: ";
@@ -147,6 +170,13 @@ void test_decoder(const tb::LdpcCode& code, const std::vector<double>& points, i
               std::to_string(point.float_errors) + " in double, more than 10 % plus two");
     check(point.unchecked == 0, where + "iteration count or parity flag wrong in " + std::to_string(point.unchecked) +
                                     " blocks");
+    check(point.off_rule == 0, where + std::to_string(point.off_rule) +
+                                   " extrinsic bytes other than the saturated posterior less the input");
+    // a decoder that mostly succeeds must hand the detector more than the channel gave it
+    if (point.fixed_errors <= point.blocks / 10) {
+      check(extrinsic_mi > channel_mi, where + "extrinsic mutual information " + std::to_string(extrinsic_mi) +
+                                           " not above the channel's " + std::to_string(channel_mi));
+    }
     if (index + 1 == points.size()) {
       check(point.fixed_errors == 0, where + "block errors at the highest Eb/N0");
       check(point.iterations < long(point.blocks) * kIterations / 4, where + "early stop does not act");
@@ -162,6 +192,27 @@ void test_decoder(const tb::LdpcCode& code, const std::vector<double>& points, i
   for (size_t bit = 0; bit < word.size(); ++bit) clean[bit] = int8_t(word[bit] ? -kClip : kClip);
   auto result = fixed.decode(clean);
   check(result.parity_ok && result.iterations == 1 && result.bits == word, who + ": error-free block not decoded at once");
+
+  // On error-free input every check message has the bit's sign and at least (3 * 64 + 2) >> 2 = 48, and a
+  // variable-to-check message is held to 127, so the extrinsic magnitude is at least 96 for a bit in two
+  // checks and at least 127 + 48 - 64 = 111 for a bit in more.
+  std::vector<int> degree(word.size(), 0);
+  for (const auto& row : code.checks()) {
+    for (int bit : row) ++degree[size_t(bit)];
+  }
+  auto extrinsic = tb::extrinsic_bytes(result, clean);
+  int wrong = 0;
+  bool low_end = false;
+  bool high_end = false;
+  for (size_t bit = 0; bit < word.size(); ++bit) {
+    int value = extrinsic[bit];
+    int least = degree[bit] >= 3 ? 111 : 96;
+    wrong += (value < 0) != (word[bit] != 0) || std::abs(value) < least;
+    low_end = low_end || value == tb::kApriByteMin;
+    high_end = high_end || value == tb::kApriByteMax;
+  }
+  check(wrong == 0, who + ": " + std::to_string(wrong) + " extrinsic bytes of an error-free block of the wrong sign or too small");
+  check(low_end && high_end, who + ": the extrinsic bytes of an error-free block reach neither or only one end of the byte");
   std::vector<int8_t> noise(word.size());
   for (auto& value : noise) value = int8_t(int(rng() % 17) - 8);
   result = fixed.decode(noise);
