@@ -1188,8 +1188,9 @@ for an overrun of the a-priori or antenna buffer. The good jobs must deliver all
 ``top_apri_mixed`` submits twelve jobs per tenant, flagged and unflagged in a pattern with at most
 two unflagged jobs in a row, of 16 elements so that two flagged jobs fit in the a-priori buffer. The
 element stream of each job waits until the next flagged job has closed on the a-priori stream, and
-the test fails unless that happened for at least three jobs of each tenant. Two a-priori beats with
-the tag of a queued unflagged job must be dropped and counted without a fault.
+the test fails unless that happened for at least three jobs of each tenant. A malformed flagged job
+(L = 0) among them has all its beats sent, and they must be dropped and counted on every stream, as
+must two a-priori beats with the tag of a queued unflagged job, without a fault of any other job.
 
 ``top_apri_zero`` sends each job twice with the same samples, once flagged with zero a-priori bytes
 and once unflagged, and compares the two outputs byte by byte. ``top_apri_large`` changes CLIP and
@@ -1837,9 +1838,10 @@ undecided result all fail the target, and every task fails after 30 minutes.
        a completed oldest element leaves within 24 ready cycles
      - abc bmc3 to 18 cycles
 
-In the scheduler wrapper an element's overhead is at most 15 and a tenant has at most 12 node
-expansions pending after an issue, so the deepest overdraft V is 26 and the share bounds are 90 and
-134 for the two weight sets. The wrapper keeps only the weighted service difference
+In the scheduler wrapper an element's overhead is formed as the scheduler forms it, from a free
+layer count, a-priori flag and coded-bit count (2 to 8 bits a layer), so it reaches P = 72. A tenant
+has at most 12 node expansions pending after an issue, so the deepest overdraft V is 83 and the
+share bounds are 261 and 362 for the two weight sets. The wrapper keeps only the weighted service difference
 ``w_b * S_a - w_a * S_b``, because the service totals grow without limit. The same bound is the
 concurrent assertion ``a_share_bound`` in ``spt_sched_checker``, checked for every pair of tenants in
 every harness test. There V is taken from the most contexts the tenant has held and the largest
