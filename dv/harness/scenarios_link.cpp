@@ -5,11 +5,13 @@
 #include <map>
 #include <memory>
 #include <random>
+#include <stdexcept>
 #include <string>
 #include <vector>
 
 #include "bench.h"
 #include "ldpc.h"
+#include "link_decoders.h"
 #include "link_float.h"
 #include "link_source.h"
 #include "options.h"
@@ -31,91 +33,42 @@ constexpr uint64_t kFloatHypotheses = 1u << 16;
 constexpr double kDecoderBurst = 2.0;
 constexpr double kHogSnrDb = 0.0;
 
-struct Block {
-  size_t first = 0;
-  std::vector<uint8_t> info;
-  bool float_error = false;
-};
+}  // namespace
 
-struct LinkJob {
-  int bits_per_element = 0;
-  bool with_float = false;
-  std::vector<Block> blocks;
-  std::vector<int8_t> llrs;
-  size_t next_block = 0;
-};
-
-struct LinkCounts {
-  uint64_t blocks_sent = 0;
-  uint64_t blocks = 0;
-  uint64_t errors = 0;
-  uint64_t float_blocks = 0;
-  uint64_t float_errors = 0;
-  uint64_t iterations = 0;
-  uint64_t info_bits = 0;
-  uint64_t first_in = 0;
-  uint64_t last_decoded = 0;
-};
-
-// One LDPC decoder per tenant, fed from the output at a set rate. Its ready bit is high while it
-// holds credit for a whole element, and a stalled decoder holds it low.
-class Decoders : public OutputConsumer {
- public:
-  Decoders(const Options& opt, const LdpcCode& code)
-      : opt_(opt), code_(code), decoder_(code, opt.decoder_iterations) {
-    for (int tenant = 0; tenant < kTenants; ++tenant) {
-      auto& link = tenants_[size_t(tenant)];
-      link.profile.layers = opt.layers;
-      link.profile.qam = opt.qam.empty() ? 4 : opt.qam.front();
-      link.profile.snr_db = opt.snr_db;
-      link.profile.group = uint32_t(opt.group);
-      std::seed_seq sequence{uint32_t(opt.seed), uint32_t(opt.seed >> 32), uint32_t(tenant), 1u};
-      link.bits.seed(sequence);
-    }
-  }
-
-  void set_profile(int tenant, const LinkProfile& profile) { tenants_[size_t(tenant)].profile = profile; }
-  void stall(int tenant, bool stalled) { tenants_[size_t(tenant)].stalled = stalled; }
-  const LinkCounts& counts(int tenant) const { return tenants_[size_t(tenant)].counts; }
-
-  Job& add_job(Bench& bench, int tenant, JobSpec spec, bool with_float);
-
-  bool ready(int tenant, uint64_t) override {
+Decoders::Decoders(const Options& opt, const LdpcCode& code)
+    : opt_(opt), code_(code), decoder_(code, opt.decoder_iterations) {
+  for (int tenant = 0; tenant < kTenants; ++tenant) {
     auto& link = tenants_[size_t(tenant)];
-    if (link.stalled) return false;
-    link.credit = std::min(kDecoderBurst, link.credit + opt_.decoder_rate);
-    return link.credit >= 1.0;
+    link.profile.layers = opt.layers;
+    link.profile.qam = opt.qam.empty() ? 4 : opt.qam.front();
+    link.profile.snr_db = opt.snr_db;
+    link.profile.group = uint32_t(opt.group);
+    std::seed_seq sequence{uint32_t(opt.seed), uint32_t(opt.seed >> 32), uint32_t(tenant), 1u};
+    link.bits.seed(sequence);
   }
+}
 
-  void take(int tenant, const Job& job, uint32_t element, const std::vector<uint8_t>& bytes,
-            uint64_t cycle) override;
+bool Decoders::ready(int tenant, uint64_t) {
+  auto& link = tenants_[size_t(tenant)];
+  if (link.stalled) return false;
+  link.credit = std::min(kDecoderBurst, link.credit + opt_.decoder_rate);
+  return link.credit >= 1.0;
+}
 
-  void report(const Bench& bench, const std::string& title) const;
+DecodeResult Decoders::decode(const LinkBlock& block, const std::vector<int8_t>& llrs) const {
+  std::vector<int8_t> word(llrs.begin() + long(block.first), llrs.begin() + long(block.first) + code_.n());
+  return decoder_.decode(word);
+}
 
- private:
-  struct TenantLink {
-    LinkProfile profile;
-    std::unique_ptr<LinkSource> source;
-    std::mt19937_64 bits;
-    bool stalled = false;
-    double credit = 0.0;
-    LinkCounts counts;
-  };
+// true when the decoded information bits differ from the block's
+bool Decoders::wrong(const LinkBlock& block, const DecodeResult& result) const {
+  return !std::equal(block.info.begin(), block.info.end(), result.bits.begin());
+}
 
-  // true when the decoded information bits differ from the block's
-  bool decode_wrong(const Block& block, const std::vector<int8_t>& llrs, int& iterations) const {
-    std::vector<int8_t> word(llrs.begin() + long(block.first), llrs.begin() + long(block.first) + code_.n());
-    DecodeResult result = decoder_.decode(word);
-    iterations = result.iterations;
-    return !std::equal(block.info.begin(), block.info.end(), result.bits.begin());
-  }
-
-  const Options& opt_;
-  const LdpcCode& code_;
-  LdpcDecoder decoder_;
-  std::array<TenantLink, kTenants> tenants_;
-  std::map<const Job*, LinkJob> jobs_;
-};
+const LinkJob* Decoders::find(const Job& job) const {
+  auto found = jobs_.find(&job);
+  return found == jobs_.end() ? nullptr : &found->second;
+}
 
 // Blocks follow one another through the job's coded bits, element by element, and may cross
 // channel groups. The bits after the last whole block are random filler that no decoder reads.
@@ -133,7 +86,7 @@ Job& Decoders::add_job(Bench& bench, int tenant, JobSpec spec, bool with_float) 
   record.with_float = with_float && max_log_hypotheses(desc) <= kFloatHypotheses;
   std::vector<uint8_t> coded;
   for (size_t index = 0; index < blocks; ++index) {
-    Block block;
+    LinkBlock block;
     block.first = coded.size();
     block.info.resize(size_t(code_.k()));
     for (auto& bit : block.info) bit = uint8_t(link.bits() & 1u);
@@ -166,8 +119,7 @@ Job& Decoders::add_job(Bench& bench, int tenant, JobSpec spec, bool with_float) 
       for (double value : values) llrs.push_back(llr_byte(value, opt_.clip));
     }
     for (auto& block : record.blocks) {
-      int iterations = 0;
-      block.float_error = decode_wrong(block, llrs, iterations);
+      block.float_error = wrong(block, decode(block, llrs));
       ++link.counts.float_blocks;
       link.counts.float_errors += block.float_error;
     }
@@ -177,6 +129,41 @@ Job& Decoders::add_job(Bench& bench, int tenant, JobSpec spec, bool with_float) 
   Job& job = bench.add_job(tenant, spec, std::move(data));
   jobs_[&job] = std::move(record);
   return job;
+}
+
+Job& Decoders::add_soft_job(Bench& bench, const Decoders& earlier, const Job& job) {
+  const LinkJob* before = earlier.find(job);
+  if (!before) throw std::logic_error("a soft pass needs a job of an earlier link pass");
+  int tenant = job.tenant;
+  auto& link = tenants_[size_t(tenant)];
+  for (const auto& block : before->blocks) {
+    if (!block.decoded) bench.fail("tenant " + std::to_string(tenant) + " soft pass of a block never decoded");
+  }
+
+  LinkJob record;
+  record.bits_per_element = before->bits_per_element;
+  for (const auto& block : before->blocks) {
+    LinkBlock copy;
+    copy.first = block.first;
+    copy.info = block.info;
+    record.blocks.push_back(std::move(copy));
+  }
+
+  JobSpec spec = job.spec;
+  spec.desc.flags |= kDescFlagApri;
+  JobData data = job.data;
+  size_t bits = size_t(record.bits_per_element);
+  data.apri.assign(data.bits.size(), std::vector<int8_t>(bits, 0));
+  for (size_t element = 0; element < data.apri.size(); ++element) {
+    for (size_t bit = 0; bit < bits && element * bits + bit < before->extrinsic.size(); ++bit) {
+      data.apri[element][bit] = before->extrinsic[element * bits + bit];
+    }
+  }
+  link.counts.blocks_sent += record.blocks.size();
+
+  Job& soft = bench.add_job(tenant, spec, std::move(data));
+  jobs_[&soft] = std::move(record);
+  return soft;
 }
 
 void Decoders::take(int tenant, const Job& job, uint32_t, const std::vector<uint8_t>& bytes, uint64_t cycle) {
@@ -191,10 +178,17 @@ void Decoders::take(int tenant, const Job& job, uint32_t, const std::vector<uint
   }
   while (record.next_block < record.blocks.size() &&
          record.llrs.size() >= record.blocks[record.next_block].first + size_t(code_.n())) {
-    const Block& block = record.blocks[record.next_block++];
-    int iterations = 0;
-    link.counts.errors += decode_wrong(block, record.llrs, iterations);
-    link.counts.iterations += uint64_t(iterations);
+    LinkBlock& block = record.blocks[record.next_block++];
+    DecodeResult result = decode(block, record.llrs);
+    std::vector<int8_t> word(record.llrs.begin() + long(block.first),
+                             record.llrs.begin() + long(block.first) + code_.n());
+    auto extrinsic = extrinsic_bytes(result, word);
+    if (record.extrinsic.size() < block.first + extrinsic.size()) record.extrinsic.resize(block.first + extrinsic.size(), 0);
+    std::copy(extrinsic.begin(), extrinsic.end(), record.extrinsic.begin() + long(block.first));
+    block.decoded = true;
+    block.error = wrong(block, result);
+    link.counts.errors += block.error;
+    link.counts.iterations += uint64_t(result.iterations);
     link.counts.info_bits += uint64_t(code_.k());
     ++link.counts.blocks;
     link.counts.last_decoded = cycle;
@@ -226,16 +220,18 @@ void Decoders::report(const Bench& bench, const std::string& title) const {
   }
 }
 
-uint32_t tenant_mask(int tenants) { return (1u << tenants) - 1; }
-
-void setup(Bench& bench, uint32_t mask) {
+void link_setup(Bench& bench, uint32_t mask) {
   const Options& opt = bench.options();
   for (int tenant = 0; tenant < kTenants; ++tenant) {
-    if ((mask >> tenant) & 1u) bench.configure(tenant, 1, 32, opt.clip, opt.threshold, 0xFFFFF);
+    if ((mask >> tenant) & 1u) bench.configure(tenant, 1, int(kLinkQuota), opt.clip, opt.threshold, 0xFFFFF);
   }
   bench.set_enables(mask);
   bench.axil_settle();
 }
+
+namespace {
+
+uint32_t tenant_mask(int tenants) { return (1u << tenants) - 1; }
 
 bool others_idle(Bench& bench, uint32_t others) {
   for (int tenant = 0; tenant < kTenants; ++tenant) {
@@ -250,7 +246,7 @@ std::array<LinkCounts, kTenants> link_pass(Bench& bench, uint32_t budget, bool w
   const LdpcCode& code = LdpcCode::get(opt.code);
   Decoders decoders(opt, code);
   bench.set_consumer(&decoders);
-  setup(bench, tenant_mask(opt.tenants));
+  link_setup(bench, tenant_mask(opt.tenants));
   for (int job = 0; job < opt.jobs; ++job) {
     for (int tenant = 0; tenant < opt.tenants; ++tenant) {
       JobSpec spec = base_spec(opt);
@@ -332,7 +328,7 @@ int test_link_throughput(Bench& bench) {
   uint32_t mask = tenant_mask(opt.tenants);
   Decoders decoders(opt, LdpcCode::get(opt.code));
   bench.set_consumer(&decoders);
-  setup(bench, mask);
+  link_setup(bench, mask);
   bench.set_checking(true);
   for (int job = 0; job < opt.jobs; ++job) {
     for (int tenant = 0; tenant < opt.tenants; ++tenant) decoders.add_job(bench, tenant, base_spec(opt), false);
@@ -369,7 +365,7 @@ int test_link_isolation(Bench& bench) {
   // the same load with the hog idle
   Decoders quiet(opt, code);
   bench.set_consumer(&quiet);
-  setup(bench, mask);
+  link_setup(bench, mask);
   bench.gen().rng().seed(opt.seed + 1000);
   add_others(quiet);
   bench.run_until([&] { return others_idle(bench, others); }, opt.max_cycles, "the load with the hog idle");
@@ -390,7 +386,7 @@ int test_link_isolation(Bench& bench) {
   hog_profile.rank_deficient = true;
   decoders.set_profile(hog, hog_profile);
   decoders.stall(hog, true);
-  setup(bench, mask);
+  link_setup(bench, mask);
   bench.set_checking(true);
   bench.gen().rng().seed(opt.seed + 1000);
   add_others(decoders);
@@ -437,6 +433,7 @@ void add_link_tests(std::map<std::string, std::function<int(Bench&)>>& tests) {
   tests["link"] = test_link;
   tests["link_throughput"] = test_link_throughput;
   tests["link_isolation"] = test_link_isolation;
+  add_soft_link_tests(tests);
 }
 
 }  // namespace tb
