@@ -84,6 +84,7 @@ Job& Decoders::add_job(Bench& bench, int tenant, JobSpec spec, bool with_float) 
   LinkJob record;
   record.bits_per_element = bits_per_element;
   record.with_float = with_float && max_log_hypotheses(desc) <= kFloatHypotheses;
+  record.extrinsic.assign(total, 0);
   std::vector<uint8_t> coded;
   for (size_t index = 0; index < blocks; ++index) {
     LinkBlock block;
@@ -142,6 +143,7 @@ Job& Decoders::add_soft_job(Bench& bench, const Decoders& earlier, const Job& jo
 
   LinkJob record;
   record.bits_per_element = before->bits_per_element;
+  record.extrinsic.assign(before->extrinsic.size(), 0);
   for (const auto& block : before->blocks) {
     LinkBlock copy;
     copy.first = block.first;
@@ -179,11 +181,10 @@ void Decoders::take(int tenant, const Job& job, uint32_t, const std::vector<uint
   while (record.next_block < record.blocks.size() &&
          record.llrs.size() >= record.blocks[record.next_block].first + size_t(code_.n())) {
     LinkBlock& block = record.blocks[record.next_block++];
-    DecodeResult result = decode(block, record.llrs);
     std::vector<int8_t> word(record.llrs.begin() + long(block.first),
                              record.llrs.begin() + long(block.first) + code_.n());
+    DecodeResult result = decoder_.decode(word);
     auto extrinsic = extrinsic_bytes(result, word);
-    if (record.extrinsic.size() < block.first + extrinsic.size()) record.extrinsic.resize(block.first + extrinsic.size(), 0);
     std::copy(extrinsic.begin(), extrinsic.end(), record.extrinsic.begin() + long(block.first));
     block.decoded = true;
     block.error = wrong(block, result);
