@@ -60,6 +60,9 @@ leaves exactly once, in order, and bit-exact.
    * - aggregate throughput of a lone tenant
      - Measurement conditions
      - ``top_lone_tenant``
+   * - throughput and isolation with flagged jobs, and a soft-input pass on the link
+     - Measurement conditions
+     - ``top_link_apri_throughput``, ``top_link_apri_isolation``, ``top_link_soft``
    * - isolation from a hogging, stalled tenant, with the hog at the run's budget and at the largest
        budget
      - Measurement conditions
@@ -350,6 +353,17 @@ checker assertion ``a_share_bound`` is on in all of them, so a row that rests on
    * - isolation target driven from the link, the hog's output stalled by its decoder
      - ``top_link_isolation``
      - ``top_reduced_link_isolation``
+   * - a second, soft-input pass on the link, with the decoder's extrinsic LLRs as a-priori LLRs,
+       leaving fewer block errors than the first
+     - ``top_link_soft``
+     - ``top_reduced_link_soft``
+   * - throughput target with every job flagged, its a-priori LLRs from a decoding pass of the link
+     - ``top_link_apri_throughput``
+     - ``top_reduced_link_apri_throughput``
+   * - isolation target beside a stalled hog with flagged jobs, which holds its context quota and
+       spends node expansions in every window
+     - ``top_link_apri_isolation``
+     - ``top_reduced_link_apri_isolation``
    * - rate of a lone tenant (no target in the requirements)
      - ``top_lone_tenant``
      - ``top_reduced_lone_tenant``
@@ -1027,6 +1041,72 @@ The CI runs are kept to a few thousand elements. ``top_link`` therefore judges 3
 isolation runs 10,000-cycle windows, while ``make link`` runs the target's windows and 512 blocks in
 each build. It runs ``dv/tests/link.list`` through the same script as ``make test``, with a time
 limit of two hours a line.
+
+Soft-input runs
+~~~~~~~~~~~~~~~
+
+A soft-input run sends each job twice. The first pass is unflagged, and each block is decoded as it
+leaves, which gives its extrinsic bytes (see Decoder model). The second pass submits the same
+descriptor with DESC_FLAGS[0] set, sends the same channel estimates and samples (array build) or
+records and vectors (reduced build) again, and sends each element's extrinsic bytes as its a-priori
+unit. Its output bytes are the detector's extrinsic LLRs, and a decoder that starts afresh decodes
+them, as an iterative receiver would. Every byte of both passes is compared with the bit-exact model.
+Each run prints how many a-priori bytes carry the sign of the bit sent, and for each tenant the block
+errors of both passes with the blocks that the second pass corrected and broke.
+
+.. list-table:: Soft-input runs
+   :header-rows: 1
+   :widths: 22 34 14 30
+
+   * - Test
+     - Condition
+     - Elements
+     - Bound
+   * - ``top_link_soft``, ``top_reduced_link_soft``
+     - 4-layer 64-QAM, -3.75 dB, budget 2^20 - 1, L = 16, K = 16, one job of 256 elements (12 short
+       blocks) a tenant
+     - 1,024 (48 blocks), twice
+     - the first pass's block error rate over all tenants from 10 % to 50 %, fewer block errors in
+       the second pass than in the first, every block decoded in both passes
+   * - ``link_soft``, ``link_reduced_soft`` (``make link``)
+     - the same with four jobs a tenant
+     - 4,096 (192 blocks), twice
+     - the same
+   * - ``top_link_apri_throughput``, ``top_reduced_link_apri_throughput``
+     - the throughput condition with the long code, four jobs of 256 elements a tenant, the second
+       pass flagged
+     - 4,096, twice
+     - at least 48 M elements/s in each pass, measured as in ``top_throughput`` over the pass's own
+       output, and every block decoded
+   * - ``top_link_apri_isolation``, ``top_reduced_link_apri_isolation``
+     - as ``top_link_isolation``, with the hog's two jobs of 32 elements flagged, at budget
+       2^20 - 1, and their a-priori bytes drawn once from the consistent Gaussian model of the
+       measurement conditions against the hog's coded bits and sent as fast as ``apri_tenant_ready``
+       allows
+     - 3,072 beside the hog, and the same with the hog idle
+     - the bounds of ``top_link_isolation``, and in every window the hog spends node expansions and
+       every read of its CTX_HELD, one every 1,000 cycles, returns its quota of 32
+   * - ``link_apri_isolation``, ``link_reduced_apri_isolation`` (``make link``)
+     - as above with 24 jobs a tenant
+     - 18,432 beside the hog, and the same with the hog idle
+     - the same over 100,000-cycle windows
+
+At 4-layer 16-QAM a soft pass corrects few blocks. A run of the bit-exact model on the same link
+source, which was not kept, lowered the block errors from 248 to 196 of 1,024 at -8 dB, too few to
+separate the passes in a CI-length run. At 64-QAM the a-priori LLRs of two bits of a real dimension
+sharpen the third, and the same model run lowered them from 122 to 25 of 384 at -3.75 dB, where the
+first pass lies near the middle of the 10 % to 50 % band. A version with 24 blocks left the reduced
+build's first pass at 2 blocks (8.3 %), below the band, so the CI runs use 48.
+
+At the throughput condition every block decodes in its first iteration, so every a-priori byte of
+the second pass has the sign of the bit sent (37.5 % of them saturated), and every LLR still reaches
+the clip. The flagged element therefore costs its one more load word (an overhead of 28 against 27)
+and the same 91 nodes.
+
+The hog of the soft-input isolation runs gets the largest budget. At budget 128 the stalled hog
+fills its 256 reorder entries within a few thousand cycles and then holds no context, so the windows
+would judge an idle hog. Its 64 elements are twice its context quota, so it has an element to issue
+whenever one of its searches ends.
 
 Cover points
 ------------
