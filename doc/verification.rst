@@ -1062,15 +1062,16 @@ errors of both passes with the blocks that the second pass corrected and broke.
      - Condition
      - Elements
      - Bound
-   * - ``top_link_soft``, ``top_reduced_link_soft``
-     - 4-layer 64-QAM, -3.75 dB, budget 2^20 - 1, L = 16, K = 16, one job of 256 elements (12 short
-       blocks) a tenant
-     - 1,024 (48 blocks), twice
+   * - ``link_soft``, ``link_reduced_soft`` (``make link``)
+     - 4-layer 64-QAM, -3.75 dB, budget 2^20 - 1, L = 16, K = 16, four jobs of 256 elements (12 short
+       blocks each) a tenant
+     - 4,096 (192 blocks), twice
      - the first pass's block error rate over all tenants from 10 % to 50 %, fewer block errors in
        the second pass than in the first, every block decoded in both passes
-   * - ``link_soft``, ``link_reduced_soft`` (``make link``)
-     - the same with four jobs a tenant
-     - 4,096 (192 blocks), twice
+   * - ``top_link_soft``, ``top_reduced_link_soft``
+     - 2-layer 64-QAM, -4.75 dB, budget 2^20 - 1, L = 16, K = 16, two jobs of 256 elements (6 short
+       blocks each) a tenant
+     - 2,048 (48 blocks), twice
      - the same
    * - ``top_link_apri_throughput``, ``top_reduced_link_apri_throughput``
      - the throughput condition with the long code, four jobs of 256 elements a tenant, the second
@@ -1091,12 +1092,41 @@ errors of both passes with the blocks that the second pass corrected and broke.
      - 18,432 beside the hog, and the same with the hog idle
      - the same over 100,000-cycle windows
 
+.. list-table:: Soft-input results
+   :header-rows: 1
+   :widths: 28 36 36
+
+   * - Test
+     - Array build
+     - Reduced build
+   * - ``link_soft`` (``make link``), block errors of 192 in the first and second pass
+     - 47 (24.5 %) and 8 (4.2 %), 39 blocks corrected and none broken
+     - 52 (27.1 %) and 11 (5.7 %), 41 corrected and none broken
+   * - ``top_link_soft``, block errors of 48 in the first and second pass
+     - 13 and 11, 3 corrected and 1 broken
+     - 14 and 11, 4 corrected and 1 broken
+   * - ``top_link_apri_throughput``, second pass
+     - 60.0 M elements/s, 88.3 % engine utilization, mean 90.4 nodes
+     - 59.5 M elements/s, 88.1 %, mean 90.9 nodes
+   * - ``top_link_apri_throughput``, first pass
+     - 59.9 M elements/s, 88.7 %
+     - 59.9 M elements/s, 88.6 %
+   * - ``link_apri_isolation`` (``make link``), worst share, latency ratios, the hog's least node
+       expansions in a window
+     - 1.000 in 27 windows, 1.006 to 1.014, 382,819, CTX_HELD 32 in every read
+     - 1.000 in 29 windows, 1.024 to 1.030, 381,970, CTX_HELD 32 in every read
+   * - ``top_link_apri_isolation``, the same at 10,000-cycle windows
+     - 1.012 in 8 windows, 0.987 to 0.999, 35,898
+     - 0.998 in 9 windows, 1.021 to 1.033, 37,804
+
 At 4-layer 16-QAM a soft pass corrects few blocks. A run of the bit-exact model on the same link
-source, which was not kept, lowered the block errors from 248 to 196 of 1,024 at -8 dB, too few to
-separate the passes in a CI-length run. At 64-QAM the a-priori LLRs of two bits of a real dimension
-sharpen the third, and the same model run lowered them from 122 to 25 of 384 at -3.75 dB, where the
-first pass lies near the middle of the 10 % to 50 % band. A version with 24 blocks left the reduced
-build's first pass at 2 blocks (8.3 %), below the band, so the CI runs use 48.
+source, which was not kept, lowered the block errors from 248 to 196 of 1,024 at -8 dB. At 64-QAM the
+a-priori LLRs of two bits of a real dimension sharpen the third, and beside three other layers the
+same model run lowered them from 122 to 25 of 384 at -3.75 dB, where the first pass lies near the
+middle of the 10 % to 50 % band. An element there needs about 9,400 nodes in the first pass and
+5,200 in the second, so ``make link`` runs this condition and 48 blocks of it took 374 s in the array
+build. The CI runs use 2 layers, where an element needs about 400 nodes and the gain is smaller (169
+to 115 of 576 blocks at -4.75 dB in the model run). Each ``link_soft`` run took about 19 minutes.
 
 At the throughput condition every block decodes in its first iteration, so every a-priori byte of
 the second pass has the sign of the bit sent (37.5 % of them saturated), and every LLR still reaches
@@ -1106,7 +1136,10 @@ and the same 91 nodes.
 The hog of the soft-input isolation runs gets the largest budget. At budget 128 the stalled hog
 fills its 256 reorder entries within a few thousand cycles and then holds no context, so the windows
 would judge an idle hog. Its 64 elements are twice its context quota, so it has an element to issue
-whenever one of its searches ends.
+whenever one of its searches ends. At budget 128 a soft pass also does harm: in the model run at
+4-layer 64-QAM and 0 dB with L = 8 and K = 15 the second pass had 137 block errors of 768 against 44
+in the first, because an element that exhausts its budget returns LE = C in the direction of an ML
+leaf that the a-priori LLRs themselves favoured.
 
 Cover points
 ------------

@@ -58,7 +58,7 @@ make formal                      # SymbiYosys proofs of the share bound and the 
 make mutants                     # one-line RTL faults from dv/mutants/mutants.tsv, each on a copy
 make coverage                    # line and branch coverage of rtl/ and the test plan's cover points
 make accuracy                    # bit-exact model against exhaustive max-log, 20,000 elements a condition
-make link                        # long link runs of both builds: LDPC block errors and the hog
+make link                        # long link runs of both builds: LDPC block errors, soft pass, hog
 make synth DESIGN=spt_top_array  # full-size netlist around the engine, QR and rotation netlists
 make sta DESIGN=spt_top_array    # setup and hold at WC and BC, before layout
 make pnr DESIGN=spt_desc         # layout of one unit, read by scripts/pnr_report.py
@@ -105,6 +105,9 @@ built with coverage.
 | LDPC block errors from the RTL's LLRs on the link, 4-layer 16-QAM at -7.75 dB, budget 2^20 - 1, L = K = 16, 512 blocks of the rate-1/2 code a build | at most 10 % plus two blocks above the floating-point exhaustive max-log detector, each tenant | 69 against 69 (13.5 %); reduced build 59 against 59 (11.5 %); at budget 128, 461 and 445 | `make link` (`link_bler`, `link_reduced_bler`) |
 | Rate driven from the link, 4 layers, 64-QAM, 20 dB, budget 128, four tenants backlogged, the LDPC decoder models as the only output back-pressure | at least 48 M elements/s | 60.2 M elements/s at 88.9 % utilization; reduced build 59.9 M at 88.8 % | `make test` (`top_link_throughput`, `top_reduced_link_throughput`) |
 | Share beside a hog from the link (rank-deficient channel at 0 dB, its decoder stalled), 100,000-cycle windows | at least 0.95, latency at most 1.10 | worst share 1.333, latency 0.975 to 0.991, hog's reorder buffer full in 24 of 24 windows; reduced build 1.333, 0.993 to 1.000, 25 of 25 | `make link` (`link_isolation`, `link_reduced_isolation`); `make test` runs the same at 10,000-cycle windows |
+| Rate at the throughput condition with every job flagged, its a-priori LLRs the extrinsic bytes of the LDPC decoder's pass over the same blocks | at least 48 M elements/s | 60.0 M elements/s at 88.3 % utilization, mean 90.4 nodes; reduced build 59.5 M at 88.1 %, mean 90.9 | `make test` (`top_link_apri_throughput`, `top_reduced_link_apri_throughput`) |
+| Share and latency beside a stalled hog with flagged jobs at budget 2^20 - 1, its a-priori units sent at full rate, 100,000-cycle windows | share at least 0.95, latency at most 1.10, the hog at its context quota and spending nodes in every window | worst share 1.000 in 27 windows, latency 1.006 to 1.014, hog at 32 contexts in every read and at least 382,819 nodes a window; reduced build 1.000 in 29, 1.024 to 1.030, at least 381,970 | `make link` (`link_apri_isolation`, `link_reduced_apri_isolation`); `make test` runs the same at 10,000-cycle windows |
+| Block errors of a second, soft-input pass with the decoder's extrinsic LLRs as a-priori LLRs, 4-layer 64-QAM at -3.75 dB, budget 2^20 - 1, L = K = 16, 192 blocks of the rate-1/2 code a build | fewer than the first pass, whose rate lies from 10 % to 50 % | 47 (24.5 %) to 8 (4.2 %); reduced build 52 (27.1 %) to 11 (5.7 %) | `make link` (`link_soft`, `link_reduced_soft`); `make test` runs 48 blocks at 2-layer 64-QAM and -4.75 dB, 13 to 11 and 14 to 11 (`top_link_soft`, `top_reduced_link_soft`) |
 | Front-end share of the QR, weights 2 and 1, 100,000-cycle windows in which both tenants are backlogged at the QR | at least 0.95 of the weighted share | worst 0.990 in 95 windows, every one backlogged | `make test VARIANT=array` (`top_frontend_share_qr`) |
 | Input tenant-ready bits against a model of the specification's rule, every cycle of every top-level test | no difference | no difference in any passing test; every case of the rule reached in the two directed tests, and a copy without the arriving-beat term caught (m36) | `make test` (every `top_` test, and `top_ready_bits`, `top_reduced_ready_bits` for every case of the rule) |
 | Hard decision equal to exhaustive ML, 4-layer 16-QAM, 15 dB, budget 128 | at least 99.5 % | 100 % | `make accuracy` (bit-exact model) |
@@ -122,6 +125,9 @@ built with coverage.
 | Synthesized `spt_top_reduced` at one engine, from X in Icarus, on the RTL before the shared ingress input stage | every control output known after reset | known in all 256 cycles after reset, ID read correct | `make netsim` (`netsim-reset`) |
 | The same netlist, `NETSIM_TEST` replayed from X | passes one top-level test against the model | every output as in the RTL in all 2,640 cycles, 64 of 64 beats as in the model | `make netsim` (`netsim-replay`) |
 | Layout of each unit | every net routed, no DRC violation, no negative slack at WC and BC | passes for `spt_desc`, `spt_tse_load`, `spt_sched`, `spt_llr`, `spt_ingress_jobs` and `spt_csr` (setup +954.0 ps WC, +1142.3 ps BC, hold +81.9 ps WC, +36.8 ps BC); the others fail or were not finished (known issue) | `make pnr DESIGN=<unit or part>`, read by `scripts/pnr_report.py` |
+
+The three rows of flagged jobs on the link were measured by the list lines and `make link` lines on
+harnesses built without coverage, not by `.ci/run`.
 
 Synthesis, timing per unit, layout and netlist simulation are described in `doc/implementation.rst`.
 
@@ -143,5 +149,5 @@ runner reads.
 | Coverage is line and branch only | Toggle and expression coverage are not collected. |
 | Power-up cycle of the tenant-ready bits not compared | The model is not compared in the first simulated cycle, before the first clock edge, where the asynchronous reset has not yet acted on flops that start at random values in Verilator. |
 | `top_reduced_record_close` catches only a full leak | It closes a front-end group in the cycle of its record's commit eight times and fails when the tenant's R slots are then gone. A fault that leaks on some of these closes but not all would pass. A close by a beat of the next job in that cycle is not tested, because the harness cannot send an overrun of a job that is not yet open on the source. |
-| Link runs in CI are short | `top_link` judges 32 blocks a build, so its margin of two blocks dominates, and the link isolation runs in `make test` judge 10,000-cycle windows. The 512-block and 100,000-cycle runs are under `make link`, outside CI. |
+| Link runs in CI are short | `top_link` judges 32 blocks a build, so its margin of two blocks dominates, and the link isolation runs in `make test` judge 10,000-cycle windows. The 512-block and 100,000-cycle runs are under `make link`, outside CI. `top_link_soft` runs its soft pass at 2 layers, while `link_soft` runs the 4-layer condition, of which 48 blocks took 374 s. |
 | CI over its half-hour aim | The last `.ci/run` took 4,662 s on a machine shared with a synthesis and other runs, and its time on an idle machine has not been measured for this version. On an idle machine `top_throughput` ran in 25 s, against 205 s in that run. The new link runs are the longest tests of the lists (`top_reduced_link` took 816 s in that run), and a 16-block version fell outside the float detector's error band, so they were not shortened. |
