@@ -60,6 +60,9 @@ leaves exactly once, in order, and bit-exact.
    * - aggregate throughput of a lone tenant
      - Measurement conditions
      - ``top_lone_tenant``
+   * - throughput and isolation with flagged jobs, and a soft-input pass on the link
+     - Measurement conditions
+     - ``top_link_apri_throughput``, ``top_link_apri_isolation``, ``top_link_soft``
    * - isolation from a hogging, stalled tenant, with the hog at the run's budget and at the largest
        budget
      - Measurement conditions
@@ -350,6 +353,17 @@ checker assertion ``a_share_bound`` is on in all of them, so a row that rests on
    * - isolation target driven from the link, the hog's output stalled by its decoder
      - ``top_link_isolation``
      - ``top_reduced_link_isolation``
+   * - a second, soft-input pass on the link, with the decoder's extrinsic LLRs as a-priori LLRs,
+       leaving fewer block errors than the first
+     - ``top_link_soft``
+     - ``top_reduced_link_soft``
+   * - throughput target with every job flagged, its a-priori LLRs from a decoding pass of the link
+     - ``top_link_apri_throughput``
+     - ``top_reduced_link_apri_throughput``
+   * - isolation target beside a stalled hog with flagged jobs, which holds its context quota and
+       spends node expansions in every window
+     - ``top_link_apri_isolation``
+     - ``top_reduced_link_apri_isolation``
    * - rate of a lone tenant (no target in the requirements)
      - ``top_lone_tenant``
      - ``top_reduced_lone_tenant``
@@ -841,6 +855,13 @@ tested against every check, and the decoder stops when all of them hold or after
 (``--decoder-iterations``). A block is in error when any of its decoded information bits differs from
 the bits sent.
 
+For a second, soft-input pass the decoder also gives each bit an extrinsic byte, its final posterior
+minus the LLR byte it was given, saturated to -128 to 127. Both are in the output's scale, so the
+difference needs no rounding, and the byte goes unchanged to the a-priori stream as the bit's a-priori
+LLR. Bits of the filler after the last whole block get 0. Because a variable-to-check message is held
+to 127, no posterior exceeds 222 in magnitude, and a byte saturates only where the input byte is
+small or of the other sign.
+
 The floating-point decoder in ``dv/harness/link_float.cpp`` runs the same schedule and stopping rule
 in double, with no saturation, and scales m by exactly 0.75. Truncating (3m >> 2) instead of rounding
 cost the 8-bit decoder about 35 % more block errors than double at 2 dB in the decoder test, which
@@ -883,8 +904,12 @@ generator's output and then runs ``dv/link/test_ldpc.cpp`` without the RTL. The 
   double: at every point the 8-bit decoder's block errors are at most 10 % plus two above double's,
   double's block error rate lies from 1 % to 50 % at one point at least, and at the highest point
   there is no block error and the mean iteration count is below a quarter of the limit;
-- an error-free block decodes in one iteration, and LLRs of noise alone run to the limit without
-  satisfying the checks.
+- every extrinsic byte of these blocks is the posterior less the input byte, saturated, and at every
+  point with at most 10 % block errors the extrinsic bytes carry more mutual information about the
+  bits than the input bytes do;
+- an error-free block decodes in one iteration, its extrinsic bytes have the bits' signs and
+  magnitudes of at least 96 (111 for a bit in three checks or more) and reach both ends of the byte,
+  and LLRs of noise alone run to the limit without satisfying the checks.
 
 .. list-table:: Block errors of the decoder test (``make link-ldpc``)
    :header-rows: 1
@@ -932,6 +957,9 @@ generator's output and then runs ``dv/link/test_ldpc.cpp`` without the RTL. The 
      - 0
      - 0
      - 3.15 and 2.01
+
+The extrinsic bytes of the 8-bit decoder carried 0.955 bits of mutual information a bit at 2 dB
+(short code), against 0.643 for its input bytes, and 0.990 against 0.843 at 3 dB (long code).
 
 Runs
 ~~~~
@@ -1013,6 +1041,105 @@ The CI runs are kept to a few thousand elements. ``top_link`` therefore judges 3
 isolation runs 10,000-cycle windows, while ``make link`` runs the target's windows and 512 blocks in
 each build. It runs ``dv/tests/link.list`` through the same script as ``make test``, with a time
 limit of two hours a line.
+
+Soft-input runs
+~~~~~~~~~~~~~~~
+
+A soft-input run sends each job twice. The first pass is unflagged, and each block is decoded as it
+leaves, which gives its extrinsic bytes (see Decoder model). The second pass submits the same
+descriptor with DESC_FLAGS[0] set, sends the same channel estimates and samples (array build) or
+records and vectors (reduced build) again, and sends each element's extrinsic bytes as its a-priori
+unit. Its output bytes are the detector's extrinsic LLRs, and a decoder that starts afresh decodes
+them, as an iterative receiver would. Every byte of both passes is compared with the bit-exact model.
+Each run prints how many a-priori bytes carry the sign of the bit sent, and for each tenant the block
+errors of both passes with the blocks that the second pass corrected and broke.
+
+.. list-table:: Soft-input runs
+   :header-rows: 1
+   :widths: 22 34 14 30
+
+   * - Test
+     - Condition
+     - Elements
+     - Bound
+   * - ``link_soft``, ``link_reduced_soft`` (``make link``)
+     - 4-layer 64-QAM, -3.75 dB, budget 2^20 - 1, L = 16, K = 16, four jobs of 256 elements (12 short
+       blocks each) a tenant
+     - 4,096 (192 blocks), twice
+     - the first pass's block error rate over all tenants from 10 % to 50 %, fewer block errors in
+       the second pass than in the first, every block decoded in both passes
+   * - ``top_link_soft``, ``top_reduced_link_soft``
+     - 2-layer 64-QAM, -4.75 dB, budget 2^20 - 1, L = 16, K = 16, two jobs of 256 elements (6 short
+       blocks each) a tenant
+     - 2,048 (48 blocks), twice
+     - the same
+   * - ``top_link_apri_throughput``, ``top_reduced_link_apri_throughput``
+     - the throughput condition with the long code, four jobs of 256 elements a tenant, the second
+       pass flagged
+     - 4,096, twice
+     - at least 48 M elements/s in each pass, measured as in ``top_throughput`` over the pass's own
+       output, and every block decoded
+   * - ``top_link_apri_isolation``, ``top_reduced_link_apri_isolation``
+     - as ``top_link_isolation``, with the hog's two jobs of 32 elements flagged, at budget
+       2^20 - 1, and their a-priori bytes drawn once from the consistent Gaussian model of the
+       measurement conditions against the hog's coded bits and sent as fast as ``apri_tenant_ready``
+       allows
+     - 3,072 beside the hog, and the same with the hog idle
+     - the bounds of ``top_link_isolation``, and in every window the hog spends node expansions and
+       every read of its CTX_HELD, one every 1,000 cycles, returns its quota of 32
+   * - ``link_apri_isolation``, ``link_reduced_apri_isolation`` (``make link``)
+     - as above with 24 jobs a tenant
+     - 18,432 beside the hog, and the same with the hog idle
+     - the same over 100,000-cycle windows
+
+.. list-table:: Soft-input results
+   :header-rows: 1
+   :widths: 28 36 36
+
+   * - Test
+     - Array build
+     - Reduced build
+   * - ``link_soft`` (``make link``), block errors of 192 in the first and second pass
+     - 47 (24.5 %) and 8 (4.2 %), 39 blocks corrected and none broken
+     - 52 (27.1 %) and 11 (5.7 %), 41 corrected and none broken
+   * - ``top_link_soft``, block errors of 48 in the first and second pass
+     - 13 and 11, 3 corrected and 1 broken
+     - 14 and 11, 4 corrected and 1 broken
+   * - ``top_link_apri_throughput``, second pass
+     - 60.0 M elements/s, 88.3 % engine utilization, mean 90.4 nodes
+     - 59.5 M elements/s, 88.1 %, mean 90.9 nodes
+   * - ``top_link_apri_throughput``, first pass
+     - 59.9 M elements/s, 88.7 %
+     - 59.9 M elements/s, 88.6 %
+   * - ``link_apri_isolation`` (``make link``), worst share, latency ratios, the hog's least node
+       expansions in a window
+     - 1.000 in 27 windows, 1.006 to 1.014, 382,819, CTX_HELD 32 in every read
+     - 1.000 in 29 windows, 1.024 to 1.030, 381,970, CTX_HELD 32 in every read
+   * - ``top_link_apri_isolation``, the same at 10,000-cycle windows
+     - 1.012 in 8 windows, 0.987 to 0.999, 35,898
+     - 0.998 in 9 windows, 1.021 to 1.033, 37,804
+
+At 4-layer 16-QAM a soft pass corrects few blocks. A run of the bit-exact model on the same link
+source, which was not kept, lowered the block errors from 248 to 196 of 1,024 at -8 dB. At 64-QAM the
+a-priori LLRs of two bits of a real dimension sharpen the third, and beside three other layers the
+same model run lowered them from 122 to 25 of 384 at -3.75 dB, where the first pass lies near the
+middle of the 10 % to 50 % band. An element there needs about 9,400 nodes in the first pass and
+5,200 in the second, so ``make link`` runs this condition and 48 blocks of it took 374 s in the array
+build. The CI runs use 2 layers, where an element needs about 400 nodes and the gain is smaller (169
+to 115 of 576 blocks at -4.75 dB in the model run). Each ``link_soft`` run took about 19 minutes.
+
+At the throughput condition every block decodes in its first iteration, so every a-priori byte of
+the second pass has the sign of the bit sent (37.5 % of them saturated), and every LLR still reaches
+the clip. The flagged element therefore costs its one more load word (an overhead of 28 against 27)
+and the same 91 nodes.
+
+The hog of the soft-input isolation runs gets the largest budget. At budget 128 the stalled hog
+fills its 256 reorder entries within a few thousand cycles and then holds no context, so the windows
+would judge an idle hog. Its 64 elements are twice its context quota, so it has an element to issue
+whenever one of its searches ends. At budget 128 a soft pass also does harm: in the model run at
+4-layer 64-QAM and 0 dB with L = 8 and K = 15 the second pass had 137 block errors of 768 against 44
+in the first, because an element that exhausts its budget returns LE = C in the direction of an ML
+leaf that the a-priori LLRs themselves favoured.
 
 Cover points
 ------------
