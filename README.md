@@ -20,8 +20,8 @@ Both builds contain every feature of the requirements' first release and pass th
 no known issue corrupts data or hangs. The release criteria are not yet met, so this is not a
 release. Still missing are a passing `make pnr` for every unit or part (seven units and parts pass, the rest
 fail, are unfinished on the current RTL or are past the layout size), hold at BC of the array top
-before layout (missed by 1.7 ps), and a netlist simulation of the current RTL (it runs the reduced
-build at one engine on an earlier RTL). Known issues lists each of them.
+before layout (missed by 1.7 ps), and a passing netlist replay of the current RTL (the reduced build
+at one engine leaves reset cleanly but its replay fails). Known issues lists each of them.
 
 ## Builds
 
@@ -134,8 +134,8 @@ built with coverage.
 | Timing of `spt_rot` alone, RTL of commit fc875be (four Q buffers a tenant) | the same | setup +385.6 ps (WC) and +1200.5 ps (BC), hold +80.3 ps (WC) and +38.5 ps (BC), 516,947 cells | `make synth DESIGN=spt_rot`, `make sta DESIGN=spt_rot` |
 | Timing of `spt_top_reduced` with 16 engine models | no negative slack at 384 MHz at WC and BC | setup +130.5 ps (WC) and +1111.7 ps (BC), hold +66.9 ps (WC) and +19.2 ps (BC) | `make sta DESIGN=spt_top_reduced` |
 | Timing of `spt_top_array` with the engine, QR and rotation models, RTL of commit fc875be | no negative slack at 384 MHz at WC and BC | setup +486.2 ps (WC) and +1240.5 ps (BC), hold +48.2 ps (WC) and -1.7 ps (BC) at the Q buffer write pins of `spt_rot` (known issue) | `make synth DESIGN=spt_top_array SYN_KEEP_UNITS=1`, `make sta DESIGN=spt_top_array` |
-| Synthesized `spt_top_reduced` at one engine, from X in Icarus, on the RTL before the shared ingress input stage | every control output known after reset | known in all 256 cycles after reset, ID read correct | `make netsim` (`netsim-reset`) |
-| The same netlist, `NETSIM_TEST` replayed from X | passes one top-level test against the model | every output as in the RTL in all 2,640 cycles, 64 of 64 beats as in the model | `make netsim` (`netsim-replay`) |
+| Synthesized `spt_top_reduced` at one engine, from X in Icarus, RTL of commit a44dc47 (with soft-input detection) | every control output known after reset | known in all 275 cycles checked after reset | `make netsim` (`netsim-reset`) |
+| The same netlist, `NETSIM_TEST` replayed from X | passes one top-level test against the model | fails: `fe_tenant_ready` and `irq` are X in the netlist from cycle 119, 0 beats checked (known issue); on the RTL before the shared ingress input stage every output matched in 2,640 cycles | `make netsim` (`netsim-replay`) |
 | Layout of each unit | every net routed, no DRC violation, no negative slack at WC and BC | passes for `spt_desc`, `spt_tse_load`, `spt_sched`, `spt_llr`, `spt_ingress_jobs`, `spt_csr` (setup +954.0 ps WC, +1142.3 ps BC, hold +81.9 ps WC, +36.8 ps BC) and `spt_tse_list` (setup +103.00 ps WC, +1066.99 ps BC, hold +29.63 ps WC, +37.87 ps BC, 0 DRC violations, 0 unrouted nets, `make pnr DESIGN=spt_tse_list` on the RTL of commit 65e70b0); the others fail or were not finished (known issue) | `make pnr DESIGN=<unit or part>`, read by `scripts/pnr_report.py` |
 
 The three rows of flagged jobs on the link were measured by the list lines and `make link` lines on
@@ -157,7 +157,7 @@ runner reads.
 | Array top misses hold before layout | `make sta DESIGN=spt_top_array` fails with hold at BC missed by 1.7 ps (total -3,450.4 ps) at the write-data pins of the Q buffer macros in `spt_rot`, which are driven straight from output flops of `spt_qrd` (48.3 ps against a hold time of 50.0 ps, ideal clocks and no wires). No logic was added in the RTL to delay these pins, and the hold repair of a layout is left to fix them. Every other check of the array top is met. |
 | Layout incomplete | `spt_rstore` now passes clock-tree synthesis with hold met (+20.0 ps at BC, setup +211.4 ps at WC) once its macros have rows and a leaf buffer each, but its hold repair still adds 7,463 buffers, because the last level of the macro clock tree fans out along the die edge and its slot write port runs straight from input pins to the macros. Its layout was not finished. The detailed router of `spt_ingress_track` was killed for lack of memory (6.5 GB) at 30 % of its first pass. `spt_egress` was stopped in global routing and misses hold after clock-tree synthesis at a flop fed from an input pin, with the store's macro placement fault. `spt_ingress_ant` and `spt_ingress_chan` were not laid out after their input stage became one module. |
 | Units past the layout size | `spt_qrd`, `spt_rot`, `spt_rts` and `spt_tse_pd` are over 40,000 cells, with no parameter or parts that bring them under, so `spt_tse` fails `make pnr` although its parts `spt_tse_list` (43,339 cells, laid out whole in 1 h 49 min with a peak of 13.3 GB) and `spt_tse_load` pass. |
-| Netlist simulation at one engine, on an earlier RTL | The full-size reduced build is too large to simulate here, and the array build has no netlist simulation. The one-engine netlist was not made again after the later changes to the ingress and the repeated-tree search. |
+| Netlist replay fails on the current RTL | `make netsim` on commit a44dc47 leaves reset with every control output known, but the replay of `NETSIM_TEST` stops after 22 mismatches: `fe_tenant_ready` and `irq` are X in the netlist from cycle 119 where the RTL gives 0. The replay testbench (`dv/netlist/tb_netlist_replay.sv`) does not drive the new `s_axis_apri_*` inputs, which is the likely cause, but this was not confirmed. The full-size reduced build is too large to simulate here, and the array build has no netlist simulation. |
 | Coverage is line and branch only | Toggle and expression coverage are not collected. |
 | Power-up cycle of the tenant-ready bits not compared | The model is not compared in the first simulated cycle, before the first clock edge, where the asynchronous reset has not yet acted on flops that start at random values in Verilator. |
 | `top_reduced_record_close` catches only a full leak | It closes a front-end group in the cycle of its record's commit eight times and fails when the tenant's R slots are then gone. A fault that leaks on some of these closes but not all would pass. A close by a beat of the next job in that cycle is not tested, because the harness cannot send an overrun of a job that is not yet open on the source. |
