@@ -129,7 +129,7 @@ built with coverage.
 | Rotation interval at n layers | every 4 cycles at 4 layers, every 8 at 8 | max(4, n) cycles at every n | `make unit UNIT=spt_rot` |
 | Line and branch-arm coverage of `rtl/` over both builds' top-level tests | at least 90 %, every cover point hit | lines 99.9 %, branch arms 98.8 %, 42 of 42 cover points, every checker cover point hit | `make coverage-merge` in `.ci/run` |
 | Mutants (30 drawn one-line faults and three placed by hand) | every one killed, proved equivalent or waived (at most two) | 31 killed, 1 proved equivalent by eqy (m06), 1 waived (m35, the direction of a round robin that the specification leaves open) | `make mutants` |
-| Timing of `spt_engine`, netlist without wires | no negative slack at 384 MHz at WC and BC, and at least 260 ps of setup slack at WC | setup +289.2 ps (WC) and +1392.1 ps (BC), hold +67.2 ps (WC) and +14.0 ps (BC) | `make sta DESIGN=spt_engine` |
+| Timing of `spt_engine`, netlist without wires, RTL of commit a44dc47 (with soft-input detection) | no negative slack at 384 MHz at WC and BC, and at least 260 ps of setup slack at WC | setup +250.5 ps (WC, 9.5 ps short of the margin, known issue) and +1365.9 ps (BC), hold +67.2 ps (WC) and +14.1 ps (BC), 318,219 cells; before soft-input +289.2 ps (WC) | `make synth DESIGN=spt_engine`, `make sta DESIGN=spt_engine` |
 | Timing of `spt_qrd` alone, RTL of commit 588427a | the same | setup +309.7 ps (WC) and +1126.2 ps (BC), hold +80.3 ps (WC) and +28.2 ps (BC), 541,232 cells | `make synth DESIGN=spt_qrd`, `make sta DESIGN=spt_qrd` |
 | Timing of `spt_rot` alone, RTL of commit fc875be (four Q buffers a tenant) | the same | setup +385.6 ps (WC) and +1200.5 ps (BC), hold +80.3 ps (WC) and +38.5 ps (BC), 516,947 cells | `make synth DESIGN=spt_rot`, `make sta DESIGN=spt_rot` |
 | Timing of `spt_top_reduced` with 16 engine models | no negative slack at 384 MHz at WC and BC | setup +130.5 ps (WC) and +1111.7 ps (BC), hold +66.9 ps (WC) and +19.2 ps (BC) | `make sta DESIGN=spt_top_reduced` |
@@ -157,6 +157,8 @@ runner reads.
 | Array top misses hold before layout | `make sta DESIGN=spt_top_array` fails with hold at BC missed by 1.7 ps (total -3,450.4 ps) at the write-data pins of the Q buffer macros in `spt_rot`, which are driven straight from output flops of `spt_qrd` (48.3 ps against a hold time of 50.0 ps, ideal clocks and no wires). No logic was added in the RTL to delay these pins, and the hold repair of a layout is left to fix them. Every other check of the array top is met. |
 | Layout incomplete | `spt_rstore` now passes clock-tree synthesis with hold met (+20.0 ps at BC, setup +211.4 ps at WC) once its macros have rows and a leaf buffer each, but its hold repair still adds 7,463 buffers, because the last level of the macro clock tree fans out along the die edge and its slot write port runs straight from input pins to the macros. Its layout was not finished. The detailed router of `spt_ingress_track` was killed for lack of memory (6.5 GB) at 30 % of its first pass. `spt_egress` was stopped in global routing and misses hold after clock-tree synthesis at a flop fed from an input pin, with the store's macro placement fault. `spt_ingress_ant` and `spt_ingress_chan` were not laid out after their input stage became one module. |
 | Units past the layout size | `spt_qrd`, `spt_rot`, `spt_rts` and `spt_tse_pd` are over 40,000 cells, with no parameter or parts that bring them under, so `spt_tse` fails `make pnr` although its parts `spt_tse_list` (43,339 cells, laid out whole in 1 h 49 min with a peak of 13.3 GB) and `spt_tse_load` pass. |
+| `spt_engine` setup margin | With soft-input detection the engine meets setup with +250.5 ps at WC, 9.5 ps short of the 260 ps margin it is pipelined for. The worst path ends at the operation register of the first partial-distance stage (`u_tse.u_pd.op_s1`). It was not reworked in this version. |
+| Soft-input pass at a small budget | When an element exhausts its budget, a bit without a counter-hypothesis gets LD of C + abs(a) with the ML bit's sign, so LE is plus or minus C in the direction the a-priori already favoured. In the bit-exact model at 4-layer 64-QAM, 0 dB, L = 8, K = 15, a second, soft-input link pass counted 137 block errors of 768 against 44 in the first. The rule follows the specification; the soft-input targets are met at the unlimited budget. |
 | Netlist replay fails on the current RTL | `make netsim` on commit a44dc47 leaves reset with every control output known, but the replay of `NETSIM_TEST` stops after 22 mismatches: `fe_tenant_ready` and `irq` are X in the netlist from cycle 119 where the RTL gives 0. The replay testbench (`dv/netlist/tb_netlist_replay.sv`) does not drive the new `s_axis_apri_*` inputs, which is the likely cause, but this was not confirmed. The full-size reduced build is too large to simulate here, and the array build has no netlist simulation. |
 | Coverage is line and branch only | Toggle and expression coverage are not collected. |
 | Power-up cycle of the tenant-ready bits not compared | The model is not compared in the first simulated cycle, before the first clock edge, where the asynchronous reset has not yet acted on flops that start at random values in Verilator. |
