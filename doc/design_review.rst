@@ -290,7 +290,9 @@ run that covers it, or says that none exists yet.
      - medium
      - The hog's a-priori units come from stored values at full rate, and the run fails unless the
        hog held its context quota and spent node expansions in the measured windows.
-     - ISOLATION_TESTS
+     - ``link_apri_isolation`` and ``link_reduced_apri_isolation`` in ``make link``
+       (100,000-cycle windows), ``top_link_apri_isolation`` and
+       ``top_reduced_link_apri_isolation`` (10,000-cycle windows)
    * - 30
      - The antenna bit cannot wait for a-priori units. Flagged job 20 has units buffered and its
        antenna bit is high. The source cuts job 20 with element 0 of flagged job 21, whose unit 0
@@ -310,7 +312,8 @@ run that covers it, or says that none exists yet.
      - None in the RTL. The load bus still carries a flagged element every 5 cycles at 4 layers
        (76.8 M elements per second) against the 48 M of the throughput target, and the
        microarchitecture states the figure.
-     - THROUGHPUT_TESTS
+     - ``top_link_apri_throughput`` and ``top_reduced_link_apri_throughput`` (every job flagged,
+       at least 48 M elements per second)
    * - 32
      - The plan selects class-2 bits by the provisional extrinsic magnitude in LSBs. A test on the
        quantized value differs from the first release's test in metric units: delta = (T - 0.4) v

@@ -1101,7 +1101,12 @@ entries, 64 receive ports and sigma^2 = 10^(-SNR/10) per port are used throughou
        information of 0.5 per bit, the same bytes to the block and to the reference
    * - throughput and isolation, flagged jobs
      - the throughput condition, with the a-priori LLRs of one decoding pass of the tenant's LDPC
-       decoder (throughput) or stored a-priori units sent at full rate (the hog of the isolation run)
+       decoder (throughput) or stored a-priori units sent at full rate (the hog of the isolation run,
+       whose jobs have budget 2^20 - 1, 32 elements each)
+   * - soft-input pass on the link
+     - 4-layer 64-QAM at -3.75 dB, budget 2^20 - 1, L = 16, K = 16, clip 64, rate-1/2 code of 512
+       bits, the first pass unflagged and the second flagged with the decoder's extrinsic bytes of
+       the first pass, block errors counted after each
 
 The consistent Gaussian model draws, for a coded bit c, ``La = mu (1 - 2c) + w`` in natural log
 units, with w Gaussian of variance 2 mu and ``mu = sigma_A^2 / 2``, ``sigma_A = 2.0435``, for which
@@ -1112,7 +1117,7 @@ L and K of the throughput condition were fixed from the bit-exact model before a
 so that the mean node count lies between 60 and 100. At this condition every LLR clips, so the count
 is the same for every element: 16 nodes for the list phase plus 2d + 1 for each selected bit at
 depth d, whatever L is. At 4 layers the rotation delivers at most 96 M elements per second and the load bus
-128 M. Engine utilization of 85 % therefore needs at least 0.85 x 6.144 G / 96 M = 55 nodes per
+128 M, or 76.8 M for flagged elements, which take 5 cycles of the bus each. Engine utilization of 85 % therefore needs at least 0.85 x 6.144 G / 96 M = 55 nodes per
 element in the array build, and 48 M elements per second at that utilization allows at most 108.
 K = 15 (91 nodes) lies inside both bounds.
 
