@@ -975,12 +975,12 @@ with the same ports and no parameters, so one layout covers both. ``spt_ingress_
      -
    * - ``spt_egress``
      - 31,554 with 96 macros
-     - stopped in global routing, see below
+     - 51,288 placed instances, detailed router killed for lack of memory, see below
      -
-     - -0.3 ps after clock-tree synthesis
+     - +4.05 ps after global routing
+     - +15.78 ps after global routing
      -
      -
-     - -423.1 ps after clock-tree synthesis
      -
      -
    * - ``spt_ingress_ant``
@@ -1050,13 +1050,17 @@ outside its three parts is 36,721 cells with 26 ``fakeregfile_32x46`` macros and
 
 ``spt_csr`` passes ``make pnr DESIGN=spt_csr``. ``spt_ingress_track`` reached detailed routing,
 where the router was stopped for lack of memory at 30 % of its first pass, with 1,665 violations at
-that point. Its figures in the table come from the report of global routing. ``spt_egress`` was
-stopped in global routing, which was still removing overflow. After clock-tree synthesis it missed
-setup at WC by 0.3 ps and hold at WC by 423.1 ps, at a flop fed from an input pin, and its hold
-repair gave up after 241 buffers. Its clock tree has the fault found in the store (below). The
-flow's clock skew report has a macro clock pin at 930.9 ps, a register leaf buffer sits behind a
-wire of 160.2 ps, and detailed placement after clock-tree synthesis moved cells by up to 145.9 um.
-The store's macro halo has not been tried on the egress. ``spt_ingress_ant`` and
+that point. Its figures in the table come from the report of global routing.
+
+``spt_egress`` takes the store's macro halo, clock pin and clock-tree settings, because its first
+layout had the store's fault: a macro clock pin at 930.9 ps, a register leaf buffer behind a wire of
+160.2 ps, and hold missed by 423.1 ps after clock-tree synthesis. With them the clock tree meets
+setup (+25.4 ps at WC) after 4,456 hold buffers, and global routing ends with no overflow, setup
++4.05 ps at WC and hold +15.78 ps at BC after 357 more hold buffers. The detailed router was then
+killed by the kernel for lack of memory at 10 % of its first pass, at 24.4 GB, while other builds
+ran beside it on the 23 GB machine. This was the second layout of the egress on the current RTL,
+so it is listed with these figures. The setup margin after global routing is thin, and the worst
+path was not read. ``spt_ingress_ant`` and
 ``spt_ingress_chan`` have not been laid out since their input register became one shared module.
 
 ``spt_tse_list`` passes ``make pnr DESIGN=spt_tse_list`` on the RTL of commit 65e70b0, in 1 h 49 min

@@ -23,7 +23,8 @@ export GDS_ALLOW_EMPTY = fake.*
 # The store's 88 register-file macros are small and take their clock pins on one vertical edge.
 # With the common halo they pack into arrays without rows between them, so the clock buffers of
 # their pins were legalized up to 144 um away. The wider horizontal halo leaves rows beside the pins.
-ifeq ($(SPT_DESIGN),spt_rstore)
+# The egress's 96 macros showed the same fault and take the same halo, pin and clock-tree settings.
+ifneq ($(filter spt_rstore spt_egress,$(SPT_DESIGN)),)
 export MACRO_PLACE_HALO = 6 2
 export MACRO_ROWS_HALO_X = 1
 endif
@@ -61,11 +62,11 @@ export TNS_END_PERCENT = 100
 # pin is placed at the middle of an edge and the wide input ports still need extra hold buffers.
 # The list takes the same pin, because its radius output is combinational from the last search
 # stage and had 7.9 ps of setup slack after clock-tree synthesis with the pin at a corner.
-ifneq ($(filter spt_rstore spt_tse_list,$(SPT_DESIGN)),)
+ifneq ($(filter spt_rstore spt_tse_list spt_egress,$(SPT_DESIGN)),)
 export PRE_IO_PLACEMENT_TCL = $(SPT_ROOT)/syn/pnr_clock_pin.tcl
 endif
-# Every macro of the store gets a leaf buffer of its own beside its clock pins.
-ifeq ($(SPT_DESIGN),spt_rstore)
+# Every macro of the store and the egress gets a leaf buffer of its own beside its clock pins.
+ifneq ($(filter spt_rstore spt_egress,$(SPT_DESIGN)),)
 export PRE_CTS_TCL = $(SPT_ROOT)/syn/pnr_hold_buffers.tcl
 export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -macro_clustering_size 2 \
   -macro_clustering_max_diameter 5
