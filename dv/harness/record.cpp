@@ -38,13 +38,16 @@ void Recorder::cycle(const Vspt_top_reduced& top) {
                       top.s_axil_bready, top.s_axil_arvalid, top.s_axil_araddr, top.s_axil_rready});
   std::fputc(' ', cycles_);
   for (int word = 7; word >= 0; --word) std::fprintf(cycles_, "%08x", top.s_axis_fe_tdata[word]);
-  put_ports(cycles_, {top.s_axis_fe_tuser, top.s_axis_fe_tlast, top.s_axis_fe_tvalid, top.m_axis_llr_tready,
-                      top.llr_tenant_ready});
+  put_ports(cycles_, {top.s_axis_fe_tuser, top.s_axis_fe_tlast, top.s_axis_fe_tvalid});
+  std::fputc(' ', cycles_);
+  for (int word = 3; word >= 0; --word) std::fprintf(cycles_, "%08x", top.s_axis_apri_tdata[word]);
+  put_ports(cycles_, {top.s_axis_apri_tkeep, top.s_axis_apri_tuser, top.s_axis_apri_tlast, top.s_axis_apri_tvalid,
+                      top.m_axis_llr_tready, top.llr_tenant_ready});
 
   // outputs
   put_ports(cycles_, {top.s_axil_awready, top.s_axil_wready, top.s_axil_bvalid, top.s_axil_bresp,
                       top.s_axil_arready, top.s_axil_rvalid, top.s_axil_rdata, top.s_axil_rresp,
-                      top.s_axis_fe_tready, top.fe_tenant_ready});
+                      top.s_axis_fe_tready, top.fe_tenant_ready, top.s_axis_apri_tready, top.apri_tenant_ready});
   std::fputc(' ', cycles_);
   for (int word = 3; word >= 0; --word) std::fprintf(cycles_, "%08x", top.m_axis_llr_tdata[word]);
   put_ports(cycles_, {top.m_axis_llr_tkeep, top.m_axis_llr_tdest, top.m_axis_llr_tuser, top.m_axis_llr_tlast,

@@ -4,7 +4,7 @@ module tb_netlist_replay;
   import spt_pkg::*;
 
   localparam real ClockPeriod = 2.604;
-  localparam int unsigned CycleFields = 32;
+  localparam int unsigned CycleFields = 39;
   localparam int unsigned BeatFields = 5;
   localparam int unsigned ReportLimit = 20;
 
@@ -40,6 +40,13 @@ module tb_netlist_replay;
   logic                            s_axis_fe_tvalid = 1'b0;
   logic                            s_axis_fe_tready;
   logic        [   NumTenants-1:0] fe_tenant_ready;
+  logic        [    ApriDataW-1:0] s_axis_apri_tdata = '0;
+  logic        [    ApriKeepW-1:0] s_axis_apri_tkeep = '0;
+  logic        [      InUserW-1:0] s_axis_apri_tuser = '0;
+  logic                            s_axis_apri_tlast = 1'b0;
+  logic                            s_axis_apri_tvalid = 1'b0;
+  logic                            s_axis_apri_tready;
+  logic        [   NumTenants-1:0] apri_tenant_ready;
   logic        [     LlrDataW-1:0] m_axis_llr_tdata;
   logic        [     LlrKeepW-1:0] m_axis_llr_tkeep;
   logic        [      TenantW-1:0] m_axis_llr_tdest;
@@ -61,6 +68,8 @@ module tb_netlist_replay;
   logic        [              1:0] rtl_rresp;
   logic                            rtl_fe_tready;
   logic        [   NumTenants-1:0] rtl_fe_tenant_ready;
+  logic                            rtl_apri_tready;
+  logic        [   NumTenants-1:0] rtl_apri_tenant_ready;
   logic        [     LlrDataW-1:0] rtl_llr_tdata;
   logic        [     LlrKeepW-1:0] rtl_llr_tkeep;
   logic        [      TenantW-1:0] rtl_llr_tdest;
@@ -70,47 +79,54 @@ module tb_netlist_replay;
   logic        [   NumTenants-1:0] rtl_irq;
 
   // Icarus has no queue of structs, so the beats are kept as plain vectors
-  logic        [$bits(beat_t)-1:0] expected                 [         $];
-  int unsigned                     next_beat                [NumTenants];
+  logic        [$bits(beat_t)-1:0] expected                  [         $];
+  int unsigned                     next_beat                 [NumTenants];
   int unsigned                     cycle = 0;
   int unsigned                     mismatches = 0;
   int unsigned                     beats_checked = 0;
   int unsigned                     bad_lines = 0;
 
   spt_top_reduced u_top (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .s_axil_awvalid   (s_axil_awvalid),
-      .s_axil_awready   (s_axil_awready),
-      .s_axil_awaddr    (s_axil_awaddr),
-      .s_axil_wvalid    (s_axil_wvalid),
-      .s_axil_wready    (s_axil_wready),
-      .s_axil_wdata     (s_axil_wdata),
-      .s_axil_bvalid    (s_axil_bvalid),
-      .s_axil_bready    (s_axil_bready),
-      .s_axil_bresp     (s_axil_bresp),
-      .s_axil_arvalid   (s_axil_arvalid),
-      .s_axil_arready   (s_axil_arready),
-      .s_axil_araddr    (s_axil_araddr),
-      .s_axil_rvalid    (s_axil_rvalid),
-      .s_axil_rready    (s_axil_rready),
-      .s_axil_rdata     (s_axil_rdata),
-      .s_axil_rresp     (s_axil_rresp),
-      .s_axis_fe_tdata  (s_axis_fe_tdata),
-      .s_axis_fe_tuser  (s_axis_fe_tuser),
-      .s_axis_fe_tlast  (s_axis_fe_tlast),
-      .s_axis_fe_tvalid (s_axis_fe_tvalid),
-      .s_axis_fe_tready (s_axis_fe_tready),
-      .fe_tenant_ready  (fe_tenant_ready),
-      .m_axis_llr_tdata (m_axis_llr_tdata),
-      .m_axis_llr_tkeep (m_axis_llr_tkeep),
-      .m_axis_llr_tdest (m_axis_llr_tdest),
-      .m_axis_llr_tuser (m_axis_llr_tuser),
-      .m_axis_llr_tlast (m_axis_llr_tlast),
-      .m_axis_llr_tvalid(m_axis_llr_tvalid),
-      .m_axis_llr_tready(m_axis_llr_tready),
-      .llr_tenant_ready (llr_tenant_ready),
-      .irq              (irq)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .s_axil_awvalid    (s_axil_awvalid),
+      .s_axil_awready    (s_axil_awready),
+      .s_axil_awaddr     (s_axil_awaddr),
+      .s_axil_wvalid     (s_axil_wvalid),
+      .s_axil_wready     (s_axil_wready),
+      .s_axil_wdata      (s_axil_wdata),
+      .s_axil_bvalid     (s_axil_bvalid),
+      .s_axil_bready     (s_axil_bready),
+      .s_axil_bresp      (s_axil_bresp),
+      .s_axil_arvalid    (s_axil_arvalid),
+      .s_axil_arready    (s_axil_arready),
+      .s_axil_araddr     (s_axil_araddr),
+      .s_axil_rvalid     (s_axil_rvalid),
+      .s_axil_rready     (s_axil_rready),
+      .s_axil_rdata      (s_axil_rdata),
+      .s_axil_rresp      (s_axil_rresp),
+      .s_axis_fe_tdata   (s_axis_fe_tdata),
+      .s_axis_fe_tuser   (s_axis_fe_tuser),
+      .s_axis_fe_tlast   (s_axis_fe_tlast),
+      .s_axis_fe_tvalid  (s_axis_fe_tvalid),
+      .s_axis_fe_tready  (s_axis_fe_tready),
+      .fe_tenant_ready   (fe_tenant_ready),
+      .s_axis_apri_tdata (s_axis_apri_tdata),
+      .s_axis_apri_tkeep (s_axis_apri_tkeep),
+      .s_axis_apri_tuser (s_axis_apri_tuser),
+      .s_axis_apri_tlast (s_axis_apri_tlast),
+      .s_axis_apri_tvalid(s_axis_apri_tvalid),
+      .s_axis_apri_tready(s_axis_apri_tready),
+      .apri_tenant_ready (apri_tenant_ready),
+      .m_axis_llr_tdata  (m_axis_llr_tdata),
+      .m_axis_llr_tkeep  (m_axis_llr_tkeep),
+      .m_axis_llr_tdest  (m_axis_llr_tdest),
+      .m_axis_llr_tuser  (m_axis_llr_tuser),
+      .m_axis_llr_tlast  (m_axis_llr_tlast),
+      .m_axis_llr_tvalid (m_axis_llr_tvalid),
+      .m_axis_llr_tready (m_axis_llr_tready),
+      .llr_tenant_ready  (llr_tenant_ready),
+      .irq               (irq)
   );
 
   always #(ClockPeriod / 2) clk = ~clk;
@@ -134,6 +150,8 @@ module tb_netlist_replay;
     compare("s_axil_rvalid", s_axil_rvalid, rtl_rvalid);
     compare("s_axis_fe_tready", s_axis_fe_tready, rtl_fe_tready);
     compare("fe_tenant_ready", fe_tenant_ready, rtl_fe_tenant_ready);
+    compare("s_axis_apri_tready", s_axis_apri_tready, rtl_apri_tready);
+    compare("apri_tenant_ready", apri_tenant_ready, rtl_apri_tenant_ready);
     compare("m_axis_llr_tvalid", m_axis_llr_tvalid, rtl_llr_tvalid);
     compare("irq", irq, rtl_irq);
 
@@ -258,7 +276,7 @@ module tb_netlist_replay;
     ) != 0) begin
       fields = $sscanf(
           line,
-          "c %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
+          "c %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
           rst_n,
           s_axil_awvalid,
           s_axil_awaddr,
@@ -272,6 +290,11 @@ module tb_netlist_replay;
           s_axis_fe_tuser,
           s_axis_fe_tlast,
           s_axis_fe_tvalid,
+          s_axis_apri_tdata,
+          s_axis_apri_tkeep,
+          s_axis_apri_tuser,
+          s_axis_apri_tlast,
+          s_axis_apri_tvalid,
           m_axis_llr_tready,
           llr_tenant_ready,
           rtl_awready,
@@ -284,6 +307,8 @@ module tb_netlist_replay;
           rtl_rresp,
           rtl_fe_tready,
           rtl_fe_tenant_ready,
+          rtl_apri_tready,
+          rtl_apri_tenant_ready,
           rtl_llr_tdata,
           rtl_llr_tkeep,
           rtl_llr_tdest,

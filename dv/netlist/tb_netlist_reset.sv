@@ -8,7 +8,7 @@ module tb_netlist_reset;
   localparam int unsigned CheckCycles = 256;
   localparam int unsigned ReadLimit = 64;
   localparam logic [AxilDataW-1:0] IdValue = 32'h5350_544D;
-  localparam int unsigned ControlW = 7 + 2 * NumTenants;
+  localparam int unsigned ControlW = 8 + 3 * NumTenants;
 
   logic                         clk = 1'b0;
   logic                         rst_n;
@@ -34,6 +34,13 @@ module tb_netlist_reset;
   logic                         s_axis_fe_tvalid;
   logic                         s_axis_fe_tready;
   logic        [NumTenants-1:0] fe_tenant_ready;
+  logic        [ ApriDataW-1:0] s_axis_apri_tdata;
+  logic        [ ApriKeepW-1:0] s_axis_apri_tkeep;
+  logic        [   InUserW-1:0] s_axis_apri_tuser;
+  logic                         s_axis_apri_tlast;
+  logic                         s_axis_apri_tvalid;
+  logic                         s_axis_apri_tready;
+  logic        [NumTenants-1:0] apri_tenant_ready;
   logic        [  LlrDataW-1:0] m_axis_llr_tdata;
   logic        [  LlrKeepW-1:0] m_axis_llr_tkeep;
   logic        [   TenantW-1:0] m_axis_llr_tdest;
@@ -49,39 +56,46 @@ module tb_netlist_reset;
   int unsigned                  checked = 0;
 
   spt_top_reduced u_top (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .s_axil_awvalid   (s_axil_awvalid),
-      .s_axil_awready   (s_axil_awready),
-      .s_axil_awaddr    (s_axil_awaddr),
-      .s_axil_wvalid    (s_axil_wvalid),
-      .s_axil_wready    (s_axil_wready),
-      .s_axil_wdata     (s_axil_wdata),
-      .s_axil_bvalid    (s_axil_bvalid),
-      .s_axil_bready    (s_axil_bready),
-      .s_axil_bresp     (s_axil_bresp),
-      .s_axil_arvalid   (s_axil_arvalid),
-      .s_axil_arready   (s_axil_arready),
-      .s_axil_araddr    (s_axil_araddr),
-      .s_axil_rvalid    (s_axil_rvalid),
-      .s_axil_rready    (s_axil_rready),
-      .s_axil_rdata     (s_axil_rdata),
-      .s_axil_rresp     (s_axil_rresp),
-      .s_axis_fe_tdata  (s_axis_fe_tdata),
-      .s_axis_fe_tuser  (s_axis_fe_tuser),
-      .s_axis_fe_tlast  (s_axis_fe_tlast),
-      .s_axis_fe_tvalid (s_axis_fe_tvalid),
-      .s_axis_fe_tready (s_axis_fe_tready),
-      .fe_tenant_ready  (fe_tenant_ready),
-      .m_axis_llr_tdata (m_axis_llr_tdata),
-      .m_axis_llr_tkeep (m_axis_llr_tkeep),
-      .m_axis_llr_tdest (m_axis_llr_tdest),
-      .m_axis_llr_tuser (m_axis_llr_tuser),
-      .m_axis_llr_tlast (m_axis_llr_tlast),
-      .m_axis_llr_tvalid(m_axis_llr_tvalid),
-      .m_axis_llr_tready(m_axis_llr_tready),
-      .llr_tenant_ready (llr_tenant_ready),
-      .irq              (irq)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .s_axil_awvalid    (s_axil_awvalid),
+      .s_axil_awready    (s_axil_awready),
+      .s_axil_awaddr     (s_axil_awaddr),
+      .s_axil_wvalid     (s_axil_wvalid),
+      .s_axil_wready     (s_axil_wready),
+      .s_axil_wdata      (s_axil_wdata),
+      .s_axil_bvalid     (s_axil_bvalid),
+      .s_axil_bready     (s_axil_bready),
+      .s_axil_bresp      (s_axil_bresp),
+      .s_axil_arvalid    (s_axil_arvalid),
+      .s_axil_arready    (s_axil_arready),
+      .s_axil_araddr     (s_axil_araddr),
+      .s_axil_rvalid     (s_axil_rvalid),
+      .s_axil_rready     (s_axil_rready),
+      .s_axil_rdata      (s_axil_rdata),
+      .s_axil_rresp      (s_axil_rresp),
+      .s_axis_fe_tdata   (s_axis_fe_tdata),
+      .s_axis_fe_tuser   (s_axis_fe_tuser),
+      .s_axis_fe_tlast   (s_axis_fe_tlast),
+      .s_axis_fe_tvalid  (s_axis_fe_tvalid),
+      .s_axis_fe_tready  (s_axis_fe_tready),
+      .fe_tenant_ready   (fe_tenant_ready),
+      .s_axis_apri_tdata (s_axis_apri_tdata),
+      .s_axis_apri_tkeep (s_axis_apri_tkeep),
+      .s_axis_apri_tuser (s_axis_apri_tuser),
+      .s_axis_apri_tlast (s_axis_apri_tlast),
+      .s_axis_apri_tvalid(s_axis_apri_tvalid),
+      .s_axis_apri_tready(s_axis_apri_tready),
+      .apri_tenant_ready (apri_tenant_ready),
+      .m_axis_llr_tdata  (m_axis_llr_tdata),
+      .m_axis_llr_tkeep  (m_axis_llr_tkeep),
+      .m_axis_llr_tdest  (m_axis_llr_tdest),
+      .m_axis_llr_tuser  (m_axis_llr_tuser),
+      .m_axis_llr_tlast  (m_axis_llr_tlast),
+      .m_axis_llr_tvalid (m_axis_llr_tvalid),
+      .m_axis_llr_tready (m_axis_llr_tready),
+      .llr_tenant_ready  (llr_tenant_ready),
+      .irq               (irq)
   );
 
   always #(ClockPeriod / 2) clk = ~clk;
@@ -94,6 +108,8 @@ module tb_netlist_reset;
     s_axil_rvalid,
     s_axis_fe_tready,
     fe_tenant_ready,
+    s_axis_apri_tready,
+    apri_tenant_ready,
     m_axis_llr_tvalid,
     irq
   };
@@ -128,21 +144,26 @@ module tb_netlist_reset;
 
   initial begin
     // inputs idle, data inputs unknown
-    rst_n             = 1'bx;
-    s_axil_awvalid    = 1'b0;
-    s_axil_awaddr     = 'x;
-    s_axil_wvalid     = 1'b0;
-    s_axil_wdata      = 'x;
-    s_axil_bready     = 1'b1;
-    s_axil_arvalid    = 1'b0;
-    s_axil_araddr     = 'x;
-    s_axil_rready     = 1'b1;
-    s_axis_fe_tdata   = 'x;
-    s_axis_fe_tuser   = 'x;
-    s_axis_fe_tlast   = 1'bx;
-    s_axis_fe_tvalid  = 1'b0;
-    m_axis_llr_tready = 1'b1;
-    llr_tenant_ready  = '1;
+    rst_n              = 1'bx;
+    s_axil_awvalid     = 1'b0;
+    s_axil_awaddr      = 'x;
+    s_axil_wvalid      = 1'b0;
+    s_axil_wdata       = 'x;
+    s_axil_bready      = 1'b1;
+    s_axil_arvalid     = 1'b0;
+    s_axil_araddr      = 'x;
+    s_axil_rready      = 1'b1;
+    s_axis_fe_tdata    = 'x;
+    s_axis_fe_tuser    = 'x;
+    s_axis_fe_tlast    = 1'bx;
+    s_axis_fe_tvalid   = 1'b0;
+    s_axis_apri_tdata  = 'x;
+    s_axis_apri_tkeep  = 'x;
+    s_axis_apri_tuser  = 'x;
+    s_axis_apri_tlast  = 1'bx;
+    s_axis_apri_tvalid = 1'b0;
+    m_axis_llr_tready  = 1'b1;
+    llr_tenant_ready   = '1;
 
     repeat (4) @(posedge clk);
     rst_n = 1'b0;
