@@ -1277,7 +1277,13 @@ pessimism of the cell models from a real dependence on an unwritten value.
 ``make netsim-harness`` builds the same test against the netlist in Verilator. It is not part of
 ``make netsim``, and it has not been run to completion.
 
-``make netsim-synth`` and ``make netsim`` were run on the current RTL of the reduced build, with the
-engine netlist of ``make synth DESIGN=spt_engine``. The reset check ran 275 cycles with every control
-output known, and the replay from X ran 2,640 cycles with every output as in the RTL and 64 of 64
-beats as in the model.
+The recording holds the a-priori stream (``s_axis_apri_*``) with the other inputs, and the replay
+drives it and compares ``s_axis_apri_tready`` and ``apri_tenant_ready``. The reset check holds
+``s_axis_apri_tvalid`` low with the a-priori payload at X. With these inputs left unconnected, so
+that ``s_axis_apri_tvalid`` and TUSER float at Z, the replay saw ``fe_tenant_ready`` and ``irq`` at X
+from cycle 119. Driving them was the only change to the bench before the replay passed.
+
+``make netsim-synth`` and ``make netsim`` were run on the reduced build's RTL at commit a188b93, with
+the engine netlist of ``make synth DESIGN=spt_engine``. The reset check ran 275 cycles with every
+control output known. The replay from X ran 2,663 cycles with every output as in the RTL and 64 of
+64 beats as in the model. ``NETSIM_TEST`` has no flagged job, and a flagged test was not replayed.

@@ -19,9 +19,8 @@ one 384 MHz clock.
 Both builds contain every feature of the requirements' first release and pass their test lists, and
 no known issue corrupts data or hangs. The release criteria are not yet met, so this is not a
 release. Still missing are a passing `make pnr` for every unit or part (seven units and parts pass, the rest
-fail, are unfinished on the current RTL or are past the layout size), hold at BC of the array top
-before layout (missed by 1.7 ps), and a passing netlist replay of the current RTL (the reduced build
-at one engine leaves reset cleanly but its replay fails). Known issues lists each of them.
+fail, are unfinished on the current RTL or are past the layout size) and hold at BC of the array top
+before layout (missed by 1.7 ps). Known issues lists both.
 
 ## Builds
 
@@ -134,8 +133,8 @@ built with coverage.
 | Timing of `spt_rot` alone, RTL of commit fc875be (four Q buffers a tenant) | the same | setup +385.6 ps (WC) and +1200.5 ps (BC), hold +80.3 ps (WC) and +38.5 ps (BC), 516,947 cells | `make synth DESIGN=spt_rot`, `make sta DESIGN=spt_rot` |
 | Timing of `spt_top_reduced` with 16 engine models | no negative slack at 384 MHz at WC and BC | setup +130.5 ps (WC) and +1111.7 ps (BC), hold +66.9 ps (WC) and +19.2 ps (BC) | `make sta DESIGN=spt_top_reduced` |
 | Timing of `spt_top_array` with the engine, QR and rotation models, RTL of commit fc875be | no negative slack at 384 MHz at WC and BC | setup +486.2 ps (WC) and +1240.5 ps (BC), hold +48.2 ps (WC) and -1.7 ps (BC) at the Q buffer write pins of `spt_rot` (known issue) | `make synth DESIGN=spt_top_array SYN_KEEP_UNITS=1`, `make sta DESIGN=spt_top_array` |
-| Synthesized `spt_top_reduced` at one engine, from X in Icarus, RTL of commit a44dc47 (with soft-input detection) | every control output known after reset | known in all 275 cycles checked after reset | `make netsim` (`netsim-reset`) |
-| The same netlist, `NETSIM_TEST` replayed from X | passes one top-level test against the model | fails: `fe_tenant_ready` and `irq` are X in the netlist from cycle 119, 0 beats checked (known issue); on the RTL before the shared ingress input stage every output matched in 2,640 cycles | `make netsim` (`netsim-replay`) |
+| Synthesized `spt_top_reduced` at one engine, from X in Icarus, RTL of commit a188b93 (with soft-input detection) | every control output known after reset | known in all 275 cycles checked after reset, the a-priori ready outputs among them | `make netsim` (`netsim-reset`) |
+| The same netlist, `NETSIM_TEST` replayed from X | passes one top-level test against the model | passes: every output as in the RTL in 2,663 cycles, 64 of 64 beats as in the model (no flagged job in this test) | `make netsim` (`netsim-replay`) |
 | Layout of each unit | every net routed, no DRC violation, no negative slack at WC and BC | passes for `spt_desc`, `spt_tse_load`, `spt_sched`, `spt_llr`, `spt_ingress_jobs`, `spt_csr` (setup +954.0 ps WC, +1142.3 ps BC, hold +81.9 ps WC, +36.8 ps BC) and `spt_tse_list` (setup +103.00 ps WC, +1066.99 ps BC, hold +29.63 ps WC, +37.87 ps BC, 0 DRC violations, 0 unrouted nets, `make pnr DESIGN=spt_tse_list` on the RTL of commit 65e70b0); the others fail or were not finished (known issue) | `make pnr DESIGN=<unit or part>`, read by `scripts/pnr_report.py` |
 
 The three rows of flagged jobs on the link were measured by the list lines and `make link` lines on
@@ -159,7 +158,7 @@ runner reads.
 | Units past the layout size | `spt_qrd`, `spt_rot`, `spt_rts` and `spt_tse_pd` are over 40,000 cells, with no parameter or parts that bring them under, so `spt_tse` fails `make pnr` although its parts `spt_tse_list` (43,339 cells, laid out whole in 1 h 49 min with a peak of 13.3 GB) and `spt_tse_load` pass. |
 | `spt_engine` setup margin | With soft-input detection the engine meets setup with +250.5 ps at WC, 9.5 ps short of the 260 ps margin it is pipelined for. The worst path ends at the operation register of the first partial-distance stage (`u_tse.u_pd.op_s1`). It was not reworked in this version. |
 | Soft-input pass at a small budget | When an element exhausts its budget, a bit without a counter-hypothesis gets LD of C + abs(a) with the ML bit's sign, so LE is plus or minus C in the direction the a-priori already favoured. In the bit-exact model at 4-layer 64-QAM, 0 dB, L = 8, K = 15, a second, soft-input link pass counted 137 block errors of 768 against 44 in the first. The rule follows the specification; the soft-input targets are met at the unlimited budget. |
-| Netlist replay fails on the current RTL | `make netsim` on commit a44dc47 leaves reset with every control output known, but the replay of `NETSIM_TEST` stops after 22 mismatches: `fe_tenant_ready` and `irq` are X in the netlist from cycle 119 where the RTL gives 0. The replay testbench (`dv/netlist/tb_netlist_replay.sv`) does not drive the new `s_axis_apri_*` inputs, which is the likely cause, but this was not confirmed. The full-size reduced build is too large to simulate here, and the array build has no netlist simulation. |
+| Netlist simulation is partial | The replayed test (`NETSIM_TEST`) has no flagged job, so the a-priori path of the netlist is driven idle and only its ready outputs are compared. A flagged test (such as `top_reduced_apri_mixed`) was not replayed. The full-size reduced build is too large to simulate here, and the array build has no netlist simulation. |
 | Coverage is line and branch only | Toggle and expression coverage are not collected. |
 | Power-up cycle of the tenant-ready bits not compared | The model is not compared in the first simulated cycle, before the first clock edge, where the asynchronous reset has not yet acted on flops that start at random values in Verilator. |
 | `top_reduced_record_close` catches only a full leak | It closes a front-end group in the cycle of its record's commit eight times and fails when the tenant's R slots are then gone. A fault that leaks on some of these closes but not all would pass. A close by a beat of the next job in that cycle is not tested, because the harness cannot send an overrun of a job that is not yet open on the source. |
