@@ -1034,8 +1034,8 @@ with the same ports and no parameters, so one layout covers both. ``spt_ingress_
      -
      -
    * - ``spt_rts``
-     - not measured
-     - past the size
+     - 87,344 with 52 macros
+     - past the size, see below
      -
      -
      -
@@ -1225,9 +1225,17 @@ rotation rate needs at 64 ports. A module parameter for the lane count of ``spt_
 ``spt_qrd_lanes`` and ``spt_qrd_pivot``, with the package value as its default, would let each be
 laid out at a reduced size, and the rest of each unit by parts.
 
-``spt_rts`` has no sub-modules. Its candidate classes (a comparison for each of the 64 bit
-positions) and its list scan with the working row (``acc_q``) are the largest groups of logic, and a
-sub-module for each would bring it under the size.
+``spt_rts`` synthesizes to 87,344 cells with 52 macros and 9,766 port bits (``make pnr
+DESIGN=spt_rts`` on a copy with the unit taken off ``PNR_OVERSIZE``, RTL of commit a06b428). Its
+layout stopped at pin placement, because 9,766 pins need a die perimeter of 937.5 um and 40 %
+utilization gives 794.2 um. Its ports are mostly per-context arrays (the a-priori blocks of 4,096
+bits, the lambda row of 2,368 bits and the ML labels of 512), so its parts are limited by their pins
+more than by their cells. A part of the candidate classes alone would take the whole working row
+(``acc_q``) as input. A cut that keeps every register where it is and adds no cycle puts the lambda
+RAM with its reads and leaf update in one part, the working row with the list scan and both
+candidate classes in a second, and ``spt_rts_apri`` in a third, once the selection of its 4,096-bit
+block by context moves out of it. This cut is estimated from the port widths and has not been
+built.
 
 In ``spt_tse_pd`` a cut between pipeline stages 2 and 3 (the products of the R row and the fixed
 symbols, their partial sums and the residual ahead of it) gives two parts and costs no cycle. Any
