@@ -130,10 +130,10 @@ area. A top's figures leave out its sixteen engines.
      - 2.25 GB
      - ``make synth DESIGN=spt_qrd``
    * - ``spt_rot``
-     - 516,947
-     - 71,999
+     - 526,813
+     - 73,309
      - 32
-     - 2.21 GB
+     - 2.29 GB
      - ``make synth DESIGN=spt_rot``
    * - ``spt_llr``
      - 23,384
@@ -667,8 +667,11 @@ end. ``spt_lvlconst`` is unchanged, and its squared diagonal and scale products 
 24 x 17 bits, each with its sum in one stage) are now the longest products of the unit that are not
 split. The flat unit keeps +418.1 ps there, and +361.8 ps overall, in the table above.
 
-``spt_rot`` meets setup and hold alone on the RTL of commit fc875be, with four Q buffers a tenant,
-as the table below gives. The RAM wrapper maps its Q RAM of 128 rows of 2,048 bits to 32
+``spt_rot`` meets setup and hold alone on the RTL of commit a188b93, which carries the a-priori
+block of each element through the rotation, as the table below gives. Its synthesis took 34 minutes
+with a peak of 2.29 GB, and ``make sta DESIGN=spt_rot`` took 52 s with a peak of 2.0 GB. On the
+RTL of commit fc875be, before the a-priori block, the unit had 516,947 cells and met setup with
++385.6 ps at WC and hold with +38.5 ps at BC, on the same worst setup path. The RAM wrapper maps its Q RAM of 128 rows of 2,048 bits to 32
 ``fakeregfile_128x64`` macros, one for each 64 bits of a row, and every row is written. The RAM
 would be the same with three buffers, because the buffer index takes two address bits. On the RTL
 with two buffers a tenant the RAM was 32 ``fakeregfile_64x64`` macros, and the unit met setup with
@@ -690,46 +693,52 @@ column step does not reach the read port of the ingress.
    * - ``spt_rot_mac``
      - 7,460
      - 2,719
-     - +385.6 ps
-     - +101.9 ps
-     - +1442.1 ps
+     - +343.6 ps
+     - +102.3 ps
+     - +1407.3 ps
      - +50.0 ps
    * - ``spt_rot_arb``
      - 50
      - 19
-     - +611.8 ps
-     - +83.5 ps
-     - +1315.6 ps
-     - +38.9 ps
+     - +638.6 ps
+     - +105.6 ps
+     - +1329.5 ps
+     - +50.1 ps
    * - Q buffers (32 ``fakeregfile_128x64``)
      - 32
      - 8,806
-     - +1212.8 ps
+     - +1248.9 ps
      - +210.4 ps
-     - +1603.9 ps
+     - +1621.1 ps
      - +89.4 ps
    * - ``spt_rot``, own registers
-     - 5,763
-     - 2,103
-     - +587.7 ps
-     - +93.5 ps
-     - +1306.0 ps
-     - +42.9 ps
+     - 7,816
+     - 2,851
+     - +638.7 ps
+     - +78.4 ps
+     - +1333.9 ps
+     - +36.3 ps
    * - whole unit
-     - 516,947 (all cells)
-     - 71,999
-     - +385.6 ps
-     - +80.3 ps
-     - +1200.5 ps
-     - +38.5 ps
+     - 526,813 (all cells)
+     - 73,309
+     - +343.6 ps
+     - +78.4 ps
+     - +1231.9 ps
+     - +36.3 ps
 
-The whole unit's worst hold path at both corners ends at the output ``rot_csr_flush_done_o``, and
-its worst setup path at BC ends at the output ``rot_ing_elem_pop_o``.
+The whole unit's worst hold path at both corners runs from ``ybuf_loaded_q[1]`` back to itself, and
+its worst setup path at BC ends at the output ``rot_ing_ant_rd_en_o``. The own registers grew from
+5,763 to 7,816 with the a-priori block.
 
 The worst path starts at the y buffer select of a step (``step_ybuf_s1``), runs through the
 selection of the 2,048 y bits, which the synthesis buffers, and ends in the lane products
-(``lane_im_s1``). The arbiter's worst path starts at the element tag input (``ing_rot_elem_i``) and
-runs through the head classification and the grant to a deficit.
+(``u_mac.lane_im_s1[1186]``), through 47 gates with +343.6 ps at WC. That is 83.2 ps more than the
+margin of 260 ps, and 42.0 ps less than before the a-priori block, with no change in the lanes.
+The arbiter's worst path starts at the element tag input (``ing_rot_elem_i``) and runs through the
+head classification and the grant to a deficit.
+
+The output ports and the nets of the Q buffer macros below were measured on the netlist of commit
+fc875be and have not been measured again.
 
 .. list-table:: Output ports of ``spt_rot`` driven through logic
    :header-rows: 1

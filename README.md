@@ -131,7 +131,7 @@ built with coverage.
 | Mutants (30 drawn one-line faults and three placed by hand) | every one killed, proved equivalent or waived (at most two) | 31 killed, 1 proved equivalent by eqy (m06), 1 waived (m35, the direction of a round robin that the specification leaves open) | `make mutants` |
 | Timing of `spt_engine`, netlist without wires, RTL of commit a44dc47 (with soft-input detection) | no negative slack at 384 MHz at WC and BC, and at least 260 ps of setup slack at WC | setup +250.5 ps (WC, 9.5 ps short of the margin, known issue) and +1365.9 ps (BC), hold +67.2 ps (WC) and +14.1 ps (BC), 318,219 cells; before soft-input +289.2 ps (WC) | `make synth DESIGN=spt_engine`, `make sta DESIGN=spt_engine` |
 | Timing of `spt_qrd` alone, RTL of commit 588427a | the same | setup +309.7 ps (WC) and +1126.2 ps (BC), hold +80.3 ps (WC) and +28.2 ps (BC), 541,232 cells | `make synth DESIGN=spt_qrd`, `make sta DESIGN=spt_qrd` |
-| Timing of `spt_rot` alone, RTL of commit fc875be (four Q buffers a tenant) | the same | setup +385.6 ps (WC) and +1200.5 ps (BC), hold +80.3 ps (WC) and +38.5 ps (BC), 516,947 cells | `make synth DESIGN=spt_rot`, `make sta DESIGN=spt_rot` |
+| Timing of `spt_rot` alone, RTL of commit a188b93 (with the a-priori block) | the same | setup +343.6 ps (WC) and +1231.9 ps (BC), hold +78.4 ps (WC) and +36.3 ps (BC), 526,813 cells; before the a-priori block +385.6 ps (WC) | `make synth DESIGN=spt_rot`, `make sta DESIGN=spt_rot` |
 | Timing of `spt_top_reduced` with 16 engine models | no negative slack at 384 MHz at WC and BC | setup +130.5 ps (WC) and +1111.7 ps (BC), hold +66.9 ps (WC) and +19.2 ps (BC) | `make sta DESIGN=spt_top_reduced` |
 | Timing of `spt_top_array` with the engine, QR and rotation models, RTL of commit fc875be | no negative slack at 384 MHz at WC and BC | setup +486.2 ps (WC) and +1240.5 ps (BC), hold +48.2 ps (WC) and -1.7 ps (BC) at the Q buffer write pins of `spt_rot` (known issue) | `make synth DESIGN=spt_top_array SYN_KEEP_UNITS=1`, `make sta DESIGN=spt_top_array` |
 | Synthesized `spt_top_reduced` at one engine, from X in Icarus, RTL of commit a44dc47 (with soft-input detection) | every control output known after reset | known in all 275 cycles checked after reset | `make netsim` (`netsim-reset`) |
@@ -160,6 +160,7 @@ runner reads.
 | `spt_engine` setup margin | With soft-input detection the engine meets setup with +250.5 ps at WC, 9.5 ps short of the 260 ps margin it is pipelined for. The worst path ends at the operation register of the first partial-distance stage (`u_tse.u_pd.op_s1`). It was not reworked in this version. |
 | Soft-input pass at a small budget | When an element exhausts its budget, a bit without a counter-hypothesis gets LD of C + abs(a) with the ML bit's sign, so LE is plus or minus C in the direction the a-priori already favoured. In the bit-exact model at 4-layer 64-QAM, 0 dB, L = 8, K = 15, a second, soft-input link pass counted 137 block errors of 768 against 44 in the first. The rule follows the specification; the soft-input targets are met at the unlimited budget. |
 | Netlist replay fails on the current RTL | `make netsim` on commit a44dc47 leaves reset with every control output known, but the replay of `NETSIM_TEST` stops after 22 mismatches: `fe_tenant_ready` and `irq` are X in the netlist from cycle 119 where the RTL gives 0. The replay testbench (`dv/netlist/tb_netlist_replay.sv`) does not drive the new `s_axis_apri_*` inputs, which is the likely cause, but this was not confirmed. The full-size reduced build is too large to simulate here, and the array build has no netlist simulation. |
+| Front end, engine and tops not timed on the current RTL | Only `spt_rot` has been synthesized and timed on the RTL of commit a188b93. The figures of `spt_qrd` (commit 588427a), `spt_engine` (commit a44dc47), `spt_top_array` (commit fc875be) and `spt_top_reduced` come from earlier RTL, and those runs have not been repeated. |
 | Coverage is line and branch only | Toggle and expression coverage are not collected. |
 | Power-up cycle of the tenant-ready bits not compared | The model is not compared in the first simulated cycle, before the first clock edge, where the asynchronous reset has not yet acted on flops that start at random values in Verilator. |
 | `top_reduced_record_close` catches only a full leak | It closes a front-end group in the cycle of its record's commit eight times and fails when the tenant's R slots are then gone. A fault that leaks on some of these closes but not all would pass. A close by a beat of the next job in that cycle is not tested, because the harness cannot send an overrun of a job that is not yet open on the source. |
