@@ -472,6 +472,21 @@ checker assertion ``a_share_bound`` is on in all of them, so a row that rests on
        backpressure
      - ``top_apri_random``
      - ``top_reduced_apri_random``
+   * - flagged and unflagged 8-layer jobs of 256-QAM and of mixed QAM orders per layer, so that the
+       load takes two a-priori words, under output backpressure, one tenant sending each flagged
+       job's a-priori units in full before its other streams
+     - ``top_apri_wide``
+     - ``top_reduced_apri_wide``
+   * - flagged and unflagged jobs in a random mix at small budgets, searches stopped in the list
+       phase and in the constrained searches, with the exhausted flag
+     - ``top_apri_budget_mix``
+     - ``top_reduced_apri_budget_mix``
+   * - a-priori beats with TKEEP at random and noise in the bytes past B
+     - ``top_apri_keep``
+     - ``top_reduced_apri_keep``
+   * - a vector read at the store's longest wait of 10 cycles, behind a flagged 8-layer load
+     - ``top_apri_read_held``
+     - ``top_reduced_apri_read_held``
    * - extrinsic accuracy target of flagged jobs, 1,024 elements at each condition
      - ``top_accuracy_apri_16qam``, ``top_accuracy_apri_256qam``
      - ``top_reduced_accuracy_apri_16qam``, ``top_reduced_accuracy_apri_256qam``
@@ -1323,6 +1338,24 @@ from 10 cycles before to 10 cycles after it. The outcome must change once, and a
 before the first BVALID of the write or later must be counted, because the write takes effect at
 the edge that raises BVALID. No collision checker marks these counters, so the same-cycle trial is
 not identified as such. DROPPED must count every dropped beat of the sweep once.
+
+``top_apri_wide`` runs four tenants of 8-layer jobs of 32 elements, a third of them unflagged,
+with every layer at 256-QAM or with the orders 256, 16, 64 and 4 rotated over the layers. A job of
+32 units of 256-QAM fills the a-priori buffer. Tenant 1 holds its antenna and channel streams (its
+front-end stream in the reduced build) until each flagged job has closed on the a-priori stream, and
+the test fails unless at least two jobs ran that way. Random TREADY and a stall pattern on tenant 2
+hold the output. ``top_apri_budget_mix`` draws per job whether it is flagged, the a-priori model,
+a budget from 40 to 80 and K from 8 to 16, at 4-layer 16-QAM with L = 2, and fails unless both kinds
+of job ran and some elements, not all, were exhausted. ``top_apri_keep`` drives tenant 0's a-priori
+units itself for jobs of 14, 18, 6 and 32 coded bits, with TKEEP drawn at random on every beat and
+random bytes from B on, while tenant 1 runs the same jobs from the normal source. The model takes the
+beats as they were sent, so a block or a model that read a padding byte fails the comparison.
+
+``top_apri_read_held`` follows ``top_read_held`` with a flagged feeder of 32-element jobs. The
+feeder's load takes eight beats, so the victim's first read of each burst comes
+``elem_load_beats(8, flagged)`` + 2 = 10 cycles after its issue, the store checker's cover point
+``c_vec_read_held_flagged``. Each of the eight bursts must give a read at 10 cycles, and the
+feeder's loads reach ``c_apri_load_8`` of the a-priori checker.
 
 The register tests ``top_csr`` and ``top_axil_overlap`` treat the new registers as the rest of the
 tenant page, and aim at 0x048 and 0x074 of the tenant pages as unmapped words, because DESC_FLAGS
