@@ -1357,6 +1357,10 @@ feeder's load takes eight beats, so the victim's first read of each burst comes
 ``c_vec_read_held_flagged``. Each of the eight bursts must give a read at 10 cycles, and the
 feeder's loads reach ``c_apri_load_8`` of the a-priori checker.
 
+The eight new runs pass in both builds on harnesses built without coverage. Every burst of
+``top_apri_read_held`` gave one read at 10 cycles with the writer out of credit. The coverage merge
+was not run with them, so the two cover points are reached by the rule above and not yet counted.
+
 The register tests ``top_csr`` and ``top_axil_overlap`` treat the new registers as the rest of the
 tenant page, and aim at 0x048 and 0x074 of the tenant pages as unmapped words, because DESC_FLAGS
 (0x03C) and APRI_IN (0x06C) now take the two that they used before.
