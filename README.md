@@ -83,15 +83,11 @@ the coverage merge side by side. The two lists run as one `make test VARIANT="ar
 of the eight slots, longest tests first, and the mutants take the other three. A mutant starts as
 soon as the list line that builds its unit or harness has ended, so that its own build hits the
 compiler cache, and its baseline is that list's result. When the lists or the mutants end, the
-other step takes over their slots. The last run, on a clean clone with an empty HOME on this 8-core
-machine, shared the machine with a synthesis of `spt_qrd`, a timing run of the reduced top and two
-link runs, and took 4,662 s (lint 93 s, elab 386 s, formal 340 s, harness builds 479 s and 454 s,
-array list 4,588 s, reduced list 4,518 s, mutants 3,502 s, coverage merge 5 s). It ended with
-`180 passed, 3 failed`. `top_charge_spent` hit its limit of 1,200 s on the loaded machine, the
-coverage step failed on that test's missing data and on four exclusions left on moved lines, and the
-mutant step on a row whose line was gone. After the exclusions were moved and the row replaced,
-`top_charge_spent` passed in 576 s on the same coverage harness, the coverage merge passed with every
-test's data, and the new row was killed. `.ci/run` was not run again.
+other step takes over their slots. The last run, on a clean clone of commit e2fa7ff with an empty
+HOME on this 8-core machine, shared the machine with a synthesis of `spt_qrd`, a synthesis and timing
+run of the reduced top and the builds of two other branches. It took 2,486 s from the start of lint
+(lint 135 s, elab 473 s, both test lists 2,482 s, mutants 2,438 s, formal 365 s, coverage merge
+4 s) and ended with `217 passed, 0 failed`. Its idle time was not measured.
 
 ## Results
 
@@ -126,12 +122,12 @@ built with coverage.
 | The same through each build, 1,024 elements a condition | at least 99 % of bits | 100 % in all four runs, largest error 1 LSB; unclipped 60.4 % and 68.2 % (array), 59.0 % and 67.7 % (reduced) | `make test` (`top_accuracy_apri_16qam`, `top_accuracy_apri_256qam` and their reduced counterparts) |
 | QR from group start to last write, 64 x 4 and 64 x 8 | at most 200 and 640 cycles | 187 and 471 cycles, seeds 1 to 4 | `make unit UNIT=spt_qrd SEEDS="1 2 3 4"` |
 | Rotation interval at n layers | every 4 cycles at 4 layers, every 8 at 8 | max(4, n) cycles at every n | `make unit UNIT=spt_rot` |
-| Line and branch-arm coverage of `rtl/` over both builds' top-level tests | at least 90 %, every cover point hit | lines 99.9 %, branch arms 98.8 %, 42 of 42 cover points, every checker cover point hit | `make coverage-merge` in `.ci/run` |
-| Mutants (30 drawn one-line faults and three placed by hand) | every one killed, proved equivalent or waived (at most two) | 31 killed, 1 proved equivalent by eqy (m06), 1 waived (m35, the direction of a round robin that the specification leaves open) | `make mutants` |
+| Line and branch-arm coverage of `rtl/` over both builds' top-level tests | at least 90 %, every cover point hit | lines 99.9 %, branch arms 98.9 %, 42 of 42 cover points; two checker cover points never hit in that run (`c_apri_load_8`, `c_vec_read_held_flagged`), for which `top_apri_wide` and `top_apri_read_held` were added after it | `make coverage-merge` in `.ci/run` |
+| Mutants (38 drawn one-line faults and three placed by hand) | every one killed, proved equivalent or waived (at most two) | 39 killed, 1 proved equivalent by eqy (m06), 1 waived (m35, the direction of a round robin that the specification leaves open) | `make mutants` in `.ci/run` |
 | Timing of `spt_engine`, netlist without wires, RTL of commits a44dc47 and a188b93 (with soft-input detection) | no negative slack at 384 MHz at WC and BC, and at least 260 ps of setup slack at WC | setup +250.5 ps (WC, 9.5 ps short of the margin, known issue) and +1365.9 ps (BC), hold +67.2 ps (WC) and +14.1 ps (BC), 318,219 cells; before soft-input +289.2 ps (WC) | `make synth DESIGN=spt_engine`, `make sta DESIGN=spt_engine` |
 | Timing of `spt_qrd` alone, RTL of commit 588427a | the same | setup +309.7 ps (WC) and +1126.2 ps (BC), hold +80.3 ps (WC) and +28.2 ps (BC), 541,232 cells | `make synth DESIGN=spt_qrd`, `make sta DESIGN=spt_qrd` |
 | Timing of `spt_rot` alone, RTL of commit a188b93 (with the a-priori block) | the same | setup +343.6 ps (WC) and +1231.9 ps (BC), hold +78.4 ps (WC) and +36.3 ps (BC), 526,813 cells; before the a-priori block +385.6 ps (WC) | `make synth DESIGN=spt_rot`, `make sta DESIGN=spt_rot` |
-| Timing of `spt_top_reduced` with 16 engine models | no negative slack at 384 MHz at WC and BC | setup +130.5 ps (WC) and +1111.7 ps (BC), hold +66.9 ps (WC) and +19.2 ps (BC) | `make sta DESIGN=spt_top_reduced` |
+| Timing of `spt_top_reduced` with 16 engine models, RTL of commit e590a6e (the engine's netlist from commit a188b93, whose engine RTL is the same) | no negative slack at 384 MHz at WC and BC | setup +96.2 ps (WC, from `s_axis_fe_tuser` to the front-end room flops) and +1075.9 ps (BC), hold +54.9 ps (WC) and +1.4 ps (BC, at the write-data pins of the store's a-priori RAM), 237,819 cells without the engines | `make synth DESIGN=spt_top_reduced SYN_KEEP_UNITS=1`, `make sta DESIGN=spt_top_reduced` |
 | Timing of `spt_top_array` with the engine, QR and rotation models, RTL of commit fc875be | no negative slack at 384 MHz at WC and BC | setup +486.2 ps (WC) and +1240.5 ps (BC), hold +48.2 ps (WC) and -1.7 ps (BC) at the Q buffer write pins of `spt_rot` (known issue) | `make synth DESIGN=spt_top_array SYN_KEEP_UNITS=1`, `make sta DESIGN=spt_top_array` |
 | Synthesized `spt_top_reduced` at one engine, from X in Icarus, RTL of commit a188b93 (with soft-input detection) | every control output known after reset | known in all 275 cycles checked after reset, the a-priori ready outputs among them | `make netsim` (`netsim-reset`) |
 | The same netlist, `NETSIM_TEST` replayed from X | passes one top-level test against the model | passes: every output as in the RTL in 2,663 cycles, 64 of 64 beats as in the model (no flagged job in this test) | `make netsim` (`netsim-replay`) |
@@ -159,9 +155,9 @@ runner reads.
 | `spt_engine` setup margin | With soft-input detection the engine meets setup with +250.5 ps at WC, 9.5 ps short of the 260 ps margin it is pipelined for. The worst path starts at a context phase flop, runs through the round-robin choice of the issuing context and that context's depth and layer into its QAM mask, and ends at the mask bits of the operation register of the first partial-distance stage (`u_tse.u_pd.op_s1[36:29]`); about 730 ps of it is one unbuffered inverter with 25 loads. A per-context register of the mask at the current depth would take that chain off the issue path. A rerun of `make synth DESIGN=spt_engine` and `make sta DESIGN=spt_engine` on the RTL of commit a188b93 gave the same figures; the RTL was not reworked. |
 | Soft-input pass at a small budget | When an element exhausts its budget, a bit without a counter-hypothesis gets LD of C + abs(a) with the ML bit's sign, so LE is plus or minus C in the direction the a-priori already favoured. In the bit-exact model at 4-layer 64-QAM, 0 dB, L = 8, K = 15, a second, soft-input link pass counted 137 block errors of 768 against 44 in the first. The rule follows the specification; the soft-input targets are met at the unlimited budget. |
 | Netlist simulation is partial | The replayed test (`NETSIM_TEST`) has no flagged job, so the a-priori path of the netlist is driven idle and only its ready outputs are compared. A flagged test (such as `top_reduced_apri_mixed`) was not replayed. The full-size reduced build is too large to simulate here, and the array build has no netlist simulation. |
-| Front end and tops not timed on the current RTL | `spt_rot` and `spt_engine` have been synthesized and timed on the RTL of commit a188b93. The figures of `spt_qrd` (commit 588427a), `spt_top_array` (commit fc875be) and `spt_top_reduced` come from earlier RTL, and those runs have not been repeated. |
+| QR and array top not timed on the current RTL | `spt_rot`, `spt_engine` and `spt_top_reduced` have been synthesized and timed on the current RTL. The figures of `spt_qrd` (commit 588427a) and `spt_top_array` (commit fc875be) come from earlier RTL, and those runs have not been repeated. The reduced top's hold at BC (+1.4 ps at the a-priori RAM's write-data pins, driven from a store flop with no logic between) is thin before layout. |
 | Coverage is line and branch only | Toggle and expression coverage are not collected. |
 | Power-up cycle of the tenant-ready bits not compared | The model is not compared in the first simulated cycle, before the first clock edge, where the asynchronous reset has not yet acted on flops that start at random values in Verilator. |
 | `top_reduced_record_close` catches only a full leak | It closes a front-end group in the cycle of its record's commit eight times and fails when the tenant's R slots are then gone. A fault that leaks on some of these closes but not all would pass. A close by a beat of the next job in that cycle is not tested, because the harness cannot send an overrun of a job that is not yet open on the source. |
 | Link runs in CI are short | `top_link` judges 32 blocks a build, so its margin of two blocks dominates, and the link isolation runs in `make test` judge 10,000-cycle windows. The 512-block and 100,000-cycle runs are under `make link`, outside CI. `top_link_soft` runs its soft pass at 2 layers, while `link_soft` runs the 4-layer condition, of which 48 blocks took 374 s. |
-| CI over its half-hour aim | The last `.ci/run` took 4,662 s on a machine shared with a synthesis and other runs, and its time on an idle machine has not been measured for this version. On an idle machine `top_throughput` ran in 25 s, against 205 s in that run. The new link runs are the longest tests of the lists (`top_reduced_link` took 816 s in that run), and a 16-block version fell outside the float detector's error band, so they were not shortened. |
+| CI over its half-hour aim | The last `.ci/run` took 2,486 s from the start of lint on a machine shared with a synthesis, a timing run and two other builds (load average up to 11.6 on 8 cores); its time on an idle machine has not been measured for this version. The longest tests are the hog and budget isolation runs (`top_isolation_budget` 660 s, `top_requirements_hog_isolation` 607 s in that run), and the harness builds took 520 s and 504 s. |
