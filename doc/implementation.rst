@@ -430,79 +430,48 @@ counts as before the change, and ``top_bringup``, ``top_qam_64``, ``top_accuracy
 The table of the array top below gives setup at WC and hold at BC, and the text after it the other
 two checks.
 
-.. list-table:: Timing of ``spt_top_reduced`` with 16 engine models (``make sta DESIGN=spt_top_reduced``)
+.. list-table:: Timing of ``spt_top_reduced`` with 16 engine models (``make sta DESIGN=spt_top_reduced``, RTL of commit e590a6e)
    :header-rows: 1
-   :widths: 24 14 14 12 12 12 12
+   :widths: 40 30 30
 
    * - Unit
-     - Registers and macros
-     - Their area (um^2)
      - Setup WC
-     - Hold WC
-     - Setup BC
      - Hold BC
    * - ``spt_csr``
-     - 2,192
-     - 826
-     - +1253.2 ps
-     - +77.9 ps
-     - +1825.5 ps
-     - +35.9 ps
+     - +1278.1 ps
+     - +37.7 ps
    * - ``spt_desc``
-     - 1,378
-     - 5,107
-     - +860.6 ps
-     - +79.1 ps
-     - +1772.4 ps
+     - +779.6 ps
      - +19.2 ps
    * - ``spt_ingress``
-     - 7,916
-     - 4,049
-     - +130.5 ps
-     - +66.9 ps
-     - +1111.7 ps
-     - +28.3 ps
+     - +96.2 ps
+     - +19.8 ps
    * - ``spt_rstore``
-     - 3,799
-     - 11,691
-     - +192.3 ps
-     - +92.2 ps
-     - +1118.0 ps
-     - +19.3 ps
+     - +135.3 ps
+     - +1.4 ps
    * - ``spt_sched``
-     - 1,035
-     - 391
-     - +868.6 ps
-     - +67.5 ps
-     - +1776.8 ps
+     - +815.8 ps
      - +30.9 ps
    * - ``spt_egress``
-     - 3,162
-     - 21,385
-     - +933.3 ps
-     - +67.2 ps
-     - +1620.3 ps
+     - +946.6 ps
      - +19.6 ps
    * - 16 engine models, at their ports
-     - 16
-     - 573,093
-     - +1138.1 ps
-     - +160.4 ps
-     - +1904.2 ps
-     - +77.7 ps
-   * - whole top
-     - 
-     - 
-     - +130.5 ps
-     - +66.9 ps
-     - +1111.7 ps
-     - +19.2 ps
+     - +1233.7 ps
+     - +81.4 ps
+   * - the reset synchronizer
+     - +2474.8 ps
+     - +30.8 ps
 
-The reduced build meets setup with +130.5 ps and hold with +19.2 ps. The worst setup path ends at
-the front-end room flops of the ingress (``u_fe.room_o``), which the close of a group in the cycle
-of its record's commit now also reaches. The top was synthesized with ``SYN_KEEP_UNITS=1`` around
-the engine netlist above, and the engine models pass ``make sta-model`` at all 928 ports at both
-corners, with differences of at most 0.003 ps. ``STA_ENGINE=netlist`` has not been run.
+The whole top meets setup with +96.2 ps at WC and +1075.9 ps at BC, and hold with +54.9 ps at WC
+and +1.4 ps at BC. Synthesis gives 237,819 cells without the engines and peaks at 1.46 GB. The worst
+setup path runs from ``s_axis_fe_tuser`` to the front-end room flops of the ingress
+(``u_fe.room_o``). The worst hold path at both corners runs from a store flop
+(``vec_push_apri_q``) straight to the write-data pins of the store's a-priori RAM, 51.4 ps against
+the macro's flat hold time of 50.0 ps with ideal clocks and no wires. The top was synthesized with
+``SYN_KEEP_UNITS=1`` around the engine netlist of commit a188b93, whose engine RTL is that of the
+timed commit. The engine models were rebuilt from that netlist, and ``STA_ENGINE=netlist`` has not
+been run. On the RTL before soft-input detection the top met setup with +130.5 ps and hold with
++19.2 ps.
 
 .. list-table:: Timing of ``spt_qrd`` alone (``make synth`` and ``make sta DESIGN=spt_qrd``, RTL of commit 588427a)
    :header-rows: 1

@@ -19,8 +19,9 @@ one 384 MHz clock.
 Both builds contain every feature of the requirements' first release and pass their test lists, and
 no known issue corrupts data or hangs. The release criteria are not yet met, so this is not a
 release. Still missing are a passing `make pnr` for every unit or part (seven units and parts pass, the rest
-fail, are unfinished on the current RTL or are past the layout size) and hold at BC of the array top
-before layout (missed by 1.7 ps). Known issues lists both.
+fail, are unfinished on the current RTL or are past the layout size), hold at BC of the array top
+before layout (missed by 1.7 ps on earlier RTL), timing of the QR and the array top on the current
+RTL, the engine's setup margin of 260 ps, and CI within half an hour. Known issues lists each.
 
 ## Builds
 
