@@ -112,10 +112,10 @@ area. A top's figures leave out its sixteen engines.
      - 1.19 GB
      - ``make synth DESIGN=spt_engine``
    * - ``spt_top_reduced`` without its engines
-     - 158,361
-     - 56,483
-     - 254
-     - 0.90 GB
+     - 237,819
+     - 73,723
+     - 286
+     - 1.46 GB
      - ``make synth DESIGN=spt_top_reduced``
    * - ``spt_top_array`` without its engines, ``spt_qrd`` and ``spt_rot``
      - 183,914
