@@ -20,8 +20,7 @@ Both builds contain every feature of the requirements' first release and pass th
 no known issue corrupts data or hangs. The release criteria are not yet met, so this is not a
 release. Still missing are a passing `make pnr` for every unit or part (seven units and parts pass, the rest
 fail, are unfinished on the current RTL or are past the layout size), hold at BC of the array top
-before layout (missed by 1.7 ps on earlier RTL), timing of the QR and the array top on the current
-RTL, the engine's setup margin of 260 ps, and CI within half an hour. Known issues lists each.
+before layout (missed by 1.7 ps on earlier RTL), timing of the array top on the current RTL, the engine's setup margin of 260 ps, and CI within half an hour. Known issues lists each.
 
 ## Builds
 
@@ -126,7 +125,7 @@ built with coverage.
 | Line and branch-arm coverage of `rtl/` over both builds' top-level tests | at least 90 %, every cover point hit | lines 99.9 %, branch arms 98.9 %, 42 of 42 cover points; two checker cover points never hit in that run (`c_apri_load_8`, `c_vec_read_held_flagged`), for which `top_apri_wide` and `top_apri_read_held` were added after it | `make coverage-merge` in `.ci/run` |
 | Mutants (38 drawn one-line faults and three placed by hand) | every one killed, proved equivalent or waived (at most two) | 39 killed, 1 proved equivalent by eqy (m06), 1 waived (m35, the direction of a round robin that the specification leaves open) | `make mutants` in `.ci/run` |
 | Timing of `spt_engine`, netlist without wires, RTL of commits a44dc47 and a188b93 (with soft-input detection) | no negative slack at 384 MHz at WC and BC, and at least 260 ps of setup slack at WC | setup +250.5 ps (WC, 9.5 ps short of the margin, known issue) and +1365.9 ps (BC), hold +67.2 ps (WC) and +14.1 ps (BC), 318,219 cells; before soft-input +289.2 ps (WC) | `make synth DESIGN=spt_engine`, `make sta DESIGN=spt_engine` |
-| Timing of `spt_qrd` alone, RTL of commit 588427a | the same | setup +309.7 ps (WC) and +1126.2 ps (BC), hold +80.3 ps (WC) and +28.2 ps (BC), 541,232 cells | `make synth DESIGN=spt_qrd`, `make sta DESIGN=spt_qrd` |
+| Timing of `spt_qrd` alone, RTL of commits 588427a and e590a6e (the same figures on both) | the same | setup +309.7 ps (WC) and +1126.2 ps (BC), hold +80.3 ps (WC) and +28.2 ps (BC), 541,232 cells | `make synth DESIGN=spt_qrd`, `make sta DESIGN=spt_qrd` |
 | Timing of `spt_rot` alone, RTL of commit a188b93 (with the a-priori block) | the same | setup +343.6 ps (WC) and +1231.9 ps (BC), hold +78.4 ps (WC) and +36.3 ps (BC), 526,813 cells; before the a-priori block +385.6 ps (WC) | `make synth DESIGN=spt_rot`, `make sta DESIGN=spt_rot` |
 | Timing of `spt_top_reduced` with 16 engine models, RTL of commit e590a6e (the engine's netlist from commit a188b93, whose engine RTL is the same) | no negative slack at 384 MHz at WC and BC | setup +96.2 ps (WC, from `s_axis_fe_tuser` to the front-end room flops) and +1075.9 ps (BC), hold +54.9 ps (WC) and +1.4 ps (BC, at the write-data pins of the store's a-priori RAM), 237,819 cells without the engines | `make synth DESIGN=spt_top_reduced SYN_KEEP_UNITS=1`, `make sta DESIGN=spt_top_reduced` |
 | Timing of `spt_top_array` with the engine, QR and rotation models, RTL of commit fc875be | no negative slack at 384 MHz at WC and BC | setup +486.2 ps (WC) and +1240.5 ps (BC), hold +48.2 ps (WC) and -1.7 ps (BC) at the Q buffer write pins of `spt_rot` (known issue) | `make synth DESIGN=spt_top_array SYN_KEEP_UNITS=1`, `make sta DESIGN=spt_top_array` |
@@ -156,7 +155,7 @@ runner reads.
 | `spt_engine` setup margin | With soft-input detection the engine meets setup with +250.5 ps at WC, 9.5 ps short of the 260 ps margin it is pipelined for. The worst path starts at a context phase flop, runs through the round-robin choice of the issuing context and that context's depth and layer into its QAM mask, and ends at the mask bits of the operation register of the first partial-distance stage (`u_tse.u_pd.op_s1[36:29]`); about 730 ps of it is one unbuffered inverter with 25 loads. A per-context register of the mask at the current depth would take that chain off the issue path. A rerun of `make synth DESIGN=spt_engine` and `make sta DESIGN=spt_engine` on the RTL of commit a188b93 gave the same figures; the RTL was not reworked. |
 | Soft-input pass at a small budget | When an element exhausts its budget, a bit without a counter-hypothesis gets LD of C + abs(a) with the ML bit's sign, so LE is plus or minus C in the direction the a-priori already favoured. In the bit-exact model at 4-layer 64-QAM, 0 dB, L = 8, K = 15, a second, soft-input link pass counted 137 block errors of 768 against 44 in the first. The rule follows the specification; the soft-input targets are met at the unlimited budget. |
 | Netlist simulation is partial | The replayed test (`NETSIM_TEST`) has no flagged job, so the a-priori path of the netlist is driven idle and only its ready outputs are compared. A flagged test (such as `top_reduced_apri_mixed`) was not replayed. The full-size reduced build is too large to simulate here, and the array build has no netlist simulation. |
-| QR and array top not timed on the current RTL | `spt_rot`, `spt_engine` and `spt_top_reduced` have been synthesized and timed on the current RTL. The figures of `spt_qrd` (commit 588427a) and `spt_top_array` (commit fc875be) come from earlier RTL, and those runs have not been repeated. The reduced top's hold at BC (+1.4 ps at the a-priori RAM's write-data pins, driven from a store flop with no logic between) is thin before layout. |
+| Array top not timed on the current RTL | `spt_qrd`, `spt_rot`, `spt_engine` and `spt_top_reduced` have been synthesized and timed on the current RTL. The figures of `spt_top_array` (commit fc875be) come from earlier RTL. The reduced top's hold at BC (+1.4 ps at the a-priori RAM's write-data pins, driven from a store flop with no logic between) is thin before layout. |
 | Coverage is line and branch only | Toggle and expression coverage are not collected. |
 | Power-up cycle of the tenant-ready bits not compared | The model is not compared in the first simulated cycle, before the first clock edge, where the asynchronous reset has not yet acted on flops that start at random values in Verilator. |
 | `top_reduced_record_close` catches only a full leak | It closes a front-end group in the cycle of its record's commit eight times and fails when the tenant's R slots are then gone. A fault that leaks on some of these closes but not all would pass. A close by a beat of the next job in that cycle is not tested, because the harness cannot send an overrun of a job that is not yet open on the source. |
