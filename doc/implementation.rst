@@ -118,10 +118,10 @@ area. A top's figures leave out its sixteen engines.
      - 1.46 GB
      - ``make synth DESIGN=spt_top_reduced``
    * - ``spt_top_array`` without its engines, ``spt_qrd`` and ``spt_rot``
-     - 183,914
-     - 72,468
-     - 304
-     - 1.00 GB
+     - 280,770
+     - 91,651
+     - 336
+     - 1.91 GB
      - ``make synth DESIGN=spt_top_array``
    * - ``spt_qrd``
      - 540,604
@@ -743,78 +743,64 @@ hold with +38.5 ps on the RTL with two Q buffers a tenant, and was not run again
 read the parameter list of the black-box instance, so the list was removed from that netlist before
 timing, and the paths into and out of the lanes are not timed there.
 
-.. list-table:: Timing of ``spt_top_array`` with the engine, QR and rotation models (``make sta DESIGN=spt_top_array``)
+.. list-table:: Timing of ``spt_top_array`` with the engine, QR and rotation models (``make sta DESIGN=spt_top_array``, RTL of commit e590a6e)
    :header-rows: 1
-   :widths: 28 24 16 16 16
+   :widths: 40 30 30
 
    * - Unit
-     - Registers and macros
-     - Their area (um^2)
      - Setup WC
      - Hold BC
    * - ``spt_csr``
-     - 2,192
-     - 826
-     - +1274.9 ps
-     - +36.9 ps
+     - +1246.0 ps
+     - +37.7 ps
    * - ``spt_desc``
-     - 1,384
-     - 5,110
-     - +985.7 ps
+     - +725.7 ps
      - +19.2 ps
    * - ``spt_ingress``
-     - 9,430
-     - 17,980
-     - +486.2 ps
+     - +17.4 ps
      - +7.5 ps
    * - ``spt_rstore``
-     - 3,960
-     - 11,750
-     - +1066.2 ps
-     - +7.3 ps
+     - +897.1 ps
+     - +1.4 ps
    * - ``spt_sched``
-     - 1,035
-     - 391
-     - +1005.9 ps
+     - +872.3 ps
      - +30.9 ps
    * - ``spt_egress``
-     - 3,162
-     - 21,385
-     - +935.5 ps
+     - +992.3 ps
      - +19.6 ps
    * - 16 engine models, at their ports
-     - 16
-     - 573,093
-     - +1224.9 ps
-     - +77.7 ps
-   * - ``spt_qrd`` model, at its ports
-     - 1
-     - 73,216
-     - +669.5 ps
+     - +1258.9 ps
      - +81.4 ps
+   * - ``spt_qrd`` model, at its ports
+     - +929.3 ps
+     - +69.9 ps
    * - ``spt_rot`` model, at its ports
-     - 1
-     - 71,908
-     - +850.0 ps
+     - +536.5 ps
      - -1.7 ps
-   * - whole top
-     -
-     -
-     - +486.2 ps
-     - -1.7 ps
+   * - the reset synchronizer
+     - +2474.8 ps
+     - +30.8 ps
 
-These figures come from the RTL of commit fc875be. ``spt_engine``, ``spt_qrd`` and ``spt_rot`` were
-synthesized from it with ``make synth DESIGN=<unit>``, and the top around them with
-``make synth DESIGN=spt_top_array SYN_KEEP_UNITS=1``. The array build meets setup with +486.2 ps at
-WC, from the flush flops of the csr to the head flops of the antenna ingress, and with +1240.5 ps at
-BC. Hold is met at WC with +48.2 ps, and ``make sta DESIGN=spt_top_array`` fails because hold at BC
-is missed by 1.7 ps (total -3,450.4 ps) at the write-data pins of the Q buffer macros in
-``spt_rot``, as on the earlier RTL. Those pins are driven straight from the output flops of
-``spt_qrd`` (``qrd_rot_q_wr_data_o``), whose clock-to-output delay at BC is 48.3 ps against a hold
-time of 50.0 ps in the ``fakeregfile_128x64`` model, with ideal clocks and no wires. Each unit alone
-gives these pins a minimum input delay of a tenth of the period, so neither
-``make sta DESIGN=spt_rot`` nor ``make sta DESIGN=spt_qrd`` sees the path. No logic was added in the
-RTL to delay it, and the hold repair of a layout is left to fix it.
+``spt_engine`` (netlist of commit a188b93, whose engine RTL is that of e590a6e), ``spt_qrd`` and
+``spt_rot`` (commit a188b93, the same rotation RTL) were synthesized with ``make synth
+DESIGN=<unit>``, and the top around them with ``make synth DESIGN=spt_top_array SYN_KEEP_UNITS=1``,
+which gives 280,770 cells and 91,651 um^2 without the three units and peaks at 1.9 GB. The array
+build meets setup with +17.4 ps at WC and +1030.6 ps at BC, and hold at WC with +48.2 ps.
+``make sta DESIGN=spt_top_array`` fails because hold at BC is missed by 1.7 ps (total -3,450.6 ps),
+as on the RTL of commit fc875be.
+
+The worst setup path now runs from ``s_axis_apri_tuser`` to the a-priori stream's entry of the
+job FIFO in ``spt_ingress_jobs`` (``gen_stream[2].fifo_q``). The a-priori stream is not registered at
+the ingress input as the antenna and channel streams are, so its tenant bits select among per-tenant
+state in the cycle they arrive, and the margin fell from +486.2 ps on the RTL before soft-input
+detection. It is met, but it has no margin for wires.
+
+The hold miss is at the write-data pins of the Q buffer macros in ``spt_rot``. Those pins are driven
+straight from the output flops of ``spt_qrd`` (``qrd_rot_q_wr_data_o``), whose clock-to-output
+delay at BC is 48.3 ps against a hold time of 50.0 ps in the ``fakeregfile_128x64`` model, with
+ideal clocks and no wires. Each unit alone gives these pins a minimum input delay of a tenth of the
+period, so neither ``make sta DESIGN=spt_rot`` nor ``make sta DESIGN=spt_qrd`` sees the path. No
+logic was added in the RTL to delay it, and the hold repair of a layout is left to fix it.
 
 The antenna and channel streams pass through an input register, and the antenna buffer's write
 port is registered as well, because the tenant bits of TUSER select among every per-tenant table of
