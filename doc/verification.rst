@@ -1354,7 +1354,8 @@ beats as they were sent, so a block or a model that read a padding byte fails th
 ``top_apri_read_held`` follows ``top_read_held`` with a flagged feeder of 32-element jobs. The
 feeder's load takes eight beats, so the victim's first read of each burst comes
 ``elem_load_beats(8, flagged)`` + 2 = 10 cycles after its issue, the store checker's cover point
-``c_vec_read_held_flagged``. Each of the eight bursts must give a read at 10 cycles, and the
+``c_vec_read_held_flagged``. The two tests share one body. Each of the eight bursts must give a
+read at 10 cycles with the writer out of credit, and the
 feeder's loads reach ``c_apri_load_8`` of the a-priori checker.
 
 The eight new runs pass in both builds on harnesses built without coverage. Every burst of

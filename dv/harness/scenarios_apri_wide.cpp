@@ -13,7 +13,23 @@
 
 namespace tb {
 
-std::array<uint64_t, 2> vector_reads(int tenant, int wait);
+int test_apri_read_held(Bench& bench);
+
+// every element of a job out, its completion clean, as the model has it
+void expect_whole(Bench& bench, const Job& job, const std::string& what) {
+  JobDone done;
+  std::string where = what + " (tenant " + std::to_string(job.tenant) + " tag " + std::to_string(job.outcome.tag) + ")";
+  if (!job.submitted || !bench.completion(job.tenant, job.outcome.tag, done)) {
+    bench.fail(where + ": no completion");
+    return;
+  }
+  if (!job.done) bench.fail(where + ": the block never completed the job");
+  if (done.fault != 0) bench.fail(where + ": fault " + std::to_string(done.fault));
+  if (done.accepted != job.spec.desc.elems || job.received != job.spec.desc.elems) {
+    bench.fail(where + ": " + std::to_string(job.received) + " of " + std::to_string(job.spec.desc.elems) +
+               " elements out, " + std::to_string(done.accepted) + " accepted");
+  }
+}
 
 namespace {
 
@@ -41,21 +57,6 @@ int finish(Bench& bench, const std::string& title) {
   return bench.errors();
 }
 
-// every element of a job out, its completion clean, as the model has it
-void expect_whole(Bench& bench, const Job& job, const std::string& what) {
-  JobDone done;
-  std::string where = what + " (tenant " + std::to_string(job.tenant) + " tag " + std::to_string(job.outcome.tag) + ")";
-  if (!job.submitted || !bench.completion(job.tenant, job.outcome.tag, done)) {
-    bench.fail(where + ": no completion");
-    return;
-  }
-  if (!job.done) bench.fail(where + ": the block never completed the job");
-  if (done.fault != 0) bench.fail(where + ": fault " + std::to_string(done.fault));
-  if (done.accepted != job.spec.desc.elems || job.received != job.spec.desc.elems) {
-    bench.fail(where + ": " + std::to_string(job.received) + " of " + std::to_string(job.spec.desc.elems) +
-               " elements out, " + std::to_string(done.accepted) + " accepted");
-  }
-}
 
 // QAM orders of one layer each, rotated per job so that every order sits on every layer
 uint32_t mixed_qam(int layers, int shift) {
@@ -208,166 +209,6 @@ int test_apri_keep(Bench& bench) {
   for (int tenant = 0; tenant < opt.tenants; ++tenant) {
     for (const auto& job : bench.jobs(tenant)) expect_whole(bench, *job, "flagged job");
   }
-  return bench.errors();
-}
-
-constexpr int kFeeder = 0;
-constexpr int kVictim = 1;
-constexpr int kWall = 2;
-constexpr int kWallQuota = kEngines * kContextsPerEngine;
-constexpr uint32_t kWallHeld = uint32_t((kEngines - 1) * kContextsPerEngine);
-constexpr uint32_t kWallGroup = 96;
-constexpr uint32_t kShortBudget = 2048;
-constexpr uint32_t kLongBudget = 8192;
-constexpr uint32_t kShortBudgetArray = 4096;
-constexpr uint32_t kLongBudgetArray = 12288;
-constexpr uint32_t kFeederQuota = 2;
-constexpr uint32_t kVictimQuota = kContextsPerEngine - kFeederQuota;
-constexpr uint32_t kFeederGroup = 96;
-constexpr uint32_t kFeederElems = 32;
-constexpr uint32_t kFeederJobs = 6;
-constexpr uint32_t kVictimGroup = 8;
-constexpr uint32_t kVectorPlaces = 64;
-constexpr uint32_t kQuantum = 65535;
-constexpr uint64_t kRefillCycles = 200;
-constexpr uint64_t kRefillCyclesArray = 2000;
-constexpr uint64_t kWatchPeriod = 64;
-constexpr uint64_t kPollCycles = 32;
-constexpr uint64_t kWallLimit = 200000;
-constexpr int kBursts = 8;
-
-uint32_t read_held(Bench& bench, int tenant) {
-  uint32_t value = 0;
-  bench.read(reg::page(tenant) + reg::ctx_held, [&value](uint32_t, uint32_t data) { value = data & 0xFF; });
-  bench.axil_settle();
-  return value;
-}
-
-void run_for(ContextWatch& watch, Bench& bench, uint64_t cycles, const std::string& what) {
-  const uint64_t stop = bench.now() + cycles;
-  watch.run_until([&] { return bench.now() >= stop; }, cycles + 1, what);
-}
-
-bool wait_held(ContextWatch& watch, Bench& bench, int tenant, uint32_t count, const std::string& what) {
-  const uint64_t stop = bench.now() + kWallLimit;
-  while (!bench.errors()) {
-    if (read_held(bench, tenant) <= count) return true;
-    if (bench.now() >= stop) break;
-    run_for(watch, bench, kPollCycles, what);
-  }
-  bench.fail("watchdog: " + what + " not reached");
-  return false;
-}
-
-void set_quotas(Bench& bench, ContextWatch& watch, uint32_t feeder, uint32_t victim) {
-  bench.write(reg::ctx_quota(kFeeder), feeder);
-  bench.write(reg::ctx_quota(kVictim), victim);
-  if (feeder) watch.set_limit(kFeeder, feeder);
-  if (victim) watch.set_limit(kVictim, victim);
-  bench.axil_settle();
-}
-
-// The longest read wait of the store, behind a flagged 8-layer element whose load takes one more
-// beat than an unflagged one. The wall fills engines 1 to 15, so the flagged feeder and the 1-layer
-// victim share engine 0, and each burst's first victim read waits for the feeder's eight beats and
-// the gap cycle.
-int test_apri_read_held(Bench& bench) {
-  const Options& opt = bench.options();
-  const bool reduced = bench.reduced();
-  const Stream victim_stream = element_stream(bench);
-  ContextWatch watch(bench, kWatchPeriod);
-  bench.set_backlog(2 * kContextsPerEngine);
-
-  bench.write(reg::quantum, kQuantum);
-  bench.write(reg::lend_limit, 0);
-  bench.configure(kWall, 1, kWallQuota, opt.clip, opt.threshold, 0xFFFFF);
-  for (int tenant : {kFeeder, kVictim}) bench.configure(tenant, 1, 0, opt.clip, opt.threshold, 0xFFFFF);
-  bench.set_enables((1u << kFeeder) | (1u << kVictim) | (1u << kWall));
-  bench.axil_settle();
-  watch.set_limit(kWall, uint32_t(kWallQuota));
-  for (int tenant : {kFeeder, kVictim}) watch.set_limit(tenant, 0);
-
-  JobSpec wall_short = base_spec(opt);
-  wall_short.desc.flags = 0;
-  wall_short.desc.layers = uint32_t(kMaxLayers);
-  wall_short.desc.qam = qam_field({256}, kMaxLayers);
-  wall_short.desc.group = kWallGroup;
-  wall_short.desc.elems = 1;
-  wall_short.desc.nvar = noise_code(0.0);
-  wall_short.desc.list = 16;
-  wall_short.desc.sparse = 16;
-  wall_short.desc.budget = reduced ? kShortBudget : kShortBudgetArray;
-  wall_short.channel.snr_db = 0.0;
-  JobSpec wall_long = wall_short;
-  wall_long.desc.elems = uint32_t(kEngines - 1);
-  wall_long.desc.budget = reduced ? kLongBudget : kLongBudgetArray;
-  for (int round = 0; round < kContextsPerEngine; ++round) {
-    bench.add_job(kWall, wall_short);
-    bench.add_job(kWall, wall_long);
-  }
-
-  // flagged feeder jobs of 32 elements, so that each fits in the a-priori buffer
-  JobSpec feeder = base_spec(opt);
-  feeder.desc.flags = kDescFlagApri;
-  feeder.apri_kind = ApriKind::uniform;
-  feeder.desc.layers = uint32_t(kMaxLayers);
-  feeder.desc.qam = qam_field(opt.qam, kMaxLayers);
-  feeder.desc.group = kFeederGroup;
-  feeder.desc.elems = kFeederElems;
-  for (uint32_t job = 0; job < kFeederJobs; ++job) bench.add_job(kFeeder, feeder);
-
-  JobSpec victim = base_spec(opt);
-  victim.desc.flags = 0;
-  victim.desc.layers = 1;
-  victim.desc.qam = qam_field(opt.qam, 1);
-  victim.desc.group = kVictimGroup;
-  victim.desc.elems = kVectorPlaces;
-  for (int job = 0; job <= kBursts; ++job) bench.add_job(kVictim, victim);
-  int released = 0;
-  bench.hold_stream(victim_stream, kVictim, [&released](const Job& job) { return job.index <= released; });
-
-  watch.run_until([&] { return watch.peak(kWall) == uint32_t(kWallQuota); }, kWallLimit,
-                  "every context held by the wall");
-  wait_held(watch, bench, kWall, kWallHeld, "the wall's short elements done");
-  if (read_held(bench, kWall) != kWallHeld) bench.fail("the wall does not hold engines 1 to 15");
-  if (bench.errors()) return bench.errors();
-
-  const int bound = load_beats(kMaxLayers) + 1 + 2;
-  uint64_t hit_bursts = 0;
-  for (int burst = 0; burst < kBursts && !bench.errors(); ++burst) {
-    const Job& current = *bench.jobs(kVictim)[size_t(burst)];
-    const Job& next = *bench.jobs(kVictim)[size_t(burst + 1)];
-    uint64_t before = vector_reads(kVictim, bound)[0] + vector_reads(kVictim, bound)[1];
-    set_quotas(bench, watch, kFeederQuota, kVictimQuota);
-    watch.run_until([&] { return current.done; }, kWallLimit, "the victim's job of the burst");
-    set_quotas(bench, watch, 0, 0);
-    wait_held(watch, bench, kFeeder, 0, "the feeder's elements of the burst done");
-    wait_held(watch, bench, kVictim, 0, "the victim's elements of the burst done");
-    released = burst + 1;
-    watch.run_until([&] { return next.closed[size_t(victim_stream)]; }, kWallLimit, "the victim's next job sent");
-    run_for(watch, bench, reduced ? kRefillCycles : kRefillCyclesArray, "the victim's queue filled");
-    uint64_t hits = vector_reads(kVictim, bound)[0] + vector_reads(kVictim, bound)[1] - before;
-    hit_bursts += hits != 0;
-    std::printf("burst %d: %llu victim reads at %d cycles\n", burst, (unsigned long long)hits, bound);
-    if (read_held(bench, kWall) != kWallHeld) bench.fail("the wall's long elements ended before the bursts did");
-  }
-
-  bench.hold_stream(victim_stream, kVictim, nullptr);
-  set_quotas(bench, watch, 32, 32);
-  watch.run_until([&] { return bench.all_idle(); }, opt.max_cycles, "every job");
-  finish(bench, "victim reads behind a flagged 8-layer load on one engine");
-
-  std::printf("tenant %d reads by issue-to-read wait (writer with credit / out of credit):", kVictim);
-  for (int wait = 0; wait <= bound + 1; ++wait) {
-    auto reads = vector_reads(kVictim, wait);
-    if (reads[0] || reads[1]) std::printf(" %d: %llu/%llu", wait, (unsigned long long)reads[0], (unsigned long long)reads[1]);
-  }
-  std::printf("\n");
-  if (hit_bursts < uint64_t(kBursts)) {
-    bench.fail("only " + std::to_string(hit_bursts) + " of " + std::to_string(kBursts) + " bursts read a victim entry " +
-               std::to_string(bound) + " cycles after its issue");
-  }
-  for (const auto& job : bench.jobs(kFeeder)) expect_whole(bench, *job, "flagged feeder job");
   return bench.errors();
 }
 

@@ -9,6 +9,7 @@
 namespace tb {
 
 std::array<uint64_t, 2> vector_reads(int tenant, int wait);
+void expect_whole(Bench& bench, const Job& job, const std::string& what);
 
 namespace {
 
@@ -27,6 +28,8 @@ constexpr uint32_t kFeederQuota = 2;
 constexpr uint32_t kVictimQuota = kContextsPerEngine - kFeederQuota;
 constexpr uint32_t kFeederGroup = 96;
 constexpr uint32_t kFeederJobs = 2;
+constexpr uint32_t kFlaggedFeederElems = 32;
+constexpr uint32_t kFlaggedFeederJobs = 6;
 constexpr uint32_t kVictimGroup = 8;
 constexpr uint32_t kVectorPlaces = 64;
 constexpr uint32_t kQuantum = 65535;
@@ -74,13 +77,12 @@ void set_quotas(Bench& bench, ContextWatch& watch, uint32_t feeder, uint32_t vic
   bench.axil_settle();
 }
 
-}  // namespace
-
 // A wall tenant fills engines 1 to 15 with long searches and leaves engine 0 empty, so the 8-layer
 // feeder and the 1-layer victim share one engine. Both wait at a quota of 0 while the victim's queue
 // fills, and the victim's first issue of each burst then lands behind the feeder's pending second
-// element and waits for its seven beats and the gap cycle.
-int test_read_held(Bench& bench) {
+// element and waits for its seven beats and the gap cycle. A flagged feeder's element takes one beat
+// more, and its jobs of 32 elements each fit in the a-priori buffer.
+int run_read_held(Bench& bench, bool flagged) {
   const Options& opt = bench.options();
   const bool reduced = bench.reduced();
   const Stream victim_stream = reduced ? Stream::frontend : Stream::antenna;
@@ -120,8 +122,12 @@ int test_read_held(Bench& bench) {
   feeder.desc.layers = uint32_t(kMaxLayers);
   feeder.desc.qam = qam_field(opt.qam, kMaxLayers);
   feeder.desc.group = kFeederGroup;
-  feeder.desc.elems = kFeederGroup;
-  for (uint32_t job = 0; job < kFeederJobs; ++job) bench.add_job(kFeeder, feeder);
+  feeder.desc.elems = flagged ? kFlaggedFeederElems : kFeederGroup;
+  if (flagged) {
+    feeder.desc.flags = kDescFlagApri;
+    feeder.apri_kind = ApriKind::uniform;
+  }
+  for (uint32_t job = 0; job < (flagged ? kFlaggedFeederJobs : kFeederJobs); ++job) bench.add_job(kFeeder, feeder);
 
   // One victim job a burst, as many vectors as the queue has places. The ingress keeps a credit in
   // reserve inside a group, so only the last vector of a group can take the last place.
@@ -147,7 +153,7 @@ int test_read_held(Bench& bench) {
   std::printf("wall in place at cycle %llu, %u contexts held\n", (unsigned long long)bench.now(), held);
   if (bench.errors()) return bench.errors();
 
-  const int bound = read_wait_bound();
+  const int bound = read_wait_bound() + (flagged ? 1 : 0);
   uint64_t hit_bursts = 0;
   for (int burst = 0; burst < kBursts && !bench.errors(); ++burst) {
     const Job& current = *bench.jobs(kVictim)[size_t(burst)];
@@ -177,7 +183,8 @@ int test_read_held(Bench& bench) {
   watch.run_until([&] { return bench.all_idle(); }, opt.max_cycles, "every job");
   bench.drain(opt.max_cycles);
   bench.final_checks();
-  bench.report("victim reads behind an 8-layer load on one engine");
+  bench.report(flagged ? "victim reads behind a flagged 8-layer load on one engine"
+                       : "victim reads behind an 8-layer load on one engine");
   watch.print("contexts");
 
   std::printf("tenant %d reads by issue-to-read wait (writer with credit / out of credit):", kVictim);
@@ -196,7 +203,16 @@ int test_read_held(Bench& bench) {
                " bursts read a victim entry " + std::to_string(bound) + " cycles after its issue with the writer "
                "out of credit");
   }
+  if (flagged) {
+    for (const auto& job : bench.jobs(kFeeder)) expect_whole(bench, *job, "flagged feeder job");
+  }
   return bench.errors();
 }
+
+}  // namespace
+
+int test_read_held(Bench& bench) { return run_read_held(bench, false); }
+
+int test_apri_read_held(Bench& bench) { return run_read_held(bench, true); }
 
 }  // namespace tb
