@@ -14,6 +14,8 @@
 
 namespace tb {
 
+int finish(Bench& bench, const std::string& title);
+
 namespace {
 
 constexpr int kEarlyLast = 8;
@@ -59,13 +61,6 @@ void enable(Bench& bench, uint32_t mask) {
   }
   bench.set_enables(mask);
   bench.axil_settle();
-}
-
-int finish(Bench& bench, const std::string& title) {
-  bench.drain(bench.options().max_cycles);
-  bench.final_checks();
-  bench.report(title);
-  return bench.errors();
 }
 
 Stream element_stream(const Bench& bench) { return bench.reduced() ? Stream::frontend : Stream::antenna; }

@@ -31,6 +31,8 @@ void expect_whole(Bench& bench, const Job& job, const std::string& what) {
   }
 }
 
+int finish(Bench& bench, const std::string& title);
+
 namespace {
 
 constexpr uint32_t kApriUnits = 32;
@@ -48,13 +50,6 @@ void enable_all(Bench& bench) {
   }
   bench.set_enables((1u << opt.tenants) - 1);
   bench.axil_settle();
-}
-
-int finish(Bench& bench, const std::string& title) {
-  bench.drain(bench.options().max_cycles);
-  bench.final_checks();
-  bench.report(title);
-  return bench.errors();
 }
 
 

@@ -85,12 +85,16 @@ void reset_stalled_hog(Bench& bench, int hog) {
   bench.axil_settle();
 }
 
+}  // namespace
+
 int finish(Bench& bench, const std::string& title) {
   bench.drain(bench.options().max_cycles);
   bench.final_checks();
   bench.report(title);
   return bench.errors();
 }
+
+namespace {
 
 // measurement helpers
 
