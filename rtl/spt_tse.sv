@@ -60,6 +60,7 @@ module spt_tse
   logic            [     LevelW-1:0]      con_depth_q       [NumContexts];
   logic            [  PamPoints-1:0]      con_mask_q        [NumContexts];
   logic            [     LevelW-1:0]      depth_q           [NumContexts];
+  spt_tse_level_t                         level_q           [NumContexts];
   logic            [    RadiusW-1:0]      radius_q          [NumContexts];
   logic            [  MaxLevels-1:0]      fresh_q           [NumContexts];
   logic            [  PamPoints-1:0]      remaining_q       [NumContexts] [MaxLevels];
@@ -74,6 +75,8 @@ module spt_tse
   logic            [ NumTenants-1:0]      flush_q;
   logic            [NumContexts-1:0]      flush_hit_q;
   logic            [NumContexts-1:0]      credit_hit_q;
+  spt_tse_level_t                         root_level        [NumContexts];
+  spt_tse_level_t                         con_root_level    [NumContexts];
 
   // loader
   logic                                   hdr_valid;
@@ -133,6 +136,9 @@ module spt_tse
   logic            [     LevelW-1:0]      wb_up_depth;
   logic                                   wb_complete;
   logic            [     LevelW-1:0]      wb_next_depth;
+  spt_tse_level_t                         wb_down_level;
+  spt_tse_level_t                         wb_up_level;
+  spt_tse_level_t                         wb_next_level;
   logic                                   wb_out_of_budget;
   logic            [      PathW-1:0]      wb_path;
   logic            [  PathSlots-1:0]      wb_slot;
@@ -271,6 +277,31 @@ module spt_tse
     end
   end
 
+  // issue fields of a level, formed when a context's depth or constraint is written
+  function automatic spt_tse_level_t level_view(
+      logic [LevelW-1:0] depth, logic [LayerCountW-1:0] layers,
+      logic [MaxLayers-1:0][1:0] qam_sorted, logic constrained, logic [LevelW-1:0] con_depth,
+      logic [PamPoints-1:0] con_mask);
+    spt_tse_level_t level;
+    level.layer   = LayerW'(layers - 1'b1) - LayerW'(depth >> 1);
+    level.qam     = spt_qam_e'(qam_sorted[level.layer]);
+    level.leaf    = {1'b0, depth} == {layers, 1'b0} - 1'b1;
+    level.allowed = pam_mask(level.qam);
+    if (constrained && con_depth == depth) begin
+      level.allowed = level.allowed & con_mask;
+    end
+    return level;
+  endfunction
+
+  // root level of each context, unconstrained and for a starting repeated-tree search
+  always_comb begin
+    for (int c = 0; c < NumContexts; c++) begin
+      root_level[c] = level_view('0, hdr_q[c].job.layers, qam_q[c], 1'b0, '0, '0);
+      con_root_level[c] = level_view('0, hdr_q[c].job.layers, qam_q[c], 1'b1, rts_tse_start_depth_i,
+                                     rts_tse_start_mask_i);
+    end
+  end
+
   // round-robin issue over contexts whose last expansion has come back, those whose tenant has
   // credit first
   always_comb begin
@@ -290,35 +321,34 @@ module spt_tse
     issue_ctx   = |ready_credit ? credit_ctx : any_ctx;
   end
 
+  // Layer, order, leaf flag and allowed points are read from level_q to keep the depth arithmetic
+  // off the path from the round robin to the first pipeline stage.
   always_comb begin
     logic [LevelW-1:0] depth;
-    logic [LayerW-1:0] layer;
+    spt_tse_level_t level;
     depth                = depth_q[issue_ctx];
+    level                = level_q[issue_ctx];
     issue_layers         = hdr_q[issue_ctx].job.layers;
-    layer                = LayerW'(issue_layers - 1'b1) - LayerW'(depth >> 1);
 
     issue_op.ctx         = issue_ctx;
     issue_op.gen         = gen_q[issue_ctx];
     issue_op.depth       = depth;
-    issue_op.layer       = layer;
+    issue_op.layer       = level.layer;
     issue_op.part        = depth[0];
-    issue_op.leaf        = {1'b0, depth} == {issue_layers, 1'b0} - 1'b1;
+    issue_op.leaf        = level.leaf;
     issue_op.constrained = constrained_q[issue_ctx];
-    issue_op.qam         = spt_qam_e'(qam_q[issue_ctx][layer]);
+    issue_op.qam         = level.qam;
     issue_op.fresh       = fresh_q[issue_ctx][depth];
-    issue_op.allowed     = pam_mask(spt_qam_e'(qam_q[issue_ctx][layer]));
-    if (constrained_q[issue_ctx] && con_depth_q[issue_ctx] == depth) begin
-      issue_op.allowed = issue_op.allowed & con_mask_q[issue_ctx];
-    end
-    issue_op.remaining = remaining_q[issue_ctx][depth];
-    issue_op.first     = first_q[issue_ctx][depth];
-    issue_op.up        = up_q[issue_ctx][depth];
+    issue_op.allowed     = level.allowed;
+    issue_op.remaining   = remaining_q[issue_ctx][depth];
+    issue_op.first       = first_q[issue_ctx][depth];
+    issue_op.up          = up_q[issue_ctx][depth];
 
     // symbols of the deeper layers, zero elsewhere
     for (int j = 0; j < RowSlots; j++) begin
       logic [LayerW-1:0] column;
       column = LayerW'(j + 1);
-      if (column > layer && LayerCountW'(column) < issue_layers) begin
+      if (column > level.layer && LayerCountW'(column) < issue_layers) begin
         issue_sym_re[j] = sym_value(spt_qam_e'(qam_q[issue_ctx][column]),
                                     path_q[issue_ctx][(2*(j+1))*SymIndexW+:SymIndexW]);
         issue_sym_im[j] = sym_value(spt_qam_e'(qam_q[issue_ctx][column]),
@@ -329,7 +359,7 @@ module spt_tse
       end
     end
 
-    issue_row_addr = {issue_ctx, layer[LayerW-1:1]};
+    issue_row_addr = {issue_ctx, level.layer[LayerW-1:1]};
     issue_pd_addr  = {issue_ctx, depth};
   end
 
@@ -376,14 +406,35 @@ module spt_tse
     end
   end
 
+  // levels one down and at the open level above, formed before the outcome picks one
+  assign wb_down_level = level_view(
+      wb_op.depth + 1'b1,
+      hdr_q[wb_ctx].job.layers,
+      qam_q[wb_ctx],
+      constrained_q[wb_ctx],
+      con_depth_q[wb_ctx],
+      con_mask_q[wb_ctx]
+  );
+  assign wb_up_level = level_view(
+      wb_up_depth,
+      hdr_q[wb_ctx].job.layers,
+      qam_q[wb_ctx],
+      constrained_q[wb_ctx],
+      con_depth_q[wb_ctx],
+      con_mask_q[wb_ctx]
+  );
+
   always_comb begin
     wb_complete   = 1'b0;
     wb_next_depth = wb_op.depth;
+    wb_next_level = level_q[wb_ctx];
     if (wb_descend) begin
       wb_next_depth = wb_op.depth + 1'b1;
+      wb_next_level = wb_down_level;
     end else if (!wb_stay) begin
       wb_complete   = !wb_up_found;
       wb_next_depth = wb_up_depth;
+      wb_next_level = wb_up_level;
     end
   end
 
@@ -444,6 +495,7 @@ module spt_tse
         con_depth_q[c]   <= '0;
         con_mask_q[c]    <= '0;
         depth_q[c]       <= '0;
+        level_q[c]       <= '0;
         radius_q[c]      <= RadiusInfinite;
         fresh_q[c]       <= '0;
         up_q[c]          <= '0;
@@ -487,6 +539,7 @@ module spt_tse
             nodes_q[c]       <= '0;
             constrained_q[c] <= 1'b0;
             depth_q[c]       <= '0;
+            level_q[c]       <= root_level[c];
             radius_q[c]      <= RadiusInfinite;
             fresh_q[c]       <= MaxLevels'(1);
             path_q[c]        <= '0;
@@ -516,6 +569,7 @@ module spt_tse
             radius_q[c] <= {1'b0, wb_metric};
           end
           depth_q[c] <= wb_next_depth;
+          level_q[c] <= wb_next_level;
           if (wb_complete) begin
             phase_q[c] <= wb_op.constrained ? CtxStart : CtxInit;
           end else if (wb_out_of_budget) begin
@@ -548,6 +602,7 @@ module spt_tse
             con_mask_q[c]    <= rts_tse_start_mask_i;
             radius_q[c]      <= rts_tse_start_radius_i;
             depth_q[c]       <= '0;
+            level_q[c]       <= con_root_level[c];
             fresh_q[c]       <= MaxLevels'(1);
           end
         end

@@ -96,6 +96,14 @@ package spt_tse_pkg;
     logic                 up;
   } spt_tse_op_t;
 
+  // issue fields of a context's current level, registered beside its depth
+  typedef struct packed {
+    logic [LayerW-1:0]    layer;
+    spt_qam_e             qam;
+    logic                 leaf;
+    logic [PamPoints-1:0] allowed;
+  } spt_tse_level_t;
+
   // child chosen in the pipeline and the level's order state after it
   typedef struct packed {
     logic [SymIndexW-1:0] index;

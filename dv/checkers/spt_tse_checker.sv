@@ -2,65 +2,70 @@ module spt_tse_checker
   import spt_pkg::*;
   import spt_tse_pkg::*;
 (
-    input logic                             clk,
-    input logic                             rst_n,
+    input logic                                  clk,
+    input logic                                  rst_n,
     // verilator lint_off UNUSEDSIGNAL
     // only the flush bits are checked
-    input spt_cfg_t                         cfg_i,
+    input spt_cfg_t                              cfg_i,
     // verilator lint_on UNUSEDSIGNAL
-    input logic           [ NumTenants-1:0] sch_eng_credit_i,
-    input logic           [NumContexts-1:0] flush_hit_q,
-    input logic           [NumContexts-1:0] credit_hit_q,
-    input logic           [   ContextW-1:0] last_issue_q,
-    input spt_ctx_phase_e                   phase_q                 [NumContexts],
-    input logic                             busy_q                  [NumContexts],
-    input spt_load_hdr_t                    hdr_q                   [NumContexts],
-    input logic           [    BudgetW-1:0] nodes_q                 [NumContexts],
-    input logic           [     LevelW-1:0] depth_q                 [NumContexts],
-    input logic           [    RadiusW-1:0] radius_q                [NumContexts],
-    input logic           [NumContexts-1:0] free_pending_q,
-    input logic           [NumContexts-1:0] kill_now,
-    input logic                             killed_q                [NumContexts],
-    input logic           [NumContexts-1:0] free_set,
-    input logic           [ NumTenants-1:0] eng_csr_flush_done_o,
-    input logic                             hdr_valid,
-    input logic           [   ContextW-1:0] hdr_ctx,
-    input logic                             last_valid,
-    input logic           [   ContextW-1:0] last_ctx,
-    input logic                             copy_done,
-    input logic           [   ContextW-1:0] copy_ctx,
-    input logic                             row_wen,
-    input logic           [   RowAddrW-1:0] row_waddr,
-    input spt_tse_row_t                     row_even_wdata,
-    input spt_tse_row_t                     row_odd_wdata,
-    input logic                             issue_valid,
-    input logic           [   ContextW-1:0] issue_ctx,
-    input logic                             wb_valid,
-    input spt_tse_op_t                      wb_op,
-    input spt_tse_child_t                   wb_child,
-    input logic                             wb_live,
-    input logic           [   ContextW-1:0] wb_ctx,
-    input logic           [    MetricW-1:0] wb_dist,
-    input logic           [    MetricW-1:0] wb_metric,
-    input logic                             wb_prune,
-    input logic                             wb_reject,
-    input logic                             apri_wen,
-    input logic           [   ContextW-1:0] apri_ctx,
-    input spt_apri_row_t                    apri_block,
-    input logic                             wb_leaf_taken,
-    input logic                             list_insert,
-    input logic                             list_radius_valid,
-    input logic           [   ContextW-1:0] list_radius_ctx,
-    input logic           [    RadiusW-1:0] list_radius,
-    input logic                             eng_sch_node_valid_o,
-    input logic                             eng_sch_ctx_free_valid_o,
-    input logic           [   ContextW-1:0] eng_sch_ctx_free_ctx_o,
-    input logic                             rts_tse_init_done_i,
-    input logic           [   ContextW-1:0] rts_tse_init_ctx_i,
-    input logic                             rts_tse_start_done_i,
-    input logic           [   ContextW-1:0] rts_tse_start_ctx_i,
-    input logic                             llr_tse_done_i,
-    input logic           [   ContextW-1:0] llr_tse_done_ctx_i
+    input logic           [ NumTenants-1:0]      sch_eng_credit_i,
+    input logic           [NumContexts-1:0]      flush_hit_q,
+    input logic           [NumContexts-1:0]      credit_hit_q,
+    input logic           [   ContextW-1:0]      last_issue_q,
+    input spt_ctx_phase_e                        phase_q                 [NumContexts],
+    input logic                                  busy_q                  [NumContexts],
+    input spt_load_hdr_t                         hdr_q                   [NumContexts],
+    input logic           [    BudgetW-1:0]      nodes_q                 [NumContexts],
+    input logic           [     LevelW-1:0]      depth_q                 [NumContexts],
+    input spt_tse_level_t                        level_q                 [NumContexts],
+    input logic           [  MaxLayers-1:0][1:0] qam_q                   [NumContexts],
+    input logic                                  constrained_q           [NumContexts],
+    input logic           [     LevelW-1:0]      con_depth_q             [NumContexts],
+    input logic           [  PamPoints-1:0]      con_mask_q              [NumContexts],
+    input logic           [    RadiusW-1:0]      radius_q                [NumContexts],
+    input logic           [NumContexts-1:0]      free_pending_q,
+    input logic           [NumContexts-1:0]      kill_now,
+    input logic                                  killed_q                [NumContexts],
+    input logic           [NumContexts-1:0]      free_set,
+    input logic           [ NumTenants-1:0]      eng_csr_flush_done_o,
+    input logic                                  hdr_valid,
+    input logic           [   ContextW-1:0]      hdr_ctx,
+    input logic                                  last_valid,
+    input logic           [   ContextW-1:0]      last_ctx,
+    input logic                                  copy_done,
+    input logic           [   ContextW-1:0]      copy_ctx,
+    input logic                                  row_wen,
+    input logic           [   RowAddrW-1:0]      row_waddr,
+    input spt_tse_row_t                          row_even_wdata,
+    input spt_tse_row_t                          row_odd_wdata,
+    input logic                                  issue_valid,
+    input logic           [   ContextW-1:0]      issue_ctx,
+    input logic                                  wb_valid,
+    input spt_tse_op_t                           wb_op,
+    input spt_tse_child_t                        wb_child,
+    input logic                                  wb_live,
+    input logic           [   ContextW-1:0]      wb_ctx,
+    input logic           [    MetricW-1:0]      wb_dist,
+    input logic           [    MetricW-1:0]      wb_metric,
+    input logic                                  wb_prune,
+    input logic                                  wb_reject,
+    input logic                                  apri_wen,
+    input logic           [   ContextW-1:0]      apri_ctx,
+    input spt_apri_row_t                         apri_block,
+    input logic                                  wb_leaf_taken,
+    input logic                                  list_insert,
+    input logic                                  list_radius_valid,
+    input logic           [   ContextW-1:0]      list_radius_ctx,
+    input logic           [    RadiusW-1:0]      list_radius,
+    input logic                                  eng_sch_node_valid_o,
+    input logic                                  eng_sch_ctx_free_valid_o,
+    input logic           [   ContextW-1:0]      eng_sch_ctx_free_ctx_o,
+    input logic                                  rts_tse_init_done_i,
+    input logic           [   ContextW-1:0]      rts_tse_init_ctx_i,
+    input logic                                  rts_tse_start_done_i,
+    input logic           [   ContextW-1:0]      rts_tse_start_ctx_i,
+    input logic                                  llr_tse_done_i,
+    input logic           [   ContextW-1:0]      llr_tse_done_ctx_i
 );
 
   logic [NumTenants-1:0] flush_prev_q;
@@ -115,6 +120,25 @@ module spt_tse_checker
     else $error("context %0d waits to expand with the budget spent", c);
 
     assert property (@(posedge clk) disable iff (!rst_n) kill_now[c] |=> phase_q[c] inside {CtxFree, CtxCopy});
+
+    // registered issue fields match the context's depth, orders and constraint
+    spt_tse_level_t level_expected;
+    logic [LayerW-1:0] layer_expected;
+
+    always_comb begin
+      layer_expected = LayerW'(hdr_q[c].job.layers - 1'b1) - LayerW'(depth_q[c] >> 1);
+      level_expected.layer = layer_expected;
+      level_expected.qam = spt_qam_e'(qam_q[c][layer_expected]);
+      level_expected.leaf = {1'b0, depth_q[c]} == {hdr_q[c].job.layers, 1'b0} - 1'b1;
+      level_expected.allowed = pam_mask(spt_qam_e'(qam_q[c][layer_expected]));
+      if (constrained_q[c] && con_depth_q[c] == depth_q[c]) begin
+        level_expected.allowed = level_expected.allowed & con_mask_q[c];
+      end
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        phase_q[c] inside {CtxSearch, CtxInit, CtxStart, CtxOut} |-> level_q[c] == level_expected)
+    else $error("context %0d level %h, expected %h", c, level_q[c], level_expected);
 
     // a killed context waits in its copy and never searches again
     assert property (@(posedge clk) disable iff (!rst_n) killed_q[c] |-> phase_q[c] inside {CtxFree, CtxCopy})
