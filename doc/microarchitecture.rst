@@ -789,6 +789,16 @@ loading is freed at once, because the store cuts the remaining beats of a tenant
 first flush cycle. A result beat of a killed context can still be offered in the first two cycles of
 the flush, and the egress drops it.
 
+Each context keeps the issue fields of its current level in a register beside its depth
+(``level_q``): the sorted layer, its QAM order, the leaf flag and the allowed points, which are the
+order's points cut to the constraint mask at the constrained level. The register is written in the
+same cycles as the depth. At the start of the list phase and of each constrained search it takes the
+root level. At a write-back it takes the level one down, the open level above or its own value,
+picked by the outcome from levels formed beforehand. The issue step therefore only selects a
+context's register after the round robin, and the issue cycles and results are those of the fields
+formed from the depth. The checker of ``spt_tse`` compares the register with those fields in every
+phase from the search to the results.
+
 Each context keeps its element's a-priori block in flops (``spt_tse_apri``), in tree order: bit
 position (7 - k) * 8 + part * 4 + i holds the byte of label 2i + part of original layer perm[k]. The
 loader stages a flagged element's bytes in one row per sorted layer, taken from the block word that
