@@ -106,10 +106,10 @@ area. A top's figures leave out its sixteen engines.
      - Peak memory
      - Target
    * - ``spt_engine`` (one of 16)
-     - 231,258
-     - 35,793
+     - 324,481
+     - 46,660
      - 79
-     - 1.19 GB
+     - 1.59 GB
      - ``make synth DESIGN=spt_engine``
    * - ``spt_top_reduced`` without its engines
      - 237,819
@@ -381,41 +381,60 @@ of each unit are counted here, and whole units are sized in the synthesis and la
      - Setup BC
      - Hold BC
    * - ``spt_tse``
-     - 15,775
-     - 8,248
-     - +289.2 ps
-     - +78.8 ps
-     - +1392.1 ps
-     - +14.0 ps
+     - 21,452
+     - 10,320
+     - +286.6 ps
+     - +79.4 ps
+     - +1381.4 ps
+     - +14.1 ps
    * - ``spt_rts``
-     - 4,428
-     - 5,905
-     - +402.5 ps
+     - 5,516
+     - 6,303
+     - +300.2 ps
      - +67.2 ps
-     - +1558.9 ps
-     - +17.9 ps
+     - +1503.8 ps
+     - +20.2 ps
    * - ``spt_llr``
-     - 3,039
-     - 1,108
-     - +388.8 ps
-     - +96.7 ps
-     - +1550.9 ps
-     - +46.1 ps
+     - 3,073
+     - 1,121
+     - +368.4 ps
+     - +99.3 ps
+     - +1534.7 ps
+     - +48.7 ps
    * - whole engine
-     - 231,258 (all cells)
-     - 35,793
-     - +289.2 ps
+     - 324,481 (all cells)
+     - 46,660
+     - +286.6 ps
      - +67.2 ps
-     - +1392.1 ps
-     - +14.0 ps
+     - +1381.4 ps
+     - +14.1 ps
 
 The engine is held to at least a tenth of the period (260.4 ps) of setup slack at WC before layout,
 to leave room for the wires. Its worst setup path is the product stage of ``spt_tse_pd``, from the
-row read data to the partial sums (``high_sum_s2``). Its worst hold path at BC ends at a write-data
-pin of the context row macros (``u_row_even_ram``), which the loader's flops drive directly, and its
-worst hold path at WC ends at the row valid of ``spt_rts`` (``rts_llr_row_valid_o``).
+row read data to the partial sums (``high_sum_s2``). The read of the odd row macro takes 218.0 ps,
+and the products and the sum take the other 2,076.8 ps in 47 cells of at most 73.6 ps each. Its
+worst hold path at BC ends at a write-data pin of the context row macros (``u_row_even_ram``), which
+the loader's flops drive directly, and its worst hold path at WC ends at the row valid of
+``spt_rts`` (``rts_llr_row_valid_o``).
 
-The worst path was in ``spt_rts`` at +248.3 ps on the previous netlist. It started at the
+The worst path was in ``spt_tse`` at +250.5 ps on the previous netlist (RTL of commit 95ba67d). It
+started at a context's phase (``phase_q``), ran through the issue round robin to the selected
+context, took that context's depth and layer count, formed the sorted layer and selected its QAM
+order, and ended at the allowed points of the first pipeline stage (``op_s1``) after the constraint
+mask. One inverter with 25 loads, which synthesis left without a buffer, took 729.0 ps of it. Each
+context now keeps these fields in a register beside its depth (``level_q``), described in the
+microarchitecture (spt_engine), so the issue step only selects them. No path into ``op_s1`` is
+among the worst setup endpoints at WC that ``make sta`` lists. Setup at BC rose from +1365.9 ps, and
+hold is unchanged at both corners. With the same seeds, ``make unit UNIT=spt_engine SEEDS="1 2 3 4"``
+prints the same cycle count for every scenario and the same phase counts as before the change, while
+the checker compares ``level_q`` with the fields formed from the depth in every cycle from the search
+to the results. The array harness passes ``top_bringup``, ``top_qam_mixed``, ``top_qam_sweep_8``,
+``top_list_sweep``, ``top_sparse_sweep``, ``top_budget_list``, ``top_budget_rts``,
+``top_apri_random``, ``top_apri_wide``, ``top_apri_budget_mix``, ``top_accuracy_16qam`` and
+``top_throughput``, and the rest of the test lists were not run. The engine gained 6,262 cells over
+the 318,219 of the previous netlist (``make synth DESIGN=spt_engine``).
+
+An earlier netlist had its worst path in ``spt_rts`` at +248.3 ps. It started at the
 sequencer's context (``seq_ctx_q``), selected ``lambda_ml`` and ``thr_radius`` from the eight
 contexts, and ran through a 37-bit subtraction and a comparison at each of the 64 bit positions into
 the class registers (``class2_q``). The sequencer now registers ``lambda_ml + thr_radius``,
