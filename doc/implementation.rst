@@ -917,15 +917,15 @@ with the same ports and no parameters, so one layout covers both. ``spt_ingress_
      -
      -
    * - ``spt_ingress_chan``
-     - laid out from the RTL before its input register (+77.2 ps, +38.2 ps), not run since
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+     - 7,090 with 16 macros
+     - 10,906 with 16 macros
+     - 5,612
+     - +49.7 ps
+     - +15.7 ps
+     - +721.8 ps
+     - +79.0 ps
+     - 0
+     - 0
    * - ``spt_tse_load``
      - 20,459
      - 20,698
@@ -1043,8 +1043,10 @@ setup (+25.4 ps at WC) after 4,456 hold buffers, and global routing ends with no
 killed by the kernel for lack of memory at 10 % of its first pass, at 24.4 GB, while other builds
 ran beside it on the 23 GB machine. This was the second layout of the egress on the current RTL,
 so it is listed with these figures. The setup margin after global routing is thin, and the worst
-path was not read. ``spt_ingress_ant`` and
-``spt_ingress_chan`` have not been laid out since their input register became one shared module.
+path was not read.
+
+``spt_ingress_chan`` passes ``make pnr DESIGN=spt_ingress_chan`` on the RTL of commit 95ba67d, in
+42 min with 3 cores and a peak of 6.3 GB.
 
 ``spt_tse_list`` passes ``make pnr DESIGN=spt_tse_list`` on the RTL of commit 65e70b0, in 1 h 49 min
 with 3 cores. Detailed routing takes 1 h 20 min of that, ends its first pass with 11,551 violations
