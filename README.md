@@ -20,7 +20,7 @@ Both builds contain every feature of the requirements' first release and pass th
 no known issue corrupts data or hangs. The release criteria are not yet met, so this is not a
 release. Still missing are a passing `make pnr` for every unit or part (eight units and parts pass, the rest
 fail, are unfinished on the current RTL or are past the layout size), hold at BC of the array top
-before layout (missed by 1.7 ps), the engine's setup margin of 260 ps, and CI within half an hour. Known issues lists each.
+before layout (missed by 1.7 ps), and CI within half an hour. Known issues lists each.
 
 ## Builds
 
@@ -124,7 +124,7 @@ built with coverage.
 | Rotation interval at n layers | every 4 cycles at 4 layers, every 8 at 8 | max(4, n) cycles at every n | `make unit UNIT=spt_rot` |
 | Line and branch-arm coverage of `rtl/` over both builds' top-level tests | at least 90 %, every cover point hit | lines 99.9 %, branch arms 98.9 %, 42 of 42 cover points; two checker cover points never hit in that run (`c_apri_load_8`, `c_vec_read_held_flagged`), for which `top_apri_wide` and `top_apri_read_held` were added after it | `make coverage-merge` in `.ci/run` |
 | Mutants (38 drawn one-line faults and three placed by hand) | every one killed, proved equivalent or waived (at most two) | 39 killed, 1 proved equivalent by eqy (m06), 1 waived (m35, the direction of a round robin that the specification leaves open) | `make mutants` in `.ci/run` |
-| Timing of `spt_engine`, netlist without wires, RTL of commits a44dc47 and a188b93 (with soft-input detection) | no negative slack at 384 MHz at WC and BC, and at least 260 ps of setup slack at WC | setup +250.5 ps (WC, 9.5 ps short of the margin, known issue) and +1365.9 ps (BC), hold +67.2 ps (WC) and +14.1 ps (BC), 318,219 cells; before soft-input +289.2 ps (WC) | `make synth DESIGN=spt_engine`, `make sta DESIGN=spt_engine` |
+| Timing of `spt_engine`, netlist without wires, RTL of commit ca921ef | no negative slack at 384 MHz at WC and BC, and at least 260 ps of setup slack at WC | setup +286.6 ps (WC) and +1381.4 ps (BC), hold +67.2 ps (WC) and +14.1 ps (BC), 324,481 cells; on commit 95ba67d, before each context's level fields were registered, +250.5 ps (WC) | `make synth DESIGN=spt_engine`, `make sta DESIGN=spt_engine` |
 | Timing of `spt_qrd` alone, RTL of commits 588427a and e590a6e (the same figures on both) | the same | setup +309.7 ps (WC) and +1126.2 ps (BC), hold +80.3 ps (WC) and +28.2 ps (BC), 541,232 cells | `make synth DESIGN=spt_qrd`, `make sta DESIGN=spt_qrd` |
 | Timing of `spt_rot` alone, RTL of commit a188b93 (with the a-priori block) | the same | setup +343.6 ps (WC) and +1231.9 ps (BC), hold +78.4 ps (WC) and +36.3 ps (BC), 526,813 cells; before the a-priori block +385.6 ps (WC) | `make synth DESIGN=spt_rot`, `make sta DESIGN=spt_rot` |
 | Timing of `spt_top_reduced` with 16 engine models, RTL of commit e590a6e (the engine's netlist from commit a188b93, whose engine RTL is the same) | no negative slack at 384 MHz at WC and BC | setup +96.2 ps (WC, from `s_axis_fe_tuser` to the front-end room flops) and +1075.9 ps (BC), hold +54.9 ps (WC) and +1.4 ps (BC, at the write-data pins of the store's a-priori RAM), 237,819 cells without the engines | `make synth DESIGN=spt_top_reduced SYN_KEEP_UNITS=1`, `make sta DESIGN=spt_top_reduced` |
@@ -152,7 +152,6 @@ runner reads.
 | Array top misses hold before layout | `make sta DESIGN=spt_top_array` fails with hold at BC missed by 1.7 ps (total -3,450.6 ps on commit e590a6e) at the write-data pins of the Q buffer macros in `spt_rot`, which are driven straight from output flops of `spt_qrd` (48.3 ps against a hold time of 50.0 ps, ideal clocks and no wires). No logic was added in the RTL to delay these pins, and the hold repair of a layout is left to fix them. Every other check of the array top is met. |
 | Layout incomplete | `spt_rstore` now passes clock-tree synthesis with hold met (+20.0 ps at BC, setup +211.4 ps at WC) once its macros have rows and a leaf buffer each, but its hold repair still adds 7,463 buffers, because the last level of the macro clock tree fans out along the die edge and its slot write port runs straight from input pins to the macros. Its layout was not finished. The detailed router of `spt_ingress_track` was killed for lack of memory (6.5 GB) at 30 % of its first pass. `spt_egress`, with the store's macro and clock settings, ends global routing with no overflow, setup +4.05 ps at WC and hold +15.78 ps at BC, but its detailed router was killed for lack of memory (24.4 GB) at 10 % of its first pass, on its second layout. `spt_ingress_ant` synthesizes to 56,090 cells (RTL of commit 95ba67d), past the size at which a unit is laid out whole, and was not laid out. |
 | Units past the layout size | `spt_qrd`, `spt_rot`, `spt_rts` (87,344 cells, 9,766 port bits, stopped at pin placement) and `spt_tse_pd` are over 40,000 cells, with no parameter or parts that bring them under, so `spt_tse` fails `make pnr` although its parts `spt_tse_list` (43,339 cells, laid out whole in 1 h 49 min with a peak of 13.3 GB) and `spt_tse_load` pass. |
-| `spt_engine` setup margin | With soft-input detection the engine meets setup with +250.5 ps at WC, 9.5 ps short of the 260 ps margin it is pipelined for. The worst path starts at a context phase flop, runs through the round-robin choice of the issuing context and that context's depth and layer into its QAM mask, and ends at the mask bits of the operation register of the first partial-distance stage (`u_tse.u_pd.op_s1[36:29]`); about 730 ps of it is one unbuffered inverter with 25 loads. A per-context register of the mask at the current depth would take that chain off the issue path. A rerun of `make synth DESIGN=spt_engine` and `make sta DESIGN=spt_engine` on the RTL of commit a188b93 gave the same figures; the RTL was not reworked. |
 | Soft-input pass at a small budget | When an element exhausts its budget, a bit without a counter-hypothesis gets LD of C + abs(a) with the ML bit's sign, so LE is plus or minus C in the direction the a-priori already favoured. In the bit-exact model at 4-layer 64-QAM, 0 dB, L = 8, K = 15, a second, soft-input link pass counted 137 block errors of 768 against 44 in the first. The rule follows the specification; the soft-input targets are met at the unlimited budget. |
 | Netlist simulation is partial | The replayed test (`NETSIM_TEST`) has no flagged job, so the a-priori path of the netlist is driven idle and only its ready outputs are compared. A flagged test (such as `top_reduced_apri_mixed`) was not replayed. The full-size reduced build is too large to simulate here, and the array build has no netlist simulation. |
 | Thin setup margin of the a-priori input | The array top meets setup with only +17.4 ps at WC, from `s_axis_apri_tuser` to the a-priori entry of the ingress job FIFO, because the a-priori stream is not registered at the ingress input as the antenna and channel streams are (`make sta DESIGN=spt_top_array`, RTL of commit e590a6e). Wires will take more than that. The reduced top's hold at BC is +1.4 ps at the store's a-priori RAM write-data pins, driven from a store flop with no logic between. |
