@@ -596,8 +596,20 @@ void Bench::reset_poll(int tenant, bool probe_after) {
     expect_read(page + reg::elems_out, 0, "ELEMS_OUT after tenant reset");
     expect_read(page + reg::nodes, 0, "NODES after tenant reset");
     expect_read(page + reg::desc_flags, 0, "DESC_FLAGS after tenant reset");
-    expect_read(page + reg::apri_in, 0, "APRI_IN after tenant reset");
-    expect_read(page + reg::apri_dropped, 0, "APRI_DROPPED after tenant reset");
+    // a beat that arrives after the end is counted again, and the model has it by the time these are read
+    read(page + reg::apri_in, [this, tenant](uint32_t, uint32_t value) {
+      uint32_t expected = model_.counters(tenant).apri_in;
+      if (value != expected) {
+        fail("APRI_IN after tenant reset reads " + std::to_string(value) + ", expected " + std::to_string(expected));
+      }
+    });
+    read(page + reg::apri_dropped, [this, tenant](uint32_t, uint32_t value) {
+      uint32_t expected = model_.counters(tenant).apri_dropped;
+      if (value != expected) {
+        fail("APRI_DROPPED after tenant reset reads " + std::to_string(value) + ", expected " +
+             std::to_string(expected));
+      }
+    });
     expect_read(page + reg::next_tag, expected_tag_[t], "NEXT_TAG kept over tenant reset");
     expect_read(reg::weight(tenant), 1, "WEIGHT after tenant reset");
     expect_read(reg::ctx_quota(tenant), 32, "CTX_QUOTA after tenant reset");
@@ -667,6 +679,11 @@ void Bench::hold_units(Stream stream, int tenant, std::function<bool(const Job&,
 
 void Bench::drive_stream_directly(Stream stream, std::function<void(StreamBeat&)> driver) {
   stream_drivers_[size_t(stream_index(stream))] = std::move(driver);
+}
+
+void Bench::model_beat(Stream stream, const StreamBeat& beat, bool ready) {
+  model_.beat(stream, beat.tenant & 3, beat.tag & 0xFF, beat.last, beat.words.data(), ready);
+  take_model_events();
 }
 
 void Bench::submit_next(int tenant) {
@@ -827,6 +844,8 @@ uint32_t Bench::tenant_ready(Stream stream) const {
   return 0;
 }
 
+uint32_t Bench::irq() const { return dut_->top->irq; }
+
 bool Bench::pick_beat(Source& source, Beat& beat) {
   int tenant = source.tenant;
   size_t t = size_t(tenant);
@@ -910,8 +929,10 @@ bool Bench::pick_beat(Source& source, Beat& beat) {
 void Bench::beat_sent(const Beat& beat) {
   Source& source = *beat.source;
   int tenant = source.tenant;
-  model_.beat(source.stream, tenant, beat.tag, beat.last, beat.words.data(), beat.ready_bit);
-  take_model_events();
+  if (beat.to_model) {
+    model_.beat(source.stream, tenant, beat.tag, beat.last, beat.words.data(), beat.ready_bit);
+    take_model_events();
+  }
   last_progress_ = cycle_;
 
   switch (beat.kind) {
@@ -942,6 +963,7 @@ void Bench::beat_sent(const Beat& beat) {
   Job& job = *source.job;
   if (source.unit_left == 0) source.unit_left = unit_length(job, source.stream, source.beat);
   ++source.beat;
+  job.sent[size_t(stream_index(source.stream))] = source.beat;
   if (--source.unit_left == 0) ++source.unit_index;
 
   if (beat.overrun) {
@@ -989,6 +1011,7 @@ void Bench::drive_streams() {
         beat.last = direct.last;
         beat.words = direct.words;
         beat.keep = direct.keep;
+        beat.to_model = direct.to_model;
       }
     }
     if (!in_reset_ && !beat.valid && !driver && gen_.uniform() >= opt_.source_gap) {

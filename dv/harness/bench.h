@@ -103,6 +103,8 @@ struct StreamBeat {
   bool last = false;
   std::array<uint32_t, 16> words{};
   uint16_t keep = 0xFFFF;
+  // false keeps the beat from the job model until the scenario hands it over with model_beat
+  bool to_model = true;
 };
 
 // descriptor fields from the command line; layers take empty_order when no QAM order is given
@@ -158,6 +160,7 @@ struct Job {
   bool expect_refused = false;
   bool overran = false;
   std::array<bool, 4> closed{};
+  std::array<uint32_t, 4> sent{};
   std::vector<ElementOut> outputs;
 };
 
@@ -247,6 +250,8 @@ class Bench {
   void hold_units(Stream stream, int tenant, std::function<bool(const Job&, uint32_t)> gate);
   // the driver is called once a cycle and may fill the beat; the stream's sources then send nothing
   void drive_stream_directly(Stream stream, std::function<void(StreamBeat&)> driver);
+  // a beat held back from the job model, judged now against the tenant-ready bit given
+  void model_beat(Stream stream, const StreamBeat& beat, bool ready);
   void set_checking(bool on) { sample_counters_ = on; }
   void clear_stats() { stats_.fill(TenantStats()); }
 
@@ -257,6 +262,8 @@ class Bench {
   const std::vector<CounterSample>& samples() const { return samples_; }
   std::vector<std::unique_ptr<Job>>& jobs(int tenant) { return jobs_[size_t(tenant)]; }
   uint32_t tenant_ready(Stream stream) const;
+  uint32_t irq() const;
+  bool resetting(int tenant) const { return resetting_[size_t(tenant)]; }
   uint32_t stream_beats(const Job& job, Stream stream) const { return job_beats(job, stream); }
   // beat of a job as its source would send it, for a scenario that drives the stream itself
   void job_beat(const Job& job, Stream stream, uint32_t beat, StreamBeat& out) const;
@@ -338,6 +345,7 @@ class Bench {
     enum Kind { normal, extra, wrong, raw, direct } kind = normal;
     bool closes = false;
     bool overrun = false;
+    bool to_model = true;
   };
 
   struct Packet {

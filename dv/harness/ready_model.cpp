@@ -386,6 +386,7 @@ void ReadyModel::clock() {
       }
       int released = stream == 0 ? int(has(now_.ant_pop, index)) + int(has(now_.ant_discard, index))
                                  : int(has(now_.chan_pop, index));
+      if (stream == 0) discards_[size_t(index)] += has(now_.ant_discard, index);
       lane.units -= released;
       lane.freed = released > 0 && !lane.high;
       if (lane.units < 0) {

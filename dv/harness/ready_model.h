@@ -91,6 +91,8 @@ class ReadyModel {
   uint32_t units_used(Stream stream, int tenant) const;
   bool resetting(int tenant) const { return tenants_[size_t(tenant)].resetting; }
   uint64_t cases(Stream stream, ReadyCase item) const { return cases_[size_t(stream)][size_t(item)]; }
+  // antenna elements of the tenant discarded at the ingress, seen on ing_ant_discard_o
+  uint64_t discards(int tenant) const { return discards_[size_t(tenant)]; }
   void print_cases() const;
 
  private:
@@ -203,6 +205,7 @@ class ReadyModel {
   bool b_active_ = false;
 
   std::array<std::array<uint64_t, size_t(ReadyCase::count)>, 4> cases_{};
+  std::array<uint64_t, 4> discards_{};
 };
 
 // the model that the release probe in the design reports to
