@@ -745,6 +745,7 @@ int test_read_held(Bench& bench);
 void add_feature_tests(std::map<std::string, std::function<int(Bench&)>>& tests);
 void add_apri_tests(std::map<std::string, std::function<int(Bench&)>>& tests);
 void add_apri_wide_tests(std::map<std::string, std::function<int(Bench&)>>& tests);
+void add_apri_edge_tests(std::map<std::string, std::function<int(Bench&)>>& tests);
 void add_link_tests(std::map<std::string, std::function<int(Bench&)>>& tests);
 int test_reset_random(Bench& bench);
 int test_reset_window(Bench& bench);
@@ -821,6 +822,7 @@ int main(int argc, char** argv) {
   add_feature_tests(tests);
   add_apri_tests(tests);
   add_apri_wide_tests(tests);
+  add_apri_edge_tests(tests);
   add_link_tests(tests);
   const std::string& test = opt.test;
   auto found = tests.find(test);
