@@ -106,6 +106,9 @@ leaves exactly once, in order, and bit-exact.
    * - tenant reset in mid-traffic while the others run, then reconfiguration
      - Tenant reset
      - ``top_tenant_reset``
+   * - an a-priori beat in the first cycle after a global reset and after a tenant reset
+     - Clock and reset, Tenant reset
+     - ``top_apri_reset_end``
    * - 48 tenant resets timed against the tenant's output, released from a stall a few cycles
        before the write, with 2-beat and 4-beat elements and TREADY held or random; the run must
        see a first beat in the first cycle of the reset, an element held by TREADY, an element half
@@ -183,6 +186,11 @@ Errors
      - ``top_reduced_format``
    * - beat with an unknown tag
      - ``top_wrong_tag``
+   * - a-priori stream of a flagged 8-layer job closed short by TLAST (code 8)
+     - ``top_apri_short_close``
+   * - beat of the next job on the a-priori stream that is an overrun or carries TLAST, closing both
+       jobs (codes 11 and 10, or 11 and 8)
+     - ``top_apri_next_overrun``
    * - submit to a full queue, a disabled tenant and a tenant in reset
      - ``top_refusals``
 
@@ -419,8 +427,8 @@ checker assertion ``a_share_bound`` is on in all of them, so a row that rests on
      - ``top_cut_close`` (96 elements), ``top_cut_close_48``
      - ``top_reduced_cut_close``
    * - a beat of the next job that is itself an overrun
-     - none, because no scenario sends such a beat yet
-     - none, for the same reason
+     - ``top_apri_next_overrun`` on the a-priori stream, none on the antenna and channel streams
+     - ``top_reduced_apri_next_overrun`` on the a-priori stream, none on the front-end stream
    * - a job's beats sent 8 cycles after its SUBMIT write is answered
      - none, because the harness waits 10 cycles
      - none, for the same reason
@@ -487,6 +495,21 @@ checker assertion ``a_share_bound`` is on in all of them, so a row that rests on
    * - a vector read at the store's longest wait of 10 cycles, behind a flagged 8-layer load
      - ``top_apri_read_held``
      - ``top_reduced_apri_read_held``
+   * - an a-priori beat of the disabled tenant in the first cycle after ``rst_n`` is released and in
+       the first cycle after a tenant reset ends, dropped and counted, with flagged jobs of the
+       tenant before and after the reset and the other tenants' jobs in flight
+     - ``top_apri_reset_end``
+     - ``top_reduced_apri_reset_end``
+   * - flagged 8-layer jobs closed short by TLAST on the a-priori stream (code 8) after 0 to 96 of
+       128 units, on a unit boundary, inside a unit and on a first beat, with the units or the
+       elements first, the elements from A on discarded, and a good flagged job after each
+     - ``top_apri_short_close``
+     - ``top_reduced_apri_short_close``
+   * - a beat of the next flagged job on the a-priori stream while the current one is open, an
+       overrun with the buffer full, with and without a partial unit (codes 11 and 10), and taken
+       with TLAST while there is room (codes 11 and 8)
+     - ``top_apri_next_overrun``
+     - ``top_reduced_apri_next_overrun``
    * - extrinsic accuracy target of flagged jobs, 1,024 elements at each condition
      - ``top_accuracy_apri_16qam``, ``top_accuracy_apri_256qam``
      - ``top_reduced_accuracy_apri_16qam``, ``top_reduced_accuracy_apri_256qam``
@@ -1365,6 +1388,54 @@ was not run with them, so the two cover points are reached by the rule above and
 The register tests ``top_csr`` and ``top_axil_overlap`` treat the new registers as the rest of the
 tenant page, and aim at 0x048 and 0x074 of the tenant pages as unmapped words, because DESC_FLAGS
 (0x03C) and APRI_IN (0x06C) now take the two that they used before.
+
+``top_apri_reset_end`` sends an a-priori beat of tenant 1 in the first cycle after ``rst_n`` is
+released and one in the first cycle after a reset of tenant 1 ends. The tenant is disabled in both
+cycles, so each beat must be dropped and counted in DROPPED and APRI_DROPPED and not in APRI_IN. The
+global reset comes while all four tenants run flagged and unflagged jobs. Before the tenant reset, a
+malformed flagged job sets the tenant's IRQ_STATUS while its IRQ_ENABLE is 0, a flagged job of 128
+elements is in flight beside the jobs of the other three tenants, and an element of the tenant is
+held on the port by TREADY, so that the reset cannot end before the beats start. IRQ_ENABLE is
+written with 3 just before TENANT_RST. The end of the reset returns both registers to 0, so ``irq``
+of the tenant, a flop, is first low in the second cycle after the end. From the cycle after the
+reset starts until ``irq`` falls, the test sends a beat of the tenant in every cycle with the tag
+that its next job will take, and holds these beats back from the job model. The counters cleared at
+the end keep the last beat alone, so the test hands that beat to the model once the model has ended
+the reset and reads 1, 1 and 0. Two flagged jobs and an unflagged one of the tenant follow and must
+come out whole, and the flagged job in flight at the reset must never complete. The test fails
+unless the beats ran without a gap from inside the reset to the cycle before ``irq`` fell. No port
+shows the cycle of the end itself, so the test checks that the counters and the interrupt registers
+are cleared at the same edge, and the tenant-ready model checks that the bit stays low in the first
+cycle after the end. The reads of APRI_IN and APRI_DROPPED that the harness makes after every tenant
+reset compare with the model's count at the read, which is 0 unless a beat arrived after the end.
+
+``top_apri_short_close`` runs six flagged 8-layer 64-QAM jobs of 128 elements (G = 96, units of three
+beats) on tenant 0, whose a-priori stream closes with TLAST at the end of unit 19, inside unit 24,
+on the first beat of unit 0, inside unit 40, at the end of unit 95 (the last of group 0) and inside
+unit 96 (the first of group 1). In the first three the job's element stream waits until the job has
+closed on the a-priori stream. The others do not fit in the 32-unit buffer, so the unit that carries
+TLAST waits until the antenna stream has sent eight elements past it, or in the reduced build until
+the vectors have stopped short of it. A good flagged job follows each, while the other three tenants
+run six flagged and unflagged 8-layer jobs each. Each short job must fault with code 8 and deliver A
+elements, and the model must move ELEMS_IN by A + 128 and DROPPED by 0 for the pair, and APRI_IN by
+the a-priori beats sent. In the array build the release probe must show exactly 128 - A pulses of
+``ing_ant_discard_o`` for the job, and in the reduced build the ready model must see vector A
+discarded once.
+
+``top_apri_next_overrun`` holds tenant 0's element stream, so that its a-priori units stay in the
+buffer, and lets a flagged job of 64 elements (units of two beats) send 31 units and the first beat
+of the 32nd, or 32 whole units. The first beat of the next flagged job is then driven while
+``apri_tenant_ready`` is low. The first job must be cut (code 11) with 31 or 32 elements and the
+next one overrun (code 10) with none, and the beat must be dropped and counted in DROPPED and
+APRI_DROPPED. In a third case the next job's first beat carries TLAST and arrives while the bit is
+high, after five units and one beat, so the first job is cut with five elements, the next one closes
+with an early TLAST (code 8) and none, and the beat is taken and counted in APRI_IN. A good flagged
+job follows each case while three other tenants run eight jobs each. The model's counter changes
+are checked against these counts, and the ready model must see the cut and the overrun or the TLAST
+on a first beat in each case.
+
+The three new tests pass in both builds on harnesses built without coverage. The coverage merge was
+not run with them.
 
 Channel stream ahead
 --------------------
