@@ -492,7 +492,7 @@ timed commit. The engine models were rebuilt from that netlist, and ``STA_ENGINE
 been run. On the RTL before soft-input detection the top met setup with +130.5 ps and hold with
 +19.2 ps.
 
-.. list-table:: Timing of ``spt_qrd`` alone (``make synth`` and ``make sta DESIGN=spt_qrd``, RTL of commit 588427a, repeated with the same figures and 541,232 cells on commit e590a6e)
+.. list-table:: Timing of ``spt_qrd`` alone (``make synth`` and ``make sta DESIGN=spt_qrd``, RTL of commit 588427a, repeated with the same figures and 541,232 cells on commits e590a6e and 95ba67d)
    :header-rows: 1
    :widths: 24 14 14 12 12 12 12
 
