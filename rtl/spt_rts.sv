@@ -39,10 +39,6 @@ module spt_rts
 );
 
   localparam int unsigned StateW = 4;
-  localparam int unsigned LambdaW = $bits(spt_lambda_row_t);
-  localparam int unsigned RamGroups = 4;
-  localparam int unsigned SliceW = (LambdaW + RamGroups - 1) / RamGroups;
-  localparam int unsigned PaddedLambdaW = RamGroups * SliceW;
 
   typedef enum logic [StateW-1:0] {
     RtsIdle       = 4'd0,
@@ -57,86 +53,62 @@ module spt_rts
     RtsInitClass  = 4'd9
   } spt_rts_state_e;
 
-  spt_rts_state_e                      state_q;
-  logic            [     ContextW-1:0] seq_ctx_q;
-  logic            [     ContextW-1:0] apri_ctx_q;
-  logic            [     ContextW-1:0] last_pick_q;
-  logic                                settle_q;
-  logic            [   ListCountW-1:0] scan_index_q;
-  spt_lambda_row_t                     acc_q;
-  logic            [      BitPosW-1:0] bit_q;
-  logic            [      BitPosW-1:0] apri_bit_q;
-  logic            [ BitPositions-1:0] ml_labels_q       [NumContexts];
-  logic            [ BitPositions-1:0] class1_q          [NumContexts];
-  logic            [ BitPositions-1:0] class2_q          [NumContexts];
-  logic            [      SparseW-1:0] selected_q        [NumContexts];
-  logic            [  LayerCountW-1:0] class_layer_q;
+  spt_rts_state_e                        state_q;
+  logic            [       ContextW-1:0] seq_ctx_q;
+  logic            [       ContextW-1:0] apri_ctx_q;
+  logic            [       ContextW-1:0] last_pick_q;
+  logic                                  settle_q;
+  logic            [     ListCountW-1:0] scan_index_q;
+  logic            [        BitPosW-1:0] bit_q;
+  logic            [        BitPosW-1:0] apri_bit_q;
+  logic            [   BitPositions-1:0] ml_labels_q     [NumContexts];
+  logic            [   BitPositions-1:0] class1_q        [NumContexts];
+  logic            [   BitPositions-1:0] class2_q        [NumContexts];
+  logic            [        SparseW-1:0] selected_q      [NumContexts];
+  logic            [    LayerCountW-1:0] class_layer_q;
 
-  logic            [  NumContexts-1:0] request;
-  logic                                pick_valid;
-  logic            [     ContextW-1:0] pick_ctx;
-  logic                                seq_kill;
+  logic            [    NumContexts-1:0] request;
+  logic                                  pick_valid;
+  logic            [       ContextW-1:0] pick_ctx;
+  logic                                  pick_take;
+  logic                                  seq_kill;
 
-  // lambda memory ports
-  logic                                ram_ren;
-  logic            [     ContextW-1:0] ram_raddr;
-  logic                                ram_ren_b         [  RamGroups];
-  logic            [     ContextW-1:0] ram_raddr_b       [  RamGroups];
-  logic            [     ContextW-1:0] ram_ctx_q         [  RamGroups];
-  logic            [     ContextW-1:0] ram_ctx;
-  logic            [PaddedLambdaW-1:0] ram_rdata_padded;
-  spt_lambda_row_t                     ram_rdata;
-  logic                                ram_wen           [  RamGroups];
-  logic            [     ContextW-1:0] ram_waddr         [  RamGroups];
-  spt_lambda_row_t                     ram_wdata;
-  logic            [PaddedLambdaW-1:0] ram_wdata_padded;
+  // lambda memory
+  spt_lambda_row_t                       lambda_rdata;
+  logic            [   BitPositions-1:0] leaf_differ;
+  logic                                  leaf_write;
+  logic                                  init_write;
+  logic                                  start_read;
 
-  // leaf update, read then write
-  logic                                leaf_valid_b;
-  logic            [     ContextW-1:0] leaf_ctx_b;
-  logic            [      MetricW-1:0] leaf_metric_b;
-  logic            [ BitPositions-1:0] leaf_differ_b;
-  logic                                leaf_valid_c;
-  logic            [     ContextW-1:0] leaf_ctx_c;
-  logic            [      MetricW-1:0] leaf_metric_c;
-  logic            [ BitPositions-1:0] leaf_differ_c;
-  logic            [ BitPositions-1:0] leaf_differ;
-  spt_lambda_row_t                     leaf_row;
+  // working row and a-priori test
+  spt_lambda_row_t                       row_lambda_acc;
+  logic            [   BitPositions-1:0] acc_class1;
+  logic            [   BitPositions-1:0] acc_class2;
+  logic            [         LayerW-1:0] apri_row_layer;
+  spt_lambda_t     [MaxBitsPerLayer-1:0] row_apri_lambda;
+  logic            [MaxBitsPerLayer-1:0] row_apri_valid;
+  spt_apri_row_t                         apri_block;
 
-  logic                                seq_read_ok;
-  logic                                llr_read_ok;
-  logic                                seq_write_ok;
-  logic                                init_write;
-  logic                                start_read;
-  logic                                llr_read_b;
-  logic                                llr_read_c;
+  logic            [       ContextW-1:0] ctx;
+  logic            [    LayerCountW-1:0] layers;
+  logic                                  apri;
+  logic                                  class_valid;
+  logic                                  class1_full;
+  logic            [   BitPositions-1:0] apri_class2;
+  logic            [        RadiusW-1:0] reach;
+  logic            [        MetricW-1:0] lambda_ml;
+  logic            [   BitPositions-1:0] pending_bits;
+  logic            [        BitPosW-1:0] next_bit;
+  logic                                  finish;
 
-  logic            [     ContextW-1:0] ctx;
-  logic            [  LayerCountW-1:0] layers;
-  logic            [ BitPositions-1:0] valid_positions_q;
-  logic            [      RadiusW-1:0] class2_limit_q;
-  logic                                apri;
-  logic                                class_valid;
-  logic                                class1_full;
-  logic            [ BitPositions-1:0] apri_class2;
-  logic            [      RadiusW-1:0] reach;
-  logic            [      MetricW-1:0] lambda_ml;
-  spt_lambda_row_t                     scan_row;
-  logic            [ BitPositions-1:0] scan_differ;
-  logic            [ BitPositions-1:0] acc_class1;
-  logic            [ BitPositions-1:0] acc_class2;
-  logic            [ BitPositions-1:0] pending_bits;
-  logic            [      BitPosW-1:0] next_bit;
-  logic                                finish;
-
-  spt_lambda_t                         start_lambda;
-  logic            [      RadiusW-1:0] start_radius;
-  logic            [       LayerW-1:0] start_layer;
-  logic                                start_part;
-  logic            [              1:0] start_label;
-  spt_qam_e                            start_qam;
-  logic            [    PamPoints-1:0] start_mask;
-  logic            [       LevelW-1:0] start_depth;
+  spt_lambda_t                           start_lambda;
+  logic            [        RadiusW-1:0] start_radius;
+  logic            [         LayerW-1:0] start_layer;
+  logic                                  start_part;
+  logic            [                1:0] start_label;
+  spt_qam_e                              start_qam;
+  logic            [      PamPoints-1:0] start_mask;
+  logic            [         LevelW-1:0] start_depth;
 
   assign ctx = seq_ctx_q;
   assign layers = tse_hdr_i[ctx].job.layers;
@@ -144,27 +116,18 @@ module spt_rts
   assign seq_kill = tse_kill_i[ctx];
   assign apri = tse_hdr_i[ctx].job.apri;
 
-  // context constants, a cycle behind the context
-  // They are first used two cycles after the pick, and neither the header nor the list of a context
-  // in its init or start phase changes, so the lag is never seen. The class-2 test compares with
-  // lambda_ML + thr_radius, which equals the test on the difference because the sum cannot overflow.
-  always_ff @(posedge clk) begin
-    if (state_q != RtsIdle) begin
-      valid_positions_q <= position_valid(layers, tse_qam_i[ctx]);
-      class2_limit_q    <= {1'b0, lambda_ml} + {1'b0, tse_hdr_i[ctx].job.thr_radius};
-    end
-  end
-
   // copy of the sequencer's context for the a-priori block selection, which has 4,096 inputs; keep
   // stops synthesis from merging it with the context register
   (* keep *)
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       apri_ctx_q <= '0;
-    end else if (state_q == RtsIdle && pick_valid && !settle_q) begin
+    end else if (pick_take) begin
       apri_ctx_q <= pick_ctx;
     end
   end
+
+  assign apri_block = tse_apri_i[apri_ctx_q];
 
   // copy of the selected bit for the byte of its radius, off the lambda row selection
   (* keep *)
@@ -193,194 +156,92 @@ module spt_rts
     end
   end
 
-  // memory arbitration: leaf updates first
-  assign ram_ctx = ram_ctx_q[0];
-  assign seq_read_ok = !tse_rts_leaf_valid_i && !(leaf_valid_b && leaf_ctx_b == ram_ctx);
-  // the start read is asked for in the pick cycle too, so that the registered request costs no cycle
-  assign start_read = (state_q == RtsStartPick || state_q == RtsStartRead) && seq_read_ok &&
-      !tse_kill_i[ram_ctx];
-  assign llr_read_ok = !tse_rts_leaf_valid_i && !start_read &&
-      !(leaf_valid_b && leaf_ctx_b == llr_rts_row_ctx_i);
-  assign rts_llr_row_gnt_o = llr_rts_row_req_i && llr_read_ok;
-  assign seq_write_ok = !leaf_valid_c;
-  assign init_write = state_q == RtsInitWrite && seq_write_ok && !seq_kill;
+  // one cycle between operations lets the context's phase move on
+  assign pick_take = state_q == RtsIdle && pick_valid && !settle_q;
 
-  always_comb begin
-    ram_ren   = 1'b0;
-    ram_raddr = '0;
-    if (tse_rts_leaf_valid_i) begin
-      ram_ren   = 1'b1;
-      ram_raddr = tse_rts_leaf_ctx_i;
-    end else if (start_read) begin
-      ram_ren   = 1'b1;
-      ram_raddr = ram_ctx;
-    end else if (rts_llr_row_gnt_o) begin
-      ram_ren   = 1'b1;
-      ram_raddr = llr_rts_row_ctx_i;
-    end
-  end
-
-  assign ram_wdata = leaf_valid_c ? leaf_row : acc_q;
-  assign ram_wdata_padded = PaddedLambdaW'(ram_wdata);
-  assign ram_rdata = spt_lambda_row_t'(ram_rdata_padded[LambdaW-1:0]);
-
-  // The read request is registered one cycle ahead of the macros, once per group of macro columns,
-  // so that no flop drives more than about 13 address pins. The copies carry keep so that synthesis
-  // does not merge them back into one register.
-  for (genvar group = 0; group < RamGroups; group++) begin : gen_lambda_group
-    (* keep *)
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        ram_ren_b[group]   <= 1'b0;
-        ram_raddr_b[group] <= '0;
-      end else begin
-        ram_ren_b[group] <= ram_ren;
-        if (ram_ren) begin
-          ram_raddr_b[group] <= ram_raddr;
-        end
-      end
-    end
-
-    (* keep *)
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        ram_ctx_q[group] <= '0;
-      end else if (state_q == RtsIdle && pick_valid && !settle_q) begin
-        ram_ctx_q[group] <= pick_ctx;
-      end
-    end
-
-    assign ram_wen[group] = leaf_valid_c ||
-        (state_q == RtsInitWrite && !tse_kill_i[ram_ctx_q[group]]);
-    assign ram_waddr[group] = leaf_valid_c ? leaf_ctx_c : ram_ctx_q[group];
-
-    spt_ram_1r1w #(
-        .Depth(NumContexts),
-        .Width(SliceW)
-    ) u_lambda_ram (
-        .clk    (clk),
-        .wen_i  (ram_wen[group]),
-        .waddr_i(ram_waddr[group]),
-        .wdata_i(ram_wdata_padded[group*SliceW+:SliceW]),
-        .ren_i  (ram_ren_b[group]),
-        .raddr_i(ram_raddr_b[group]),
-        .rdata_o(ram_rdata_padded[group*SliceW+:SliceW])
-    );
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      llr_read_b <= 1'b0;
-      llr_read_c <= 1'b0;
-    end else begin
-      llr_read_b <= rts_llr_row_gnt_o;
-      llr_read_c <= llr_read_b;
-    end
-  end
-
-  assign rts_llr_row_valid_o = llr_read_c;
-  assign rts_llr_row_o = ram_rdata;
-
-  // leaf of a constrained search lowers every counter-hypothesis it beats
+  // lambda memory with its reads and leaf update
   assign leaf_differ = (path_labels(
       tse_rts_leaf_path_i, tse_qam_i[tse_rts_leaf_ctx_i]
   ) ^ ml_labels_q[tse_rts_leaf_ctx_i]) & position_valid(
       tse_hdr_i[tse_rts_leaf_ctx_i].job.layers, tse_qam_i[tse_rts_leaf_ctx_i]
   );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      leaf_valid_b <= 1'b0;
-      leaf_valid_c <= 1'b0;
-    end else begin
-      leaf_valid_b <= tse_rts_leaf_valid_i;
-      leaf_valid_c <= leaf_valid_b;
-    end
-  end
+  // the start read is asked for in the pick cycle too, so that the registered request costs no cycle
+  spt_rts_lambda u_lambda (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .tse_kill_i   (tse_kill_i),
+      .pick_i       (pick_take),
+      .pick_ctx_i   (pick_ctx),
+      .start_req_i  (state_q == RtsStartPick || state_q == RtsStartRead),
+      .start_read_o (start_read),
+      .init_write_i (state_q == RtsInitWrite),
+      .leaf_write_o (leaf_write),
+      .acc_i        (row_lambda_acc),
+      .leaf_valid_i (tse_rts_leaf_valid_i),
+      .leaf_ctx_i   (tse_rts_leaf_ctx_i),
+      .leaf_metric_i(tse_rts_leaf_metric_i),
+      .leaf_differ_i(leaf_differ),
+      .llr_req_i    (llr_rts_row_req_i),
+      .llr_ctx_i    (llr_rts_row_ctx_i),
+      .llr_gnt_o    (rts_llr_row_gnt_o),
+      .llr_valid_o  (rts_llr_row_valid_o),
+      .rdata_o      (lambda_rdata)
+  );
 
-  always_ff @(posedge clk) begin
-    if (tse_rts_leaf_valid_i) begin
-      leaf_ctx_b    <= tse_rts_leaf_ctx_i;
-      leaf_metric_b <= tse_rts_leaf_metric_i;
-      leaf_differ_b <= leaf_differ;
-    end
-  end
+  assign rts_llr_row_o = lambda_rdata;
+  assign init_write = state_q == RtsInitWrite && !leaf_write && !seq_kill;
 
-  always_ff @(posedge clk) begin
-    if (leaf_valid_b) begin
-      leaf_ctx_c    <= leaf_ctx_b;
-      leaf_metric_c <= leaf_metric_b;
-      leaf_differ_c <= leaf_differ_b;
-    end
-  end
-
-  always_comb begin
-    leaf_row = ram_rdata;
-    for (int i = 0; i < BitPositions; i++) begin
-      if (leaf_differ_c[i] && (ram_rdata[i].missing || leaf_metric_c < ram_rdata[i].metric)) begin
-        leaf_row[i] = '{missing: 1'b0, metric: leaf_metric_c};
-      end
-    end
-  end
-
-  // list entries fold into the counter-hypotheses
-  assign scan_differ = (path_labels(
-      tse_rts_list_rd_path_i, tse_qam_i[ctx]
-  ) ^ ml_labels_q[ctx]) & valid_positions_q;
-
-  always_comb begin
-    scan_row = acc_q;
-    for (int i = 0; i < BitPositions; i++) begin
-      if (scan_differ[i] && (acc_q[i].missing || tse_rts_list_rd_metric_i < acc_q[i].metric)) begin
-        scan_row[i] = '{missing: 1'b0, metric: tse_rts_list_rd_metric_i};
-      end
-    end
-  end
-
-  // candidate classes
-  always_comb begin
-    for (int i = 0; i < BitPositions; i++) begin
-      acc_class1[i] = valid_positions_q[i] && acc_q[i].missing;
-      acc_class2[i] = valid_positions_q[i] && !acc_q[i].missing &&
-          {1'b0, acc_q[i].metric} < class2_limit_q;
-    end
-  end
+  // working row of the list scan and its candidate classes
+  spt_rts_row u_row (
+      .clk                     (clk),
+      .const_en_i              (state_q != RtsIdle),
+      .layers_i                (layers),
+      .qam_i                   (tse_qam_i[ctx]),
+      .lambda_ml_i             (lambda_ml),
+      .thr_radius_i            (tse_hdr_i[ctx].job.thr_radius),
+      .sparse_i                (tse_hdr_i[ctx].job.sparse),
+      .ml_labels_i             (ml_labels_q[ctx]),
+      .clear_i                 (state_q == RtsInitMlData),
+      .scan_i                  (state_q == RtsInitScan),
+      .tse_rts_list_rd_path_i  (tse_rts_list_rd_path_i),
+      .tse_rts_list_rd_metric_i(tse_rts_list_rd_metric_i),
+      .acc_o                   (row_lambda_acc),
+      .class1_o                (acc_class1),
+      .class2_o                (acc_class2),
+      .class1_full_o           (class1_full),
+      .apri_row_i              (apri_row_layer),
+      .apri_lambda_o           (row_apri_lambda),
+      .apri_valid_o            (row_apri_valid)
+  );
 
   // class-2 test of a flagged element and the radius of each constrained search
   // A flagged element's test needs a product per bit, so it runs one sorted layer a cycle after the
-  // list scan. An unflagged element keeps the parallel test above. When class 1 alone fills the K
-  // searches, no class-2 bit is ever selected, and the test is skipped after its first cycle.
-  always_comb begin
-    logic [BitCountW-1:0] count;
-    count = '0;
-    for (int i = 0; i < BitPositions; i++) begin
-      count = count + BitCountW'(acc_class1[i]);
-    end
-    class1_full = count >= BitCountW'(tse_hdr_i[ctx].job.sparse);
-  end
-
+  // list scan. An unflagged element keeps the parallel test of the working row. When class 1 alone
+  // fills the K searches, no class-2 bit is ever selected, and the test is skipped after its first
+  // cycle.
   assign class_valid = state_q == RtsInitClass && class_layer_q < layers &&
       !(class_layer_q == '0 && class1_full);
 
   spt_rts_apri u_apri (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .tse_apri_i       (tse_apri_i),
-      .apri_ctx_i       (apri_ctx_q),
-      .nvar_i           (tse_hdr_i[ctx].job.nvar),
-      .clip_i           (tse_hdr_i[ctx].job.clip),
-      .lambda_ml_i      (lambda_ml),
-      .thr_radius_i     (tse_hdr_i[ctx].job.thr_radius),
-      .ml_labels_i      (ml_labels_q[ctx]),
-      .valid_positions_i(valid_positions_q),
-      .acc_i            (acc_q),
-      .class_clear_i    (state_q == RtsInitMlData),
-      .class_valid_i    (class_valid),
-      .class_layer_i    (class_layer_q[LayerW-1:0]),
-      .class2_o         (apri_class2),
-      .reach_en_i       (state_q == RtsStartRead || state_q == RtsStartWait),
-      .bit_i            (apri_bit_q),
-      .reach_o          (reach)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .block_i      (apri_block),
+      .nvar_i       (tse_hdr_i[ctx].job.nvar),
+      .clip_i       (tse_hdr_i[ctx].job.clip),
+      .lambda_ml_i  (lambda_ml),
+      .thr_radius_i (tse_hdr_i[ctx].job.thr_radius),
+      .ml_labels_i  (ml_labels_q[ctx]),
+      .class_clear_i(state_q == RtsInitMlData),
+      .class_valid_i(class_valid),
+      .class_layer_i(class_layer_q[LayerW-1:0]),
+      .row_o        (apri_row_layer),
+      .row_lambda_i (row_apri_lambda),
+      .row_valid_i  (row_apri_valid),
+      .class2_o     (apri_class2),
+      .reach_en_i   (state_q == RtsStartRead || state_q == RtsStartWait),
+      .bit_i        (apri_bit_q),
+      .reach_o      (reach)
   );
 
   // next selected bit, missing ones first
@@ -390,7 +251,7 @@ module spt_rts
       pending_bits == '0;
 
   // constrained search setup
-  assign start_lambda = ram_rdata[bit_q];
+  assign start_lambda = lambda_rdata[bit_q];
   assign start_radius = start_lambda.missing || {1'b0, start_lambda.metric} >= reach ? reach :
       {1'b0, start_lambda.metric};
   assign start_layer = LayerW'(MaxLayers - 1) - bit_q[5:3];
@@ -442,8 +303,7 @@ module spt_rts
       end else begin
         unique case (state_q)
           RtsIdle: begin
-            // one cycle between operations lets the context's phase move on
-            if (pick_valid && !settle_q) begin
+            if (pick_take) begin
               seq_ctx_q   <= pick_ctx;
               last_pick_q <= pick_ctx;
               state_q     <= tse_phase_i[pick_ctx] == CtxInit ? RtsInitMl : RtsStartPick;
@@ -534,17 +394,6 @@ module spt_rts
           default: state_q <= RtsIdle;
         endcase
       end
-    end
-  end
-
-  // working row of the list scan
-  always_ff @(posedge clk) begin
-    if (state_q == RtsInitMlData) begin
-      for (int i = 0; i < BitPositions; i++) begin
-        acc_q[i] <= '{missing: 1'b1, metric: '0};
-      end
-    end else if (state_q == RtsInitScan) begin
-      acc_q <= scan_row;
     end
   end
 

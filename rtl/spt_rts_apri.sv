@@ -2,24 +2,24 @@ module spt_rts_apri
   import spt_pkg::*;
   import spt_tse_pkg::*;
 (
-    input  logic                               clk,
-    input  logic                               rst_n,
-    input  spt_apri_row_t                      tse_apri_i       [NumContexts],
-    input  logic            [    ContextW-1:0] apri_ctx_i,
-    input  logic            [       NvarW-1:0] nvar_i,
-    input  logic            [       ClipW-1:0] clip_i,
-    input  logic            [     MetricW-1:0] lambda_ml_i,
-    input  logic            [     MetricW-1:0] thr_radius_i,
-    input  logic            [BitPositions-1:0] ml_labels_i,
-    input  logic            [BitPositions-1:0] valid_positions_i,
-    input  spt_lambda_row_t                    acc_i,
-    input  logic                               class_clear_i,
-    input  logic                               class_valid_i,
-    input  logic            [      LayerW-1:0] class_layer_i,
-    output logic            [BitPositions-1:0] class2_o,
-    input  logic                               reach_en_i,
-    input  logic            [     BitPosW-1:0] bit_i,
-    output logic            [     RadiusW-1:0] reach_o
+    input  logic                                clk,
+    input  logic                                rst_n,
+    input  spt_apri_row_t                       block_i,
+    input  logic          [          NvarW-1:0] nvar_i,
+    input  logic          [          ClipW-1:0] clip_i,
+    input  logic          [        MetricW-1:0] lambda_ml_i,
+    input  logic          [        MetricW-1:0] thr_radius_i,
+    input  logic          [   BitPositions-1:0] ml_labels_i,
+    input  logic                                class_clear_i,
+    input  logic                                class_valid_i,
+    input  logic          [         LayerW-1:0] class_layer_i,
+    output logic          [         LayerW-1:0] row_o,
+    input  spt_lambda_t   [MaxBitsPerLayer-1:0] row_lambda_i,
+    input  logic          [MaxBitsPerLayer-1:0] row_valid_i,
+    output logic          [   BitPositions-1:0] class2_o,
+    input  logic                                reach_en_i,
+    input  logic          [        BitPosW-1:0] bit_i,
+    output logic          [        RadiusW-1:0] reach_o
 );
 
   localparam int unsigned SignedApriW = LlrW + 1;
@@ -52,7 +52,7 @@ module spt_rts_apri
   // first use comes two cycles after the pick, so the copies cost no cycle and keep the selection
   // by context out of the product paths.
   always_ff @(posedge clk) begin
-    block_q     <= tse_apri_i[apri_ctx_i];
+    block_q     <= block_i;
     nvar_q      <= nvar_i;
     clip_q      <= clip_i;
     lambda_ml_q <= lambda_ml_i;
@@ -96,14 +96,15 @@ module spt_rts_apri
     upper_q <= ExtrinsicW'(lambda_ml_i) + ExtrinsicW'(thr_radius_i);
   end
 
+  // the working row returns the staged layer's positions
+  assign row_o = stage_row_q;
+
   always_comb begin
     for (int i = 0; i < RowBytes; i++) begin
-      spt_lambda_t lambda;
       logic signed [ExtrinsicW-1:0] shifted;
-      lambda = acc_i[stage_row_q*RowBytes+i];
-      shifted = ExtrinsicW'(lambda.metric) - ExtrinsicW'(product_q[i]);
-      row_class2[i] = valid_positions_i[stage_row_q*RowBytes+i] && !lambda.missing &&
-          shifted > lower_q && shifted < upper_q;
+      shifted = ExtrinsicW'(row_lambda_i[i].metric) - ExtrinsicW'(product_q[i]);
+      row_class2[i] = row_valid_i[i] && !row_lambda_i[i].missing && shifted > lower_q &&
+          shifted < upper_q;
     end
   end
 

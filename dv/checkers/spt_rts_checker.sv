@@ -1,9 +1,7 @@
 module spt_rts_checker
   import spt_pkg::*;
   import spt_tse_pkg::*;
-#(
-    parameter int unsigned RamGroups = 1
-) (
+(
     input logic                         clk,
     input logic                         rst_n,
     input spt_load_hdr_t                tse_hdr_i             [NumContexts],
@@ -13,14 +11,7 @@ module spt_rts_checker
     input logic          [ContextW-1:0] apri_ctx_q,
     input logic          [ BitPosW-1:0] bit_q,
     input logic          [ BitPosW-1:0] apri_bit_q,
-    input logic                         ram_ren,
-    input logic          [ContextW-1:0] ram_raddr,
-    input logic                         ram_ren_b             [  RamGroups],
-    input logic          [ContextW-1:0] ram_raddr_b           [  RamGroups],
-    input logic          [ContextW-1:0] ram_ctx_q             [  RamGroups],
-    input logic                         ram_wen               [  RamGroups],
-    input logic          [ContextW-1:0] ram_waddr             [  RamGroups],
-    input logic                         leaf_valid_b,
+    input logic          [ContextW-1:0] lambda_ctx_q,
     input logic                         rts_tse_start_done_o,
     input logic          [ContextW-1:0] rts_tse_start_ctx_o,
     input logic                         rts_tse_start_search_o,
@@ -32,27 +23,9 @@ module spt_rts_checker
     input logic                         tse_kill_i            [NumContexts]
 );
 
-  // no read of a row in the cycle it is written
+  // the copies of the sequencer's context and bit follow it
   assert property (@(posedge clk) disable iff (!rst_n)
-      ram_ren_b[0] && ram_wen[0] |-> ram_raddr_b[0] != ram_waddr[0]);
-
-  // the macro groups see one request
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ram_ren |=> ram_ren_b[0] && ram_raddr_b[0] == $past(
-      ram_raddr
-  ));
-
-  assert property (@(posedge clk) disable iff (!rst_n) !ram_ren |=> !ram_ren_b[0]);
-
-  assert property (@(posedge clk) disable iff (!rst_n) apri_ctx_q == seq_ctx_q && apri_bit_q == bit_q);
-
-  for (genvar group = 0; group < RamGroups; group++) begin : gen_group
-    assert property (@(posedge clk) disable iff (!rst_n) ram_ctx_q[group] == seq_ctx_q);
-
-    assert property (@(posedge clk) disable iff (!rst_n)
-        ram_ren_b[group] == ram_ren_b[0] && ram_raddr_b[group] == ram_raddr_b[0] &&
-        ram_wen[group] == ram_wen[0] && ram_waddr[group] == ram_waddr[0]);
-  end
+      apri_ctx_q == seq_ctx_q && lambda_ctx_q == seq_ctx_q && apri_bit_q == bit_q);
 
   // a constrained search starts inside the ml metric plus the clip radius, widened by at most
   // 128 v for a flagged element
@@ -82,4 +55,7 @@ module spt_rts_checker
 
 endmodule
 
-bind spt_rts spt_rts_checker #(.RamGroups(RamGroups)) u_spt_rts_checker (.*);
+bind spt_rts spt_rts_checker u_spt_rts_checker (
+    .*,
+    .lambda_ctx_q(u_lambda.ram_ctx_q[0])
+);

@@ -7,8 +7,7 @@ out=${2:-$root/build/mutants/$id/eqy}
 
 rm -rf "$out"
 mkdir -p "$out"
-cp "$root/dv/mutants/eqy/$id.eqy" "$root/rtl/spt_pkg.sv" "$root/rtl/spt_tse_pkg.sv" \
-  "$root/rtl/spt_ram_1r1w.sv" "$root/rtl/spt_rts_apri.sv" "$out/"
+cp "$root/dv/mutants/eqy/$id.eqy" "$root/rtl/spt_pkg.sv" "$root/rtl/spt_tse_pkg.sv" "$out/"
 python3 - "$root" "$id" "$out" <<'PY'
 import shutil
 import sys

@@ -7,6 +7,8 @@ rtl/spt_tse_pd.sv
 rtl/spt_tse_list.sv
 rtl/spt_tse_apri.sv
 rtl/spt_tse.sv
+rtl/spt_rts_lambda.sv
+rtl/spt_rts_row.sv
 rtl/spt_rts_apri.sv
 rtl/spt_rts.sv
 rtl/spt_llr.sv
@@ -14,6 +16,7 @@ rtl/spt_engine.sv
 dv/checkers/spt_tse_checker.sv
 dv/checkers/spt_tse_load_checker.sv
 dv/checkers/spt_tse_list_checker.sv
+dv/checkers/spt_rts_lambda_checker.sv
 dv/checkers/spt_rts_checker.sv
 dv/checkers/spt_llr_checker.sv
 dv/model/spt_model.cpp
