@@ -57,5 +57,9 @@ endmodule
 
 bind spt_rts spt_rts_checker u_spt_rts_checker (
     .*,
+    .selected_q  (u_seq.selected_q),
+    .seq_ctx_q   (u_seq.seq_ctx_q),
+    .bit_q       (u_seq.bit_q),
+    .apri_bit_q  (u_seq.apri_bit_q),
     .lambda_ctx_q(u_lambda.ram_ctx_q[0])
 );
