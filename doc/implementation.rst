@@ -997,9 +997,39 @@ with the same ports and no parameters, so one layout covers both. ``spt_ingress_
      -
      -
      -
-   * - ``spt_rts``
-     - 87,344 with 52 macros
-     - past the size, see below
+   * - ``spt_rts_seq``
+     - 14,457
+     - not laid out
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - ``spt_rts_lambda``
+     - 17,789 with 52 macros
+     - not laid out
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - ``spt_rts_row``
+     - 25,767
+     - not laid out
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - ``spt_rts_apri``
+     - 22,748
+     - not laid out
      -
      -
      -
@@ -1009,8 +1039,9 @@ with the same ports and no parameters, so one layout covers both. ``spt_ingress_
      -
 
 Cells after synthesis come from ``make synth DESIGN=<unit or part>``. The own logic of ``spt_tse``
-outside its three parts is 36,721 cells with 26 ``fakeregfile_32x46`` macros and that of
-``spt_ingress`` is 800 cells (``make synth-glue``). Neither is laid out.
+outside its three parts is 36,721 cells with 26 ``fakeregfile_32x46`` macros, that of
+``spt_ingress`` is 800 cells and that of ``spt_rts`` is 14,796 cells (``make synth-glue``). None of
+them is laid out.
 
 ``spt_csr`` passes ``make pnr DESIGN=spt_csr``. ``spt_ingress_track`` reached detailed routing,
 where the router was stopped for lack of memory at 30 % of its first pass, with 1,665 violations at
@@ -1144,11 +1175,74 @@ made the register tree 14 buffers deep and its latency 451 ps, which raised the 
 input pins, so it was not kept. The layout with the change was stopped in global routing, which was
 removing overflow, to leave memory to another layout, so the store has no routed result yet.
 
+Repeated-tree search by parts
+-----------------------------
+
+``spt_rts`` synthesized whole to 87,344 cells with 52 macros and 9,766 port bits (``make pnr
+DESIGN=spt_rts`` on a copy with the unit taken off ``PNR_OVERSIZE``, RTL of commit a06b428). That
+layout stopped at pin placement, because 9,766 pins need a die perimeter of 937.5 um and 40 %
+utilization gave 794.2 um. Most of its ports are per-context arrays (the a-priori blocks of 4,096
+bits, the lambda row of 2,368 bits and the ML labels of 512), so the unit is laid out by the four
+parts listed under spt_engine in the Spinetail-MIMO microarchitecture (``PNR_PARTS_spt_rts``), and
+its parts are limited by their pins more than by their cells.
+
+The lambda RAM part takes the working row in and gives the read row out, so it has the most pins.
+The sequencer is a part of its own, which leaves in the own logic only the second context register
+and the selections by context that feed the parts. The flagged class-2 test takes one layer of the
+working row from ``spt_rts_row``, so ``spt_rts_apri`` has 1,105 port bits, where the whole row and
+its valid positions as inputs would give it 3,230.
+
+.. list-table:: Parts of ``spt_rts`` (``make synth DESIGN=<part>``, own logic ``make synth-glue DESIGN=spt_rts``)
+   :header-rows: 1
+   :widths: 22 22 12 12 16 16
+
+   * - Part
+     - Cells after synthesis
+     - Area (um^2)
+     - Port bits
+     - Perimeter the pins need
+     - Perimeter at 40 %
+   * - ``spt_rts_seq``
+     - 14,457
+     - 1,800
+     - 1,490
+     - 143.0 um
+     - 268.3 um
+   * - ``spt_rts_lambda``
+     - 17,789 with 52 macros
+     - 6,261
+     - 4,864
+     - 466.9 um
+     - 500.4 um
+   * - ``spt_rts_row``
+     - 25,767
+     - 3,145
+     - 3,069
+     - 294.6 um
+     - 354.7 um
+   * - ``spt_rts_apri``
+     - 22,748
+     - 2,815
+     - 1,105
+     - 106.1 um
+     - 335.5 um
+   * - ``spt_rts`` own logic
+     - 14,796
+     - 1,237
+     - 9,766
+     - not laid out
+     - not laid out
+
+The perimeter the pins need is 0.096 um a pin, the figure of the whole unit's pin placement above.
+The perimeter at 40 % is that of a square core holding the synthesis area at 40 % utilization, with
+the macros at their liberty area, which is smaller than their LEF area. Every part has room for its
+pins at the common settings, so none has settings of its own. The parts have not been laid out.
+
 Units past the size
 -------------------
 
-``spt_qrd``, ``spt_rot`` and ``spt_rts`` have no parameter that reduces them, because their lane,
-port, bit-position and context counts are package constants. Their parts are past the size as well. ``spt_qrd_pivot``, ``spt_qrd_lanes``,
+``spt_qrd`` and ``spt_rot`` have no parameter that reduces them, because their lane and port counts
+are package constants. Their parts are past the size as well. ``spt_qrd_pivot``, ``spt_qrd_lanes``,
 ``spt_qrd_out`` and ``spt_rot_mac`` have not been synthesized alone since their last change, and the
 section above gives their generic sizes.
 
@@ -1188,18 +1282,6 @@ Nearly all of ``spt_rot`` is ``spt_rot_mac``, whose 64 lanes form the 256 produc
 rotation rate needs at 64 ports. A module parameter for the lane count of ``spt_rot_mac``,
 ``spt_qrd_lanes`` and ``spt_qrd_pivot``, with the package value as its default, would let each be
 laid out at a reduced size, and the rest of each unit by parts.
-
-``spt_rts`` synthesizes to 87,344 cells with 52 macros and 9,766 port bits (``make pnr
-DESIGN=spt_rts`` on a copy with the unit taken off ``PNR_OVERSIZE``, RTL of commit a06b428). Its
-layout stopped at pin placement, because 9,766 pins need a die perimeter of 937.5 um and 40 %
-utilization gives 794.2 um. Its ports are mostly per-context arrays (the a-priori blocks of 4,096
-bits, the lambda row of 2,368 bits and the ML labels of 512), so its parts are limited by their pins
-more than by their cells. A part of the candidate classes alone would take the whole working row
-(``acc_q``) as input. A cut that keeps every register where it is and adds no cycle puts the lambda
-RAM with its reads and leaf update in one part, the working row with the list scan and both
-candidate classes in a second, and ``spt_rts_apri`` in a third, once the selection of its 4,096-bit
-block by context moves out of it. This cut is estimated from the port widths and has not been
-built.
 
 In ``spt_tse_pd`` a cut between pipeline stages 2 and 3 (the products of the R row and the fixed
 symbols, their partial sums and the residual ahead of it) gives two parts and costs no cycle. Any

@@ -856,6 +856,39 @@ taken from the previous stage. The a-priori byte is selected by a registered cop
 position, one cycle after the lambda row. Unflagged elements keep their cycle timing in every part
 of the engine.
 
+``spt_rts`` is built from four parts so that each can be laid out on its own. Every register sits
+in the same cycle as it would in one module, and only combinational logic crosses a part boundary,
+so the parts add no cycle.
+
+.. list-table:: Parts of ``spt_rts``
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Part
+     - Contents
+   * - ``spt_rts_seq``
+     - the sequencer and its round robin, the ml labels, the class bits left to select and the count
+       of searches of each context, the leaf's label difference and the setup of each constrained
+       search
+   * - ``spt_rts_lambda``
+     - the lambda RAM of the eight contexts in four groups of macro columns, each group with its own
+       registered read request and copy of the sequencer's context, the read arbitration (leaf
+       update, then the start read, then the row read of ``spt_llr``) and the read-then-write of the
+       leaf update
+   * - ``spt_rts_row``
+     - the working row with the list scan, the context constants (valid positions and the class-2
+       limit), both candidate classes of an unflagged element with the class-1 count against K, and
+       the layer of the row that the flagged class-2 test reads
+   * - ``spt_rts_apri``
+     - the flagged class-2 test, one sorted layer a cycle, and the radius of each constrained search
+   * - ``spt_rts`` own logic
+     - the second context register with its selection of the a-priori block, the lambda of the
+       selected bit, and the constants of the sequencer's context for the other parts
+
+The flagged class-2 test reads the working row through ``spt_rts_row``. ``spt_rts_apri`` sends the
+layer of its staged products, and ``spt_rts_row`` returns that layer's eight lambdas and valid bits
+in the same cycle, so the row of 2,368 bits does not enter the test's part.
+
 spt_egress
 ----------
 
