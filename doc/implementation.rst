@@ -656,7 +656,8 @@ end. ``spt_lvlconst`` is unchanged, and its squared diagonal and scale products 
 split. The flat unit keeps +418.1 ps there, and +361.8 ps overall, in the table above.
 
 ``spt_rot`` meets setup and hold alone on the RTL of commit a188b93, which carries the a-priori
-block of each element through the rotation, as the table below gives. Its synthesis took 34 minutes
+block of each element through the rotation, as the table below gives, and with the same figures and
+cells on commit 95ba67d. Its synthesis took 34 minutes
 with a peak of 2.29 GB, and ``make sta DESIGN=spt_rot`` took 52 s with a peak of 2.0 GB. On the
 RTL of commit fc875be, before the a-priori block, the unit had 516,947 cells and met setup with
 +385.6 ps at WC and hold with +38.5 ps at BC, on the same worst setup path. The RAM wrapper maps its Q RAM of 128 rows of 2,048 bits to 32
