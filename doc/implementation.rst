@@ -949,14 +949,14 @@ with the same ports and no parameters, so one layout covers both. ``spt_ingress_
      - 0
    * - ``spt_ingress_track``
      - 18,638
-     - detailed routing ran out of memory, see below
-     -
-     - +425.1 ps after global routing
-     - +27.4 ps after global routing
-     -
-     -
-     -
-     -
+     - 20,874
+     - 2,702
+     - +417.8 ps
+     - +35.7 ps
+     - +1175.7 ps
+     - +78.8 ps
+     - 0
+     - 0
    * - ``spt_egress``
      - 31,554 with 96 macros
      - 51,288 placed instances, detailed router killed for lack of memory, see below
@@ -1063,9 +1063,10 @@ outside its three parts is 36,721 cells with 26 ``fakeregfile_32x46`` macros, th
 ``spt_ingress`` is 800 cells and that of ``spt_rts`` is 14,796 cells (``make synth-glue``). None of
 them is laid out.
 
-``spt_csr`` passes ``make pnr DESIGN=spt_csr``. ``spt_ingress_track`` reached detailed routing,
-where the router was stopped for lack of memory at 30 % of its first pass, with 1,665 violations at
-that point. Its figures in the table come from the report of global routing.
+``spt_csr`` passes ``make pnr DESIGN=spt_csr``. ``spt_ingress_track`` passes
+``make pnr DESIGN=spt_ingress_track`` on the RTL of commit 95ba67d, in 48 min with 3 cores and a
+peak of 8.6 GB. Its two earlier layouts had their detailed router stopped for lack of memory while
+other builds ran beside them.
 
 ``spt_egress`` takes the store's macro halo, clock pin and clock-tree settings, because its first
 layout had the store's fault: a macro clock pin at 930.9 ps, a register leaf buffer behind a wire of
