@@ -948,7 +948,7 @@ with the same ports and no parameters, so one layout covers both. ``spt_ingress_
      - 0
      - 0
    * - ``spt_ingress_track``
-     - 18,638
+     - 18,756
      - 20,874
      - 2,702
      - +417.8 ps
