@@ -309,6 +309,16 @@ after its last beat is classified, from a write register, so the decode of the t
 starts from flops. The head selection and a matrix completion in that cycle read the element from
 the write register.
 
+The antenna ingress is built from two modules, so that each can be laid out alone, and
+``spt_ingress_ant`` only connects them. ``spt_ingress_ant_table`` contains the element metadata, the
+coverage flags with their clear register and the a-priori flags of ``spt_ingress_ant_apri``, every
+search of these tables, and the head read of each tenant. ``spt_ingress_ant_stream`` contains the
+input stage, the classification and its write register, the channel-count table, the sample RAM and
+the per-tenant head state. In each cycle the stream module sends the table the write register and
+each tenant's read slot, occupancy, retire bit and candidate slot. The table returns the candidate
+element, whether it is still in the write register, its unit flag, the count of waiting elements for
+a completed matrix and the a-priori acceptances, all combinationally.
+
 The done tag is the tag of the oldest element in the antenna buffer, or the stream's ingest position
 when the buffer is empty. It lags the buffer by one cycle and never moves back between tenant resets.
 

@@ -29,10 +29,7 @@ module spt_ingress_ant
     input  logic               [NumTenants-1:0][    CountW-1:0] chan_live_count_i,
     input  spt_tag_t           [NumTenants-1:0]                 chan_closed_pos_i,
     input  logic                                                chan_rec_valid_i,
-    // verilator lint_off UNUSEDSIGNAL
-    // the table keeps only the tag and count of a channel close
     input  spt_ing_rec_t                                        chan_rec_i,
-    // verilator lint_on UNUSEDSIGNAL
     input  logic                                                chan_cover_valid_i,
     input  spt_ing_cover_t                                      chan_cover_i,
     output logic               [NumTenants-1:0]                 lookup_req_o,
@@ -71,635 +68,128 @@ module spt_ingress_ant
     output logic               [NumTenants-1:0]                 idle_o
 );
 
-  typedef struct packed {
-    logic [1:0]            beat;
-    logic [ElemCountW-1:0] elem;
-    logic [ElemCountW-1:0] elem_p1;
-    logic [ElemCountW-1:0] group_p1;
-  } ant_state_t;
+  logic                                             write_valid;
+  spt_tenant_t                                      write_tenant;
+  logic              [  AntSlotW-1:0]               write_slot;
+  spt_ing_ant_meta_t                                write_meta;
+  logic                                             write_uncovered;
+  logic                                             write_cleared;
+  logic              [NumTenants-1:0][AntSlotW-1:0] rd_slot;
+  logic              [NumTenants-1:0][ AntOccW-1:0] occ;
+  logic              [NumTenants-1:0]               retire;
+  logic              [NumTenants-1:0][AntSlotW-1:0] cand_slot;
+  spt_ing_ant_meta_t [NumTenants-1:0]               cand;
+  logic              [NumTenants-1:0]               cand_staged;
+  logic              [NumTenants-1:0]               cand_unit;
+  spt_elems_t                                       cover_waiting;
+  spt_elems_t        [NumTenants-1:0]               apri_accepted;
 
-  localparam ant_state_t Fresh = '{beat: '0, elem: '0, elem_p1: 1, group_p1: 1};
-  localparam int unsigned ClosedSlotW = $clog2(ClosedCoverDepth);
-
-  typedef struct packed {
-    logic              valid;
-    spt_tag_t          tag;
-    logic [CountW-1:0] count;
-  } closed_cover_t;
-
-  ant_state_t        [NumTenants-1:0]                       state_q;
-  logic              [NumTenants-1:0][        AntSlotW-1:0] wr_slot_q;
-  logic              [NumTenants-1:0][        AntSlotW-1:0] rd_slot_q;
-  logic              [NumTenants-1:0][         AntOccW-1:0] occ_q;
-  logic              [NumTenants-1:0]                       room_q;
-  spt_ing_ant_meta_t [NumTenants-1:0][     AntBufElems-1:0] meta_q;
-
-  // channel counts of jobs that the channel stream closed ahead of the antenna stream
-  closed_cover_t     [NumTenants-1:0][ClosedCoverDepth-1:0] closed_q;
-  logic              [NumTenants-1:0]                       closed_insert;
-  logic              [NumTenants-1:0]                       closed_found;
-
-  // beat classification
-  spt_tenant_t                                              beat_tenant;
-  ant_state_t                                               state;
-  ant_state_t                                               state_next;
-  // verilator lint_off UNUSEDSIGNAL
-  // the stream reads only the counts of its job
-  spt_job_t                                                 job;
-  // verilator lint_on UNUSEDSIGNAL
-  spt_tag_t                                                 job_tag;
-  logic                                                     handle;
-  logic                                                     cut;
-  logic                                                     drop;
-  logic                                                     take;
-  logic                                                     complete;
-  logic                                                     last_elem;
-  logic                                                     closing;
-  spt_fault_e                                               close_fault;
-  logic              [    CountW-1:0]                       close_count;
-  spt_ing_ant_meta_t                                        meta_new;
-
-  // input register and tag check
-  logic              [NumTenants-1:0]                       in_start;
-  // verilator lint_off UNUSEDSIGNAL
-  // the tag and the enable are judged in the input stage
-  spt_ing_beat_t                                            beat;
-  // verilator lint_on UNUSEDSIGNAL
-  logic              [  AntDataW-1:0]                       beat_data;
-  logic                                                     beat_drop;
-  spt_ing_rec_t                                             cut_rec;
-
-  spt_ingress_input #(
-      .DataW(AntDataW)
-  ) u_input (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .en_i           (en_i),
-      .flush_i        (flush_i),
-      .room_i         (room_q),
-      .s_axis_tdata_i (s_axis_ant_tdata_i),
-      .s_axis_tuser_i (s_axis_ant_tuser_i),
-      .s_axis_tlast_i (s_axis_ant_tlast_i),
-      .s_axis_tvalid_i(s_axis_ant_tvalid_i),
-      .cur_valid_i    (cur_valid_i),
-      .cur_tag_i      (cur_tag_i),
-      .cur_job_i      (cur_job_i),
-      .nxt_valid_i    (nxt_valid_i),
-      .nxt_tag_i      (nxt_tag_i),
-      .nxt_job_i      (nxt_job_i),
-      .other_pos_i    (other_pos_i),
-      .cut_count_i    (CountW'(state_q[beat_tenant].elem)),
-      .start_o        (in_start),
-      .beat_o         (beat),
-      .beat_data_o    (beat_data),
-      .handle_o       (handle),
-      .cut_o          (cut),
-      .drop_o         (beat_drop),
-      .job_o          (job),
-      .job_tag_o      (job_tag),
-      .cut_rec_o      (cut_rec)
-  );
-
-  assign beat_tenant = beat.tenant;
-
-  // other streams that had closed the job before this beat
-  logic [RankW-1:0] job_rank;
-
-  assign job_rank = close_rank(
-      job_tag, other_pos_i[0][beat_tenant], other_pos_i[1][beat_tenant], 1'b1
-  );
-
-  always_comb begin
-    state = state_q[beat_tenant];
-    drop = beat_drop;
-    rec_valid_o = '0;
-    rec_o = '0;
-    if (cut) begin
-      rec_valid_o[0] = 1'b1;
-      rec_o[0] = cut_rec;
-      state = Fresh;
-    end
-
-    take = 1'b0;
-    complete = 1'b0;
-    closing = 1'b0;
-    close_fault = FaultNone;
-    close_count = CountW'(state.elem);
-    last_elem = state.elem_p1 == job.desc.elems;
-    state_next = state;
-    if (handle) begin
-      if (state.beat == '0 && !beat.room) begin
-        drop = 1'b1;
-        closing = 1'b1;
-        close_fault = FaultOverrun;
-      end else begin
-        take = 1'b1;
-        complete = state.beat == 2'd3;
-        state_next.beat = state.beat + 1'b1;
-        if (complete) begin
-          state_next.elem = state.elem_p1;
-          state_next.elem_p1 = state.elem_p1 + 1'b1;
-          state_next.group_p1 = state.group_p1 == job.desc.group ? ElemCountW'(1) :
-              state.group_p1 + 1'b1;
-        end
-        if (complete && last_elem) begin
-          closing = 1'b1;
-          close_fault = beat.last ? FaultNone : FaultLateLast;
-          close_count = CountW'(state.elem_p1);
-        end else if (beat.last) begin
-          closing = 1'b1;
-          close_fault = FaultEarlyLast;
-          close_count = CountW'(state.elem) + CountW'(complete);
-        end
-      end
-    end
-
-    if (closing) begin
-      state_next = Fresh;
-      rec_valid_o[cut] = 1'b1;
-      rec_o[cut] = '{
-          tenant: beat_tenant,
-          tag: job_tag,
-          fault: close_fault,
-          rank: job_rank,
-          count: close_count
-      };
-    end
-
-    meta_new = '{
-        apri: job.desc.apri,
-        tag: job_tag,
-        index: state.elem,
-        last_of_group: state.group_p1 == job.desc.group || last_elem,
-        last_of_job: last_elem
-    };
-  end
-
-  // a-priori flags of the buffered elements
-  logic       [NumTenants-1:0][AntBufElems-1:0] has_unit_q;
-  spt_elems_t [NumTenants-1:0]                  apri_accepted;
-  logic       [NumTenants-1:0]                  retired;
-
-  // channel coverage of the element that this beat completes
-  logic                                         closed_hit;
-  logic       [    CountW-1:0]                  closed_count;
-  logic       [    CountW-1:0]                  cover_count;
-  logic                                         accept;
-
-  always_comb begin
-    closed_hit   = 1'b0;
-    closed_count = '0;
-    for (int unsigned k = 0; k < ClosedCoverDepth; k++) begin
-      if (closed_q[beat_tenant][k].valid && closed_q[beat_tenant][k].tag == job_tag) begin
-        closed_hit   = 1'b1;
-        closed_count = closed_q[beat_tenant][k].count;
-      end
-    end
-    if (chan_live_valid_i[beat_tenant] && chan_live_tag_i[beat_tenant] == job_tag) begin
-      cover_count = chan_live_count_i[beat_tenant];
-    end else if (closed_hit) begin
-      cover_count = closed_count;
-    end else begin
-      cover_count = '0;
-    end
-    accept = complete && CountW'(state.elem) < cover_count;
-  end
-
-  // The metadata and flag of a completed element are written one cycle late, so that the decode of
-  // the table starts from flops. The element is read through the write register meanwhile.
-  logic write_valid_q;
-  spt_tenant_t write_tenant_q;
-  logic [AntSlotW-1:0] write_slot_q;
-  spt_ing_ant_meta_t write_meta_q;
-  logic write_uncovered_q;
-  logic write_cleared;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      write_valid_q <= 1'b0;
-    end else begin
-      write_valid_q <= complete;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (complete) begin
-      write_tenant_q    <= beat_tenant;
-      write_slot_q      <= wr_slot_q[beat_tenant];
-      write_meta_q      <= meta_new;
-      write_uncovered_q <= !accept;
-    end
-  end
-
-  // a-priori block of the element whose beat 0 the rotation reads
-  assign apri_rd_en_o = rot_ing_ant_rd_en_i && rot_ing_ant_rd_beat_i == '0;
-  assign apri_rd_tenant_o = rot_ing_ant_rd_tenant_i;
-  assign apri_rd_keep_o = ing_rot_elem_o[rot_ing_ant_rd_tenant_i].apri;
-
-  // elements buffered before their group's matrix arrived
-  logic [NumTenants-1:0][AntBufElems-1:0] uncovered_q;
-  logic [NumTenants-1:0][AntBufElems-1:0] uncovered_d;
-  spt_elems_t [NumTenants-1:0] uncovered_count;
-  logic cover_cross;
-  logic write_cross;
-  logic [CountW-1:0] cover_span;
-  spt_elems_t cover_pending;
-  spt_elems_t cover_elems;
-
-  // a completed matrix accepts the waiting elements of its job, in index order, up to its count
-  always_comb begin
-    cover_cross = complete && !accept && beat_tenant == chan_cover_i.tenant &&
-        job_tag == chan_cover_i.tag;
-    write_cross = write_valid_q && write_uncovered_q && !write_cleared &&
-        write_tenant_q == chan_cover_i.tenant && write_meta_q.tag == chan_cover_i.tag;
-    cover_span = chan_cover_i.count_new - chan_cover_i.count_old;
-    cover_pending = uncovered_count[chan_cover_i.tenant] + spt_elems_t'(cover_cross) +
-        spt_elems_t'(write_cross);
-    if (!chan_cover_valid_i) begin
-      cover_elems = '0;
-    end else if (cover_span < CountW'(cover_pending)) begin
-      cover_elems = spt_elems_t'(cover_span);
-    end else begin
-      cover_elems = cover_pending;
-    end
-  end
-
-  // the accepted elements lose their flags in the next cycle, before the tenant's next matrix
-  logic clear_valid_q;
-  spt_tenant_t clear_tenant_q;
-  spt_tag_t clear_tag_q;
-  logic [CountW-1:0] clear_count_q;
-  logic [AntBufElems-1:0] clear_hit;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      clear_valid_q <= 1'b0;
-    end else begin
-      clear_valid_q <= chan_cover_valid_i;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (chan_cover_valid_i) begin
-      clear_tenant_q <= chan_cover_i.tenant;
-      clear_tag_q    <= chan_cover_i.tag;
-      clear_count_q  <= chan_cover_i.count_new;
-    end
-  end
-
-  always_comb begin
-    for (int unsigned k = 0; k < AntBufElems; k++) begin
-      clear_hit[k] = clear_valid_q && meta_q[clear_tenant_q][k].tag == clear_tag_q &&
-          CountW'(meta_q[clear_tenant_q][k].index) < clear_count_q;
-    end
-    write_cleared = clear_valid_q && clear_tenant_q == write_tenant_q &&
-        clear_tag_q == write_meta_q.tag && CountW'(write_meta_q.index) < clear_count_q;
-  end
-
-  always_comb begin
-    close_o = '0;
-    close_next_o = '0;
-    drop_o = '0;
-    close_o[beat_tenant] = cut || closing;
-    close_next_o[beat_tenant] = cut && closing;
-    drop_o[beat_tenant] = drop;
-  end
-
-  // antenna buffer
-  // The write port is registered, because the address pins of the 32 macros would load the beat
-  // count of the classification. The rotation reads an element no earlier than two cycles after
-  // its last beat is classified, so the late write is never seen.
-  localparam int unsigned AntAddrW = $clog2(NumTenants * AntBufElems * AntBeatsPerElem);
-
-  logic                ram_wen_q;
-  logic [AntAddrW-1:0] ram_waddr_q;
-  logic [AntDataW-1:0] ram_wdata_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ram_wen_q <= 1'b0;
-    end else begin
-      ram_wen_q <= take;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (take) begin
-      ram_waddr_q <= {beat_tenant, wr_slot_q[beat_tenant], state.beat};
-      ram_wdata_q <= beat_data;
-    end
-  end
-
-  spt_ram_1r1w #(
-      .Depth(NumTenants * AntBufElems * AntBeatsPerElem),
-      .Width(AntDataW)
-  ) u_ant_ram (
+  // input stage, classification, sample buffer and hand-off
+  spt_ingress_ant_stream u_stream (
       .clk(clk),
-      .wen_i(ram_wen_q),
-      .waddr_i(ram_waddr_q),
-      .wdata_i(ram_wdata_q),
-      .ren_i(rot_ing_ant_rd_en_i),
-      .raddr_i({
-        rot_ing_ant_rd_tenant_i, rd_slot_q[rot_ing_ant_rd_tenant_i], rot_ing_ant_rd_beat_i
-      }),
-      .rdata_o(ing_rot_ant_rd_data_o)
+      .rst_n(rst_n),
+      .en_i(en_i),
+      .flush_i(flush_i),
+      .s_axis_ant_tdata_i(s_axis_ant_tdata_i),
+      .s_axis_ant_tuser_i(s_axis_ant_tuser_i),
+      .s_axis_ant_tlast_i(s_axis_ant_tlast_i),
+      .s_axis_ant_tvalid_i(s_axis_ant_tvalid_i),
+      .room_o(room_o),
+      .cur_valid_i(cur_valid_i),
+      .cur_tag_i(cur_tag_i),
+      .cur_job_i(cur_job_i),
+      .nxt_valid_i(nxt_valid_i),
+      .nxt_tag_i(nxt_tag_i),
+      .nxt_job_i(nxt_job_i),
+      .pos_i(pos_i),
+      .other_pos_i(other_pos_i),
+      .close_o(close_o),
+      .close_next_o(close_next_o),
+      .rec_valid_o(rec_valid_o),
+      .rec_o(rec_o),
+      .drop_o(drop_o),
+      .chan_live_valid_i(chan_live_valid_i),
+      .chan_live_tag_i(chan_live_tag_i),
+      .chan_live_count_i(chan_live_count_i),
+      .chan_closed_pos_i(chan_closed_pos_i),
+      .chan_rec_valid_i(chan_rec_valid_i),
+      .chan_rec_i(chan_rec_i),
+      .chan_cover_valid_i(chan_cover_valid_i),
+      .chan_cover_i(chan_cover_i),
+      .lookup_req_o(lookup_req_o),
+      .lookup_tag_o(lookup_tag_o),
+      .lookup_take_i(lookup_take_i),
+      .lookup_valid_i(lookup_valid_i),
+      .lookup_tenant_i(lookup_tenant_i),
+      .lookup_tag_i(lookup_tag_i),
+      .lookup_count_i(lookup_count_i),
+      .ing_rot_elem_valid_o(ing_rot_elem_valid_o),
+      .ing_rot_elem_o(ing_rot_elem_o),
+      .rot_ing_ant_rd_en_i(rot_ing_ant_rd_en_i),
+      .rot_ing_ant_rd_tenant_i(rot_ing_ant_rd_tenant_i),
+      .rot_ing_ant_rd_beat_i(rot_ing_ant_rd_beat_i),
+      .ing_rot_ant_rd_data_o(ing_rot_ant_rd_data_o),
+      .rot_ing_elem_pop_i(rot_ing_elem_pop_i),
+      .ing_rot_done_tag_o(ing_rot_done_tag_o),
+      .elem_in_o(elem_in_o),
+      .discard_o(discard_o),
+      .apri_pos_i(apri_pos_i),
+      .apri_pend_i(apri_pend_i),
+      .apri_head_meta_i(apri_head_meta_i),
+      .apri_next_meta_i(apri_next_meta_i),
+      .apri_cons_tag_o(apri_cons_tag_o),
+      .apri_cons_index_o(apri_cons_index_o),
+      .apri_consume_o(apri_consume_o),
+      .apri_rd_en_o(apri_rd_en_o),
+      .apri_rd_tenant_o(apri_rd_tenant_o),
+      .apri_rd_keep_o(apri_rd_keep_o),
+      .idle_o(idle_o),
+      .write_valid_o(write_valid),
+      .write_tenant_o(write_tenant),
+      .write_slot_o(write_slot),
+      .write_meta_o(write_meta),
+      .write_uncovered_o(write_uncovered),
+      .write_cleared_i(write_cleared),
+      .rd_slot_o(rd_slot),
+      .occ_o(occ),
+      .retire_o(retire),
+      .cand_slot_o(cand_slot),
+      .cand_i(cand),
+      .cand_staged_i(cand_staged),
+      .cand_unit_i(cand_unit),
+      .cover_waiting_i(cover_waiting),
+      .apri_accepted_i(apri_accepted)
   );
 
-  always_ff @(posedge clk) begin
-    if (write_valid_q) begin
-      meta_q[write_tenant_q][write_slot_q] <= write_meta_q;
-    end
-  end
-
-  // flagged elements wait for their a-priori units
-  spt_ingress_ant_apri u_apri (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .flush_i            (flush_i),
-      .write_valid_i      (write_valid_q),
-      .write_tenant_i     (write_tenant_q),
-      .write_slot_i       (write_slot_q),
-      .write_meta_i       (write_meta_q),
-      .meta_i             (meta_q),
-      .rd_slot_i          (rd_slot_q),
-      .occ_i              (occ_q),
-      .retire_i           (retired),
-      .uncovered_i        (uncovered_d),
-      .apri_unit_valid_i  (apri_unit_valid_i),
-      .apri_unit_tenant_i (apri_unit_tenant_i),
-      .apri_unit_meta_i   (apri_unit_meta_i),
+  // element metadata and flags
+  spt_ingress_ant_table u_table (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush_i(flush_i),
+      .write_valid_i(write_valid),
+      .write_tenant_i(write_tenant),
+      .write_slot_i(write_slot),
+      .write_meta_i(write_meta),
+      .write_uncovered_i(write_uncovered),
+      .write_cleared_o(write_cleared),
+      .rd_slot_i(rd_slot),
+      .occ_i(occ),
+      .retire_i(retire),
+      .cand_slot_i(cand_slot),
+      .cand_o(cand),
+      .cand_staged_o(cand_staged),
+      .cand_unit_o(cand_unit),
+      .chan_live_tag_i(chan_live_tag_i),
+      .chan_cover_valid_i(chan_cover_valid_i),
+      .chan_cover_i(chan_cover_i),
+      .cover_waiting_o(cover_waiting),
+      .apri_unit_valid_i(apri_unit_valid_i),
+      .apri_unit_tenant_i(apri_unit_tenant_i),
+      .apri_unit_meta_i(apri_unit_meta_i),
       .apri_query_tenant_o(apri_query_tenant_o),
-      .apri_query_meta_o  (apri_query_meta_o),
-      .apri_query_hit_i   (apri_query_hit_i),
-      .has_unit_o         (has_unit_q),
-      .accepted_o         (apri_accepted)
+      .apri_query_meta_o(apri_query_meta_o),
+      .apri_query_hit_i(apri_query_hit_i),
+      .apri_accepted_o(apri_accepted)
   );
-
-  // per-tenant buffer state and hand-off
-  for (genvar t = 0; t < NumTenants; t++) begin : gen_tenant
-
-    logic                                 head_acc_q;
-    logic                                 head_disc_q;
-    spt_ing_ant_meta_t                    head_q;
-    logic               [GroupCountW-1:0] head_group_q;
-    logic               [GroupCountW-1:0] next_group_q;
-    logic                                 cov_valid_q;
-    spt_tag_t                             cov_tag_q;
-    logic               [     CountW-1:0] cov_count_q;
-    logic                                 lookup_pend_q;
-    spt_tag_t                             done_tag_q;
-    logic                                 head_apri_q;
-    logic                                 head_adisc_q;
-    spt_ing_apri_meta_t                   cons_pos_q;
-    spt_tag_t                             apri_pos_late_q;
-
-    logic                                 here;
-    logic                                 retire;
-    logic                                 pop;
-    logic               [   AntSlotW-1:0] cand_slot;
-    logic               [    AntOccW-1:0] occ_left;
-    logic               [    AntOccW-1:0] occ_next;
-    logic                                 cand_valid;
-    spt_ing_ant_meta_t                    cand;
-    logic                                 live_hit;
-    logic                                 cov_hit;
-    logic                                 cand_acc;
-    logic                                 cand_disc;
-    logic                                 cand_staged;
-    logic                                 cand_apri;
-    logic                                 cand_adisc;
-    logic                                 consume;
-    logic                                 unit_avail;
-    spt_ing_apri_meta_t                   unit_meta;
-    logic               [GroupCountW-1:0] group_base;
-    logic                                 partial_next;
-    logic                                 room_held;
-    logic                                 room_open;
-    logic                                 room_last;
-    logic               [ClosedSlotW-1:0] closed_slot;
-    logic               [AntBufElems-1:0] waiting;
-
-    assign here = beat_tenant == spt_tenant_t'(t);
-    assign pop = head_acc_q && rot_ing_elem_pop_i[t];
-    assign retire = !flush_i[t] && (pop || head_disc_q || head_adisc_q);
-    assign retired[t] = retire;
-    assign cand_slot = rd_slot_q[t] + AntSlotW'(retire);
-    assign occ_left = occ_q[t] - AntOccW'(retire);
-    assign occ_next = occ_left + AntOccW'(here && complete);
-    assign cand_valid = occ_left != '0;
-    assign cand = write_valid_q && write_tenant_q == spt_tenant_t'(t) && write_slot_q == cand_slot ?
-        write_meta_q : meta_q[t][cand_slot];
-
-    // a group becomes known once the channel stream has covered its elements
-    assign live_hit = chan_live_valid_i[t] && chan_live_tag_i[t] == cand.tag;
-    assign cov_hit = cov_valid_q && cov_tag_q == cand.tag;
-    assign cand_acc = cand_valid && (live_hit ? CountW'(cand.index) < chan_live_count_i[t] :
-                                                cov_hit && CountW'(cand.index) < cov_count_q);
-    assign cand_disc = cand_valid && !live_hit && cov_hit && !(CountW'(cand.index) < cov_count_q);
-
-    // An element of a flagged job waits for its a-priori unit, which is the waiting unit that the
-    // pop of this cycle leaves first. Once the job has closed short on the a-priori stream an
-    // element without a unit is discarded. That close is looked at a cycle late, because a unit
-    // reaches the flags of the buffer a cycle after the stream position moves.
-    assign consume = pop && head_q.apri && !flush_i[t];
-    assign unit_avail = consume ? apri_pend_i[t] > ApriOccW'(1) : apri_pend_i[t] != '0;
-    assign unit_meta = consume ? apri_next_meta_i[t] : apri_head_meta_i[t];
-    assign cand_staged = write_valid_q && write_tenant_q == spt_tenant_t'(t) &&
-        write_slot_q == cand_slot;
-    assign cand_apri = !cand.apri ||
-        (unit_avail && unit_meta.tag == cand.tag && unit_meta.index == cand.index);
-    assign cand_adisc = cand_valid && cand.apri && !cand_staged && !has_unit_q[t][cand_slot] &&
-        tag_older(
-        cand.tag, apri_pos_late_q
-    );
-    assign group_base = retire ? head_group_q + GroupCountW'(head_q.last_of_group) : next_group_q;
-
-    assign partial_next = here && handle ? state_next.beat != '0 : state_q[t].beat != '0;
-
-    // A beat arriving now reaches the state a cycle late, but an element it starts must already be
-    // counted in the next ready bit. Only the raw valid, tenant and TLAST bits enter this term.
-    assign room_held = occ_next + AntOccW'(partial_next) < AntOccW'(AntBufElems);
-    assign room_open = en_i[t] && room_q[t] && !partial_next;
-    assign room_last = occ_next >= AntOccW'(AntBufElems - 1);
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        state_q[t]      <= Fresh;
-        wr_slot_q[t]    <= '0;
-        rd_slot_q[t]    <= '0;
-        occ_q[t]        <= '0;
-        room_q[t]       <= 1'b0;
-        head_acc_q      <= 1'b0;
-        head_disc_q     <= 1'b0;
-        head_group_q    <= '0;
-        next_group_q    <= '0;
-        cov_valid_q     <= 1'b0;
-        lookup_pend_q   <= 1'b0;
-        head_apri_q     <= 1'b0;
-        head_adisc_q    <= 1'b0;
-        cons_pos_q      <= '0;
-        apri_pos_late_q <= '0;
-      end else begin
-        apri_pos_late_q <= apri_pos_i[t];
-        if (lookup_take_i[t]) begin
-          lookup_pend_q <= 1'b1;
-        end else if (lookup_valid_i && lookup_tenant_i == spt_tenant_t'(t)) begin
-          lookup_pend_q <= 1'b0;
-        end
-        if (flush_i[t]) begin
-          state_q[t]   <= Fresh;
-          wr_slot_q[t] <= '0;
-          rd_slot_q[t] <= '0;
-          occ_q[t]     <= '0;
-          room_q[t]    <= 1'b0;
-          head_acc_q   <= 1'b0;
-          head_disc_q  <= 1'b0;
-          head_group_q <= '0;
-          next_group_q <= '0;
-          cov_valid_q  <= 1'b0;
-          head_apri_q  <= 1'b0;
-          head_adisc_q <= 1'b0;
-          cons_pos_q   <= '0;
-        end else begin
-          if (here && handle) begin
-            state_q[t] <= state_next;
-          end
-          if (here && complete) begin
-            wr_slot_q[t] <= wr_slot_q[t] + 1'b1;
-          end
-          rd_slot_q[t] <= cand_slot;
-          occ_q[t] <= occ_next;
-          room_q[t] <= room_held && !(in_start[t] && room_open && room_last);
-          head_acc_q <= (head_acc_q && !retire) || cand_acc;
-          head_disc_q <= cand_disc;
-          head_apri_q <= cand_apri;
-          head_adisc_q <= cand_adisc;
-          // units before the oldest element, or before the next one to arrive, are never paired
-          cons_pos_q <= cand_valid ?
-          '{tag: cand.tag, index: cand.index}
-          :
-          '{tag: pos_i[t], index: state_q[t].elem};
-          if (retire) begin
-            next_group_q <= group_base;
-          end
-          head_group_q <= cand.index == '0 ? '0 : group_base;
-          if (lookup_valid_i && lookup_tenant_i == spt_tenant_t'(t)) begin
-            cov_valid_q <= 1'b1;
-            cov_tag_q   <= lookup_tag_i;
-            cov_count_q <= lookup_count_i;
-          end else if (cand_valid && cov_valid_q && cand.tag != cov_tag_q) begin
-            cov_valid_q <= 1'b0;
-          end
-        end
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      head_q <= cand;
-    end
-
-    // waiting elements of the channel's ingest job
-    always_comb begin
-      for (int unsigned k = 0; k < AntBufElems; k++) begin
-        waiting[k] = uncovered_q[t][k] && meta_q[t][k].tag == chan_live_tag_i[t];
-      end
-    end
-
-    assign uncovered_count[t] = spt_elems_t'($countones(waiting));
-
-    always_comb begin
-      for (int unsigned k = 0; k < AntBufElems; k++) begin
-        if (flush_i[t]) begin
-          uncovered_d[t][k] = 1'b0;
-        end else if (write_valid_q && write_tenant_q == spt_tenant_t'(t) &&
-                     write_slot_q == AntSlotW'(k)) begin
-          uncovered_d[t][k] = write_uncovered_q && !write_cleared;
-        end else if (retire && rd_slot_q[t] == AntSlotW'(k)) begin
-          uncovered_d[t][k] = 1'b0;
-        end else if (clear_tenant_q == spt_tenant_t'(t) && clear_hit[k]) begin
-          uncovered_d[t][k] = 1'b0;
-        end else begin
-          uncovered_d[t][k] = uncovered_q[t][k];
-        end
-      end
-    end
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        uncovered_q[t] <= '0;
-      end else begin
-        uncovered_q[t] <= uncovered_d[t];
-      end
-    end
-
-    // count of each channel close until the antenna stream closes the same job
-    assign closed_insert[t] = chan_rec_valid_i && chan_rec_i.count != '0 &&
-        chan_rec_i.tenant == spt_tenant_t'(t) &&
-        !tag_older(
-        chan_rec_i.tag, pos_i[t]
-    ) && !flush_i[t];
-
-    always_comb begin
-      closed_found[t] = 1'b0;
-      closed_slot = '0;
-      for (int k = ClosedCoverDepth - 1; k >= 0; k--) begin
-        if (!closed_q[t][k].valid) begin
-          closed_found[t] = 1'b1;
-          closed_slot = ClosedSlotW'(k);
-        end
-      end
-    end
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        closed_q[t] <= '0;
-      end else begin
-        for (int unsigned k = 0; k < ClosedCoverDepth; k++) begin
-          if (flush_i[t] || (closed_q[t][k].valid && tag_older(closed_q[t][k].tag, pos_i[t]))) begin
-            closed_q[t][k].valid <= 1'b0;
-          end else if (closed_insert[t] && closed_found[t] && closed_slot == ClosedSlotW'(k)) begin
-            closed_q[t][k] <= '{valid: 1'b1, tag: chan_rec_i.tag, count: chan_rec_i.count};
-          end
-        end
-      end
-    end
-
-    // every job older than this tag has handed its last element to the rotation
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        done_tag_q <= '0;
-      end else begin
-        done_tag_q <= cand_valid ? cand.tag : pos_i[t];
-      end
-    end
-
-    assign lookup_req_o[t] = occ_q[t] != '0 && !head_acc_q && !head_disc_q && !lookup_pend_q &&
-        !(chan_live_valid_i[t] && chan_live_tag_i[t] == head_q.tag) &&
-        !(cov_valid_q && cov_tag_q == head_q.tag) &&
-        tag_older(
-        head_q.tag, chan_closed_pos_i[t]
-    ) && !flush_i[t];
-    assign lookup_tag_o[t] = head_q.tag;
-
-    assign ing_rot_elem_valid_o[t] = head_acc_q && head_apri_q && !head_adisc_q && !flush_i[t];
-    assign ing_rot_elem_o[t] = '{
-            elem: '{tag: head_q.tag, index: head_q.index, last_of_job: head_q.last_of_job},
-            group: head_group_q,
-            last_of_group: head_q.last_of_group,
-            apri: head_q.apri
-        };
-    assign ing_rot_done_tag_o[t] = done_tag_q;
-    assign elem_in_o[t] = spt_elems_t'(here && accept && !job.desc.apri) +
-        (chan_cover_i.tenant == spt_tenant_t'(t) && !chan_cover_i.apri ? cover_elems : '0) +
-        apri_accepted[t];
-    assign discard_o[t] = (head_disc_q || head_adisc_q) && !flush_i[t];
-    assign apri_cons_tag_o[t] = cons_pos_q.tag;
-    assign apri_cons_index_o[t] = cons_pos_q.index;
-    assign apri_consume_o[t] = consume;
-    assign idle_o[t] = occ_q[t] == '0 && state_q[t].beat == '0 && !lookup_pend_q;
-
-  end
-
-  assign room_o = room_q;
 
 endmodule

@@ -12,6 +12,8 @@ rtl/spt_ingress_track.sv
 rtl/spt_ingress_jobs.sv
 rtl/spt_ingress_input.sv
 rtl/spt_ingress_ant_apri.sv
+rtl/spt_ingress_ant_table.sv
+rtl/spt_ingress_ant_stream.sv
 rtl/spt_ingress_ant.sv
 rtl/spt_ingress_chan.sv
 rtl/spt_ingress_apri.sv

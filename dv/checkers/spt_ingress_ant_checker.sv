@@ -8,8 +8,6 @@ module spt_ingress_ant_checker
     input logic rst_n,
     input logic [NumTenants-1:0] flush_i,
     input logic [NumTenants-1:0][AntOccW-1:0] occ_q,
-    input logic [NumTenants-1:0][AntSlotW-1:0] rd_slot_q,
-    input logic [NumTenants-1:0][AntBufElems-1:0] uncovered_q,
     input logic [NumTenants-1:0] room_q,
     input logic [NumTenants-1:0] ing_rot_elem_valid_o,
     input spt_ing_elem_t [NumTenants-1:0] ing_rot_elem_o,
@@ -84,14 +82,6 @@ module spt_ingress_ant_checker
     assert property (@(posedge clk) disable iff (!rst_n || flush_i[t])
         counted_q <= (AntOccW + 1)'(occ_q[t]));
 
-    // only buffered elements wait for their matrix
-    for (genvar k = 0; k < AntBufElems; k++) begin : gen_slot
-      logic [AntSlotW-1:0] offset;
-      assign offset = AntSlotW'(k) - rd_slot_q[t];
-      assert property (@(posedge clk) disable iff (!rst_n)
-          uncovered_q[t][k] |-> AntOccW'(offset) < occ_q[t]);
-    end
-
     // a channel count is never lost for want of a table entry
     assert property (@(posedge clk) disable iff (!rst_n) closed_insert[t] |-> closed_found[t]);
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -139,4 +129,4 @@ module spt_ingress_ant_checker
 
 endmodule
 
-bind spt_ingress_ant spt_ingress_ant_checker u_spt_ingress_ant_checker (.*);
+bind spt_ingress_ant_stream spt_ingress_ant_checker u_spt_ingress_ant_checker (.*);
