@@ -257,6 +257,7 @@ PNR_WORK = $(CURDIR)/build/pnr
 # build/pnr/<part>, so the unit's own logic outside its parts is not laid out
 PNR_PARTS_spt_tse ?= spt_tse_pd spt_tse_list spt_tse_load
 PNR_PARTS_spt_ingress ?= spt_ingress_ant spt_ingress_chan spt_ingress_jobs spt_ingress_track
+PNR_PARTS_spt_ingress_ant ?= spt_ingress_ant_stream spt_ingress_ant_table
 
 # units and parts past about 40,000 cells that neither a parameter nor parts bring under
 PNR_OVERSIZE ?= spt_qrd spt_rot spt_rts spt_tse_pd

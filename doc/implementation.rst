@@ -947,9 +947,19 @@ with the same ports and no parameters, so one layout covers both. ``spt_ingress_
      -
      -
      -
-   * - ``spt_ingress_ant``
-     - not laid out since its input stage became shared
+   * - ``spt_ingress_ant_stream``
+     - 19,806 with 32 macros
+     - not laid out
      -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - ``spt_ingress_ant_table``
+     - 37,607
+     - not laid out
      -
      -
      -
@@ -1012,6 +1022,15 @@ Cells after synthesis come from ``make synth DESIGN=<unit or part>``. The own lo
 outside its three parts is 36,721 cells with 26 ``fakeregfile_32x46`` macros and that of
 ``spt_ingress`` is 800 cells (``make synth-glue``). Neither is laid out.
 
+``spt_ingress_ant`` is laid out by its two parts. Synthesized whole it has 55,593 cells with 32
+``fakeregfile_128x64`` macros and 4,341 port bits (``make synth DESIGN=spt_ingress_ant``), past the
+size at which a unit is laid out whole. Most of it is the element table. Its 4 x 32 entries are
+read at four head candidates and searched by the flag clear, the waiting count and the a-priori
+lookup in every cycle, so they stay in flops. ``spt_ingress_ant_table`` holds the entries with every
+search and has 389 port bits, and ``spt_ingress_ant_stream`` holds the rest with the sample RAM and
+has 4,538 port bits. The unit's own logic outside the two parts is their two instances (``make
+synth-glue DESIGN=spt_ingress_ant``).
+
 ``spt_csr`` passes ``make pnr DESIGN=spt_csr``. ``spt_ingress_track`` reached detailed routing,
 where the router was stopped for lack of memory at 30 % of its first pass, with 1,665 violations at
 that point. Its figures in the table come from the report of global routing.
@@ -1024,8 +1043,8 @@ setup (+25.4 ps at WC) after 4,456 hold buffers, and global routing ends with no
 killed by the kernel for lack of memory at 10 % of its first pass, at 24.4 GB, while other builds
 ran beside it on the 23 GB machine. This was the second layout of the egress on the current RTL,
 so it is listed with these figures. The setup margin after global routing is thin, and the worst
-path was not read. ``spt_ingress_ant`` and
-``spt_ingress_chan`` have not been laid out since their input register became one shared module.
+path was not read. ``spt_ingress_chan`` has not been laid out since its input register became
+shared with the antenna stream, and the two parts of ``spt_ingress_ant`` have not been laid out.
 
 ``spt_tse_list`` passes ``make pnr DESIGN=spt_tse_list`` on the RTL of commit 65e70b0, in 1 h 49 min
 with 3 cores. Detailed routing takes 1 h 20 min of that, ends its first pass with 11,551 violations
