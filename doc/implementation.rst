@@ -967,9 +967,19 @@ with the same ports and no parameters, so one layout covers both. ``spt_ingress_
      -
      -
      -
-   * - ``spt_ingress_ant``
-     - not laid out since its input stage became shared
+   * - ``spt_ingress_ant_stream``
+     - 19,806 with 32 macros
+     - not laid out
      -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - ``spt_ingress_ant_table``
+     - 37,607
+     - not laid out
      -
      -
      -
@@ -1063,6 +1073,15 @@ outside its three parts is 36,721 cells with 26 ``fakeregfile_32x46`` macros, th
 ``spt_ingress`` is 800 cells and that of ``spt_rts`` is 14,796 cells (``make synth-glue``). None of
 them is laid out.
 
+``spt_ingress_ant`` is laid out by its two parts. Synthesized whole it has 55,593 cells with 32
+``fakeregfile_128x64`` macros and 4,341 port bits (``make synth DESIGN=spt_ingress_ant``), past the
+size at which a unit is laid out whole. Most of it is the element table. Its 4 x 32 entries are
+read at four head candidates and searched by the flag clear, the waiting count and the a-priori
+lookup in every cycle, so they stay in flops. ``spt_ingress_ant_table`` holds the entries with every
+search and has 389 port bits, and ``spt_ingress_ant_stream`` holds the rest with the sample RAM and
+has 4,538 port bits. The unit's own logic outside the two parts is their two instances (``make
+synth-glue DESIGN=spt_ingress_ant``).
+
 ``spt_csr`` passes ``make pnr DESIGN=spt_csr``. ``spt_ingress_track`` passes
 ``make pnr DESIGN=spt_ingress_track`` on the RTL of commit 95ba67d, in 48 min with 3 cores and a
 peak of 8.6 GB. Its two earlier layouts had their detailed router stopped for lack of memory while
@@ -1079,7 +1098,8 @@ so it is listed with these figures. The setup margin after global routing is thi
 path was not read.
 
 ``spt_ingress_chan`` passes ``make pnr DESIGN=spt_ingress_chan`` on the RTL of commit 95ba67d, in
-42 min with 3 cores and a peak of 6.3 GB.
+42 min with 3 cores and a peak of 6.3 GB. The two parts of ``spt_ingress_ant`` have not been
+laid out.
 
 ``spt_tse_list`` passes ``make pnr DESIGN=spt_tse_list`` on the RTL of commit 65e70b0, in 1 h 49 min
 with 3 cores. Detailed routing takes 1 h 20 min of that, ends its first pass with 11,551 violations
