@@ -1833,7 +1833,7 @@ every window was 0.554, and ``a_credit`` of the scheduler's deficit checker fire
      - 64
      - 0 of 22
      - none
-     - 0.951
+     - 0.950
      - fails (known issue)
    * - ``top_reduced_tenant_reconfig``
      - 64
