@@ -1,28 +1,29 @@
 module spt_rot_mac
   import spt_pkg::*;
 #(
-    parameter int unsigned CtrlW = 1
+    parameter int unsigned CtrlW     = 1,
+    parameter int unsigned LaneCount = NumPorts
 ) (
-    input  logic                       clk,
-    input  logic                       rst_n,
-    input  logic                       in_valid_i,
-    input  logic        [   CtrlW-1:0] in_ctrl_i,
-    input  spt_cplx16_t [NumPorts-1:0] in_q_i,
-    input  spt_cplx16_t [NumPorts-1:0] in_y_i,
-    output logic                       out_valid_o,
-    output logic        [   CtrlW-1:0] out_ctrl_o,
-    output spt_cplx24_t                out_ybar_o
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  logic                        in_valid_i,
+    input  logic        [    CtrlW-1:0] in_ctrl_i,
+    input  spt_cplx16_t [LaneCount-1:0] in_q_i,
+    input  spt_cplx16_t [LaneCount-1:0] in_y_i,
+    output logic                        out_valid_o,
+    output logic        [    CtrlW-1:0] out_ctrl_o,
+    output spt_cplx24_t                 out_ybar_o
 );
 
   localparam int unsigned ProdW = 2 * SampleW;
   localparam int unsigned LaneW = ProdW + 1;
-  localparam int unsigned Sum2W = ProdW + 2;
-  localparam int unsigned Sum3W = Sum2W + 2;
-  localparam int unsigned Sum4W = Sum3W + 2;
+  localparam int unsigned Parts2 = (LaneCount + 1) / 2;
+  localparam int unsigned Parts3 = (Parts2 + 3) / 4;
+  localparam int unsigned Parts4 = (Parts3 + 3) / 4;
+  localparam int unsigned Sum2W = LaneW + 1;
+  localparam int unsigned Sum3W = Sum2W + $clog2((Parts2 < 4) ? Parts2 : 4);
+  localparam int unsigned Sum4W = Sum3W + $clog2((Parts3 < 4) ? Parts3 : 4);
   localparam int unsigned Sum5W = Sum4W + 1;
-  localparam int unsigned Parts2 = NumPorts / 2;
-  localparam int unsigned Parts3 = Parts2 / 4;
-  localparam int unsigned Parts4 = Parts3 / 4;
   localparam int unsigned RoundShift = 11;
   localparam int unsigned ShiftedW = Sum5W - RoundShift;
   localparam int unsigned Stages = 6;
@@ -34,11 +35,17 @@ module spt_rot_mac
   typedef logic signed [Sum5W-1:0] sum5_t;
   typedef logic signed [ShiftedW-1:0] shifted_t;
 
+  // The tree has four adder stages and the last one adds two sums, so it takes at most 64 lanes.
+  // A single lane would leave the shifted sum narrower than r.
+  if (LaneCount < 2 || Parts4 > 2) begin : g_lane_count
+    $error("spt_rot_mac: LaneCount must be 2 to 64");
+  end
+
   logic [Stages-1:0] valid_q;
   logic [Stages-1:0][CtrlW-1:0] ctrl_q;
 
-  lane_t [NumPorts-1:0] lane_re_s1;
-  lane_t [NumPorts-1:0] lane_im_s1;
+  lane_t [LaneCount-1:0] lane_re_s1;
+  lane_t [LaneCount-1:0] lane_im_s1;
   sum2_t [Parts2-1:0] re_s2;
   sum2_t [Parts2-1:0] im_s2;
   sum3_t [Parts3-1:0] re_s3;
@@ -48,6 +55,35 @@ module spt_rot_mac
   sum5_t re_s5;
   sum5_t im_s5;
   spt_cplx24_t ybar_s6;
+
+  lane_t [2*Parts2-1:0] lane_re;
+  lane_t [2*Parts2-1:0] lane_im;
+  sum2_t [4*Parts3-1:0] pair_re;
+  sum2_t [4*Parts3-1:0] pair_im;
+  sum3_t [4*Parts4-1:0] group_re;
+  sum3_t [4*Parts4-1:0] group_im;
+  sum4_t [1:0] half_re;
+  sum4_t [1:0] half_im;
+
+  // sums past the lane count read zero
+  always_comb begin
+    lane_re = '0;
+    lane_im = '0;
+    pair_re = '0;
+    pair_im = '0;
+    group_re = '0;
+    group_im = '0;
+    half_re = '0;
+    half_im = '0;
+    lane_re[LaneCount-1:0] = lane_re_s1;
+    lane_im[LaneCount-1:0] = lane_im_s1;
+    pair_re[Parts2-1:0] = re_s2;
+    pair_im[Parts2-1:0] = im_s2;
+    group_re[Parts3-1:0] = re_s3;
+    group_im[Parts3-1:0] = im_s3;
+    half_re[Parts4-1:0] = re_s4;
+    half_im[Parts4-1:0] = im_s4;
+  end
 
   // control pipeline
   always_ff @(posedge clk or negedge rst_n) begin
@@ -72,7 +108,7 @@ module spt_rot_mac
   // lane products of conj(q) * y
   always_ff @(posedge clk) begin
     if (in_valid_i) begin
-      for (int unsigned lane = 0; lane < NumPorts; lane++) begin
+      for (int unsigned lane = 0; lane < LaneCount; lane++) begin
         lane_re_s1[lane] <= lane_t'(in_q_i[lane].re) * lane_t'(in_y_i[lane].re) +
             lane_t'(in_q_i[lane].im) * lane_t'(in_y_i[lane].im);
         lane_im_s1[lane] <= lane_t'(in_q_i[lane].re) * lane_t'(in_y_i[lane].im) -
@@ -85,8 +121,8 @@ module spt_rot_mac
   always_ff @(posedge clk) begin
     if (valid_q[0]) begin
       for (int unsigned part = 0; part < Parts2; part++) begin
-        re_s2[part] <= sum2_t'(lane_re_s1[2*part]) + sum2_t'(lane_re_s1[2*part+1]);
-        im_s2[part] <= sum2_t'(lane_im_s1[2*part]) + sum2_t'(lane_im_s1[2*part+1]);
+        re_s2[part] <= sum2_t'(lane_re[2*part]) + sum2_t'(lane_re[2*part+1]);
+        im_s2[part] <= sum2_t'(lane_im[2*part]) + sum2_t'(lane_im[2*part+1]);
       end
     end
   end
@@ -95,10 +131,10 @@ module spt_rot_mac
   always_ff @(posedge clk) begin
     if (valid_q[1]) begin
       for (int unsigned part = 0; part < Parts3; part++) begin
-        re_s3[part] <= sum3_t'(re_s2[4*part]) + sum3_t'(re_s2[4*part+1]) +
-            sum3_t'(re_s2[4*part+2]) + sum3_t'(re_s2[4*part+3]);
-        im_s3[part] <= sum3_t'(im_s2[4*part]) + sum3_t'(im_s2[4*part+1]) +
-            sum3_t'(im_s2[4*part+2]) + sum3_t'(im_s2[4*part+3]);
+        re_s3[part] <= sum3_t'(pair_re[4*part]) + sum3_t'(pair_re[4*part+1]) +
+            sum3_t'(pair_re[4*part+2]) + sum3_t'(pair_re[4*part+3]);
+        im_s3[part] <= sum3_t'(pair_im[4*part]) + sum3_t'(pair_im[4*part+1]) +
+            sum3_t'(pair_im[4*part+2]) + sum3_t'(pair_im[4*part+3]);
       end
     end
   end
@@ -106,10 +142,10 @@ module spt_rot_mac
   always_ff @(posedge clk) begin
     if (valid_q[2]) begin
       for (int unsigned part = 0; part < Parts4; part++) begin
-        re_s4[part] <= sum4_t'(re_s3[4*part]) + sum4_t'(re_s3[4*part+1]) +
-            sum4_t'(re_s3[4*part+2]) + sum4_t'(re_s3[4*part+3]);
-        im_s4[part] <= sum4_t'(im_s3[4*part]) + sum4_t'(im_s3[4*part+1]) +
-            sum4_t'(im_s3[4*part+2]) + sum4_t'(im_s3[4*part+3]);
+        re_s4[part] <= sum4_t'(group_re[4*part]) + sum4_t'(group_re[4*part+1]) +
+            sum4_t'(group_re[4*part+2]) + sum4_t'(group_re[4*part+3]);
+        im_s4[part] <= sum4_t'(group_im[4*part]) + sum4_t'(group_im[4*part+1]) +
+            sum4_t'(group_im[4*part+2]) + sum4_t'(group_im[4*part+3]);
       end
     end
   end
@@ -117,8 +153,8 @@ module spt_rot_mac
   // last add with the rounding constant
   always_ff @(posedge clk) begin
     if (valid_q[3]) begin
-      re_s5 <= sum5_t'(re_s4[0]) + sum5_t'(re_s4[1]) + sum5_t'(1 << (RoundShift - 1));
-      im_s5 <= sum5_t'(im_s4[0]) + sum5_t'(im_s4[1]) + sum5_t'(1 << (RoundShift - 1));
+      re_s5 <= sum5_t'(half_re[0]) + sum5_t'(half_re[1]) + sum5_t'(1 << (RoundShift - 1));
+      im_s5 <= sum5_t'(half_im[0]) + sum5_t'(half_im[1]) + sum5_t'(1 << (RoundShift - 1));
     end
   end
 
