@@ -1,38 +1,57 @@
 module spt_qrd_lanes
   import spt_pkg::*;
   import spt_qrd_pkg::*;
-(
-    input  logic                          clk,
-    input  logic                          rst_n,
-    input  logic                          op_valid_i,
-    input  spt_qrd_op_t                   op_i,
-    input  spt_cplx24_t                   op_r_i,
-    input  spt_qrd_chunk_t                ram_rdata_i,
-    input  spt_qrd_qchunk_t               q_chunk_i,
-    output logic                          wr_en_o,
-    output logic            [ColumnW-1:0] wr_col_o,
-    output logic            [ ChunkW-1:0] wr_chunk_o,
-    output spt_qrd_chunk_t                wr_data_o,
-    output logic                          piv_valid_o,
-    output logic                          piv_norm_o,
-    output logic            [ ChunkW-1:0] piv_chunk_o,
-    output logic                          piv_last_o,
-    output spt_qrd_chunk_t                piv_data_o,
-    output logic                          dot_valid_o,
-    output logic            [ColumnW-1:0] dot_col_o,
-    output spt_cplx24_t                   dot_r_o
+#(
+    parameter int unsigned LaneCount = Lanes
+) (
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  logic                           op_valid_i,
+    input  spt_qrd_op_t                    op_i,
+    input  spt_cplx24_t                    op_r_i,
+    input  spt_qrd_entry_t [LaneCount-1:0] ram_rdata_i,
+    input  spt_cplx16_t    [LaneCount-1:0] q_chunk_i,
+    output logic                           wr_en_o,
+    output logic           [  ColumnW-1:0] wr_col_o,
+    output logic           [   ChunkW-1:0] wr_chunk_o,
+    output spt_qrd_entry_t [LaneCount-1:0] wr_data_o,
+    output logic                           piv_valid_o,
+    output logic                           piv_norm_o,
+    output logic           [   ChunkW-1:0] piv_chunk_o,
+    output logic                           piv_last_o,
+    output spt_qrd_entry_t [LaneCount-1:0] piv_data_o,
+    output logic                           dot_valid_o,
+    output logic           [  ColumnW-1:0] dot_col_o,
+    output spt_cplx24_t                    dot_r_o
 );
 
   localparam int unsigned OperandW = QrdEntryW + 1;
   localparam int unsigned ProdW = QrdEntryW + SampleW;
   localparam int unsigned LaneSumW = ProdW + 1;
-  localparam int unsigned GroupSumW = LaneSumW + 2;
   localparam int unsigned Groups = 4;
-  localparam int unsigned LanesPerGroup = Lanes / Groups;
+  localparam int unsigned LanesPerGroup = (LaneCount + Groups - 1) / Groups;
+  localparam int unsigned GroupSumW = LaneSumW + $clog2(LanesPerGroup);
   localparam int unsigned ShiftedW = LaneSumW - 15;
 
   typedef logic signed [LaneSumW-1:0] lane_sum_t;
   typedef logic signed [GroupSumW-1:0] group_sum_t;
+  typedef spt_qrd_entry_t [LaneCount-1:0] chunk_t;
+  typedef spt_cplx16_t [LaneCount-1:0] qchunk_t;
+
+  // the last groups hold fewer lanes, or none, when the lane count is not a multiple of four
+  function automatic int unsigned group_lanes(input int unsigned group);
+    if (LaneCount >= LanesPerGroup * (group + 1)) begin
+      group_lanes = LanesPerGroup;
+    end else if (LaneCount > LanesPerGroup * group) begin
+      group_lanes = LaneCount - LanesPerGroup * group;
+    end else begin
+      group_lanes = 0;
+    end
+  endfunction
+
+  function automatic int unsigned group_end(input int unsigned group);
+    group_end = LanesPerGroup * group + group_lanes(group);
+  endfunction
 
   function automatic logic signed [QrdEntryW-1:0] sat_entry(
       input logic signed [QrdEntryW+2:0] value);
@@ -56,13 +75,13 @@ module spt_qrd_lanes
   endfunction
 
   // s1 operands: a dot takes a, an update conj(r), selected ahead of the register
-  logic                            valid_s1;
-  spt_qrd_op_t                     op_s1;
-  spt_qrd_chunk_t                  a_s1;
-  spt_qrd_qchunk_t                 q_s1;
-  logic signed     [QrdEntryW-1:0] x_re_s1   [Lanes];
-  logic signed     [ OperandW-1:0] x_im_s1   [Lanes];
-  logic signed     [ OperandW-1:0] r_conj_im;
+  logic                        valid_s1;
+  spt_qrd_op_t                 op_s1;
+  chunk_t                      a_s1;
+  qchunk_t                     q_s1;
+  logic signed [QrdEntryW-1:0] x_re_s1   [LaneCount];
+  logic signed [ OperandW-1:0] x_im_s1   [LaneCount];
+  logic signed [ OperandW-1:0] r_conj_im;
 
   assign r_conj_im = -OperandW'(op_r_i.im);
 
@@ -79,7 +98,7 @@ module spt_qrd_lanes
       op_s1 <= op_i;
       a_s1  <= ram_rdata_i;
       q_s1  <= q_chunk_i;
-      for (int lane = 0; lane < Lanes; lane++) begin
+      for (int lane = 0; lane < LaneCount; lane++) begin
         if (op_i.op == OpUpdate) begin
           x_re_s1[lane] <= op_r_i.re;
           x_im_s1[lane] <= r_conj_im;
@@ -111,14 +130,14 @@ module spt_qrd_lanes
     ReImHigh
   } part_e;
 
-  logic           valid_s2;
-  spt_qrd_op_t    op_s2;
-  spt_qrd_chunk_t a_s2;
-  part_t          part_s2  [Lanes][Parts];
-  part_t          part     [Lanes][Parts];
+  logic        valid_s2;
+  spt_qrd_op_t op_s2;
+  chunk_t      a_s2;
+  part_t       part_s2  [LaneCount][Parts];
+  part_t       part     [LaneCount][Parts];
 
   always_comb begin
-    for (int lane = 0; lane < Lanes; lane++) begin
+    for (int lane = 0; lane < LaneCount; lane++) begin
       logic signed [8:0] q_re_low;
       logic signed [8:0] q_im_low;
       logic signed [7:0] q_re_high;
@@ -159,8 +178,6 @@ module spt_qrd_lanes
   // shift of the true term. The dot group sums are taken from the halves directly.
   localparam lane_sum_t RoundRe = lane_sum_t'(2 ** 14);
   localparam lane_sum_t RoundIm = lane_sum_t'(2 ** 14 - 1);
-  localparam group_sum_t GroupRoundRe = group_sum_t'(LanesPerGroup * 2 ** 14);
-  localparam group_sum_t GroupRoundIm = group_sum_t'(LanesPerGroup * (2 ** 14 - 1));
 
   // each sum is written as one chain from its constant, so that synthesis forms one carry-save
   // tree per sum and shares no partial sum between a lane and its group
@@ -174,27 +191,27 @@ module spt_qrd_lanes
         LaneSumW'(parts[ReImLow]) - (LaneSumW'(parts[ReImHigh]) <<< 8);
   endfunction
 
-  logic           valid_s3;
-  spt_qrd_op_t    op_s3;
-  spt_qrd_chunk_t a_s3;
-  lane_sum_t      term_re_s3 [ Lanes];
-  lane_sum_t      term_im_s3 [ Lanes];
-  group_sum_t     group_re_s3[Groups];
-  group_sum_t     group_im_s3[Groups];
-  lane_sum_t      lane_re    [ Lanes];
-  lane_sum_t      lane_im    [ Lanes];
-  group_sum_t     group_re   [Groups];
-  group_sum_t     group_im   [Groups];
+  logic        valid_s3;
+  spt_qrd_op_t op_s3;
+  chunk_t      a_s3;
+  lane_sum_t   term_re_s3 [LaneCount];
+  lane_sum_t   term_im_s3 [LaneCount];
+  group_sum_t  group_re_s3[   Groups];
+  group_sum_t  group_im_s3[   Groups];
+  lane_sum_t   lane_re    [LaneCount];
+  lane_sum_t   lane_im    [LaneCount];
+  group_sum_t  group_re   [   Groups];
+  group_sum_t  group_im   [   Groups];
 
   always_comb begin
-    for (int lane = 0; lane < Lanes; lane++) begin
+    for (int lane = 0; lane < LaneCount; lane++) begin
       lane_re[lane] = lane_real(part_s2[lane]);
       lane_im[lane] = lane_imag(part_s2[lane]);
     end
     for (int group = 0; group < Groups; group++) begin
-      group_re[group] = GroupRoundRe;
-      group_im[group] = GroupRoundIm;
-      for (int lane = LanesPerGroup * group; lane < LanesPerGroup * (group + 1); lane++) begin
+      group_re[group] = group_sum_t'(group_lanes(group) * 2 ** 14);
+      group_im[group] = group_sum_t'(group_lanes(group) * (2 ** 14 - 1));
+      for (int lane = LanesPerGroup * group; lane < group_end(group); lane++) begin
         group_re[group] = group_re[group] + GroupSumW'(part_s2[lane][ReReLow]) +
             (GroupSumW'(part_s2[lane][ReReHigh]) <<< 8) + GroupSumW'(part_s2[lane][ImImLow]) +
             (GroupSumW'(part_s2[lane][ImImHigh]) <<< 8);
@@ -225,20 +242,20 @@ module spt_qrd_lanes
   end
 
   // s4 update result, or the dot sum of the chunk
-  logic                         wr_valid_s4;
-  logic                         piv_valid_s4;
-  logic                         dot_s4;
-  logic           [ColumnW-1:0] col_s4;
-  logic           [ ChunkW-1:0] chunk_s4;
-  logic                         last_s4;
-  logic                         pivot_s4;
-  spt_qrd_chunk_t               data_s4;
-  logic signed    [   DotW-1:0] chunk_re_s4;
-  logic signed    [   DotW-1:0] chunk_im_s4;
-  spt_qrd_chunk_t               updated;
+  logic                      wr_valid_s4;
+  logic                      piv_valid_s4;
+  logic                      dot_s4;
+  logic        [ColumnW-1:0] col_s4;
+  logic        [ ChunkW-1:0] chunk_s4;
+  logic                      last_s4;
+  logic                      pivot_s4;
+  chunk_t                    data_s4;
+  logic signed [   DotW-1:0] chunk_re_s4;
+  logic signed [   DotW-1:0] chunk_im_s4;
+  chunk_t                    updated;
 
   always_comb begin
-    for (int lane = 0; lane < Lanes; lane++) begin
+    for (int lane = 0; lane < LaneCount; lane++) begin
       logic signed [ShiftedW-1:0] shift_re;
       logic signed [ShiftedW-1:0] shift_im;
       shift_re = ShiftedW'(term_re_s3[lane] >>> 15);
@@ -276,8 +293,8 @@ module spt_qrd_lanes
 
   // s5 dot accumulated over the chunks of a column. The first chunk starts the sum at 2^14 less
   // the lane rounding constants of the column, so r needs only a shift and a clamp.
-  localparam int signed DotStartRe = 2 ** 14 - int'(Chunks * Lanes) * 2 ** 14;
-  localparam int signed DotStartIm = 2 ** 14 - int'(Chunks * Lanes) * (2 ** 14 - 1);
+  localparam int signed DotStartRe = 2 ** 14 - int'(Chunks * LaneCount) * 2 ** 14;
+  localparam int signed DotStartIm = 2 ** 14 - int'(Chunks * LaneCount) * (2 ** 14 - 1);
 
   logic                      dot_valid_s5;
   logic        [ColumnW-1:0] col_s5;

@@ -1,41 +1,56 @@
 module spt_qrd_pivot
   import spt_pkg::*;
   import spt_qrd_pkg::*;
-(
-    input  logic                           clk,
-    input  logic                           rst_n,
-    input  logic                           piv_valid_i,
-    input  logic                           piv_norm_i,
-    input  logic            [  ChunkW-1:0] piv_chunk_i,
-    input  logic                           piv_last_i,
-    input  spt_qrd_chunk_t                 piv_data_i,
-    input  logic                           qpass_valid_i,
-    input  logic            [  ChunkW-1:0] qpass_chunk_i,
-    input  logic            [    InvW-1:0] qpass_inv_i,
-    input  logic            [  ShiftW-1:0] qpass_shift_i,
-    input  logic            [  ChunkW-1:0] q_rd_chunk_i,
-    output spt_qrd_qchunk_t                q_rd_data_o,
-    output logic                           norm_valid_o,
-    output logic            [   NormW-1:0] norm_o,
-    output logic                           qcol_valid_o,
-    output spt_cplx16_t     [NumPorts-1:0] qcol_data_o
+#(
+    parameter int unsigned LaneCount = Lanes,
+    localparam int unsigned QRows = Chunks * LaneCount,
+    localparam int unsigned ColumnRows = (QRows < NumPorts) ? QRows : NumPorts
+) (
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  logic                            piv_valid_i,
+    input  logic                            piv_norm_i,
+    input  logic           [    ChunkW-1:0] piv_chunk_i,
+    input  logic                            piv_last_i,
+    input  spt_qrd_entry_t [ LaneCount-1:0] piv_data_i,
+    input  logic                            qpass_valid_i,
+    input  logic           [    ChunkW-1:0] qpass_chunk_i,
+    input  logic           [      InvW-1:0] qpass_inv_i,
+    input  logic           [    ShiftW-1:0] qpass_shift_i,
+    input  logic           [    ChunkW-1:0] q_rd_chunk_i,
+    output spt_cplx16_t    [ LaneCount-1:0] q_rd_data_o,
+    output logic                            norm_valid_o,
+    output logic           [     NormW-1:0] norm_o,
+    output logic                            qcol_valid_o,
+    output spt_cplx16_t    [ColumnRows-1:0] qcol_data_o
 );
 
   localparam int unsigned OperandW = QrdEntryW;
   localparam int unsigned ProdW = 2 * OperandW;
-  localparam int unsigned Terms = 2 * Lanes;
+  localparam int unsigned Terms = 2 * LaneCount;
   localparam int unsigned Groups = 8;
-  localparam int unsigned TermsPerGroup = Terms / Groups;
-  localparam int unsigned GroupW = ProdW + 2;
+  localparam int unsigned TermsPerGroup = (Terms + Groups - 1) / Groups;
+  localparam int unsigned GroupW = ProdW + $clog2(TermsPerGroup);
   localparam int unsigned HalfW = GroupW + 2;
   localparam int unsigned HalfQW = QW + 1;
-  localparam int unsigned QRows = Chunks * Lanes;
 
   typedef logic signed [OperandW-1:0] operand_t;
   typedef logic signed [ProdW-1:0] prod_t;
+  typedef spt_qrd_entry_t [LaneCount-1:0] chunk_t;
+
+  // the last groups hold fewer terms, or none, when the lane count is not a multiple of four
+  function automatic int unsigned group_end(input int unsigned group);
+    if (Terms >= TermsPerGroup * (group + 1)) begin
+      group_end = TermsPerGroup * (group + 1);
+    end else if (Terms > TermsPerGroup * group) begin
+      group_end = Terms;
+    end else begin
+      group_end = TermsPerGroup * group;
+    end
+  endfunction
 
   // pivot column, written by the pivot update or copy
-  spt_qrd_chunk_t piv_q[Chunks];
+  chunk_t piv_q[Chunks];
 
   always_ff @(posedge clk) begin
     if (piv_valid_i) begin
@@ -76,7 +91,7 @@ module spt_qrd_pivot
   end
 
   always_ff @(posedge clk) begin
-    for (int lane = 0; lane < Lanes; lane++) begin
+    for (int lane = 0; lane < LaneCount; lane++) begin
       if (qpass_valid_i) begin
         x_p1[2*lane]   <= piv_q[qpass_chunk_i][lane].re;
         x_p1[2*lane+1] <= piv_q[qpass_chunk_i][lane].im;
@@ -149,7 +164,7 @@ module spt_qrd_pivot
     end
     for (int group = 0; group < Groups; group++) begin
       group_sum[group] = '0;
-      for (int term = TermsPerGroup * group; term < TermsPerGroup * (group + 1); term++) begin
+      for (int term = TermsPerGroup * group; term < group_end(group); term++) begin
         group_sum[group] += GroupW'(low_s2[term]) + (GroupW'(high_s2[term]) <<< SplitW);
       end
     end
@@ -204,9 +219,9 @@ module spt_qrd_pivot
 
   always_ff @(posedge clk) begin
     if (qpass_s3) begin
-      for (int lane = 0; lane < Lanes; lane++) begin
-        q_q[32'(chunk_s3)*Lanes+lane].re <= q_value[2*lane];
-        q_q[32'(chunk_s3)*Lanes+lane].im <= q_value[2*lane+1];
+      for (int lane = 0; lane < LaneCount; lane++) begin
+        q_q[32'(chunk_s3)*LaneCount+lane].re <= q_value[2*lane];
+        q_q[32'(chunk_s3)*LaneCount+lane].im <= q_value[2*lane+1];
       end
     end
   end
@@ -220,10 +235,10 @@ module spt_qrd_pivot
   end
 
   always_comb begin
-    for (int lane = 0; lane < Lanes; lane++) begin
-      q_rd_data_o[lane] = q_q[32'(q_rd_chunk_i)*Lanes+lane];
+    for (int lane = 0; lane < LaneCount; lane++) begin
+      q_rd_data_o[lane] = q_q[32'(q_rd_chunk_i)*LaneCount+lane];
     end
-    for (int row = 0; row < NumPorts; row++) begin
+    for (int row = 0; row < ColumnRows; row++) begin
       qcol_data_o[row] = q_q[row];
     end
   end
