@@ -75,6 +75,9 @@ Flow targets
    * - ``PNR_OVERSIZE``
      - see the Makefile
      - units and parts that ``make pnr`` fails at once, past the layout size
+   * - ``PNR_PARAMS_<part>``
+     - see ``syn/config.mk``
+     - module parameters of a part that is synthesized and laid out at a reduced size
    * - ``NETSIM_ENGINES``
      - 1
      - engines of the netlist-simulation build
@@ -1147,10 +1150,9 @@ removing overflow, to leave memory to another layout, so the store has no routed
 Units past the size
 -------------------
 
-``spt_qrd``, ``spt_rot`` and ``spt_rts`` have no parameter that reduces them, because their lane,
-port, bit-position and context counts are package constants. Their parts are past the size as well. ``spt_qrd_pivot``, ``spt_qrd_lanes``,
-``spt_qrd_out`` and ``spt_rot_mac`` have not been synthesized alone since their last change, and the
-section above gives their generic sizes.
+``spt_qrd``, ``spt_rot`` and ``spt_rts`` have no parameter that reduces them as units, because their
+lane, port, bit-position and context counts are package constants. ``spt_qrd_out`` has not been
+synthesized alone since its last change, and the section above gives its generic size.
 
 .. list-table:: Parts of ``spt_qrd`` and ``spt_rot``
    :header-rows: 1
@@ -1185,9 +1187,61 @@ section above gives their generic sizes.
      - ``make synth-glue DESIGN=spt_qrd`` with ``PNR_PARTS_spt_qrd`` naming the eight parts
 
 Nearly all of ``spt_rot`` is ``spt_rot_mac``, whose 64 lanes form the 256 products a cycle that the
-rotation rate needs at 64 ports. A module parameter for the lane count of ``spt_rot_mac``,
-``spt_qrd_lanes`` and ``spt_qrd_pivot``, with the package value as its default, would let each be
-laid out at a reduced size, and the rest of each unit by parts.
+rotation rate needs at 64 ports, and most of ``spt_qrd`` is ``spt_qrd_lanes`` and ``spt_qrd_pivot``.
+These three parts take their lane count from a module parameter (``LaneCount``) whose default is
+the package value, 64 lanes in the rotation and 16 in the QR unit, and the units instantiate them at
+the default. The ports, the sum trees and the widths of the partial sums follow the count. The
+rotation MAC takes 2 to 64 lanes. The pivot unit keeps 5 x ``LaneCount`` rows of q and gives the
+first 64 of them, or all of them at fewer than 13 lanes, at its column output.
+
+``syn/config.mk`` gives each of the three a reduced lane count in ``PNR_PARAMS_<part>`` and passes
+it to synthesis as the flow's ``VERILOG_TOP_PARAMS``, so ``make synth DESIGN=<part>`` and
+``make pnr DESIGN=<part>`` both run at that count, and ``PNR_PARAMS_<part>=`` on the command line
+gives the full size. The flow does not rebuild a netlist when only the count changes, so the
+part's results must be removed before it is run at another count. The reduced count is the largest
+that synthesizes under 40,000 cells, and the rows at one lane more show the bound. Each pipeline
+stage is kept at any count, but a sum stage with fewer than its full number of inputs is shorter,
+so a reduced layout does not give the timing of those stages at the full size. None of the three
+has been laid out at its reduced count, and ``spt_qrd`` and ``spt_rot`` stay in ``PNR_OVERSIZE``.
+
+.. list-table:: Parts at a reduced lane count (``make synth DESIGN=<part>``, the rows at one lane more with ``PNR_PARAMS_<part>="LaneCount <n>"``)
+   :header-rows: 1
+
+   * - Part
+     - Lanes
+     - Cells after synthesis
+     - Macros
+     - Port bits
+   * - ``spt_rot_mac``
+     - 4
+     - 33,812
+     - 0
+     - 310
+   * - ``spt_rot_mac``
+     - 5
+     - 42,113
+     - 0
+     - 374
+   * - ``spt_qrd_lanes``
+     - 2
+     - 30,660
+     - 0
+     - 478
+   * - ``spt_qrd_lanes``
+     - 3
+     - 44,757
+     - 0
+     - 654
+   * - ``spt_qrd_pivot``
+     - 3
+     - 38,514
+     - 0
+     - 815
+   * - ``spt_qrd_pivot``
+     - 4
+     - 51,012
+     - 0
+     - 1,055
 
 ``spt_rts`` synthesizes to 87,344 cells with 52 macros and 9,766 port bits (``make pnr
 DESIGN=spt_rts`` on a copy with the unit taken off ``PNR_OVERSIZE``, RTL of commit a06b428). Its

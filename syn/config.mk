@@ -13,6 +13,14 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export VERILOG_DEFINES = -D SPT_ASAP7_MACROS
 
+# Parts whose lane count is a module parameter are synthesized and laid out at a reduced count,
+# under the layout size, and keep the package count inside their unit. The flow does not see a
+# change of the count, so the part's old results must be removed before it is run at another.
+PNR_PARAMS_spt_rot_mac ?= LaneCount 4
+PNR_PARAMS_spt_qrd_lanes ?= LaneCount 2
+PNR_PARAMS_spt_qrd_pivot ?= LaneCount 3
+export VERILOG_TOP_PARAMS ?= $(PNR_PARAMS_$(SPT_DESIGN))
+
 # arithmetic maps through the generic flow, not the platform adder cells
 export ADDER_MAP_FILE :=
 
