@@ -151,7 +151,7 @@ runner reads.
 | `top_tenant_reconfig` and `top_reduced_tenant_reconfig` fail | The reconfigured tenant holds its whole quota of 64 contexts at a refill in every window, so by the specification it is not contending and no window can be judged. With a quota of 96, `top_tenant_reconfig_large_quota` and `top_reduced_tenant_reconfig_large_quota` judge 20 windows each and pass. `top_reduced_tenant_reconfig` passed while every window was judged. |
 | Array top misses hold before layout | `make sta DESIGN=spt_top_array` fails with hold at BC missed by 1.7 ps (total -3,450.6 ps on commit e590a6e) at the write-data pins of the Q buffer macros in `spt_rot`, which are driven straight from output flops of `spt_qrd` (48.3 ps against a hold time of 50.0 ps, ideal clocks and no wires). No logic was added in the RTL to delay these pins, and the hold repair of a layout is left to fix them. Every other check of the array top is met. |
 | Layout incomplete | `spt_rstore` now passes clock-tree synthesis with hold met (+20.0 ps at BC, setup +211.4 ps at WC) once its macros have rows and a leaf buffer each, but its hold repair still adds 7,463 buffers, because the last level of the macro clock tree fans out along the die edge and its slot write port runs straight from input pins to the macros. Its layout was not finished. `spt_egress`, with the store's macro and clock settings, ends global routing with no overflow, setup +4.05 ps at WC and hold +15.78 ps at BC, but its detailed router was killed for lack of memory (24.4 GB) at 10 % of its first pass, on its second layout. `spt_ingress_ant` synthesizes to 55,593 cells, past the size at which a unit is laid out whole, so it is cut into an element-table part (37,607 cells) and a stream part (19,806 cells with 32 macros), and neither part has been laid out. |
-| Units past the layout size | `spt_qrd`, `spt_rot` and `spt_tse_pd` are over 40,000 cells, with no parameter or parts that bring them under, so `spt_tse` fails `make pnr` although its parts `spt_tse_list` (43,339 cells, laid out whole in 1 h 49 min with a peak of 13.3 GB) and `spt_tse_load` pass. `spt_rts` (87,344 cells whole) is now cut into four parts of 14,457 to 25,767 cells (`make synth DESIGN=<part>`), none of them laid out yet, and its own logic outside the parts (14,796 cells, mostly the selection of the context's a-priori block and of the chosen bit's lambda) is not laid out. |
+| Units past the layout size | `spt_qrd`, `spt_rot` and `spt_tse_pd` are over 40,000 cells and are not laid out. `spt_rot_mac`, `spt_qrd_lanes` and `spt_qrd_pivot` now take a lane count (`LaneCount`, the shipped value by default), and at 4, 2 and 3 lanes they synthesize to 33,812, 30,660 and 38,514 cells (`make synth DESIGN=<part>` with the reduced counts of `syn/config.mk`), but no part list of `spt_qrd` or `spt_rot` is set and none of these parts has been laid out. `spt_tse_pd` has no parameter or parts that bring it under, so `spt_tse` fails `make pnr` although its parts `spt_tse_list` (43,339 cells, laid out whole in 1 h 49 min with a peak of 13.3 GB) and `spt_tse_load` pass. `spt_rts` (87,344 cells whole) is now cut into four parts of 14,457 to 25,767 cells (`make synth DESIGN=<part>`), none of them laid out yet, and its own logic outside the parts (14,796 cells, mostly the selection of the context's a-priori block and of the chosen bit's lambda) is not laid out. |
 | Soft-input pass at a small budget | When an element exhausts its budget, a bit without a counter-hypothesis gets LD of C + abs(a) with the ML bit's sign, so LE is plus or minus C in the direction the a-priori already favoured. In the bit-exact model at 4-layer 64-QAM, 0 dB, L = 8, K = 15, a second, soft-input link pass counted 137 block errors of 768 against 44 in the first. The rule follows the specification; the soft-input targets are met at the unlimited budget. |
 | Netlist simulation is partial | The replayed test (`NETSIM_TEST`) has no flagged job, so the a-priori path of the netlist is driven idle and only its ready outputs are compared. A flagged test (such as `top_reduced_apri_mixed`) was not replayed. The full-size reduced build is too large to simulate here, and the array build has no netlist simulation. |
 | Thin setup margin of the a-priori input | The array top meets setup with only +17.4 ps at WC, from `s_axis_apri_tuser` to the a-priori entry of the ingress job FIFO, because the a-priori stream is not registered at the ingress input as the antenna and channel streams are (`make sta DESIGN=spt_top_array`, RTL of commit e590a6e). Wires will take more than that. The reduced top's hold at BC is +1.4 ps at the store's a-priori RAM write-data pins, driven from a store flop with no logic between. |
