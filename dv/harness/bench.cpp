@@ -100,7 +100,7 @@ Bench::Bench(const Options& options)
     : opt_(options), dut_(std::make_unique<Dut>()), model_(kReducedBuild), gen_(options.seed) {
   dut_->context = std::make_unique<VerilatedContext>();
   dut_->context->randReset(2);
-  dut_->context->randSeed(int(options.seed & 0x7FFFFFFF));
+  dut_->context->randSeed(int(options.init_seed.value_or(options.seed) & 0x7FFFFFFF));
   dut_->context->fatalOnError(false);
   dut_->top = std::make_unique<Top>(dut_->context.get(), "spt");
   ready_ = std::make_unique<ReadyModel>(kReducedBuild, [this](const std::string& message) {

@@ -61,7 +61,7 @@ std::vector<std::string> word_list(const std::string& text) {
 std::string usage() {
   return "usage: spt_harness [--variant=array|reduced] [--test=NAME] [--tenants=N] [--layers=N]\n"
          "  [--hog-elems=N] [--hog-jobs=N] [--hog-budget=N] [--victim-elems=N]\n"
-         "  [--qam=Q,...] [--snr-db=X] [--budget=N] [--seed=N] [--hog=T] [--list=L] [--sparse=K]\n"
+         "  [--qam=Q,...] [--snr-db=X] [--budget=N] [--seed=N] [--init-seed=N] [--hog=T] [--list=L] [--sparse=K]\n"
          "  [--group=G] [--elems=N] [--jobs=N] [--backlog=N] [--weights=W,...] [--quotas=Q,...]\n"
          "  [--clip=C] [--threshold=T] [--quantum=Q] [--backpressure=P] [--source-gap=P]\n"
          "  [--stall=T:PERIOD:LOW] [--max-cycles=N] [--watchdog=N] [--sample-period=N] [--window=N]\n"
@@ -105,6 +105,7 @@ bool parse_options(int argc, char** argv, Options& options, std::string& error) 
       else if (key == "snr-db") options.snr_db = std::stod(value);
       else if (key == "budget") options.budget = uint32_t(std::stoul(value, nullptr, 0));
       else if (key == "seed") options.seed = seed_value(value);
+      else if (key == "init-seed") options.init_seed = seed_value(value);
       else if (key == "hog") options.hog = std::stoi(value);
       else if (key == "hog-elems") options.hog_elems = std::stoi(value);
       else if (key == "hog-jobs") options.hog_jobs = std::stoi(value);

@@ -1,6 +1,7 @@
 #pragma once
 
 #include <cstdint>
+#include <optional>
 #include <string>
 #include <vector>
 
@@ -21,6 +22,7 @@ struct Options {
   double snr_db = 20.0;
   uint32_t budget = 128;
   uint64_t seed = 1;
+  std::optional<uint64_t> init_seed;
   int hog = -1;
   int hog_elems = 16;
   int hog_jobs = 2;
