@@ -307,7 +307,9 @@ is discarded when it reaches the head.
 The metadata and flag of a completed element reach their tables of 4 x 32 flop entries in the cycle
 after its last beat is classified, from a write register, so the decode of the tenant and slot
 starts from flops. The head selection and a matrix completion in that cycle read the element from
-the write register.
+the write register. The head register holds the previous cycle's candidate, so a channel-count
+lookup is requested only when that candidate was a buffered element, never for a stale or unwritten
+table entry.
 
 The antenna ingress is built from two modules, so that each can be laid out alone, and
 ``spt_ingress_ant`` only connects them. ``spt_ingress_ant_table`` contains the element metadata, the

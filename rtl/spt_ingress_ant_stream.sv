@@ -379,6 +379,7 @@ module spt_ingress_ant_stream
   // per-tenant buffer state and hand-off
   for (genvar t = 0; t < NumTenants; t++) begin : gen_tenant
 
+    logic                                 head_valid_q;
     logic                                 head_acc_q;
     logic                                 head_disc_q;
     spt_ing_ant_meta_t                    head_q;
@@ -464,6 +465,7 @@ module spt_ingress_ant_stream
         rd_slot_q[t]    <= '0;
         occ_q[t]        <= '0;
         room_q[t]       <= 1'b0;
+        head_valid_q    <= 1'b0;
         head_acc_q      <= 1'b0;
         head_disc_q     <= 1'b0;
         head_group_q    <= '0;
@@ -487,6 +489,7 @@ module spt_ingress_ant_stream
           rd_slot_q[t] <= '0;
           occ_q[t]     <= '0;
           room_q[t]    <= 1'b0;
+          head_valid_q <= 1'b0;
           head_acc_q   <= 1'b0;
           head_disc_q  <= 1'b0;
           head_group_q <= '0;
@@ -504,6 +507,7 @@ module spt_ingress_ant_stream
           end
           rd_slot_q[t] <= cand_slot;
           occ_q[t] <= occ_next;
+          head_valid_q <= cand_valid;
           room_q[t] <= room_held && !(in_start[t] && room_open && room_last);
           head_acc_q <= (head_acc_q && !retire) || cand_acc;
           head_disc_q <= cand_disc;
@@ -574,7 +578,9 @@ module spt_ingress_ant_stream
       end
     end
 
-    assign lookup_req_o[t] = occ_q[t] != '0 && !head_acc_q && !head_disc_q && !lookup_pend_q &&
+    // An element completed in the last cycle is counted in occ_q but reaches head_q a cycle later,
+    // so the request waits for head_valid_q to avoid a lookup of a stale or never-written tag.
+    assign lookup_req_o[t] = head_valid_q && !head_acc_q && !head_disc_q && !lookup_pend_q &&
         !(chan_live_valid_i[t] && chan_live_tag_i[t] == head_q.tag) &&
         !(cov_valid_q && cov_tag_q == head_q.tag) &&
         tag_older(
