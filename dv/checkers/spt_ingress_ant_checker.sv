@@ -14,6 +14,12 @@ module spt_ingress_ant_checker
     input logic [NumTenants-1:0] rot_ing_elem_pop_i,
     input logic [NumTenants-1:0] lookup_req_o,
     input logic [NumTenants-1:0] lookup_take_i,
+    input spt_tag_t [NumTenants-1:0] lookup_tag_o,
+    input logic [NumTenants-1:0][AntSlotW-1:0] rd_slot_q,
+    input logic write_valid_q,
+    input spt_tenant_t write_tenant_q,
+    input logic [AntSlotW-1:0] write_slot_q,
+    input spt_ing_ant_meta_t write_meta_q,
     input spt_tag_t [NumTenants-1:0] ing_rot_done_tag_o,
     input spt_elems_t [NumTenants-1:0] elem_in_o,
     input logic [NumTenants-1:0] closed_insert,
@@ -61,8 +67,38 @@ module spt_ingress_ant_checker
     $display("ingress_ant channel-count table peak %0d of %0d", closed_peak_q, ClosedCoverBound);
   end
 
+  // tags written to the element table, for the lookup check
+  logic [NumTenants-1:0][AntBufElems-1:0] written_q;
+  spt_tag_t [NumTenants-1:0][AntBufElems-1:0] written_tag_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      written_q <= '0;
+    end else if (write_valid_q) begin
+      written_q[write_tenant_q][write_slot_q] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (write_valid_q) begin
+      written_tag_q[write_tenant_q][write_slot_q] <= write_meta_q.tag;
+    end
+  end
+
   for (genvar t = 0; t < NumTenants; t++) begin : gen_tenant
     logic [AntOccW:0] counted_q;
+    logic head_staged;
+    logic head_known;
+    spt_tag_t head_tag;
+
+    // a lookup names the tag of the oldest buffered element, as written to the table
+    assign head_staged = write_valid_q && write_tenant_q == spt_tenant_t'(t) &&
+        write_slot_q == rd_slot_q[t];
+    assign head_known = head_staged || written_q[t][rd_slot_q[t]];
+    assign head_tag = head_staged ? write_meta_q.tag : written_tag_q[t][rd_slot_q[t]];
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        lookup_req_o[t] |-> head_known && lookup_tag_o[t] == head_tag);
 
     // ELEMS_IN counts an element once, when it is accepted, so an element is counted before it
     // leaves for the rotation, and one counted and not yet handed on is still in the buffer
