@@ -154,7 +154,11 @@ runner reads.
 | Units past the layout size | `spt_qrd`, `spt_rot` and `spt_tse_pd` are over 40,000 cells and are not laid out. `spt_rot_mac`, `spt_qrd_lanes` and `spt_qrd_pivot` now take a lane count (`LaneCount`, the shipped value by default), and at 4, 2 and 3 lanes they synthesize to 33,812, 30,660 and 38,514 cells (`make synth DESIGN=<part>` with the reduced counts of `syn/config.mk`), but no part list of `spt_qrd` or `spt_rot` is set and none of these parts has been laid out. `spt_tse_pd` has no parameter or parts that bring it under, so `spt_tse` fails `make pnr` although its parts `spt_tse_list` (43,339 cells, laid out whole in 1 h 49 min with a peak of 13.3 GB) and `spt_tse_load` pass. `spt_rts` (87,344 cells whole) is now cut into four parts of 14,457 to 25,767 cells (`make synth DESIGN=<part>`), none of them laid out yet, and its own logic outside the parts (14,796 cells, mostly the selection of the context's a-priori block and of the chosen bit's lambda) is not laid out. |
 | Soft-input pass at a small budget | When an element exhausts its budget, a bit without a counter-hypothesis gets LD of C + abs(a) with the ML bit's sign, so LE is plus or minus C in the direction the a-priori already favoured. In the bit-exact model at 4-layer 64-QAM, 0 dB, L = 8, K = 15, a second, soft-input link pass counted 137 block errors of 768 against 44 in the first. The rule follows the specification; the soft-input targets are met at the unlimited budget. |
 | Netlist simulation is partial | The replayed test (`NETSIM_TEST`) has no flagged job, so the a-priori path of the netlist is driven idle and only its ready outputs are compared. A flagged test (such as `top_reduced_apri_mixed`) was not replayed. The full-size reduced build is too large to simulate here, and the array build has no netlist simulation. |
-| Thin setup margin of the a-priori input | The array top meets setup with only +17.4 ps at WC, from `s_axis_apri_tuser` to the a-priori entry of the ingress job FIFO, because the a-priori stream is not registered at the ingress input as the antenna and channel streams are (`make sta DESIGN=spt_top_array`, RTL of commit e590a6e). Wires will take more than that. The reduced top's hold at BC is +1.4 ps at the store's a-priori RAM write-data pins, driven from a store flop with no logic between. |
+| Thin setup margin of the a-priori input | The array top meets setup with only +17.4 ps at WC, from `s_axis_apri_tuser` to the a-priori entry of the ingress job FIFO, because the a-priori stream is not registered at the ingress input as the antenna and channel streams are (`make sta DESIGN=spt_top_array`, RTL of commit e590a6e). Wires will take more than that. An input register for the array build's a-priori stream was built and gave that path +1754.6 ps, but `top_apri_reset_end` then found a beat sent in the first cycle after `rst_n` is released not counted in APRI_DROPPED, so it was taken back out before landing. The reduced top's hold at BC is +1.4 ps at the store's a-priori RAM write-data pins, driven from a store flop with no logic between. |
+| Reset ends seen through `irq` | `top_apri_reset_end` finds the cycle in which a tenant reset ends from the fall of `irq`, because no port shows it. A design that delayed both the end of the reset and the clearing of the interrupt registers by the same number of cycles would pass. While the test waits for that cycle it holds every tenant's output and the other tenants' a-priori beats for about 35 cycles. A beat of the next job that is also an overrun is tested on the a-priori stream only. |
+| Flops without reset that move internal timing | A lookup of a stale tag by the antenna buffer made the cycle count of `top_chan_far_ahead` depend on the random initial values. It is fixed, and `top_chan_far_ahead_init` runs the test with a second set of initial values and requires the same cycle count. In the traced run, `live_hit` of the antenna buffer, `head_stale` of the rotation, `lend_ok_q` of the scheduler and the a-priori bit of the store's head entry still differ between the two sets of initial values for some cycles without changing a port, and were not examined. |
+| Paths across layout parts | The parts of `spt_rts` and `spt_ingress_ant` keep every register where it was, so some paths leave a part and come back within one cycle (the a-priori part's layer choice into the working row and back, the antenna buffer's head read into the element table and back). Each part alone sees a quarter of the period at its ports, so these paths are checked only when the whole unit or top is timed. The element-table part of the antenna buffer (37,607 cells) is 6 % under the size at which a unit is laid out whole. |
+| Reduced lane counts not simulated | The lane count of `spt_rot_mac`, `spt_qrd_lanes` and `spt_qrd_pivot` is proved equal to the previous RTL at the shipped value by a Yosys equivalence check, and the unit tests run at that value. No committed test runs a reduced count, so the reduced sizes that are laid out are checked only by lint and synthesis. |
 | Coverage is line and branch only | Toggle and expression coverage are not collected. |
 | Power-up cycle of the tenant-ready bits not compared | The model is not compared in the first simulated cycle, before the first clock edge, where the asynchronous reset has not yet acted on flops that start at random values in Verilator. |
 | `top_reduced_record_close` catches only a full leak | It closes a front-end group in the cycle of its record's commit eight times and fails when the tenant's R slots are then gone. A fault that leaks on some of these closes but not all would pass. A close by a beat of the next job in that cycle is not tested, because the harness cannot send an overrun of a job that is not yet open on the source. |
