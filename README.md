@@ -158,7 +158,7 @@ runner reads.
 | Reset ends seen through `irq` | `top_apri_reset_end` finds the cycle in which a tenant reset ends from the fall of `irq`, because no port shows it. A design that delayed both the end of the reset and the clearing of the interrupt registers by the same number of cycles would pass. While the test waits for that cycle it holds every tenant's output and the other tenants' a-priori beats for about 35 cycles. A beat of the next job that is also an overrun is tested on the a-priori stream only. |
 | Flops without reset that move internal timing | A lookup of a stale tag by the antenna buffer made the cycle count of `top_chan_far_ahead` depend on the random initial values. It is fixed, and `top_chan_far_ahead_init` runs the test with a second set of initial values and requires the same cycle count. In the traced run, `live_hit` of the antenna buffer, `head_stale` of the rotation, `lend_ok_q` of the scheduler and the a-priori bit of the store's head entry still differ between the two sets of initial values for some cycles without changing a port, and were not examined. |
 | Paths across layout parts | The parts of `spt_rts` and `spt_ingress_ant` keep every register where it was, so some paths leave a part and come back within one cycle (the a-priori part's layer choice into the working row and back, the antenna buffer's head read into the element table and back). Each part alone sees a quarter of the period at its ports, so these paths are checked only when the whole unit or top is timed. The element-table part of the antenna buffer (37,607 cells) is 6 % under the size at which a unit is laid out whole. |
-| Reduced lane counts not simulated | The lane count of `spt_rot_mac`, `spt_qrd_lanes` and `spt_qrd_pivot` is proved equal to the previous RTL at the shipped value by a Yosys equivalence check, and the unit tests run at that value. No committed test runs a reduced count, so the reduced sizes that are laid out are checked only by lint and synthesis. |
+| Reduced lane counts not simulated | The lane count of `spt_rot_mac`, `spt_qrd_lanes` and `spt_qrd_pivot` was shown equal to the previous RTL at the shipped value by a Yosys equivalence check (`equiv_make` and `equiv_induct`) that is not kept in the repository, and the unit tests run at that value. No committed test runs a reduced count, so the reduced sizes that are laid out are checked only by lint and synthesis. |
 | Coverage is line and branch only | Toggle and expression coverage are not collected. |
 | Power-up cycle of the tenant-ready bits not compared | The model is not compared in the first simulated cycle, before the first clock edge, where the asynchronous reset has not yet acted on flops that start at random values in Verilator. |
 | `top_reduced_record_close` catches only a full leak | It closes a front-end group in the cycle of its record's commit eight times and fails when the tenant's R slots are then gone. A fault that leaks on some of these closes but not all would pass. A close by a beat of the next job in that cycle is not tested, because the harness cannot send an overrun of a job that is not yet open on the source. |
