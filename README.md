@@ -124,7 +124,7 @@ built with coverage.
 | Rotation interval at n layers | every 4 cycles at 4 layers, every 8 at 8 | max(4, n) cycles at every n | `make unit UNIT=spt_rot` |
 | Line and branch-arm coverage of `rtl/` over both builds' top-level tests | at least 90 %, every cover point hit | lines 99.9 %, branch arms 98.9 %, 42 of 42 cover points; two checker cover points never hit in that run (`c_apri_load_8`, `c_vec_read_held_flagged`), for which `top_apri_wide` and `top_apri_read_held` were added after it | `make coverage-merge` in `.ci/run` |
 | Mutants (38 drawn one-line faults and three placed by hand) | every one killed, proved equivalent or waived (at most two) | 39 killed, 1 proved equivalent by eqy (m06), 1 waived (m35, the direction of a round robin that the specification leaves open) | `make mutants` in `.ci/run` |
-| Timing of `spt_engine`, netlist without wires, RTL of commit ca921ef | no negative slack at 384 MHz at WC and BC, and at least 260 ps of setup slack at WC | setup +286.6 ps (WC) and +1381.4 ps (BC), hold +67.2 ps (WC) and +14.1 ps (BC), 324,481 cells; on commit 95ba67d, before each context's level fields were registered, +250.5 ps (WC) | `make synth DESIGN=spt_engine`, `make sta DESIGN=spt_engine` |
+| Timing of `spt_engine`, netlist without wires, RTL of commit bb5c03e (the engine's RTL on this landing) | no negative slack at 384 MHz at WC and BC, and at least 260 ps of setup slack at WC | setup +111.8 ps (WC, 148.2 ps short of the margin, known issue) and +1296.9 ps (BC), hold +67.2 ps (WC) and +14.0 ps (BC), 320,058 cells; on commit ca921ef, with the same partial-distance RTL, +286.6 ps (WC) | `make synth DESIGN=spt_engine`, `make sta DESIGN=spt_engine` |
 | Timing of `spt_qrd` alone, RTL of commits 588427a, e590a6e and 95ba67d (the same figures on each) | the same | setup +309.7 ps (WC) and +1126.2 ps (BC), hold +80.3 ps (WC) and +28.2 ps (BC), 541,232 cells | `make synth DESIGN=spt_qrd`, `make sta DESIGN=spt_qrd` |
 | Timing of `spt_rot` alone, RTL of commits a188b93 (with the a-priori block) and 95ba67d (the same figures on both) | the same | setup +343.6 ps (WC) and +1231.9 ps (BC), hold +78.4 ps (WC) and +36.3 ps (BC), 526,813 cells; before the a-priori block +385.6 ps (WC) | `make synth DESIGN=spt_rot`, `make sta DESIGN=spt_rot` |
 | Timing of `spt_top_reduced` with 16 engine models, RTL of commit e590a6e (the engine's netlist from commit a188b93, whose engine RTL is the same) | no negative slack at 384 MHz at WC and BC | setup +96.2 ps (WC, from `s_axis_fe_tuser` to the front-end room flops) and +1075.9 ps (BC), hold +54.9 ps (WC) and +1.4 ps (BC, at the write-data pins of the store's a-priori RAM), 237,819 cells without the engines | `make synth DESIGN=spt_top_reduced SYN_KEEP_UNITS=1`, `make sta DESIGN=spt_top_reduced` |
@@ -152,6 +152,7 @@ runner reads.
 | Array top misses hold before layout | `make sta DESIGN=spt_top_array` fails with hold at BC missed by 1.7 ps (total -3,450.6 ps on commit e590a6e) at the write-data pins of the Q buffer macros in `spt_rot`, which are driven straight from output flops of `spt_qrd` (48.3 ps against a hold time of 50.0 ps, ideal clocks and no wires). No logic was added in the RTL to delay these pins, and the hold repair of a layout is left to fix them. Every other check of the array top is met. |
 | Layout incomplete | `spt_rstore` now passes clock-tree synthesis with hold met (+20.0 ps at BC, setup +211.4 ps at WC) once its macros have rows and a leaf buffer each, but its hold repair still adds 7,463 buffers, because the last level of the macro clock tree fans out along the die edge and its slot write port runs straight from input pins to the macros. Its layout was not finished. `spt_egress`, with the store's macro and clock settings, ends global routing with no overflow, setup +4.05 ps at WC and hold +15.78 ps at BC, but its detailed router was killed for lack of memory (24.4 GB) at 10 % of its first pass, on its second layout. `spt_ingress_ant` synthesizes to 55,593 cells, past the size at which a unit is laid out whole, so it is cut into an element-table part (37,607 cells) and a stream part (19,806 cells with 32 macros), and neither part has been laid out. |
 | Units past the layout size | `spt_qrd`, `spt_rot` and `spt_tse_pd` are over 40,000 cells and are not laid out. `spt_rot_mac`, `spt_qrd_lanes` and `spt_qrd_pivot` now take a lane count (`LaneCount`, the shipped value by default), and at 4, 2 and 3 lanes they synthesize to 33,812, 30,660 and 38,514 cells (`make synth DESIGN=<part>` with the reduced counts of `syn/config.mk`), but no part list of `spt_qrd` or `spt_rot` is set and none of these parts has been laid out. `spt_tse_pd` has no parameter or parts that bring it under, so `spt_tse` fails `make pnr` although its parts `spt_tse_list` (43,339 cells, laid out whole in 1 h 49 min with a peak of 13.3 GB) and `spt_tse_load` pass. `spt_rts` (87,344 cells whole) is now cut into four parts of 14,457 to 25,767 cells (`make synth DESIGN=<part>`), none of them laid out yet, and its own logic outside the parts (14,796 cells, mostly the selection of the context's a-priori block and of the chosen bit's lambda) is not laid out. |
+| `spt_engine` setup margin | The engine meets setup with +111.8 ps at WC on this landing's RTL, 148.2 ps short of the 260 ps margin it is pipelined for. The worst path runs from the read data of the row RAM through the products and sums of the first partial-distance stage to `u_tse.u_pd.high_sum_s2[30]`. The same stage had +286.6 ps on commit ca921ef: its RTL did not change, but the generic mapping of its `*` products and chained sums gave a different gate structure after the repeated-tree search was cut into parts, so its margin depends on unrelated RTL. That cut also left the a-priori class-2 compare (`u_rts.u_apri.class2_o`) at +179.0 ps. Two attempts were made. Registering each context's level fields took the former worst path (the issue round robin into the QAM mask) to +998.9 ps. A second change, which decodes each symbol into at most three signed shifts and adds the shifted R parts in an explicit carry-save tree, gave the stage-1 sums +509.0 ps and the class-2 compare +603.6 ps when registered a cycle earlier, but its count of negated shifts then failed setup by 182.3 ps, and the version that moves that count into stage 1 was not synthesized, so neither change of the second attempt is on this landing. |
 | Soft-input pass at a small budget | When an element exhausts its budget, a bit without a counter-hypothesis gets LD of C + abs(a) with the ML bit's sign, so LE is plus or minus C in the direction the a-priori already favoured. In the bit-exact model at 4-layer 64-QAM, 0 dB, L = 8, K = 15, a second, soft-input link pass counted 137 block errors of 768 against 44 in the first. The rule follows the specification; the soft-input targets are met at the unlimited budget. |
 | Netlist simulation is partial | The replayed test (`NETSIM_TEST`) has no flagged job, so the a-priori path of the netlist is driven idle and only its ready outputs are compared. A flagged test (such as `top_reduced_apri_mixed`) was not replayed. The full-size reduced build is too large to simulate here, and the array build has no netlist simulation. |
 | Thin setup margin of the a-priori input | The array top meets setup with only +17.4 ps at WC, from `s_axis_apri_tuser` to the a-priori entry of the ingress job FIFO, because the a-priori stream is not registered at the ingress input as the antenna and channel streams are (`make sta DESIGN=spt_top_array`, RTL of commit e590a6e). Wires will take more than that. An input register for the array build's a-priori stream was built and gave that path +1754.6 ps, but `top_apri_reset_end` then found a beat sent in the first cycle after `rst_n` is released not counted in APRI_DROPPED, so it was taken back out before landing. The reduced top's hold at BC is +1.4 ps at the store's a-priori RAM write-data pins, driven from a store flop with no logic between. |
