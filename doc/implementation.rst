@@ -372,7 +372,7 @@ The models leave out the following, which the flat unit runs cover or which is n
 The combinational cells of a flattened netlist lose their unit's name, so the registers and macros
 of each unit are counted here, and whole units are sized in the synthesis and layout tables.
 
-.. list-table:: Timing of ``spt_engine`` (``make sta DESIGN=spt_engine``)
+.. list-table:: Timing of ``spt_engine`` (``make sta DESIGN=spt_engine``, RTL of commit ca921ef)
    :header-rows: 1
    :widths: 22 20 14 11 11 11 11
 
@@ -436,6 +436,15 @@ to the results. The array harness passes ``top_bringup``, ``top_qam_mixed``, ``t
 ``top_apri_random``, ``top_apri_wide``, ``top_apri_budget_mix``, ``top_accuracy_16qam`` and
 ``top_throughput``, and the rest of the test lists were not run. The engine gained 6,262 cells over
 the 318,219 of the previous netlist (``make synth DESIGN=spt_engine``).
+
+On the RTL of commit bb5c03e, where the repeated-tree search is cut into its layout parts and the
+partial-distance RTL is unchanged, the same targets give 320,058 cells and setup +111.8 ps at WC
+(+1296.9 ps at BC), hold +67.2 ps at WC and +14.0 ps at BC. The worst path is again the product
+stage to ``high_sum_s2[30]``, now at 2,468.9 ps, because the generic mapping of its products and
+sums chose a different gate structure, and the a-priori class-2 compare of ``spt_rts_apri``
+(``class2_o``) follows at +179.0 ps. The engine is therefore 148.2 ps short of its margin on the
+landed RTL. Decoding each symbol into at most three signed shifts with an explicit carry-save tree
+was tried and is not part of this RTL.
 
 An earlier netlist had its worst path in ``spt_rts`` at +248.3 ps. It started at the
 sequencer's context (``seq_ctx_q``), selected ``lambda_ml`` and ``thr_radius`` from the eight
