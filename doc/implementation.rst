@@ -1450,4 +1450,12 @@ from cycle 119. Driving them was the only change to the bench before the replay 
 ``make netsim-synth`` and ``make netsim`` were run on the reduced build's RTL at commit a188b93, with
 the engine netlist of ``make synth DESIGN=spt_engine``. The reset check ran 275 cycles with every
 control output known. The replay from X ran 2,663 cycles with every output as in the RTL and 64 of
-64 beats as in the model. ``NETSIM_TEST`` has no flagged job, and a flagged test was not replayed.
+64 beats as in the model. ``NETSIM_TEST`` has no flagged job.
+
+On the RTL of commit 95ba67d both netlists were synthesized again and ``make netsim`` was run with
+``NETSIM_TEST`` set to a flagged run (``--test=random --apri=uniform``, otherwise the default test,
+seed ``netsim_apri``). The reset check ran 275 cycles with every control output known, and the
+replay from X ran 2,664 cycles with every output as in the RTL and 64 of 64 beats as in the model,
+with the a-priori stream driven from the recording. A replay of ``top_reduced_apri_mixed`` (40,501
+cycles, two tenants, flagged and unflagged jobs) was stopped after 75 minutes in Icarus without a
+result.
