@@ -112,16 +112,51 @@ void expect_change(Bench& bench, uint32_t before, uint32_t after, uint32_t chang
   }
 }
 
-// An a-priori beat of a disabled tenant in the first cycle after rst_n is released and in the first
-// cycle after a reset of the tenant ends, beside the other tenants' jobs.
+const char* input_name(Stream stream) {
+  switch (stream) {
+    case Stream::antenna:
+      return "antenna";
+    case Stream::channel:
+      return "channel";
+    case Stream::frontend:
+      return "front-end";
+    default:
+      return "a-priori";
+  }
+}
+
+bool stream_in_build(Bench& bench, Stream stream) {
+  if (stream == Stream::apri) return true;
+  return bench.reduced() == (stream == Stream::frontend);
+}
+
+// the tenant's counters after one dropped beat on the stream and nothing taken
+void expect_one_dropped(Bench& bench, Stream stream, uint32_t page, const std::string& when) {
+  const bool apri = stream == Stream::apri;
+  bench.expect_read(page + reg::dropped, 1, "DROPPED after a beat in the first cycle after " + when);
+  bench.expect_read(page + reg::apri_dropped, apri ? 1 : 0,
+                    "APRI_DROPPED after a beat in the first cycle after " + when);
+  bench.expect_read(page + reg::apri_in, 0, "APRI_IN after a beat in the first cycle after " + when);
+  bench.expect_read(page + reg::elems_in, 0, "ELEMS_IN after a beat in the first cycle after " + when);
+  bench.axil_settle();
+}
+
+// A beat of a disabled tenant on one input stream in the first cycle after rst_n is released and in
+// the first cycle after a reset of the tenant ends, beside the other tenants' jobs.
 //
 // The end of the tenant reset is taken from irq. The tenant's interrupts are masked while a
 // malformed job sets its IRQ_STATUS, and IRQ_ENABLE is written just before TENANT_RST, so irq is
 // high through the reset until both registers return to 0 at its end. irq is a flop and is first
 // low in the second cycle after the end, so a beat in every cycle until then puts the last one in
-// the first cycle after the end, the only one that the cleared counters keep.
-int test_apri_reset_end(Bench& bench) {
+// the first cycle after the end, the only one that the cleared counters keep. TREADY of every
+// stream is checked by the bench in every cycle out of reset.
+int reset_end_beats(Bench& bench, Stream stream) {
   const Options& opt = bench.options();
+  const std::string name = input_name(stream);
+  if (!stream_in_build(bench, stream)) {
+    bench.fail("the " + name + " stream is not a port of this build");
+    return bench.errors();
+  }
   if (opt.tenants < 2) {
     bench.fail("the reset test needs --tenants=2 or more");
     return bench.errors();
@@ -140,7 +175,7 @@ int test_apri_reset_end(Bench& bench) {
   bench.hold_reset(3 + int(bench.gen().below(6)));
   uint64_t beat_cycle = kNever;
   int first_beats = 0;
-  bench.drive_stream_directly(Stream::apri, [&](StreamBeat& beat) {
+  bench.drive_stream_directly(stream, [&](StreamBeat& beat) {
     if (first_beats) return;
     beat.valid = true;
     beat.tenant = victim;
@@ -152,16 +187,13 @@ int test_apri_reset_end(Bench& bench) {
   bench.run_until([&] { return !bench.in_reset(); }, 100, "release of the global reset");
   const uint64_t release_cycle = bench.now();
   bench.step();
-  bench.drive_stream_directly(Stream::apri, nullptr);
-  std::printf("global reset released for cycle %llu, a-priori beat of tenant %d in cycle %llu\n",
-              (unsigned long long)release_cycle, victim, (unsigned long long)beat_cycle);
+  bench.drive_stream_directly(stream, nullptr);
+  std::printf("global reset released for cycle %llu, %s beat of tenant %d in cycle %llu\n",
+              (unsigned long long)release_cycle, name.c_str(), victim, (unsigned long long)beat_cycle);
   if (first_beats != 1 || beat_cycle != release_cycle) {
-    bench.fail("no a-priori beat in the first cycle after the global reset");
+    bench.fail("no " + name + " beat in the first cycle after the global reset");
   }
-  bench.expect_read(page + reg::apri_dropped, 1, "APRI_DROPPED after a beat in the first cycle after rst_n");
-  bench.expect_read(page + reg::dropped, 1, "DROPPED after a beat in the first cycle after rst_n");
-  bench.expect_read(page + reg::apri_in, 0, "APRI_IN after a beat in the first cycle after rst_n");
-  bench.axil_settle();
+  expect_one_dropped(bench, stream, page, "rst_n");
 
   // the tenant's interrupts stay masked, so the bench leaves the malformed job's status bits set
   enable_all(bench, mask);
@@ -206,7 +238,7 @@ int test_apri_reset_end(Bench& bench) {
     StreamBeat beat;
   } train;
   const int tag = int(bench.next_tag(victim));
-  bench.drive_stream_directly(Stream::apri, [&](StreamBeat& beat) {
+  bench.drive_stream_directly(stream, [&](StreamBeat& beat) {
     if (train.fall) return;
     if (!bit_of(bench.irq(), victim)) {
       train.fall = bench.now();
@@ -234,33 +266,32 @@ int test_apri_reset_end(Bench& bench) {
   bench.run_until(
       [&] {
         if (!replayed && train.fall && !bench.resetting(victim)) {
-          bench.model_beat(Stream::apri, train.beat, false);
+          bench.model_beat(stream, train.beat, false);
           replayed = true;
         }
         return replayed;
       },
       20000, "the end of the tenant reset");
-  bench.drive_stream_directly(Stream::apri, nullptr);
+  bench.drive_stream_directly(stream, nullptr);
 
   const uint64_t reset_at = bench.reset_cycle(victim);
   bool reached = train.fall && train.beats >= 2 && train.first > reset_at && train.last + 1 == train.fall &&
                  train.last - train.first + 1 == train.beats;
-  std::printf("tenant %d reset from cycle %llu, a-priori beats in cycles %llu to %llu, irq low from cycle %llu\n",
-              victim, (unsigned long long)reset_at, (unsigned long long)train.first, (unsigned long long)train.last,
-              (unsigned long long)train.fall);
+  std::printf("tenant %d reset from cycle %llu, %s beats in cycles %llu to %llu, irq low from cycle %llu\n",
+              victim, (unsigned long long)reset_at, name.c_str(), (unsigned long long)train.first,
+              (unsigned long long)train.last, (unsigned long long)train.fall);
   if (!reached) {
-    bench.fail("no a-priori beat in the first cycle after the tenant reset, with beats of the reset before it");
+    bench.fail("no " + name + " beat in the first cycle after the tenant reset, with beats of the reset before it");
   }
   Counters model = bench.model_counters(victim);
-  if (model.apri_dropped != 1 || model.dropped != 1 || model.apri_in != 0) {
+  const uint32_t apri_dropped = stream == Stream::apri ? 1 : 0;
+  if (model.apri_dropped != apri_dropped || model.dropped != 1 || model.apri_in != 0 || model.elems_in != 0) {
     bench.fail("the model counts " + std::to_string(model.dropped) + " dropped, " +
-               std::to_string(model.apri_dropped) + " a-priori dropped and " + std::to_string(model.apri_in) +
-               " taken beats after the reset, expected 1, 1 and 0");
+               std::to_string(model.apri_dropped) + " a-priori dropped, " + std::to_string(model.apri_in) +
+               " a-priori taken and " + std::to_string(model.elems_in) + " elements in after the reset, expected 1, " +
+               std::to_string(apri_dropped) + ", 0 and 0");
   }
-  bench.expect_read(page + reg::apri_dropped, 1, "APRI_DROPPED after a beat in the first cycle after the tenant reset");
-  bench.expect_read(page + reg::dropped, 1, "DROPPED after a beat in the first cycle after the tenant reset");
-  bench.expect_read(page + reg::apri_in, 0, "APRI_IN after a beat in the first cycle after the tenant reset");
-  bench.axil_settle();
+  expect_one_dropped(bench, stream, page, "the tenant reset");
 
   // the tenant starts again, its first job taking the tag that the dropped beats carried
   bench.configure(victim, 1, 32, opt.clip, opt.threshold, 0xFFFFF);
@@ -269,7 +300,7 @@ int test_apri_reset_end(Bench& bench) {
   Job& after = bench.add_job(victim, flagged_spec(opt));
   Job& plain = bench.add_job(victim, plain_spec(opt));
   Job& again = bench.add_job(victim, flagged_spec(opt));
-  finish(bench, "a-priori beats in the first cycle after a global and a tenant reset");
+  finish(bench, name + " beats in the first cycle after a global and a tenant reset");
 
   if (before.done) bench.fail("the flagged job in flight at the tenant reset completed");
   if (after.outcome.tag != tag) bench.fail("the first job after the reset did not take the tag of the dropped beats");
@@ -279,6 +310,14 @@ int test_apri_reset_end(Bench& bench) {
   for (const Job* job : others) expect_whole(bench, *job, "job of another tenant");
   return bench.errors();
 }
+
+int test_apri_reset_end(Bench& bench) { return reset_end_beats(bench, Stream::apri); }
+
+int test_antenna_reset_end(Bench& bench) { return reset_end_beats(bench, Stream::antenna); }
+
+int test_channel_reset_end(Bench& bench) { return reset_end_beats(bench, Stream::channel); }
+
+int test_frontend_reset_end(Bench& bench) { return reset_end_beats(bench, Stream::frontend); }
 
 // A flagged 8-layer job whose a-priori stream closes with TLAST after A of its N units, each case
 // followed by a good flagged job of the same tenant while the other tenants run 8-layer jobs. The
@@ -511,6 +550,9 @@ int test_apri_next_overrun(Bench& bench) {
 
 void add_apri_edge_tests(std::map<std::string, std::function<int(Bench&)>>& tests) {
   tests["apri_reset_end"] = test_apri_reset_end;
+  tests["antenna_reset_end"] = test_antenna_reset_end;
+  tests["channel_reset_end"] = test_channel_reset_end;
+  tests["frontend_reset_end"] = test_frontend_reset_end;
   tests["apri_short_close"] = test_apri_short_close;
   tests["apri_next_overrun"] = test_apri_next_overrun;
 }
