@@ -109,6 +109,10 @@ leaves exactly once, in order, and bit-exact.
    * - an a-priori beat in the first cycle after a global reset and after a tenant reset
      - Clock and reset, Tenant reset
      - ``top_apri_reset_end``
+   * - an antenna, channel or front-end beat in the first cycle after a global reset and after a
+       tenant reset
+     - Clock and reset, Tenant reset
+     - ``top_antenna_reset_end``, ``top_channel_reset_end``, ``top_reduced_frontend_reset_end``
    * - 48 tenant resets timed against the tenant's output, released from a stall a few cycles
        before the write, with 2-beat and 4-beat elements and TREADY held or random; the run must
        see a first beat in the first cycle of the reset, an element held by TREADY, an element half
@@ -500,6 +504,10 @@ checker assertion ``a_share_bound`` is on in all of them, so a row that rests on
        tenant before and after the reset and the other tenants' jobs in flight
      - ``top_apri_reset_end``
      - ``top_reduced_apri_reset_end``
+   * - the same beats on the antenna and channel streams (array build) and on the front-end stream
+       (reduced build), dropped and counted in DROPPED and not in APRI_DROPPED or ELEMS_IN
+     - ``top_antenna_reset_end``, ``top_channel_reset_end``
+     - ``top_reduced_frontend_reset_end``
    * - flagged 8-layer jobs closed short by TLAST on the a-priori stream (code 8) after 0 to 96 of
        128 units, on a unit boundary, inside a unit and on a first beat, with the units or the
        elements first, the elements from A on discarded, and a good flagged job after each
@@ -1408,6 +1416,14 @@ shows the cycle of the end itself, so the test checks that the counters and the 
 are cleared at the same edge, and the tenant-ready model checks that the bit stays low in the first
 cycle after the end. The reads of APRI_IN and APRI_DROPPED that the harness makes after every tenant
 reset compare with the model's count at the read, which is 0 unless a beat arrived after the end.
+
+``top_antenna_reset_end``, ``top_channel_reset_end`` and ``top_reduced_frontend_reset_end`` run the
+same scenario with the beats on the antenna, channel or front-end stream. The beat carries random
+data and is dropped because the tenant is disabled, so the test reads DROPPED 1, APRI_DROPPED 0,
+APRI_IN 0 and ELEMS_IN 0 after each reset, and the model must count the same. TREADY of every input
+stream is checked by the harness in every cycle out of reset, the beat's cycle included. The LLRs of
+the tenant's jobs after the reset and of the other tenants' jobs are compared with the model. In the
+array build both tests fail on DROPPED and are listed in ``dv/tests/known_issues.list``.
 
 ``top_apri_short_close`` runs six flagged 8-layer 64-QAM jobs of 128 elements (G = 96, units of three
 beats) on tenant 0, whose a-priori stream closes with TLAST at the end of unit 19, inside unit 24,
