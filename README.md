@@ -156,11 +156,12 @@ runner reads.
 | `spt_engine` setup margin | The engine meets setup with +111.8 ps at WC on this landing's RTL, 148.2 ps short of the 260 ps margin it is pipelined for. The worst path runs from the read data of the row RAM through the products and sums of the first partial-distance stage to `u_tse.u_pd.high_sum_s2[30]`. The same stage had +286.6 ps on commit ca921ef: its RTL did not change, but the generic mapping of its `*` products and chained sums gave a different gate structure after the repeated-tree search was cut into parts, so its margin depends on unrelated RTL. That cut also left the a-priori class-2 compare (`u_rts.u_apri.class2_o`) at +179.0 ps. Two attempts were made. Registering each context's level fields took the former worst path (the issue round robin into the QAM mask) to +998.9 ps. A second change, which decodes each symbol into at most three signed shifts and adds the shifted R parts in an explicit carry-save tree, gave the stage-1 sums +509.0 ps and the class-2 compare +603.6 ps when registered a cycle earlier, but its count of negated shifts then failed setup by 182.3 ps, and the version that moves that count into stage 1 was not synthesized, so neither change of the second attempt is on this landing. |
 | Soft-input pass at a small budget | When an element exhausts its budget, a bit without a counter-hypothesis gets LD of C + abs(a) with the ML bit's sign, so LE is plus or minus C in the direction the a-priori already favoured. In the bit-exact model at 4-layer 64-QAM, 0 dB, L = 8, K = 15, a second, soft-input link pass counted 137 block errors of 768 against 44 in the first. The rule follows the specification; the soft-input targets are met at the unlimited budget. |
 | Netlist simulation is partial | The netlists simulated are those of commit 95ba67d, before this landing's changes to the engine and the antenna buffer, and they were not synthesized again. The default `NETSIM_TEST` has no flagged job; a flagged run passes when named on the command line (Results), but `make netsim` does not run it by default. A replay of `top_reduced_apri_mixed` (40,501 cycles) was stopped after 75 minutes in Icarus without a result. The full-size reduced build is too large to simulate here, and the array build has no netlist simulation. |
-| Thin setup margin of the a-priori input | The array top meets setup with only +17.4 ps at WC, from `s_axis_apri_tuser` to the a-priori entry of the ingress job FIFO, because the a-priori stream is not registered at the ingress input as the antenna and channel streams are (`make sta DESIGN=spt_top_array`, RTL of commit e590a6e). Wires will take more than that. An input register for the array build's a-priori stream was built and gave that path +1754.6 ps, but `top_apri_reset_end` then found a beat sent in the first cycle after `rst_n` is released not counted in APRI_DROPPED, so it was taken back out before landing. The reduced top's hold at BC is +1.4 ps at the store's a-priori RAM write-data pins, driven from a store flop with no logic between. |
+| Thin setup margin of the a-priori input | The array top meets setup with only +17.4 ps at WC, from `s_axis_apri_tuser` to the a-priori entry of the ingress job FIFO, because the a-priori stream is not registered at the ingress input as the antenna and channel streams are (`make sta DESIGN=spt_top_array`, RTL of commit e590a6e). Wires will take more than that. An input register for the array build's a-priori stream was built and gave that path +1754.6 ps, but `top_apri_reset_end` then found a beat sent in the first cycle after `rst_n` is released not counted in APRI_DROPPED, the fault that the shared input register also has on the antenna and channel streams (below), so it was taken back out before landing. The reduced top's hold at BC is +1.4 ps at the store's a-priori RAM write-data pins, driven from a store flop with no logic between. |
 | Reset ends seen through `irq` | `top_apri_reset_end` finds the cycle in which a tenant reset ends from the fall of `irq`, because no port shows it. A design that delayed both the end of the reset and the clearing of the interrupt registers by the same number of cycles would pass. While the test waits for that cycle it holds every tenant's output and the other tenants' a-priori beats for about 35 cycles. A beat of the next job that is also an overrun is tested on the a-priori stream only. |
 | Flops without reset that move internal timing | A lookup of a stale tag by the antenna buffer made the cycle count of `top_chan_far_ahead` depend on the random initial values. It is fixed, and `top_chan_far_ahead_init` runs the test with a second set of initial values and requires the same cycle count. In the traced run, `live_hit` of the antenna buffer, `head_stale` of the rotation, `lend_ok_q` of the scheduler and the a-priori bit of the store's head entry still differ between the two sets of initial values for some cycles without changing a port, and were not examined. |
 | Paths across layout parts | The parts of `spt_rts` and `spt_ingress_ant` keep every register where it was, so some paths leave a part and come back within one cycle (the a-priori part's layer choice into the working row and back, the antenna buffer's head read into the element table and back). Each part alone sees a quarter of the period at its ports, so these paths are checked only when the whole unit or top is timed. The element-table part of the antenna buffer (37,607 cells) is 6 % under the size at which a unit is laid out whole. |
 | Reduced lane counts not simulated | The lane count of `spt_rot_mac`, `spt_qrd_lanes` and `spt_qrd_pivot` was shown equal to the previous RTL at the shipped value by a Yosys equivalence check (`equiv_make` and `equiv_induct`) that is not kept in the repository, and the unit tests run at that value. No committed test runs a reduced count, so the reduced sizes that are laid out are checked only by lint and synthesis. |
+| `top_antenna_reset_end` and `top_channel_reset_end` fail | In the array build, an antenna or channel beat sent in the first cycle after `rst_n` is released is taken (TREADY high) but never counted in DROPPED, and after a tenant reset DROPPED reads 2 where the specification gives 1, which fits a beat of the reset's last cycle being counted after the counters were cleared. Both streams pass through the shared input register, which judges a beat a cycle after it arrives. The a-priori stream (no input register) and the reduced build's front-end stream pass the same test. The RTL was not changed in this landing. |
 | Coverage is line and branch only | Toggle and expression coverage are not collected. |
 | Power-up cycle of the tenant-ready bits not compared | The model is not compared in the first simulated cycle, before the first clock edge, where the asynchronous reset has not yet acted on flops that start at random values in Verilator. |
 | `top_reduced_record_close` catches only a full leak | It closes a front-end group in the cycle of its record's commit eight times and fails when the tenant's R slots are then gone. A fault that leaks on some of these closes but not all would pass. A close by a beat of the next job in that cycle is not tested, because the harness cannot send an overrun of a job that is not yet open on the source. |
