@@ -461,7 +461,7 @@ counts as before the change, and ``top_bringup``, ``top_qam_64``, ``top_accuracy
 The table of the array top below gives setup at WC and hold at BC, and the text after it the other
 two checks.
 
-.. list-table:: Timing of ``spt_top_reduced`` with 16 engine models (``make sta DESIGN=spt_top_reduced``, RTL of commit e590a6e)
+.. list-table:: Timing of ``spt_top_reduced`` with 16 engine models (``make sta DESIGN=spt_top_reduced``, RTL of commit e590a6e, repeated with the same figures and cells on commit 5885a9b around the engine netlist of commit bb5c03e, where the engine models at their ports give +1159.9 ps of setup at WC)
    :header-rows: 1
    :widths: 40 30 30
 

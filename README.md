@@ -127,7 +127,7 @@ built with coverage.
 | Timing of `spt_engine`, netlist without wires, RTL of commit bb5c03e (the engine's RTL on this landing) | no negative slack at 384 MHz at WC and BC, and at least 260 ps of setup slack at WC | setup +111.8 ps (WC, 148.2 ps short of the margin, known issue) and +1296.9 ps (BC), hold +67.2 ps (WC) and +14.0 ps (BC), 320,058 cells; on commit ca921ef, with the same partial-distance RTL, +286.6 ps (WC) | `make synth DESIGN=spt_engine`, `make sta DESIGN=spt_engine` |
 | Timing of `spt_qrd` alone, RTL of commits 588427a, e590a6e and 95ba67d (the same figures on each) | the same | setup +309.7 ps (WC) and +1126.2 ps (BC), hold +80.3 ps (WC) and +28.2 ps (BC), 541,232 cells | `make synth DESIGN=spt_qrd`, `make sta DESIGN=spt_qrd` |
 | Timing of `spt_rot` alone, RTL of commits a188b93 (with the a-priori block) and 95ba67d (the same figures on both) | the same | setup +343.6 ps (WC) and +1231.9 ps (BC), hold +78.4 ps (WC) and +36.3 ps (BC), 526,813 cells; before the a-priori block +385.6 ps (WC) | `make synth DESIGN=spt_rot`, `make sta DESIGN=spt_rot` |
-| Timing of `spt_top_reduced` with 16 engine models, RTL of commit e590a6e (the engine's netlist from commit a188b93, whose engine RTL is the same) | no negative slack at 384 MHz at WC and BC | setup +96.2 ps (WC, from `s_axis_fe_tuser` to the front-end room flops) and +1075.9 ps (BC), hold +54.9 ps (WC) and +1.4 ps (BC, at the write-data pins of the store's a-priori RAM), 237,819 cells without the engines | `make synth DESIGN=spt_top_reduced SYN_KEEP_UNITS=1`, `make sta DESIGN=spt_top_reduced` |
+| Timing of `spt_top_reduced` with 16 engine models, RTL of commits e590a6e (the engine's netlist from commit a188b93, whose engine RTL is the same) and 5885a9b (the engine's netlist from commit bb5c03e), the same figures on both | no negative slack at 384 MHz at WC and BC | setup +96.2 ps (WC, from `s_axis_fe_tuser` to the front-end room flops) and +1075.9 ps (BC), hold +54.9 ps (WC) and +1.4 ps (BC, at the write-data pins of the store's a-priori RAM), 237,819 cells without the engines | `make synth DESIGN=spt_top_reduced SYN_KEEP_UNITS=1`, `make sta DESIGN=spt_top_reduced` |
 | Timing of `spt_top_array` with the engine, QR and rotation models, RTL of commit e590a6e | no negative slack at 384 MHz at WC and BC | setup +17.4 ps (WC, from `s_axis_apri_tuser` to the job FIFO of the ingress) and +1030.6 ps (BC), hold +48.2 ps (WC) and -1.7 ps (BC) at the Q buffer write pins of `spt_rot` (known issue); before soft-input detection setup +486.2 ps (WC) | `make synth DESIGN=spt_top_array SYN_KEEP_UNITS=1`, `make sta DESIGN=spt_top_array` |
 | Synthesized `spt_top_reduced` at one engine, from X in Icarus, RTL of commit a188b93 (with soft-input detection) | every control output known after reset | known in all 275 cycles checked after reset, the a-priori ready outputs among them | `make netsim` (`netsim-reset`) |
 | The same netlist, `NETSIM_TEST` replayed from X | passes one top-level test against the model | passes: every output as in the RTL in 2,663 cycles, 64 of 64 beats as in the model (no flagged job in this test) | `make netsim` (`netsim-replay`) 
