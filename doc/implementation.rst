@@ -821,6 +821,13 @@ build meets setup with +17.4 ps at WC and +1030.6 ps at BC, and hold at WC with 
 ``make sta DESIGN=spt_top_array`` fails because hold at BC is missed by 1.7 ps (total -3,450.6 ps),
 as on the RTL of commit fc875be.
 
+On the RTL of commit 5885a9b, with the antenna buffer in two parts, the same QR and rotation
+netlists and the engine netlist of commit bb5c03e, the top has 279,756 cells and gives setup
++37.9 ps at WC and +1068.5 ps at BC, hold +48.2 ps at WC and the same -1.7 ps at BC. Its worst
+setup path runs from the tenant flush flop of ``spt_csr`` (``flush_q[0]``) to ``head_apri_q`` of the
+antenna buffer, through a chain of buffers that synthesis builds for the flush net of about 600
+loads. The ingress's worst setup path is therefore no longer the a-priori input.
+
 The worst setup path now runs from ``s_axis_apri_tuser`` to the a-priori stream's entry of the
 job FIFO in ``spt_ingress_jobs`` (``gen_stream[2].fifo_q``). The a-priori stream is not registered at
 the ingress input as the antenna and channel streams are, so its tenant bits select among per-tenant
