@@ -83,11 +83,11 @@ the coverage merge side by side. The two lists run as one `make test VARIANT="ar
 of the eight slots, longest tests first, and the mutants take the other three. A mutant starts as
 soon as the list line that builds its unit or harness has ended, so that its own build hits the
 compiler cache, and its baseline is that list's result. When the lists or the mutants end, the
-other step takes over their slots. The last run, on a clean clone of commit e2fa7ff with an empty
-HOME on this 8-core machine, shared the machine with a synthesis of `spt_qrd`, a synthesis and timing
-run of the reduced top and the builds of two other branches. It took 2,486 s from the start of lint
-(lint 135 s, elab 473 s, both test lists 2,482 s, mutants 2,438 s, formal 365 s, coverage merge
-4 s) and ended with `217 passed, 0 failed`. Its idle time was not measured.
+other step takes over their slots. The last run, on a clean clone of commit c4df62d with an empty
+HOME on this 8-core machine, shared the machine with a layout (`make pnr DESIGN=spt_rts`, three
+threads) and the synthesis and timing of both tops. It took 2,473 s from the start of lint (lint
+127 s, elab 440 s, both test lists 2,468 s, mutants 2,425 s, formal 310 s, coverage merge 4 s) and
+ended with `231 passed, 0 failed`. Its time on an idle machine has not been measured.
 
 ## Results
 
@@ -97,18 +97,18 @@ built with coverage.
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | Aggregate rate at the throughput condition (4 layers, 64-QAM, 20 dB, budget 128, L = 8, K = 15, four tenants backlogged) | at least 48 M elements/s | 60.0 M elements/s; reduced build 59.7 M | `make test` (`top_throughput`, `top_reduced_throughput`) |
-| Engine utilization at that condition | at least 85 % | 88.8 % (mean 90.9 nodes); reduced build 88.9 % (mean 91.5) | the same |
+| Engine utilization at that condition | at least 85 % | 88.8 % (mean 90.9 nodes); reduced build 88.8 % (mean 91.4) | the same |
 | Rate at 8 layers, QPSK and 16-QAM, L = 1, K = 0, four tenants backlogged | at least 45 M elements/s | 48.0 M for both (the rotation's 8 cycles an element); reduced build 54.9 M for both (7 load beats an element) | `make test` (`top_throughput_8_qpsk`, `top_throughput_8_16qam` and their reduced counterparts) |
 | Worst share of a tenant beside a stalled hog, 100,000-cycle windows | at least 0.95 of its weighted share | 1.000; reduced build 1.000 | `make test` (`top_isolation`, `top_reduced_isolation`) |
-| Job latency beside the stalled hog against the hog idle | at most 1.10 | 1.004 to 1.012; reduced build 1.026 to 1.034 | the same |
-| The requirements' hog run (`--budget=128 --hog=0`), hog stalled with its 256 reorder entries taken | share at least 0.95, latency at most 1.10 | reorder buffer full in every window, worst share 1.333, latency 0.975 to 0.991; reduced build 1.333, 0.999 to 1.004 | `make test` (`top_requirements_hog_isolation`, `top_reduced_requirements_hog_isolation`) |
+| Job latency beside the stalled hog against the hog idle | at most 1.10 | 1.005 to 1.013; reduced build 1.027 to 1.031 | the same |
+| The requirements' hog run (`--budget=128 --hog=0`), hog stalled with its 256 reorder entries taken | share at least 0.95, latency at most 1.10 | reorder buffer full in every window, worst share 1.333, latency 0.976 to 0.989; reduced build 1.333, 1.000 to 1.004 | `make test` (`top_requirements_hog_isolation`, `top_reduced_requirements_hog_isolation`) |
 | Worst share with one tenant at budget 65,536, then 128 | at least 0.95 | 1.000; reduced build 1.000 | `make test` (`top_charge_spent`, `top_reduced_charge_spent`) |
 | Worst share of an 8-layer and a 4-layer tenant | at least 0.95 | 1.000; reduced build 1.000 | `make test` (`top_mixed_layers`, `top_reduced_mixed_layers`) |
 | Worst share of a tenant reset and reconfigured to CTX_QUOTA 96, 25,000-cycle windows in which every tenant contends | at least 0.95 | 0.989 in 20 windows; reduced build 0.987 in 20 (at CTX_QUOTA 64 no window can be judged, known issue) | `make test` (`top_tenant_reconfig_large_quota`, `top_reduced_tenant_reconfig_large_quota`) |
-| Job latency of a newly active tenant beside one that holds its full context quota | at most 1.10 | 1.008 | `make test VARIANT=array` (`top_no_lending`) |
+| Job latency of a newly active tenant beside one that holds its full context quota | at most 1.10 | 1.005 | `make test VARIANT=array` (`top_no_lending`) |
 | LLRs within 1 LSB of exhaustive max-log, unlimited budget, L = K = 16, 20,000 elements a condition | at least 99 % of bits | 100 % at every condition | `make accuracy` (bit-exact model) |
 | LDPC block errors from the RTL's LLRs on the link, 4-layer 16-QAM at -7.75 dB, budget 2^20 - 1, L = K = 16, 512 blocks of the rate-1/2 code a build | at most 10 % plus two blocks above the floating-point exhaustive max-log detector, each tenant | 69 against 69 (13.5 %); reduced build 59 against 59 (11.5 %); at budget 128, 461 and 445 | `make link` (`link_bler`, `link_reduced_bler`) |
-| Rate driven from the link, 4 layers, 64-QAM, 20 dB, budget 128, four tenants backlogged, the LDPC decoder models as the only output back-pressure | at least 48 M elements/s | 60.2 M elements/s at 88.9 % utilization; reduced build 59.9 M at 88.8 % | `make test` (`top_link_throughput`, `top_reduced_link_throughput`) |
+| Rate driven from the link, 4 layers, 64-QAM, 20 dB, budget 128, four tenants backlogged, the LDPC decoder models as the only output back-pressure | at least 48 M elements/s | 60.2 M elements/s at 88.9 % utilization; reduced build 60.0 M at 88.8 % | `make test` (`top_link_throughput`, `top_reduced_link_throughput`) |
 | Share beside a hog from the link (rank-deficient channel at 0 dB, its decoder stalled), 100,000-cycle windows | at least 0.95, latency at most 1.10 | worst share 1.333, latency 0.975 to 0.991, hog's reorder buffer full in 24 of 24 windows; reduced build 1.333, 0.993 to 1.000, 25 of 25 | `make link` (`link_isolation`, `link_reduced_isolation`); `make test` runs the same at 10,000-cycle windows |
 | Rate at the throughput condition with every job flagged, its a-priori LLRs the extrinsic bytes of the LDPC decoder's pass over the same blocks | at least 48 M elements/s | 60.0 M elements/s at 88.3 % utilization, mean 90.4 nodes; reduced build 59.5 M at 88.1 %, mean 90.9 | `make test` (`top_link_apri_throughput`, `top_reduced_link_apri_throughput`) |
 | Share and latency beside a stalled hog with flagged jobs at budget 2^20 - 1, its a-priori units sent at full rate, 100,000-cycle windows | share at least 0.95, latency at most 1.10, the hog at its context quota and spending nodes in every window | worst share 1.000 in 27 windows, latency 1.006 to 1.014, hog at 32 contexts in every read and at least 382,819 nodes a window; reduced build 1.000 in 29, 1.024 to 1.030, at least 381,970 | `make link` (`link_apri_isolation`, `link_reduced_apri_isolation`); `make test` runs the same at 10,000-cycle windows |
@@ -122,7 +122,7 @@ built with coverage.
 | The same through each build, 1,024 elements a condition | at least 99 % of bits | 100 % in all four runs, largest error 1 LSB; unclipped 60.4 % and 68.2 % (array), 59.0 % and 67.7 % (reduced) | `make test` (`top_accuracy_apri_16qam`, `top_accuracy_apri_256qam` and their reduced counterparts) |
 | QR from group start to last write, 64 x 4 and 64 x 8 | at most 200 and 640 cycles | 187 and 471 cycles, seeds 1 to 4 | `make unit UNIT=spt_qrd SEEDS="1 2 3 4"` |
 | Rotation interval at n layers | every 4 cycles at 4 layers, every 8 at 8 | max(4, n) cycles at every n | `make unit UNIT=spt_rot` |
-| Line and branch-arm coverage of `rtl/` over both builds' top-level tests | at least 90 %, every cover point hit | lines 99.9 %, branch arms 98.9 %, 42 of 42 cover points; two checker cover points never hit in that run (`c_apri_load_8`, `c_vec_read_held_flagged`), for which `top_apri_wide` and `top_apri_read_held` were added after it | `make coverage-merge` in `.ci/run` |
+| Line and branch-arm coverage of `rtl/` over both builds' top-level tests | at least 90 %, every cover point hit | lines 99.7 %, branch arms 98.8 %, 42 of 42 cover points, and every checker cover point hit | `make coverage-merge` in `.ci/run` |
 | Mutants (38 drawn one-line faults and three placed by hand) | every one killed, proved equivalent or waived (at most two) | 39 killed, 1 proved equivalent by eqy (m06), 1 waived (m35, the direction of a round robin that the specification leaves open) | `make mutants` in `.ci/run` |
 | Timing of `spt_engine`, netlist without wires, RTL of commit bb5c03e (the engine's RTL on this landing) | no negative slack at 384 MHz at WC and BC, and at least 260 ps of setup slack at WC | setup +111.8 ps (WC, 148.2 ps short of the margin, known issue) and +1296.9 ps (BC), hold +67.2 ps (WC) and +14.0 ps (BC), 320,058 cells; on commit ca921ef, with the same partial-distance RTL, +286.6 ps (WC) | `make synth DESIGN=spt_engine`, `make sta DESIGN=spt_engine` |
 | Timing of `spt_qrd` alone, RTL of commits 588427a, e590a6e and 95ba67d (the same figures on each) | the same | setup +309.7 ps (WC) and +1126.2 ps (BC), hold +80.3 ps (WC) and +28.2 ps (BC), 541,232 cells | `make synth DESIGN=spt_qrd`, `make sta DESIGN=spt_qrd` |
@@ -166,4 +166,4 @@ runner reads.
 | Power-up cycle of the tenant-ready bits not compared | The model is not compared in the first simulated cycle, before the first clock edge, where the asynchronous reset has not yet acted on flops that start at random values in Verilator. |
 | `top_reduced_record_close` catches only a full leak | It closes a front-end group in the cycle of its record's commit eight times and fails when the tenant's R slots are then gone. A fault that leaks on some of these closes but not all would pass. A close by a beat of the next job in that cycle is not tested, because the harness cannot send an overrun of a job that is not yet open on the source. |
 | Link runs in CI are short | `top_link` judges 32 blocks a build, so its margin of two blocks dominates, and the link isolation runs in `make test` judge 10,000-cycle windows. The 512-block and 100,000-cycle runs are under `make link`, outside CI. `top_link_soft` runs its soft pass at 2 layers, while `link_soft` runs the 4-layer condition, of which 48 blocks took 374 s. |
-| CI over its half-hour aim | The last `.ci/run` took 2,486 s from the start of lint on a machine shared with a synthesis, a timing run and two other builds (load average up to 11.6 on 8 cores); its time on an idle machine has not been measured for this version. The longest tests are the hog and budget isolation runs (`top_isolation_budget` 660 s, `top_requirements_hog_isolation` 607 s in that run), and the harness builds took 520 s and 504 s. |
+| CI over its half-hour aim | The last `.ci/run` took 2,473 s from the start of lint on a machine shared with a layout and two synthesis and timing runs (load average up to about 16 on 8 cores); its time on an idle machine has not been measured for this version. The two test lists and the mutants each take about 2,400 s of it under that load. |
