@@ -1048,14 +1048,14 @@ with the same ports and no parameters, so one layout covers both. ``spt_ingress_
      -
    * - ``spt_rts_seq``
      - 14,457
-     - not laid out
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+     - 16,625
+     - 1,964
+     - +420.4 ps
+     - +37.2 ps
+     - +880.5 ps
+     - +82.5 ps
+     - 0
+     - 0
    * - ``spt_rts_lambda``
      - 17,789 with 52 macros
      - not laid out
@@ -1117,7 +1117,10 @@ so it is listed with these figures. The setup margin after global routing is thi
 path was not read.
 
 ``spt_ingress_chan`` passes ``make pnr DESIGN=spt_ingress_chan`` on the RTL of commit 95ba67d, in
-42 min with 3 cores and a peak of 6.3 GB. The two parts of ``spt_ingress_ant`` have not been
+42 min with 3 cores and a peak of 6.3 GB. ``make pnr DESIGN=spt_rts`` was started on the RTL of
+commit 83d61aa, which lays out the parts one after another. ``spt_rts_seq`` passes, and the run of
+``spt_rts_lambda`` had not ended when these figures were written, so the other three parts have no
+result. The two parts of ``spt_ingress_ant`` have not been
 laid out.
 
 ``spt_tse_list`` passes ``make pnr DESIGN=spt_tse_list`` on the RTL of commit 65e70b0, in 1 h 49 min
