@@ -20,7 +20,7 @@ Both builds contain every feature of the requirements' first release and pass th
 no known issue corrupts data or hangs. The release criteria are not yet met, so this is not a
 release. Still missing are a passing `make pnr` for every unit or part (ten units and parts pass, the rest
 fail, are unfinished on the current RTL or are past the layout size), hold at BC of the array top
-before layout (missed by 1.7 ps), and CI within half an hour. Known issues lists each.
+before layout (missed by 1.7 ps), the engine's setup margin of 260 ps, and CI within half an hour. Known issues lists each.
 
 ## Builds
 
