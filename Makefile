@@ -89,11 +89,17 @@ SEED_JOBS ?= $(if $(filter 0,$(UNIT_JOBS)),$(shell nproc),$(UNIT_JOBS))
 # to optimize, and the QR bench builds in a third of its time at -Os.
 UNIT_OPT_spt_egress := -MAKEFLAGS OPT_FAST=-O0
 UNIT_OPT_spt_qrd := -MAKEFLAGS OPT_FAST=-O0
+# Each lane-count bench runs its part at the shipped count and at the reduced count of its layout,
+# read from syn/config.mk so that the two cannot drift apart.
+reduced_lanes = $(shell sed -n 's/^PNR_PARAMS_$(1) ?= LaneCount \([0-9][0-9]*\)$$/\1/p' syn/config.mk)
+UNIT_PARAMS_spt_rot_mac = -GReducedLanes=$(call reduced_lanes,spt_rot_mac)
+UNIT_PARAMS_spt_qrd_lanes = -GReducedLanes=$(call reduced_lanes,spt_qrd_lanes)
+UNIT_PARAMS_spt_qrd_pivot = -GReducedLanes=$(call reduced_lanes,spt_qrd_pivot)
 unit:
 	@test -n "$(UNIT)" || { echo "unit: set UNIT=<name>"; exit 1; }
 	@mkdir -p build/unit/$(UNIT)
 	verilator --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique \
-	  -j $(UNIT_JOBS) --output-groups 0 $(UNIT_OPT_$(UNIT)) \
+	  -j $(UNIT_JOBS) --output-groups 0 $(UNIT_OPT_$(UNIT)) $(UNIT_PARAMS_$(UNIT)) \
 	  --quiet -CFLAGS -I$(CURDIR)/dv/model --top-module tb_$(UNIT) \
 	  -f dv/unit/$(UNIT)/files.f dv/unit/$(UNIT)/tb_$(UNIT).sv \
 	  -Mdir build/unit/$(UNIT) -o tb_$(UNIT)

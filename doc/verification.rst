@@ -5,7 +5,9 @@ Both builds are verified at the top level by a C++ Verilator harness that drives
 driver and its sources would, and checks every LLR byte, TUSER flag, register read and interrupt
 against the bit-exact transaction-level model in ``dv/model``. The model and the tests are written
 from the interface specification. The engine, the QR, the egress and the register block also have
-testbenches of their own, and a floating-point model with exhaustive max-log search sets the accuracy bounds.
+testbenches of their own, and so do the QR lanes, the pivot unit and the rotation MAC, at their
+package and their reduced lane counts. A floating-point model with exhaustive max-log search sets
+the accuracy bounds.
 Assertions sit in checker modules bound to the units and are on in every harness build, so an
 assertion failure fails the test that caused it.
 
@@ -51,6 +53,10 @@ leaves exactly once, in order, and bit-exact.
    * - sorted regularized QR and rotation
      - Sorted regularized QR (array build)
      - every array test, ``unit_spt_qrd``
+   * - arithmetic of the QR lanes, the pivot unit and the rotation MAC at the package lane counts
+       and at the reduced counts of their layout
+     - Numeric conventions, Sorted regularized QR (array build)
+     - ``unit_spt_qrd_lanes``, ``unit_spt_qrd_pivot``, ``unit_spt_rot_mac``
    * - weighted engine shares between tenants
      - Engine-cycle accounting and scheduling
      - ``top_tenants_weights``, ``top_tenants_two``
@@ -2034,6 +2040,70 @@ pick of another tenant, a missing pick and a pick without a candidate, each repo
 the cycle, the candidates and the expected tenant, and when no pick had two candidates. The egress
 passes it at every seed from 1 to 20 (``+seed=1`` to ``+seed=20``, run by hand), and the list runs
 the default seed.
+
+Lane-count testbenches
+----------------------
+
+``unit_spt_rot_mac``, ``unit_spt_qrd_lanes`` and ``unit_spt_qrd_pivot`` each drive one part of the
+front end alone, in two instances in one run: one at the package lane count (64, 16 and 16) and one
+at the reduced count that ``syn/config.mk`` gives its layout (4, 2 and 3). The Makefile reads the
+reduced count from ``PNR_PARAMS_<part>``, and the build fails when that line is missing. The
+reference is a C++ model written from the Numeric conventions and Sorted regularized QR sections of
+the interface specification:
+
+- rotation MAC: ``ybar = sat24(rnd(sum over the lanes of conj(q) y, 11))``
+- QR lanes: an update gives ``sat24(a - rnd(r q, 15))`` per part, a copy gives a unchanged, and a
+  dot over the five chunks of a column gives ``sat24(rnd(x, 15))``
+- pivot unit: ``q = sat16(rnd(a inv, shift))`` per part, and a norm is the sum of re^2 + im^2 over
+  the five chunks of a norm run
+
+Operands are drawn uniform over the port range, from the extreme codes (the most negative code and
+the one above it, -1, 0, 1, the largest code, and +/-2^14 for q), with every lane at the largest
+magnitude of one sign so that the sums saturate, and at typical sizes that stay clear of
+saturation. The rotation bench also puts rounding ties on both parts. The QR lanes get copies,
+updates of the pivot column and of other columns, and the five chunks of a dot column interleaved,
+with random gaps. The pivot bench runs q passes of five chunks with norm runs and copies between
+them. A norm chunk never comes in the same cycle as a q pass chunk, and a copy never writes the
+chunk that the pass reads in that cycle, because the sequencer issues neither. q is checked at the
+column output and at the read port in every cycle.
+
+Every result must come at the latency of the microarchitecture's stage table: 4 cycles for an
+update, a copy or a q chunk, and 5 for a dot or a norm. The rotation MAC must have the same latency
+at both counts. Each bench resets its part in mid-traffic, offers ops during the reset that must
+not be taken, and offers one in the first cycle after it that must be. The pivot unit's column
+register is written without a reset, so only q passes are offered to it during the reset. A run also
+fails when a port was never checked or no result saturated. The rotation MAC is held to the
+saturation check at 64 lanes only, because 4 lanes cannot reach the 24-bit limit.
+
+Each bench failed on planted faults of its part, each applied to a scratch copy of the RTL:
+
+.. list-table:: Planted faults
+   :header-rows: 1
+
+   * - Test
+     - Fault
+     - Seen at
+   * - ``unit_spt_rot_mac``
+     - imaginary pair sum of stage 2 subtracts its second lane
+     - both counts
+   * - ``unit_spt_rot_mac``
+     - padded pair sums set to all ones instead of zero
+     - 4 lanes only
+   * - ``unit_spt_qrd_lanes``
+     - update rounding constant of the imaginary part 2^14 instead of 2^14 - 1
+     - both counts
+   * - ``unit_spt_qrd_lanes``
+     - an empty lane group counted as one lane
+     - 2 lanes only
+   * - ``unit_spt_qrd_pivot``
+     - rounding half of q dropped
+     - both counts
+   * - ``unit_spt_qrd_pivot``
+     - norm accumulation never restarted after the last chunk
+     - both counts
+
+The three pass at seeds 1 to 5 (``make unit UNIT=<part> SEEDS="2 3 4 5"`` and the default seed), and
+the list runs the default seed.
 
 Code coverage
 -------------
