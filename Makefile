@@ -265,9 +265,13 @@ PNR_PARTS_spt_tse ?= spt_tse_pd spt_tse_list spt_tse_load
 PNR_PARTS_spt_ingress ?= spt_ingress_ant spt_ingress_chan spt_ingress_jobs spt_ingress_track
 PNR_PARTS_spt_rts ?= spt_rts_seq spt_rts_lambda spt_rts_row spt_rts_apri
 PNR_PARTS_spt_ingress_ant ?= spt_ingress_ant_stream spt_ingress_ant_table
+# the MAC lanes, pivot unit and rotation MAC run at the reduced lane counts of syn/config.mk
+PNR_PARTS_spt_qrd ?= spt_qrd_arb spt_qrd_load spt_qrd_seq spt_qrd_lanes spt_qrd_pivot spt_qrd_sqrt \
+  spt_lvlconst spt_qrd_out
+PNR_PARTS_spt_rot ?= spt_rot_arb spt_rot_mac
 
 # units and parts past about 40,000 cells that neither a parameter nor parts bring under
-PNR_OVERSIZE ?= spt_qrd spt_rot spt_tse_pd
+PNR_OVERSIZE ?= spt_tse_pd
 
 ifeq ($(origin DESIGN),command line)
 ifneq ($(PNR_PARTS_$(DESIGN)),)

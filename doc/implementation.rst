@@ -1303,103 +1303,159 @@ The perimeter at 40 % is that of a square core holding the synthesis area at 40 
 the macros at their liberty area, which is smaller than their LEF area. Every part has room for its
 pins at the common settings, so none has settings of its own. The parts have not been laid out.
 
-Units past the size
--------------------
+Front end by parts
+------------------
 
-``spt_qrd`` and ``spt_rot`` have no parameter that reduces them as units, because their lane and
-port counts are package constants. ``spt_qrd_out`` has not been synthesized alone since its last
-change, and the section above gives its generic size.
-
-.. list-table:: Parts of ``spt_qrd`` and ``spt_rot``
-   :header-rows: 1
-   :widths: 44 26 30
-
-   * - Part
-     - Cells after synthesis
-     - Target
-   * - ``spt_rot``, own logic outside ``spt_rot_mac`` and ``spt_rot_arb``
-     - 24,455 with 32 macros
-     - ``make synth-glue DESIGN=spt_rot PNR_PARTS_spt_rot="spt_rot_arb spt_rot_mac"``
-   * - ``spt_rot_arb``
-     - 793
-     - ``make synth DESIGN=spt_rot_arb``
-   * - ``spt_qrd_load``
-     - 38,749
-     - ``make synth DESIGN=spt_qrd_load``
-   * - ``spt_lvlconst``
-     - 31,782
-     - ``make synth DESIGN=spt_lvlconst``
-   * - ``spt_qrd_seq``
-     - 16,577
-     - ``make synth DESIGN=spt_qrd_seq``
-   * - ``spt_qrd_sqrt``
-     - 11,182
-     - ``make synth DESIGN=spt_qrd_sqrt``
-   * - ``spt_qrd_arb``
-     - 3,275
-     - ``make synth DESIGN=spt_qrd_arb``
-   * - ``spt_qrd``, own logic outside those eight parts
-     - 6,710 with 24 macros
-     - ``make synth-glue DESIGN=spt_qrd`` with ``PNR_PARTS_spt_qrd`` naming the eight parts
-
-Nearly all of ``spt_rot`` is ``spt_rot_mac``, whose 64 lanes form the 256 products a cycle that the
-rotation rate needs at 64 ports, and most of ``spt_qrd`` is ``spt_qrd_lanes`` and ``spt_qrd_pivot``.
-These three parts take their lane count from a module parameter (``LaneCount``) whose default is
-the package value, 64 lanes in the rotation and 16 in the QR unit, and the units instantiate them at
-the default. The ports, the sum trees and the widths of the partial sums follow the count. The
-rotation MAC takes 2 to 64 lanes. The pivot unit keeps 5 x ``LaneCount`` rows of q and gives the
-first 64 of them, or all of them at fewer than 13 lanes, at its column output.
+``spt_qrd`` and ``spt_rot`` are about 530,000 cells each, so ``make pnr`` lays them out by their
+parts (``PNR_PARTS_spt_qrd`` and ``PNR_PARTS_spt_rot``). Every module that the two units instantiate
+is a part, except the RAM wrapper, which stays in the unit's own logic with its macros. Nearly all of
+``spt_rot`` is ``spt_rot_mac``, whose 64 lanes form the 256 products a cycle that the rotation rate
+needs at 64 ports, and most of ``spt_qrd`` is ``spt_qrd_lanes`` and ``spt_qrd_pivot``. These three
+parts take their lane count from a module parameter (``LaneCount``) whose default is the package
+value, 64 lanes in the rotation and 16 in the QR unit, and the units instantiate them at the default.
+The ports, the sum trees and the widths of the partial sums follow the count. The rotation MAC takes
+2 to 64 lanes. The pivot unit keeps 5 x ``LaneCount`` rows of q and gives the first 64 of them, or
+all of them at fewer than 13 lanes, at its column output.
 
 ``syn/config.mk`` gives each of the three a reduced lane count in ``PNR_PARAMS_<part>`` and passes
 it to synthesis as the flow's ``VERILOG_TOP_PARAMS``, so ``make synth DESIGN=<part>`` and
 ``make pnr DESIGN=<part>`` both run at that count, and ``PNR_PARAMS_<part>=`` on the command line
-gives the full size. The flow does not rebuild a netlist when only the count changes, so the
-part's results must be removed before it is run at another count. The reduced count is the largest
-that synthesizes under 40,000 cells, and the rows at one lane more show the bound. Each pipeline
-stage is kept at any count, but a sum stage with fewer than its full number of inputs is shorter,
-so a reduced layout does not give the timing of those stages at the full size. None of the three
-has been laid out at its reduced count, and ``spt_qrd`` and ``spt_rot`` stay in ``PNR_OVERSIZE``.
+gives the full size. The flow does not rebuild a netlist when only the count changes, so the part's
+results must be removed before it is run at another count. The reduced count is the largest that
+synthesizes under 40,000 cells. Each pipeline stage is kept at any count, but a sum stage with fewer
+than its full number of inputs is shorter, so a reduced layout does not give the timing of those
+stages at the full size. The unit testbenches ``unit_spt_rot_mac``, ``unit_spt_qrd_lanes`` and
+``unit_spt_qrd_pivot`` run each of the three at its reduced count and at the package count, and read
+the reduced count from ``syn/config.mk``.
 
-.. list-table:: Parts at a reduced lane count (``make synth DESIGN=<part>``, the rows at one lane more with ``PNR_PARAMS_<part>="LaneCount <n>"``)
+.. list-table:: Parts of ``spt_qrd`` and ``spt_rot`` (``make synth DESIGN=<part>``, own logic ``make synth-glue DESIGN=<unit>``)
+   :header-rows: 1
+   :widths: 22 8 20 10 10 15 15
+
+   * - Part
+     - Lanes
+     - Cells after synthesis
+     - Area (um^2)
+     - Port bits
+     - Perimeter the pins need
+     - Perimeter at 40 %
+   * - ``spt_qrd_arb``
+     -
+     - 3,036
+     - 385
+     - 88
+     - 8.4 um
+     - 124.2 um
+   * - ``spt_qrd_load``
+     -
+     - 38,699
+     - 4,916
+     - 2,076
+     - 199.3 um
+     - 443.5 um
+   * - ``spt_qrd_seq``
+     -
+     - 16,577
+     - 2,021
+     - 860
+     - 82.6 um
+     - 284.3 um
+   * - ``spt_qrd_lanes``
+     - 2
+     - 30,660
+     - 3,707
+     - 478
+     - 45.9 um
+     - 385.1 um
+   * - ``spt_qrd_pivot``
+     - 3
+     - 38,514
+     - 4,823
+     - 815
+     - 78.2 um
+     - 439.2 um
+   * - ``spt_qrd_sqrt``
+     -
+     - 11,182
+     - 1,299
+     - 110
+     - 10.6 um
+     - 228.0 um
+   * - ``spt_lvlconst``
+     -
+     - 31,782
+     - 4,337
+     - 267
+     - 25.6 um
+     - 416.5 um
+   * - ``spt_qrd_out``
+     -
+     - 22,417
+     - 3,260
+     - 683
+     - 65.6 um
+     - 361.1 um
+   * - ``spt_qrd`` own logic
+     -
+     - 6,692 with 24 macros
+     - 6,145
+     - 3,298
+     - not laid out
+     - not laid out
+   * - ``spt_rot_arb``
+     -
+     - 842
+     - 104
+     - 49
+     - 4.7 um
+     - 64.4 um
+   * - ``spt_rot_mac``
+     - 4
+     - 33,812
+     - 4,056
+     - 310
+     - 29.8 um
+     - 402.8 um
+   * - ``spt_rot`` own logic
+     -
+     - 37,509 with 32 macros
+     - 14,224
+     - 4,502
+     - not laid out
+     - not laid out
+
+The perimeters are figured as for the repeated-tree search above. Every part is under 40,000 cells
+and has room for its pins at the common settings, so none has settings of its own. The own logic of
+``spt_qrd`` is the compute-stage registers and the two working-matrix RAMs. That of ``spt_rot`` is
+larger than any of its parts, because it holds the Q buffer RAM (32 macros), the two y buffers of 64
+samples and the per-tenant buffer state. Neither is laid out, and none of the parts has been laid
+out yet.
+
+.. list-table:: Parts at one lane more than their reduced count (``make synth DESIGN=<part> PNR_PARAMS_<part>="LaneCount <n>"``)
    :header-rows: 1
 
    * - Part
      - Lanes
      - Cells after synthesis
-     - Macros
      - Port bits
-   * - ``spt_rot_mac``
-     - 4
-     - 33,812
-     - 0
-     - 310
    * - ``spt_rot_mac``
      - 5
      - 42,113
-     - 0
      - 374
-   * - ``spt_qrd_lanes``
-     - 2
-     - 30,660
-     - 0
-     - 478
    * - ``spt_qrd_lanes``
      - 3
      - 44,757
-     - 0
      - 654
-   * - ``spt_qrd_pivot``
-     - 3
-     - 38,514
-     - 0
-     - 815
    * - ``spt_qrd_pivot``
      - 4
      - 51,012
-     - 0
      - 1,055
 
-In ``spt_tse_pd`` a cut between pipeline stages 2 and 3 (the products of the R row and the fixed
+Units past the size
+-------------------
+
+``spt_tse_pd`` is the one part in ``PNR_OVERSIZE``, because neither a parameter nor a part list
+brings it under the size. In ``spt_tse_pd`` a cut between pipeline stages 2 and 3 (the products of the R row and the fixed
 symbols, their partial sums and the residual ahead of it) gives two parts and costs no cycle. Any
 new part must be synthesized with ``make synth`` before it is laid out.
 
