@@ -2095,6 +2095,9 @@ Each bench failed on planted faults of its part, each applied to a scratch copy 
    * - ``unit_spt_qrd_lanes``
      - an empty lane group counted as one lane
      - 2 lanes only
+   * - ``unit_spt_qrd_lanes``
+     - stage-1 valid set, not cleared, by reset
+     - both counts
    * - ``unit_spt_qrd_pivot``
      - rounding half of q dropped
      - both counts

@@ -438,6 +438,8 @@ module tb_spt_qrd_lanes_run
           dot_expected.delete();
           dot_open = 1'b0;
         end
+        step(1'b1);
+        count++;
       end
     end
     repeat (16) step(1'b0);

@@ -108,6 +108,7 @@ module tb_spt_qrd_pivot_run
   logic norm_open;
   logic [ChunkW-1:0] norm_next_chunk;
   draw_e norm_draw;
+  logic norm_forced;
 
   int errors;
   int passes;
@@ -307,7 +308,12 @@ module tb_spt_qrd_pivot_run
       pass_next_chunk = pass_next_chunk + ChunkW'(1);
     end
 
-    if (!pass_now && (norm_open ? $urandom_range(9) < 6 : $urandom_range(9) < 1)) begin
+    if (!pass_now && (norm_forced || (norm_open ? $urandom_range(
+            9
+        ) < 6 : $urandom_range(
+            9
+        ) < 1))) begin
+      norm_forced = 1'b0;
       if (!norm_open) begin
         norm_open = 1'b1;
         norm_next_chunk = '0;
@@ -406,6 +412,7 @@ module tb_spt_qrd_pivot_run
     norm_open = 1'b0;
     norm_next_chunk = '0;
     norm_draw = DrawTypical;
+    norm_forced = 1'b0;
     norm_sum = 0;
     done_o = 1'b0;
     errors_o = 0;
@@ -418,6 +425,8 @@ module tb_spt_qrd_pivot_run
       if (passes >= Passes / 2 && !reset_done) begin
         reset_done = 1'b1;
         repeat (3) step(1'b0);
+        norm_forced = 1'b1;
+        step();
       end
     end
     repeat (16) step(1'b1, 1'b0);

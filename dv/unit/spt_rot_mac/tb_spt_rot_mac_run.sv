@@ -246,6 +246,7 @@ module tb_spt_rot_mac_run
           step(1'b1, DrawUniform, 1'b0);
           expected.delete();
         end
+        step(1'b1, DrawUniform);
       end
     end
     repeat (16) step(1'b0, DrawUniform);
