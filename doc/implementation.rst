@@ -1428,8 +1428,8 @@ The perimeters are figured as for the repeated-tree search above. Every part is 
 and has room for its pins at the common settings, so none has settings of its own. The own logic of
 ``spt_qrd`` is the compute-stage registers and the two working-matrix RAMs. That of ``spt_rot`` is
 larger than any of its parts, because it holds the Q buffer RAM (32 macros), the two y buffers of 64
-samples and the per-tenant buffer state. Neither is laid out, and none of the parts has been laid
-out yet.
+samples and the per-tenant buffer state. Neither is laid out, and no part has been laid out. The
+rows below, at one lane more, show the bound of each reduced count.
 
 .. list-table:: Parts at one lane more than their reduced count (``make synth DESIGN=<part> PNR_PARAMS_<part>="LaneCount <n>"``)
    :header-rows: 1
