@@ -89,11 +89,17 @@ SEED_JOBS ?= $(if $(filter 0,$(UNIT_JOBS)),$(shell nproc),$(UNIT_JOBS))
 # to optimize, and the QR bench builds in a third of its time at -Os.
 UNIT_OPT_spt_egress := -MAKEFLAGS OPT_FAST=-O0
 UNIT_OPT_spt_qrd := -MAKEFLAGS OPT_FAST=-O0
+# Each lane-count bench runs its part at the shipped count and at the reduced count of its layout,
+# read from syn/config.mk so that the two cannot drift apart.
+reduced_lanes = $(shell sed -n 's/^PNR_PARAMS_$(1) ?= LaneCount \([0-9][0-9]*\)$$/\1/p' syn/config.mk)
+UNIT_PARAMS_spt_rot_mac = -GReducedLanes=$(call reduced_lanes,spt_rot_mac)
+UNIT_PARAMS_spt_qrd_lanes = -GReducedLanes=$(call reduced_lanes,spt_qrd_lanes)
+UNIT_PARAMS_spt_qrd_pivot = -GReducedLanes=$(call reduced_lanes,spt_qrd_pivot)
 unit:
 	@test -n "$(UNIT)" || { echo "unit: set UNIT=<name>"; exit 1; }
 	@mkdir -p build/unit/$(UNIT)
 	verilator --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique \
-	  -j $(UNIT_JOBS) --output-groups 0 $(UNIT_OPT_$(UNIT)) \
+	  -j $(UNIT_JOBS) --output-groups 0 $(UNIT_OPT_$(UNIT)) $(UNIT_PARAMS_$(UNIT)) \
 	  --quiet -CFLAGS -I$(CURDIR)/dv/model --top-module tb_$(UNIT) \
 	  -f dv/unit/$(UNIT)/files.f dv/unit/$(UNIT)/tb_$(UNIT).sv \
 	  -Mdir build/unit/$(UNIT) -o tb_$(UNIT)
@@ -259,9 +265,13 @@ PNR_PARTS_spt_tse ?= spt_tse_pd spt_tse_list spt_tse_load
 PNR_PARTS_spt_ingress ?= spt_ingress_ant spt_ingress_chan spt_ingress_jobs spt_ingress_track
 PNR_PARTS_spt_rts ?= spt_rts_seq spt_rts_lambda spt_rts_row spt_rts_apri
 PNR_PARTS_spt_ingress_ant ?= spt_ingress_ant_stream spt_ingress_ant_table
+# the MAC lanes, pivot unit and rotation MAC run at the reduced lane counts of syn/config.mk
+PNR_PARTS_spt_qrd ?= spt_qrd_arb spt_qrd_load spt_qrd_seq spt_qrd_lanes spt_qrd_pivot spt_qrd_sqrt \
+  spt_lvlconst spt_qrd_out
+PNR_PARTS_spt_rot ?= spt_rot_arb spt_rot_mac
 
 # units and parts past about 40,000 cells that neither a parameter nor parts bring under
-PNR_OVERSIZE ?= spt_qrd spt_rot spt_tse_pd
+PNR_OVERSIZE ?= spt_tse_pd
 
 ifeq ($(origin DESIGN),command line)
 ifneq ($(PNR_PARTS_$(DESIGN)),)
