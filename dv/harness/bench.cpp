@@ -118,6 +118,10 @@ Bench::Bench(const Options& options)
     recorder_ = std::make_unique<Recorder>(options.record);
     if (!kReducedBuild || !recorder_->open()) fail("--record needs the reduced build and a writable " + options.record);
   }
+  if (!options.port_log.empty() || !options.port_compare.empty()) {
+    port_log_ = std::make_unique<PortLog>(options.port_log, options.port_compare);
+    if (!port_log_->problem().empty()) fail(port_log_->problem());
+  }
   auto* top = dut_->top.get();
   // power up with the reset released, then assert it, so the reset edge is seen
   top->clk = 0;
@@ -218,6 +222,10 @@ void Bench::step() {
   drive_sink();
   top->eval();
   ready_->sample(*top);
+  if (port_log_) {
+    std::string difference = port_log_->cycle(*top, cycle_);
+    if (!difference.empty()) fail(difference);
+  }
 #if defined(SPT_VARIANT_reduced)
   if (recorder_ && recorder_->open()) recorder_->cycle(*top);
 #endif
@@ -1467,6 +1475,12 @@ void Bench::finish_ready() {
   }
   if (!ready_->probed()) fail("the tenant-ready model saw no release probe, so the ready bits were not checked");
   if (opt_.ready_cases && opt_.test != "ready_bits") ready_->print_cases();
+}
+
+void Bench::finish_ports() {
+  if (!port_log_) return;
+  std::string problem = port_log_->finish(cycle_);
+  if (!problem.empty()) fail(problem);
 }
 
 bool Bench::tenant_idle(int tenant) const {

@@ -12,6 +12,7 @@
 
 #include "model_port.h"
 #include "options.h"
+#include "port_log.h"
 #include "record.h"
 #include "stimulus.h"
 
@@ -285,6 +286,7 @@ class Bench {
   const Options& options() const { return opt_; }
   ReadyModel& ready_model() { return *ready_; }
   void finish_ready();
+  void finish_ports();
 
   // end of run: drain, then counters, completions and the fault log
   bool drain(uint64_t limit);
@@ -396,6 +398,7 @@ class Bench {
   Options opt_;
   std::unique_ptr<Dut> dut_;
   std::unique_ptr<Recorder> recorder_;
+  std::unique_ptr<PortLog> port_log_;
   std::unique_ptr<ReadyModel> ready_;
   ModelPort model_;
   Generator gen_;

@@ -68,6 +68,7 @@ std::string usage() {
          "  [--require-rate=X] [--require-util=X] [--require-share=X] [--require-latency=X]\n"
          "  [--require-rob-full=X] [--shapes=LAYERS:GROUP,...] [--judge=qr,rotation]\n"
          "  [--expect-exhausted=0|1] [--sweep=layers,qam,list,sparse] [--dump=PREFIX] [--record=PREFIX]\n"
+         "  [--port-log=FILE] [--port-compare=FILE]\n"
          "  [--code=short|long] [--decoder-rate=X] [--decoder-iterations=N] [--require-float-bler=LOW,HIGH]\n"
          "  [--compare-budget=N] [--apri=none|gaussian|zero|uniform|large] [--ready-cases]\n"
          "  [--ready-bits=on|off] [--verbose]\n";
@@ -144,6 +145,8 @@ bool parse_options(int argc, char** argv, Options& options, std::string& error) 
       else if (key == "dump") options.dump = value;
       else if (key == "apri") options.apri = value;
       else if (key == "record") options.record = value;
+      else if (key == "port-log") options.port_log = value;
+      else if (key == "port-compare") options.port_compare = value;
       else if (key == "ready-bits") {
         if (value != "on" && value != "off") {
           error = "--ready-bits must be on or off";

@@ -63,6 +63,8 @@ struct Options {
   std::string apri = "none";
   std::string dump;
   std::string record;
+  std::string port_log;
+  std::string port_compare;
   bool ready_cases = false;
   bool ready_bits = true;
   bool verbose = false;

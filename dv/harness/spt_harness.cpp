@@ -832,6 +832,7 @@ int main(int argc, char** argv) {
   }
   found->second(bench);
   bench.finish_ready();
+  bench.finish_ports();
   int errors = bench.errors();
   std::printf("%s %s: %d errors (%d assertion failures), %llu cycles\n", errors ? "FAIL" : "PASS", test.c_str(),
               errors, bench.assertion_failures(), (unsigned long long)bench.now());
