@@ -15,6 +15,33 @@ namespace tb {
 int finish(Bench& bench, const std::string& title);
 void expect_whole(Bench& bench, const Job& job, const std::string& what);
 
+// the completion that the model gives a job against the code and accepted count of the specification
+void expect_close(Bench& bench, const Job& job, int code, uint32_t accepted, const std::string& what) {
+  JobDone done;
+  std::string where = what + " (tenant " + std::to_string(job.tenant) + " tag " + std::to_string(job.outcome.tag) + ")";
+  if (!job.submitted || !bench.completion(job.tenant, job.outcome.tag, done)) {
+    bench.fail(where + ": no completion");
+    return;
+  }
+  if (!job.done) bench.fail(where + ": the block never completed the job");
+  if (done.fault != code) {
+    bench.fail(where + ": fault " + std::to_string(done.fault) + ", expected " + std::to_string(code));
+  }
+  if (done.accepted != accepted || job.received != accepted) {
+    bench.fail(where + ": " + std::to_string(job.received) + " elements out and " + std::to_string(done.accepted) +
+               " accepted, expected " + std::to_string(accepted));
+  }
+  std::printf("%s: fault %d, %u of %u elements out\n", where.c_str(), done.fault, job.received, job.spec.desc.elems);
+}
+
+// a model counter against the change that the specification gives for a case
+void expect_change(Bench& bench, uint32_t before, uint32_t after, uint32_t change, const std::string& what) {
+  if (after - before != change) {
+    bench.fail("the model moved " + what + " by " + std::to_string(after - before) + ", expected " +
+               std::to_string(change));
+  }
+}
+
 namespace {
 
 constexpr int kEarlyLast = 8;
@@ -83,33 +110,6 @@ void hold_elements(Bench& bench, int tenant, const std::function<bool(const Job&
 
 void random_words(Bench& bench, StreamBeat& beat) {
   for (auto& word : beat.words) word = uint32_t(bench.gen().rng()());
-}
-
-// the completion that the model gives a job against the code and accepted count of the specification
-void expect_close(Bench& bench, const Job& job, int code, uint32_t accepted, const std::string& what) {
-  JobDone done;
-  std::string where = what + " (tenant " + std::to_string(job.tenant) + " tag " + std::to_string(job.outcome.tag) + ")";
-  if (!job.submitted || !bench.completion(job.tenant, job.outcome.tag, done)) {
-    bench.fail(where + ": no completion");
-    return;
-  }
-  if (!job.done) bench.fail(where + ": the block never completed the job");
-  if (done.fault != code) {
-    bench.fail(where + ": fault " + std::to_string(done.fault) + ", expected " + std::to_string(code));
-  }
-  if (done.accepted != accepted || job.received != accepted) {
-    bench.fail(where + ": " + std::to_string(job.received) + " elements out and " + std::to_string(done.accepted) +
-               " accepted, expected " + std::to_string(accepted));
-  }
-  std::printf("%s: fault %d, %u of %u elements out\n", where.c_str(), done.fault, job.received, job.spec.desc.elems);
-}
-
-// a model counter against the change that the specification gives for a case
-void expect_change(Bench& bench, uint32_t before, uint32_t after, uint32_t change, const std::string& what) {
-  if (after - before != change) {
-    bench.fail("the model moved " + what + " by " + std::to_string(after - before) + ", expected " +
-               std::to_string(change));
-  }
 }
 
 const char* input_name(Stream stream) {
