@@ -14,13 +14,17 @@ its own name as the seed, except the two runs of the command given in the requir
 its seed of 11, and the reset runs ``top_reset_random_qr_flush``, ``top_reduced_reset_random_row_request``
 and the two ``_own_job`` runs, whose seeds are named after what they showed, and the two
 ``_long_search`` runs, which keep the seed of the sweep run that found the case (see Seed sweeps).
+A line that repeats a test under a second set of initial values keeps that test's seed and takes its
+own name as the initial-value seed (see Initial values).
 ``make test VARIANT=array`` and ``make test VARIANT=reduced`` run them.
 Every top-level test in the array list has a counterpart in the reduced list with the prefix
-``top_reduced_``, except ``top_chan_ahead``, ``top_chan_far_ahead`` and the three ``top_frontend_share``
-runs, which need the channel stream and the QR and rotation of the array build. ``top_reduced_format``,
-``top_reduced_record_last``, ``top_reduced_cut_record``, ``top_reduced_cut_slots_full`` and
-``top_reduced_cut_last_credit`` have no array counterpart, because the array build has no front-end
-stream.
+``top_reduced_``, except ``top_chan_ahead``, ``top_chan_far_ahead``, ``top_init_chan_far_ahead``,
+``top_antenna_next_overrun``, ``top_channel_next_overrun`` and the three ``top_frontend_share`` runs,
+which need the antenna or channel stream and the QR and rotation of the array build.
+``top_reduced_format``, ``top_reduced_record_last``, ``top_reduced_cut_record``,
+``top_reduced_cut_slots_full``, ``top_reduced_cut_last_credit`` and
+``top_reduced_frontend_next_overrun`` have no array counterpart, because the array build has no
+front-end stream.
 
 Features
 --------
@@ -195,6 +199,8 @@ Errors
    * - beat of the next job on the a-priori stream that is an overrun or carries TLAST, closing both
        jobs (codes 11 and 10, or 11 and 8)
      - ``top_apri_next_overrun``
+   * - the same on the antenna and channel streams and on the front-end stream
+     - ``top_antenna_next_overrun``, ``top_channel_next_overrun``, ``top_reduced_frontend_next_overrun``
    * - submit to a full queue, a disabled tenant and a tenant in reset
      - ``top_refusals``
 
@@ -431,14 +437,19 @@ checker assertion ``a_share_bound`` is on in all of them, so a row that rests on
      - ``top_cut_close`` (96 elements), ``top_cut_close_48``
      - ``top_reduced_cut_close``
    * - a beat of the next job that is itself an overrun
-     - ``top_apri_next_overrun`` on the a-priori stream, none on the antenna and channel streams
-     - ``top_reduced_apri_next_overrun`` on the a-priori stream, none on the front-end stream
+     - ``top_apri_next_overrun``, ``top_antenna_next_overrun``, ``top_channel_next_overrun``
+     - ``top_reduced_apri_next_overrun``, ``top_reduced_frontend_next_overrun``
    * - a job's beats sent 8 cycles after its SUBMIT write is answered
      - none, because the harness waits 10 cycles
      - none, for the same reason
    * - submit to a full queue, a disabled tenant and a tenant in reset
      - ``top_refusals``
      - ``top_reduced_refusals``
+   * - every output port the same in every cycle after reset under a second set of initial values
+     - ``top_init_bringup``, ``top_init_qam_mixed``, ``top_init_apri_random``,
+       ``top_init_tenant_reset``, ``top_init_tenant_reconfig``, ``top_init_chan_far_ahead``
+     - ``top_reduced_init_bringup``, ``top_reduced_init_qam_mixed``, ``top_reduced_init_apri_random``,
+       ``top_reduced_init_tenant_reset``, ``top_reduced_init_tenant_reconfig``
    * - global reset in mid-traffic, outputs held in reset, an access and a beat in the first cycle
        after it
      - ``top_global_reset``
@@ -1734,6 +1745,63 @@ header never finds the bit high and the watchdog fails the run. A beat of the ne
 record-done cycle would itself be an overrun, which the harness cannot send, so that close is not
 tested.
 
+Next job's beat on the element streams
+--------------------------------------
+
+``top_antenna_next_overrun``, ``top_channel_next_overrun`` and ``top_reduced_frontend_next_overrun``
+follow ``top_apri_next_overrun`` on the streams that carry the elements. Tenant 0 runs three cases,
+each a job A followed by a job B whose only beat is its first one, driven directly, and a good job C,
+while three other tenants run eight jobs each. Jobs have 4 layers, 64-QAM and G = 32.
+
+.. list-table:: Cases of the next job's beat
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Test
+     - A stops after
+     - B's beat
+   * - ``top_antenna_next_overrun``
+     - 31 elements and the first beat of the 32nd, or 32 elements, with A's channel stream held so
+       that its elements stay in the antenna buffer
+     - while ``ant_tenant_ready`` is low
+   * -
+     - 5 elements and one beat
+     - with TLAST while the bit is high
+   * - ``top_channel_next_overrun``
+     - 5 matrices and the first beat of the 6th, or 6 matrices, with A's antenna stream held, so that
+       four matrices wait in the Q buffers and the rest in the channel buffer
+     - while ``chan_tenant_ready`` is low
+   * -
+     - 2 matrices and one beat
+     - with TLAST while the bit is high
+   * - ``top_reduced_frontend_next_overrun``
+     - the last R row of group 1, while its record is pending
+     - while ``fe_tenant_ready`` is low
+   * -
+     - the beat at which it waits with tenant 0's output stalled, once its reorder buffer and vector
+       queue are full (a record header after 320 vectors)
+     - while the bit is low
+   * -
+     - 3 vectors of group 1
+     - with TLAST while the bit is high
+
+A job A has 64 elements on the antenna stream, 256 on the channel stream and 512 on the front-end
+stream, and it starts only once the block knows of B. Each unit of A on the antenna and channel
+streams waits until the ready model's count of units has held for 1,000 cycles (16 on the antenna
+stream), so the QR has taken every matrix it can before the next one starts. The stalled case fails
+when A is sent whole before the bit falls. In the cases with the bit low, A must close with code 11
+and B with code 10, and B's beat must be dropped and counted in DROPPED. With the bit high, B must
+close with code 8 and its beat must be taken. B sends nothing else, so in the array build C's first
+beat on B's other stream cuts B there and B keeps code 10 or 8. A must deliver the elements that it
+completed before the cut (31, 32 and 5 on the antenna stream, 160, 192 and 64 from the matrices
+sent, 32, 320 and 35 vectors), B none and C all of its elements. The model must move DROPPED by one
+or zero, ELEMS_IN by A's elements and C's, and FAULTS by two, and the ready model must see one cut
+and the overrun or the TLAST on a first beat.
+
+The three tests pass on harnesses built without coverage. Each was also run on a copy of the
+harness that expects code 11 for B in the cases with the bit low, and failed there on both of those
+cases. The coverage merge was not run with them.
+
 Register port
 -------------
 
@@ -1965,6 +2033,49 @@ The others have a counterpart in the reduced list with the prefix ``top_reduced_
 ``top_reset_random_qr_flush`` the reduced list has ``top_reduced_reset_random_row_request`` (seed
 ``row_request_9``), a run in which a killed context drops the LLR unit's row request before its grant,
 which the search checker once did not allow. Each line takes about 25 s on a loaded 8-core machine.
+
+Initial values
+--------------
+
+The harness starts every flop and RAM word at a random value, and ``--init-seed`` draws them apart
+from the test seed. A ``top_init_`` line runs a test twice with the same test seed. The first run
+writes the value of every output port in each cycle from the first cycle with ``rst_n`` high
+(``--port-log``), and the second, with the line's name as its initial-value seed, compares its own
+ports with that log in every cycle (``--port-compare``). It fails at the first cycle in which a port
+differs and prints the cycle, the port, and both values, and it fails when the two runs end in
+different cycles. The handshake ports, the tenant-ready bits and ``irq`` are compared in every
+cycle. BRESP, RDATA, RRESP and the TDATA, TKEEP, TDEST, TUSER and TLAST of the output are compared
+while their VALID is high, because AXI leaves them free otherwise and datapath flops are not reset.
+The cycles in which only such a payload differs are counted and printed. Both runs must pass.
+
+.. list-table:: Tests run under two sets of initial values
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Line
+     - Test
+   * - ``top_init_bringup``
+     - ``top_bringup``
+   * - ``top_init_qam_mixed``
+     - ``top_qam_mixed``
+   * - ``top_init_apri_random``
+     - ``top_apri_random``, with a-priori traffic and backpressure
+   * - ``top_init_tenant_reset``
+     - ``top_tenant_reset``
+   * - ``top_init_tenant_reconfig``
+     - ``top_tenant_reconfig_large_quota``
+   * - ``top_init_chan_far_ahead``
+     - ``top_chan_far_ahead``, without its checks of the channel-count table
+
+The reduced list has the same lines with the prefix ``top_reduced_``, except the last. The check was
+tried on a copy of the harness in which the second run holds the last beat of the first channel
+matrix for one cycle. ``top_init_bringup`` then fails where ``m_axis_llr_tvalid`` first differs.
+Holding the first antenna beat instead changes no port in that test, because its elements wait for
+the QR.
+
+Every ``top_init_`` line passes in both builds. In every line the output payloads differ between the
+two runs in many cycles in which their VALID is low. The coverage merge and the seed sweeps were not
+run with these lines.
 
 Seed sweeps
 -----------
