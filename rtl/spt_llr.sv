@@ -107,17 +107,16 @@ module spt_llr
     for (int c = 0; c < NumContexts; c++) begin
       request[c] = tse_phase_i[c] == CtxOut && !tse_kill_i[c];
     end
-    pick_valid = 1'b0;
-    pick_ctx   = '0;
-    for (int offset = NumContexts; offset >= 1; offset--) begin
-      logic [ContextW-1:0] candidate;
-      candidate = last_pick_q + ContextW'(offset);
-      if (request[candidate]) begin
-        pick_valid = 1'b1;
-        pick_ctx   = candidate;
-      end
-    end
   end
+
+  spt_rr_pick #(
+      .Count(NumContexts)
+  ) u_pick (
+      .request_i(request),
+      .last_i   (last_pick_q),
+      .valid_o  (pick_valid),
+      .index_o  (pick_ctx)
+  );
 
   assign llr_rts_row_req_o = state_q == LlrRead;
   assign llr_rts_row_ctx_o = ctx_q;
