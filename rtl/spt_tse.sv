@@ -102,6 +102,7 @@ module spt_tse
   // issue
   logic            [NumContexts-1:0]      ready;
   logic            [NumContexts-1:0]      ready_credit;
+  logic                                   credit_valid;
   logic            [   ContextW-1:0]      credit_ctx;
   logic            [   ContextW-1:0]      any_ctx;
   logic            [   ContextW-1:0]      last_issue_q;
@@ -309,17 +310,27 @@ module spt_tse
       ready[c]        = phase_q[c] == CtxSearch && !busy_q[c] && !flush_hit_q[c];
       ready_credit[c] = ready[c] && credit_hit_q[c];
     end
-    credit_ctx = '0;
-    any_ctx    = '0;
-    for (int offset = NumContexts; offset >= 1; offset--) begin
-      logic [ContextW-1:0] candidate;
-      candidate = last_issue_q + ContextW'(offset);
-      if (ready_credit[candidate]) credit_ctx = candidate;
-      if (ready[candidate]) any_ctx = candidate;
-    end
-    issue_valid = |ready;
-    issue_ctx   = |ready_credit ? credit_ctx : any_ctx;
   end
+
+  spt_rr_pick #(
+      .Count(NumContexts)
+  ) u_credit_pick (
+      .request_i(ready_credit),
+      .last_i   (last_issue_q),
+      .valid_o  (credit_valid),
+      .index_o  (credit_ctx)
+  );
+
+  spt_rr_pick #(
+      .Count(NumContexts)
+  ) u_any_pick (
+      .request_i(ready),
+      .last_i   (last_issue_q),
+      .valid_o  (issue_valid),
+      .index_o  (any_ctx)
+  );
+
+  assign issue_ctx = credit_valid ? credit_ctx : any_ctx;
 
   // Layer, order, leaf flag and allowed points are read from level_q to keep the depth arithmetic
   // off the path from the round robin to the first pipeline stage.
