@@ -79,15 +79,6 @@ module spt_desc
     ClientQrd = 1'b1
   } client_e;
 
-  function automatic spt_tenant_t pick_tenant(logic [NumTenants-1:0] request, spt_tenant_t last);
-    pick_tenant = last;
-    for (int unsigned offset = NumTenants; offset >= 1; offset--) begin
-      if (request[last+TenantW'(offset)]) begin
-        pick_tenant = last + TenantW'(offset);
-      end
-    end
-  endfunction
-
   function automatic entry_t entry_of(spt_tenant_t tenant, logic [QueueSlotW-1:0] slot);
     return {tenant, slot};
   endfunction
@@ -126,6 +117,7 @@ module spt_desc
   // head record loads from the close ram
   logic                                          load_valid_q;
   spt_tenant_t                                   load_tenant_q;
+  logic                                          load_any;
   spt_tenant_t                                   load_pick;
   spt_tenant_t                                   load_last_q;
   logic                                          load_take;
@@ -214,10 +206,27 @@ module spt_desc
     end
   end
 
-  assign load_pick  = pick_tenant(load_request, load_last_q);
+  spt_rr_pick #(
+      .Count   (NumTenants),
+      .HoldLast(1'b1)
+  ) u_load_pick (
+      .request_i(load_request),
+      .last_i   (load_last_q),
+      .valid_o  (load_any),
+      .index_o  (load_pick)
+  );
+
+  spt_rr_pick #(
+      .Count   (NumTenants),
+      .HoldLast(1'b1)
+  ) u_done_pick (
+      .request_i(complete_request),
+      .last_i   (done_last_q),
+      .valid_o  (done_any),
+      .index_o  (done_pick)
+  );
+
   assign load_take  = load_valid_q && !flush[load_tenant_q];
-  assign done_pick  = pick_tenant(complete_request, done_last_q);
-  assign done_any   = |complete_request;
   assign close_take = ing_desc_close_valid_i && !flush[ing_desc_close_i.tenant];
   assign sent_take  = egr_desc_sent_valid_i && !flush[egr_desc_sent_tenant_i];
 
@@ -414,7 +423,7 @@ module spt_desc
       .wen_i  (close_wen),
       .waddr_i(close_waddr),
       .wdata_i(close_wdata),
-      .ren_i  (|load_request),
+      .ren_i  (load_any),
       .raddr_i(entry_of(load_pick, head_q[load_pick][QueueSlotW-1:0])),
       .rdata_o(close_rdata)
   );
@@ -518,8 +527,8 @@ module spt_desc
       sent_valid_q  <= sent_valid_d;
       sent_tag_q    <= sent_tag_d;
       sent_count_q  <= sent_count_d;
-      load_valid_q  <= |load_request;
-      if (|load_request) begin
+      load_valid_q  <= load_any;
+      if (load_any) begin
         load_tenant_q <= load_pick;
         load_last_q   <= load_pick;
       end
