@@ -47,15 +47,6 @@ module spt_egress_out
     PfFull   = 2'd3
   } pf_state_e;
 
-  function automatic spt_tenant_t round_robin(logic [NumTenants-1:0] request, spt_tenant_t last);
-    round_robin = last;
-    for (int unsigned offset = NumTenants; offset >= 1; offset--) begin
-      if (request[last+spt_tenant_t'(offset)]) begin
-        round_robin = last + spt_tenant_t'(offset);
-      end
-    end
-  endfunction
-
   function automatic logic [LlrKeepW-1:0] keep_mask(logic [ByteCountW-1:0] bytes);
     keep_mask = LlrKeepW'((17'd1 << bytes) - 17'd1);
   endfunction
@@ -82,6 +73,7 @@ module spt_egress_out
   logic        [       BeatW-1:0]                                  reads_left_q;
   spt_tenant_t                                                     sel_last_q;
   logic        [  NumTenants-1:0]                                  candidate;
+  logic                                                            candidate_any;
   spt_tenant_t                                                     sel;
   logic                                                            select;
   logic                                                            pending;
@@ -129,9 +121,18 @@ module spt_egress_out
     for (int unsigned t = 0; t < NumTenants; t++) begin
       candidate[t] = pf_state_q[t] == PfFull && llr_tenant_ready_i[t] && !flush_i[t];
     end
-    sel    = round_robin(candidate, sel_last_q);
-    select = out_load && !pending && |candidate;
+    select = out_load && !pending && candidate_any;
   end
+
+  spt_rr_pick #(
+      .Count   (NumTenants),
+      .HoldLast(1'b1)
+  ) u_pick (
+      .request_i(candidate),
+      .last_i   (sel_last_q),
+      .valid_o  (candidate_any),
+      .index_o  (sel)
+  );
 
   assign retire_o        = select;
   assign retire_tenant_o = sel;
