@@ -56,21 +56,20 @@ module spt_qrd_arb
   end
 
   // round robin after the last grant
-  logic        pick_valid;
-  spt_tenant_t pick;
+  logic        [NumTenants-1:0] pick_request;
+  logic                         pick_valid;
+  spt_tenant_t                  pick;
 
-  always_comb begin
-    pick_valid = 1'b0;
-    pick       = '0;
-    for (int offset = NumTenants; offset >= 1; offset--) begin
-      spt_tenant_t candidate;
-      candidate = last_q + TenantW'(offset);
-      if (contend[candidate] && credit[candidate]) begin
-        pick_valid = 1'b1;
-        pick       = candidate;
-      end
-    end
-  end
+  assign pick_request = contend & credit;
+
+  spt_rr_pick #(
+      .Count(NumTenants)
+  ) u_pick (
+      .request_i(pick_request),
+      .last_i   (last_q),
+      .valid_o  (pick_valid),
+      .index_o  (pick)
+  );
 
   logic decide;
   logic refill;
