@@ -42,19 +42,20 @@ module spt_sched_drr
     for (int unsigned t = 0; t < NumTenants; t++) begin
       eligible[t] = contending_i[t] && deficit_q[t] > 0;
     end
-    any_eligible   = |eligible;
     any_contending = |contending_i;
-    pick           = last_q;
-    for (int unsigned offset = NumTenants; offset >= 1; offset--) begin
-      spt_tenant_t candidate;
-      candidate = last_q + spt_tenant_t'(offset);
-      if (eligible[candidate]) begin
-        pick = candidate;
-      end
-    end
-    issue     = slot_i && ready_i && any_eligible;
-    replenish = slot_i && any_contending && !any_eligible;
+    issue          = slot_i && ready_i && any_eligible;
+    replenish      = slot_i && any_contending && !any_eligible;
   end
+
+  spt_rr_pick #(
+      .Count   (NumTenants),
+      .HoldLast(1'b1)
+  ) u_pick (
+      .request_i(eligible),
+      .last_i   (last_q),
+      .valid_o  (any_eligible),
+      .index_o  (pick)
+  );
 
   // one quantum per tenant and round
   always_ff @(posedge clk or negedge rst_n) begin
