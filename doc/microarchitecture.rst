@@ -5,7 +5,7 @@ The block is a chain of decoupled units. Each unit takes work for a tenant only 
 per-tenant resource that the work needs is already reserved, so a shared unit never waits on one
 tenant's downstream space. Shared types, widths and helper functions live in ``rtl/spt_pkg.sv``.
 Signal names are ``source_destination_meaning``. Unit abbreviations are csr, desc, ing, qrd, rot,
-sto (``spt_rstore``), sch, eng and egr. The tenant and context round-robin picks of desc, qrd, sch,
+sto (``spt_rstore``), sch, eng and egr. The tenant and context round-robin picks of desc, qrd, rot, sch,
 eng and the egr output stage are instances of ``spt_rr_pick``, which takes the first requester after
 the last pick in ascending order, wrapping around.
 

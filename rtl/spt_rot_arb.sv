@@ -42,18 +42,15 @@ module spt_rot_arb
   end
 
   // round robin after the last grant
-  always_comb begin
-    gnt_valid  = 1'b0;
-    gnt_tenant = last_q;
-    for (int unsigned offset = 1; offset <= NumTenants; offset++) begin
-      spt_tenant_t candidate;
-      candidate = last_q + spt_tenant_t'(offset);
-      if (!gnt_valid && pool[candidate]) begin
-        gnt_valid  = 1'b1;
-        gnt_tenant = candidate;
-      end
-    end
-  end
+  spt_rr_pick #(
+      .Count   (NumTenants),
+      .HoldLast(1'b1)
+  ) u_pick (
+      .request_i(pool),
+      .last_i   (last_q),
+      .valid_o  (gnt_valid),
+      .index_o  (gnt_tenant)
+  );
 
   assign gnt_valid_o  = gnt_valid;
   assign gnt_tenant_o = gnt_tenant;
