@@ -708,6 +708,10 @@ One issue decision a cycle. It keeps each tenant's deficit, node credit, context
 allocation pointer, each engine's free contexts (a bitmap), and the owner of every context. The
 context for an issue is the lowest free one of the chosen engine.
 
+The store head is registered before the decision. Its lending bit (budget at most LEND_LIMIT) is
+reset and is cleared while the head is not valid, because the budget of an empty head comes from a
+slot entry that may never have been written.
+
 The scheduler also watches the header beats on the load bus. While a tenant is in reset, a context
 of the tenant that no header has reached is taken back, one a cycle, lowest engine and context first,
 because the store drops the loads of a tenant in reset and that engine will never report the context

@@ -76,20 +76,26 @@ module spt_sched
   logic        [NumTenants-1:0]                credit_q;
 
   // store heads
+  // The lending bit is cleared while the store head is empty, because the budget of an empty head
+  // comes from a slot entry that may never have been written.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       head_valid_q <= '0;
+      lend_ok_q    <= '0;
     end else begin
       head_valid_q <= sto_sch_head_valid_i & ~cfg_i.tenant_flush;
+      for (int unsigned t = 0; t < NumTenants; t++) begin
+        lend_ok_q[t] <= sto_sch_head_valid_i[t] &&
+            sto_sch_head_meta_i[t].budget <= cfg_i.lend_limit;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     for (int unsigned t = 0; t < NumTenants; t++) begin
-      charge_q[t] <= ChargeW'(elem_load_beats(
-          sto_sch_head_meta_i[t].layers, sto_sch_head_meta_i[t].apri
-      )) + ChargeW'(sto_sch_head_meta_i[t].bits);
-      lend_ok_q[t] <= sto_sch_head_meta_i[t].budget <= cfg_i.lend_limit;
+      charge_q[t] <=
+          ChargeW'(elem_load_beats(sto_sch_head_meta_i[t].layers, sto_sch_head_meta_i[t].apri)) +
+          ChargeW'(sto_sch_head_meta_i[t].bits);
     end
   end
 
