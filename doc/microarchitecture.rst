@@ -309,7 +309,9 @@ after its last beat is classified, from a write register, so the decode of the t
 starts from flops. The head selection and a matrix completion in that cycle read the element from
 the write register. The head register holds the previous cycle's candidate, so a channel-count
 lookup is requested only when that candidate was a buffered element, never for a stale or unwritten
-table entry.
+table entry. The compare of the candidate's tag with the live channel job (``live_hit``) is also
+formed when the buffer is empty after the retire, from such an entry, but only a valid candidate is
+accepted or discarded.
 
 The antenna ingress is built from two modules, so that each can be laid out alone, and
 ``spt_ingress_ant`` only connects them. ``spt_ingress_ant_table`` contains the element metadata, the

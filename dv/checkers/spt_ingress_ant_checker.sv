@@ -28,6 +28,9 @@ module spt_ingress_ant_checker
     input spt_ing_apri_meta_t [NumTenants-1:0] apri_head_meta_i,
     input logic [NumTenants-1:0] apri_consume_o,
     input logic [NumTenants-1:0] discard_o,
+    input logic [NumTenants-1:0] retire_o,
+    input logic [NumTenants-1:0][AntSlotW-1:0] cand_slot_o,
+    input spt_ing_ant_meta_t [NumTenants-1:0] cand_i,
     // verilator lint_off UNUSEDSIGNAL
     // only the valid bit of an entry is counted
     input logic [NumTenants-1:0][ClosedCoverDepth-1:0][ClosedEntryW-1:0] closed_q
@@ -99,6 +102,47 @@ module spt_ingress_ant_checker
 
     assert property (@(posedge clk) disable iff (!rst_n)
         lookup_req_o[t] |-> head_known && lookup_tag_o[t] == head_tag);
+
+    // The channel compare (live_hit) also reads the candidate of an empty buffer, an unwritten or
+    // stale table entry. Only a valid candidate may be accepted or discarded, and it is a written
+    // element.
+    logic cand_valid;
+    logic cand_valid_q;
+    logic cand_staged;
+    logic cand_known;
+    spt_tag_t cand_tag;
+
+    assign cand_valid = occ_q[t] != AntOccW'(retire_o[t]);
+    assign cand_staged = write_valid_q && write_tenant_q == spt_tenant_t'(t) &&
+        write_slot_q == cand_slot_o[t];
+    assign cand_known = cand_staged || written_q[t][cand_slot_o[t]];
+    assign cand_tag = cand_staged ? write_meta_q.tag : written_tag_q[t][cand_slot_o[t]];
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        cand_valid |-> cand_known && cand_i[t].tag == cand_tag)
+    else
+      $error(
+          "t%0d candidate slot %0d occ %0d retire %0d staged %0d written %0d tag %0d expected %0d",
+          t,
+          cand_slot_o[t],
+          occ_q[t],
+          retire_o[t],
+          cand_staged,
+          written_q[t][cand_slot_o[t]],
+          cand_i[t].tag,
+          cand_tag
+      );
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        cand_valid_q <= 1'b0;
+      end else begin
+        cand_valid_q <= cand_valid;
+      end
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ing_rot_elem_valid_o[t] || discard_o[t] |-> cand_valid_q);
 
     // ELEMS_IN counts an element once, when it is accepted, so an element is counted before it
     // leaves for the rotation, and one counted and not yet handed on is still in the buffer
