@@ -540,6 +540,10 @@ A job cut inside a group, or one whose last groups get no elements, has no newer
 buffers when it is the tenant's last job, or when the next job has no elements and its matrices wait
 for a Q buffer. A full buffer whose job is older than the ingress done tag is therefore also stale.
 
+The stale and match terms are formed from the ingress element fields even while no element is
+offered, and those fields are then stale or unwritten. A request from either term needs an offered
+element, and the charge of a done buffer does not depend on them.
+
 The antenna read tenant and beat are driven straight from flops. The read enable and the pop are
 formed from the load flops and gated by the loading tenant's flush bit, and between loads the enable
 also follows that tenant's element valid. The four beats of a granted element are read in four

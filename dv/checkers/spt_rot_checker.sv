@@ -129,6 +129,13 @@ module spt_rot_checker
     // the ingress never reports a job done while one of its elements is offered
     a_done_not_offered :
     assert property (elem_valid[t] && !flush[t] |-> !head_done[t] || !head_match[t]);
+
+    // head_stale and head_match compare the ingress element even while it is not offered, and
+    // then its fields are unwritten or stale. A grant and its charge may rest on them only while
+    // the element is offered.
+    a_grant_offered :
+    assert property (gnt_valid && gnt_tenant == spt_tenant_t'(t) && !head_done[t] |->
+                     elem_valid[t]);
     for (genvar b = 0; b < QBuffers; b++) begin : gen_buffer
       a_buffer_state_known :
       assert property (qbuf_state[t][b] != 2'd3);
