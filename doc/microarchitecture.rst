@@ -611,7 +611,10 @@ A vector entry is written to its RAM in the cycle of the write. Its kind, slot a
 which the head decision reads from flops, are written in the next cycle from a registered copy of the
 port, and the entry is counted in the queue only then. An entry written into an empty queue is
 therefore at the head two cycles after its write. The slot metadata is likewise written in the cycle
-after the commit, which is before the head of any entry that points to the slot can show it.
+after the commit, which is before the head of any entry that points to the slot can show it. The
+head metadata (``sto_sch_head_meta_o``, with its a-priori bit) is also driven for an empty queue or a
+release entry at the head, from an unwritten or freed slot, and is read only with
+``sto_sch_head_valid_o``.
 
 An element leaves the head of its queue when the scheduler issues it, but the store reads its vector
 only when the element's load starts. The load path holds one started element and one pending

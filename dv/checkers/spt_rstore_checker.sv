@@ -5,17 +5,18 @@ module spt_rstore_checker
     input logic                  rst_n,
     input logic [NumTenants-1:0] flush,
 
-    input logic                                     slot_wr_en,
-    input spt_tenant_t                              slot_wr_tenant,
-    input logic        [    RSlotW-1:0]             slot_wr_slot,
-    input logic        [           3:0]             slot_wr_beat,
-    input logic                                     slot_commit_valid,
-    input spt_tenant_t                              slot_commit_tenant,
-    input logic        [NumTenants-1:0][RSlotW-1:0] slot_wptr,
-    input logic        [NumTenants-1:0][RSlotW-1:0] slot_rptr,
-    input logic        [NumTenants-1:0][  RSlotW:0] slot_count,
-    input logic        [NumTenants-1:0]             slot_free,
-    input logic        [NumTenants-1:0]             slot_avail,
+    input logic                                        slot_wr_en,
+    input spt_tenant_t                                 slot_wr_tenant,
+    input logic           [    RSlotW-1:0]             slot_wr_slot,
+    input logic           [           3:0]             slot_wr_beat,
+    input logic                                        slot_commit_valid,
+    input spt_tenant_t                                 slot_commit_tenant,
+    input spt_slot_meta_t                              slot_commit_meta,
+    input logic           [NumTenants-1:0][RSlotW-1:0] slot_wptr,
+    input logic           [NumTenants-1:0][RSlotW-1:0] slot_rptr,
+    input logic           [NumTenants-1:0][  RSlotW:0] slot_count,
+    input logic           [NumTenants-1:0]             slot_free,
+    input logic           [NumTenants-1:0]             slot_avail,
 
     input logic                                             vec_valid,
     input spt_tenant_t                                      vec_tenant,
@@ -28,16 +29,17 @@ module spt_rstore_checker
     input logic        [TenantW+VecFifoW-1:0]               vec_raddr,
     input logic        [      NumTenants-1:0]               vec_credit,
 
-    input logic        [NumTenants-1:0] head_valid,
-    input logic        [NumTenants-1:0] release_take,
-    input logic                         issue_valid,
-    input spt_tenant_t                  issue_tenant,
-    input logic                         issue_ready,
-    input logic                         issue_take,
-    input logic                         load_free_valid,
-    input spt_tenant_t                  load_free_tenant,
-    input logic        [NumTenants-1:0] load_busy,
-    input logic        [NumTenants-1:0] flush_done
+    input logic           [NumTenants-1:0] head_valid,
+    input spt_slot_meta_t [NumTenants-1:0] head_meta,
+    input logic           [NumTenants-1:0] release_take,
+    input logic                            issue_valid,
+    input spt_tenant_t                     issue_tenant,
+    input logic                            issue_ready,
+    input logic                            issue_take,
+    input logic                            load_free_valid,
+    input spt_tenant_t                     load_free_tenant,
+    input logic           [NumTenants-1:0] load_busy,
+    input logic           [NumTenants-1:0] flush_done
 );
 
   // the directed credit test collects every rewrite of an issued entry
@@ -75,6 +77,30 @@ module spt_rstore_checker
   a_slot_commit_room :
   assert property (slot_commit_valid && !flush[slot_commit_tenant] |->
                    slot_count[slot_commit_tenant] < (RSlotW + 1)'(RSlots));
+
+  // what each slot was committed with
+  logic           [NumTenants-1:0][RSlots-1:0] committed_q;
+  spt_slot_meta_t                              committed_meta_q[NumTenants][RSlots];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      committed_q <= '0;
+    end else begin
+      for (int unsigned t = 0; t < NumTenants; t++) begin
+        if (flush[t]) begin
+          committed_q[t] <= '0;
+        end else if (slot_commit_valid && slot_commit_tenant == spt_tenant_t'(t)) begin
+          committed_q[t][slot_wptr[t]] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (slot_commit_valid && !flush[slot_commit_tenant]) begin
+      committed_meta_q[slot_commit_tenant][slot_wptr[slot_commit_tenant]] <= slot_commit_meta;
+    end
+  end
 
   // vector queue
   a_vec_room :
@@ -197,6 +223,13 @@ module spt_rstore_checker
     a_head_release_hidden :
     assert property (release_take[t] |-> !head_valid[t]);
 
+    // The head's slot bookkeeping, its a-priori bit among it, is also driven for an empty queue or
+    // a release at the head, from an unwritten or freed entry. The scheduler and the load read it
+    // only with head_valid, and then it is what the slot was committed with.
+    a_head_meta_committed :
+    assert property (head_valid[t] |-> committed_q[t][head_slot] &&
+                     head_meta[t] == committed_meta_q[t][head_slot]);
+
     a_avail :
     assert property (slot_avail[t] |-> slot_count[t] < (RSlotW + 1)'(RSlots) && !flush[t]);
     a_done_after_flush :
@@ -229,6 +262,7 @@ bind spt_rstore spt_rstore_checker u_spt_rstore_checker (
     .slot_wr_beat      (fe_sto_slot_wr_beat_i),
     .slot_commit_valid (fe_sto_slot_commit_i),
     .slot_commit_tenant(fe_sto_slot_commit_tenant_i),
+    .slot_commit_meta  (fe_sto_slot_commit_meta_i),
     .slot_wptr         (slot_wptr_q),
     .slot_rptr         (slot_rptr_q),
     .slot_count        (slot_count_q),
@@ -245,6 +279,7 @@ bind spt_rstore spt_rstore_checker u_spt_rstore_checker (
     .vec_raddr         (vec_raddr),
     .vec_credit        (sto_vec_pop_o),
     .head_valid        (sto_sch_head_valid_o),
+    .head_meta         (sto_sch_head_meta_o),
     .release_take      (release_take),
     .issue_valid       (sch_sto_issue_valid_i),
     .issue_tenant      (sch_sto_issue_tenant_i),
