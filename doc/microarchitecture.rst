@@ -311,7 +311,9 @@ after its last beat is classified, from a write register, so the decode of the t
 starts from flops. The head selection and a matrix completion in that cycle read the element from
 the write register. The head register holds the previous cycle's candidate, so a channel-count
 lookup is requested only when that candidate was a buffered element, never for a stale or unwritten
-table entry.
+table entry. The compare of the candidate's tag with the live channel job (``live_hit``) is also
+formed when the buffer is empty after the retire, from such an entry, but only a valid candidate is
+accepted or discarded.
 
 The antenna ingress is built from two modules, so that each can be laid out alone, and
 ``spt_ingress_ant`` only connects them. ``spt_ingress_ant_table`` contains the element metadata, the
@@ -540,6 +542,10 @@ A job cut inside a group, or one whose last groups get no elements, has no newer
 buffers when it is the tenant's last job, or when the next job has no elements and its matrices wait
 for a Q buffer. A full buffer whose job is older than the ingress done tag is therefore also stale.
 
+The stale and match terms are formed from the ingress element fields even while no element is
+offered, and those fields are then stale or unwritten. A request from either term needs an offered
+element, and the charge of a done buffer does not depend on them.
+
 The antenna read tenant and beat are driven straight from flops. The read enable and the pop are
 formed from the load flops and gated by the loading tenant's flush bit, and between loads the enable
 also follows that tenant's element valid. The four beats of a granted element are read in four
@@ -607,7 +613,10 @@ A vector entry is written to its RAM in the cycle of the write. Its kind, slot a
 which the head decision reads from flops, are written in the next cycle from a registered copy of the
 port, and the entry is counted in the queue only then. An entry written into an empty queue is
 therefore at the head two cycles after its write. The slot metadata is likewise written in the cycle
-after the commit, which is before the head of any entry that points to the slot can show it.
+after the commit, which is before the head of any entry that points to the slot can show it. The
+head metadata (``sto_sch_head_meta_o``, with its a-priori bit) is also driven for an empty queue or a
+release entry at the head, from an unwritten or freed slot, and is read only with
+``sto_sch_head_valid_o``.
 
 An element leaves the head of its queue when the scheduler issues it, but the store reads its vector
 only when the element's load starts. The load path holds one started element and one pending
@@ -709,6 +718,10 @@ spt_sched
 One issue decision a cycle. It keeps each tenant's deficit, node credit, context count and reorder
 allocation pointer, each engine's free contexts (a bitmap), and the owner of every context. The
 context for an issue is the lowest free one of the chosen engine.
+
+The store head is registered before the decision. Its lending bit (budget at most LEND_LIMIT) is
+reset and is cleared while the head is not valid, because the budget of an empty head comes from a
+slot entry that may never have been written.
 
 The scheduler also watches the header beats on the load bus. While a tenant is in reset, a context
 of the tenant that no header has reached is taken back, one a cycle, lowest engine and context first,
