@@ -152,15 +152,15 @@ runner reads.
 | `top_tenant_reconfig` and `top_reduced_tenant_reconfig` fail | The reconfigured tenant holds its whole quota of 64 contexts at a refill in every window, so by the specification it is not contending and no window can be judged. With a quota of 96, `top_tenant_reconfig_large_quota` and `top_reduced_tenant_reconfig_large_quota` judge 20 windows each and pass. `top_reduced_tenant_reconfig` passed while every window was judged. |
 | Array top misses hold before layout | `make sta DESIGN=spt_top_array` fails with hold at BC missed by 1.7 ps (total -3,450.6 ps on commits e590a6e and 5885a9b) at the write-data pins of the Q buffer macros in `spt_rot`, which are driven straight from output flops of `spt_qrd` (48.3 ps against a hold time of 50.0 ps, ideal clocks and no wires). No logic was added in the RTL to delay these pins, and the hold repair of a layout is left to fix them. Every other check of the array top is met. |
 | Layout incomplete | `spt_rstore` now passes clock-tree synthesis with hold met (+20.0 ps at BC, setup +211.4 ps at WC) once its macros have rows and a leaf buffer each, but its hold repair still adds 7,463 buffers, because the last level of the macro clock tree fans out along the die edge and its slot write port runs straight from input pins to the macros. Its layout was not finished. `spt_egress`, with the store's macro and clock settings, ends global routing with no overflow, setup +4.05 ps at WC and hold +15.78 ps at BC, but its detailed router was killed for lack of memory (24.4 GB) at 10 % of its first pass, on its second layout. `spt_ingress_ant` synthesizes to 55,593 cells, past the size at which a unit is laid out whole, so it is cut into an element-table part (37,607 cells) and a stream part (19,806 cells with 32 macros), and neither part has been laid out. |
-| Units past the layout size | `spt_qrd`, `spt_rot` and `spt_tse_pd` are over 40,000 cells and are not laid out. `spt_rot_mac`, `spt_qrd_lanes` and `spt_qrd_pivot` now take a lane count (`LaneCount`, the shipped value by default), and at 4, 2 and 3 lanes they synthesize to 33,812, 30,660 and 38,514 cells (`make synth DESIGN=<part>` with the reduced counts of `syn/config.mk`), but no part list of `spt_qrd` or `spt_rot` is set and none of these parts has been laid out. `spt_tse_pd` has no parameter or parts that bring it under, so `spt_tse` fails `make pnr` although its parts `spt_tse_list` (43,339 cells, laid out whole in 1 h 49 min with a peak of 13.3 GB) and `spt_tse_load` pass. `spt_rts` (87,344 cells whole) is now cut into four parts of 14,457 to 25,767 cells (`make synth DESIGN=<part>`), of which only `spt_rts_seq` has been laid out (it passes), and its own logic outside the parts (14,796 cells, mostly the selection of the context's a-priori block and of the chosen bit's lambda) is not laid out. |
+| Units past the layout size | `spt_tse_pd` (61,346 cells) is over 40,000 cells and has no parts or parameter that bring it under, so `spt_tse` fails `make pnr` although its parts `spt_tse_list` (43,339 cells, laid out whole in 1 h 49 min with a peak of 13.3 GB) and `spt_tse_load` pass. `spt_qrd` and `spt_rot` are laid out by their parts (`PNR_PARTS_spt_qrd`, `PNR_PARTS_spt_rot`), `spt_rot_mac`, `spt_qrd_lanes` and `spt_qrd_pivot` at 4, 2 and 3 lanes (`PNR_PARAMS_<part>` in `syn/config.mk`). Every part synthesizes under the size, `spt_qrd_load` (38,699 cells) and `spt_qrd_pivot` (38,514) within 4 % of it (`make synth DESIGN=<part>`), and the Results give the layouts that ran. The own logic of `spt_rot` outside its parts (37,509 cells and 32 macros: the Q buffer RAM, the two y buffers and each tenant's buffer state) and of `spt_qrd` (6,692 cells, 24 macros) is synthesized (`make synth-glue`) but not laid out, as for every unit cut into parts. `spt_rts` (87,344 cells whole) is cut into four parts of 14,457 to 25,767 cells, and its own logic (14,796 cells, mostly the selection of the context's a-priori block and of the chosen bit's lambda) is not laid out. |
 | `spt_engine` setup margin | The engine meets setup with +111.8 ps at WC on this landing's RTL, 148.2 ps short of the 260 ps margin it is pipelined for. The worst path runs from the read data of the row RAM through the products and sums of the first partial-distance stage to `u_tse.u_pd.high_sum_s2[30]`. The same stage had +286.6 ps on commit ca921ef: its RTL did not change, but the generic mapping of its `*` products and chained sums gave a different gate structure after the repeated-tree search was cut into parts, so its margin depends on unrelated RTL. That cut also left the a-priori class-2 compare (`u_rts.u_apri.class2_o`) at +179.0 ps. Two attempts were made. Registering each context's level fields took the former worst path (the issue round robin into the QAM mask) to +998.9 ps. A second change, which decodes each symbol into at most three signed shifts and adds the shifted R parts in an explicit carry-save tree, gave the stage-1 sums +509.0 ps and the class-2 compare +603.6 ps when registered a cycle earlier, but its count of negated shifts then failed setup by 182.3 ps, and the version that moves that count into stage 1 was not synthesized, so neither change of the second attempt is on this landing. |
 | Soft-input pass at a small budget | When an element exhausts its budget, a bit without a counter-hypothesis gets LD of C + abs(a) with the ML bit's sign, so LE is plus or minus C in the direction the a-priori already favoured. In the bit-exact model at 4-layer 64-QAM, 0 dB, L = 8, K = 15, a second, soft-input link pass counted 137 block errors of 768 against 44 in the first. The rule follows the specification; the soft-input targets are met at the unlimited budget. |
 | Netlist simulation is partial | The netlists simulated are those of commit 95ba67d, before this landing's changes to the engine and the antenna buffer, and they were not synthesized again. The default `NETSIM_TEST` has no flagged job; a flagged run passes when named on the command line (Results), but `make netsim` does not run it by default. A replay of `top_reduced_apri_mixed` (40,501 cycles) was stopped after 75 minutes in Icarus without a result. The full-size reduced build is too large to simulate here, and the array build has no netlist simulation. |
 | Thin setup margins at the array top's ingress | The array top met setup with only +17.4 ps at WC on commit e590a6e, from `s_axis_apri_tuser` to the a-priori entry of the ingress job FIFO, because the a-priori stream is not registered at the ingress input as the antenna and channel streams are. On commit 5885a9b its worst path is +37.9 ps, from the tenant flush flop of `spt_csr`, whose net of about 600 loads synthesis buffers as one chain, to the antenna buffer (`make sta DESIGN=spt_top_array`); the a-priori input path is not among the worst listed there. Wires will take more than either margin. An input register for the array build's a-priori stream was built and gave that path +1754.6 ps, but `top_apri_reset_end` then found a beat sent in the first cycle after `rst_n` is released not counted in APRI_DROPPED, the fault that the shared input register also has on the antenna and channel streams (below), so it was taken back out before landing. The reduced top's hold at BC is +1.4 ps at the store's a-priori RAM write-data pins, driven from a store flop with no logic between. |
-| Reset ends seen through `irq` | `top_apri_reset_end` finds the cycle in which a tenant reset ends from the fall of `irq`, because no port shows it. A design that delayed both the end of the reset and the clearing of the interrupt registers by the same number of cycles would pass. While the test waits for that cycle it holds every tenant's output and the other tenants' a-priori beats for about 35 cycles. A beat of the next job that is also an overrun is tested on the a-priori stream only. |
-| Flops without reset that move internal timing | A lookup of a stale tag by the antenna buffer made the cycle count of `top_chan_far_ahead` depend on the random initial values. It is fixed, and `top_chan_far_ahead_init` runs the test with a second set of initial values and requires the same cycle count. In the traced run, `live_hit` of the antenna buffer, `head_stale` of the rotation, `lend_ok_q` of the scheduler and the a-priori bit of the store's head entry still differ between the two sets of initial values for some cycles without changing a port, and were not examined. |
+| Reset ends seen through `irq` | `top_apri_reset_end` finds the cycle in which a tenant reset ends from the fall of `irq`, because no port shows it. A design that delayed both the end of the reset and the clearing of the interrupt registers by the same number of cycles would pass. While the test waits for that cycle it holds every tenant's output and the other tenants' a-priori beats for about 35 cycles. A beat of the next job that is also an overrun is tested on every input stream (`top_apri_next_overrun`, `top_antenna_next_overrun`, `top_channel_next_overrun`, `top_reduced_frontend_next_overrun`). The array tests set each case up by the count of released units that the ready model takes from the design's release probes, and the front-end stall case reaches a record header, so an overrun in the vector phase with no credit left is not tested. |
+| Flops without reset that move internal timing | A lookup of a stale tag by the antenna buffer made the cycle count of `top_chan_far_ahead` depend on the random initial values. It is fixed, and `top_chan_far_ahead_init` runs the test with a second set of initial values and requires the same cycle count. In a trace of that test under three sets of initial values, `lend_ok_q` of the scheduler had no reset and is now reset. `live_hit` of the antenna buffer, `head_stale` of the rotation and the a-priori bit of the store's head entry still differ, only while their valid bits are low, and a checker assertion now fails if one of them is used then. `charge_q` of the scheduler and `head_apri_q` of the antenna buffer also differ while their valid bits are low and have no such assertion. The `top_init_` lines compare every output port in every cycle under two sets of initial values in six scenarios of the array build and five of the reduced build, and all pass, but they see only ports. The data fields of the outputs differ while their VALID is low, which AXI allows, so they are compared only while VALID is high. |
 | Paths across layout parts | The parts of `spt_rts` and `spt_ingress_ant` keep every register where it was, so some paths leave a part and come back within one cycle (the a-priori part's layer choice into the working row and back, the antenna buffer's head read into the element table and back). Each part alone sees a quarter of the period at its ports, so these paths are checked only when the whole unit or top is timed. The element-table part of the antenna buffer (37,607 cells) is 6 % under the size at which a unit is laid out whole. |
-| Reduced lane counts not simulated | The lane count of `spt_rot_mac`, `spt_qrd_lanes` and `spt_qrd_pivot` was shown equal to the previous RTL at the shipped value by a Yosys equivalence check (`equiv_make` and `equiv_induct`) that is not kept in the repository, and the unit tests run at that value. No committed test runs a reduced count, so the reduced sizes that are laid out are checked only by lint and synthesis. |
+| Reduced lane counts tested only per part | `unit_spt_rot_mac`, `unit_spt_qrd_lanes` and `unit_spt_qrd_pivot` run each part at its reduced and its shipped lane count against a model written from the specification's numeric rules, but `spt_qrd` and `spt_rot` as units run only at the shipped count. The pivot bench never sends a norm chunk in the cycle of a q-pass chunk, nor writes the chunk being read in that cycle, an ordering taken from the microarchitecture and not checked against `spt_qrd_seq`. The pivot part stores its input column while in reset, which is harmless in `spt_qrd` because the source of that input is reset too. |
 | `top_antenna_reset_end` and `top_channel_reset_end` fail | In the array build, an antenna or channel beat sent in the first cycle after `rst_n` is released is taken (TREADY high) but never counted in DROPPED, and after a tenant reset DROPPED reads 2 where the specification gives 1, which fits a beat of the reset's last cycle being counted after the counters were cleared. Both streams pass through the shared input register, which judges a beat a cycle after it arrives. The a-priori stream (no input register) and the reduced build's front-end stream pass the same test. The RTL was not changed in this landing. |
 | Coverage is line and branch only | Toggle and expression coverage are not collected. |
 | Power-up cycle of the tenant-ready bits not compared | The model is not compared in the first simulated cycle, before the first clock edge, where the asynchronous reset has not yet acted on flops that start at random values in Verilator. |
