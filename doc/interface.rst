@@ -613,7 +613,9 @@ The global page is at 0x0000. Tenant t's page is at 0x1000 * (t+1).
 
 ``irq[t]`` is a flop holding the OR over the bits of IRQ_STATUS AND IRQ_ENABLE of tenant t. The counters
 are 32 bits and wrap. Writing a counter clears it. An increment in the same cycle as a clearing write
-is applied after the clear, so the counter then holds that increment. Writing 1 to an IRQ_STATUS bit
+is applied after the clear, so the counter then holds that increment. DROPPED, APRI_IN and
+APRI_DROPPED count a beat in the cycle after its arrival, on every input stream and in both builds,
+so a read whose AR handshake comes in that cycle or later includes it. Writing 1 to an IRQ_STATUS bit
 in the same cycle as the event that sets it leaves the bit set. The staging registers keep their
 values after a submit, so a driver rewrites only the fields that change.
 
@@ -1041,7 +1043,10 @@ the cycles in which the output stream is stalled by TREADY while an element of t
 TENANT_RST[t] then reads 0. The end of the reset wins over a write in the same cycle to a register
 that the reset returns to its reset value, in the tenant's page or in the global page. The tenant's
 counters keep counting during the reset and are cleared when it ends, but an element sent during the
-reset is not counted in ELEMS_OUT or EXHAUSTED. An element counts as sent in the cycle in which its
+reset is not counted in ELEMS_OUT or EXHAUSTED. The reset ends in its last cycle, the last one in
+which TENANT_RST[t] holds 1. The clear in that cycle wins over every increment of the same cycle, so
+a beat that arrived in the cycle before is not counted, and a beat that arrives in the last cycle is
+counted after the clear. An element counts as sent in the cycle in which its
 last beat is taken, so one whose last beat is taken in the first cycle of the reset or later is not
 counted. ELEMS_IN counts an element when it is accepted, so until the reset ends it includes the
 accepted elements that the reset drops. The tenant's staging registers,

@@ -258,9 +258,17 @@ select among every per-tenant table, start from flops. The register also holds t
 and reset and its tenant-ready bit, all sampled in the arrival cycle, and the drop and overrun rules
 are judged on these. The stage then checks the registered tag against the tenant's ingest and next
 job, selects the job the beat belongs to and forms the close record of a cut, and it decodes the
-arriving beat for the term of the tenant-ready bit below. A beat whose tenant enters reset while it is in the register is discarded with the tenant's
-data and is not counted in DROPPED, because it arrived before the reset. TREADY stays high out of
-reset, and the reduced build's front-end stream has no input register.
+arriving beat for the term of the tenant-ready bit below. A beat whose tenant enters reset while it
+is in the register is discarded with the tenant's data and is not counted in DROPPED, because it
+arrived before the reset. TREADY stays high out of reset, and the reduced build's front-end stream
+has no input register.
+
+The drops of a stream judged in the arrival cycle pass a register of counter events on their way to
+``ing_csr_drop_o``. The drops of the antenna and channel streams are judged one cycle later, from
+the input register, and go to ``ing_csr_drop_o`` without that register, so every stream counts a
+beat in the cycle after its arrival. Registered once more, a dropped beat of the cycle before the
+last cycle of a tenant reset would be counted after the clear. The path therefore runs from the input
+register through the tag check into the counters of ``spt_csr`` in one cycle.
 
 The antenna buffer's write port is registered as well, so the beat count of the classification does
 not drive the address pins of the 32 RAM macros. A beat is therefore written two cycles after it

@@ -210,6 +210,7 @@ module spt_ingress
   logic               [NumTenants-1:0]                 stream_idle;
   spt_elems_t         [NumTenants-1:0]                 elem_in;
   logic               [NumTenants-1:0][           1:0] drop;
+  logic               [NumTenants-1:0][           1:0] input_drop;
 
   // a-priori stream, the same in both builds
   logic               [NumTenants-1:0]                 apri_room;
@@ -414,7 +415,8 @@ module spt_ingress
     assign fe_tenant_ready_o    = '0;
 
     for (genvar t = 0; t < NumTenants; t++) begin : gen_drop
-      assign drop[t] = 2'(ant_drop[t]) + 2'(chan_drop[t]) + 2'(apri_drop[t]);
+      assign drop[t]       = 2'(apri_drop[t]);
+      assign input_drop[t] = 2'(ant_drop[t]) + 2'(chan_drop[t]);
     end
     assign stream_idle                  = ant_idle & chan_idle;
     assign apri_other_pos               = {pos[1], pos[0]};
@@ -543,8 +545,9 @@ module spt_ingress
     assign ing_ant_discard_o    = '0;
 
     for (genvar t = 0; t < NumTenants; t++) begin : gen_drop
-      assign drop[t]    = 2'(fe_drop[t]) + 2'(apri_drop[t]);
-      assign elem_in[t] = spt_elems_t'(fe_elem_in[t]);
+      assign drop[t]       = 2'(fe_drop[t]) + 2'(apri_drop[t]);
+      assign input_drop[t] = '0;
+      assign elem_in[t]    = spt_elems_t'(fe_elem_in[t]);
     end
     assign stream_idle            = fe_idle & rec_idle;
 
@@ -599,9 +602,14 @@ module spt_ingress
   end
 
   assign ing_csr_elem_in_o    = elem_in_q;
-  assign ing_csr_drop_o       = drop_q;
   assign ing_csr_apri_in_o    = apri_take_q;
   assign ing_csr_apri_drop_o  = apri_drop_q;
   assign ing_csr_flush_done_o = flush_done_q;
+
+  // A dropped beat is counted in the cycle after its arrival on every stream. A stream behind an
+  // input register judges the beat in that cycle, so its drops bypass the event register.
+  for (genvar t = 0; t < NumTenants; t++) begin : gen_drop_count
+    assign ing_csr_drop_o[t] = drop_q[t] + input_drop[t];
+  end
 
 endmodule
