@@ -266,15 +266,17 @@ low in cycle c although there is room in exactly two cases, each for that one cy
 The bit is never high without room, so a source that starts units only while the bit is high is
 not affected by these cycles.
 
-A-priori bit (both builds). The a-priori stream has no input register. A beat is judged and applied
-in its arrival cycle. For tenant t and cycle c, U is the number of a-priori units that the tenant
-holds, a partial unit counted as one, after every a-priori beat of t that arrived in cycle c-1 or
-earlier and every a-priori release event of t in cycle c-1 or earlier. The bit is high in cycle c
-exactly when U is less than 32. A beat changes U in the cycle after its arrival as an antenna beat
-changes it (table above): a taken first beat of a unit adds one (a unit of one beat is complete at
-once), an early TLAST or a beat of the next job removes the partial unit, and an overrun or a dropped
-beat changes nothing. Every a-priori unit that is taken is held until its release event, also when
-it is later discarded. The bit is never low with room.
+A-priori bit (both builds). For tenant t and cycle c, U is the number of a-priori units that the
+tenant holds, a partial unit counted as one, after every a-priori beat of t that arrived in cycle
+c-1 or earlier and every a-priori release event of t in cycle c-1 or earlier. The bit is high in
+cycle c exactly when U is less than 32. A beat changes U in the cycle after its arrival as an
+antenna beat changes it (table above): a taken first beat of a unit adds one (a unit of one beat is
+complete at once), an early TLAST or a beat of the next job removes the partial unit, and an overrun
+or a dropped beat changes nothing. Every a-priori unit that is taken is held until its release
+event, also when it is later discarded. The bit is never low with room. The rule is the same in both
+builds, although the array build takes the a-priori stream through an input register like its other
+input streams. An a-priori beat that is dropped is counted in APRI_DROPPED and in DROPPED, whatever
+the reason (tenant disabled or in reset, unknown tag, unflagged job, overrun, beat after the close).
 
 Antenna elements of a flagged job are not held back by the antenna bit. An element whose a-priori
 unit has not yet arrived waits in the antenna buffer, as an element waits for its group's matrix,
@@ -1029,8 +1031,8 @@ until the reset ends, the tenant's ready bits are low, its submits are refused, 
 dropped, every unit drops the tenant's queued work and data, engine contexts of the tenant are killed
 from the second cycle (expansions in flight are squashed), and no further element of the tenant is
 sent. Completions of its jobs are not reported. A beat that arrived before the next cycle is part
-of the tenant's data, also while the array build's input register still holds it, so it is dropped
-with that data and not counted in DROPPED.
+of the tenant's data, also while an input register of the array build still holds it, so it is
+dropped with that data and is counted in none of DROPPED, APRI_IN and APRI_DROPPED.
 
 The next cycle is the one in which BVALID of the write is first asserted. An element of the tenant
 that starts in that cycle or earlier is sent in full, however long TREADY holds it, because it was

@@ -250,24 +250,24 @@ a-priori signals are listed under A-priori path.
      -
      - reduced build only, same signals as the qrd and rot drive into the store
 
-In the array build the antenna and channel streams each pass through an input stage,
-``spt_ingress_input``, one module for both with the data width as a parameter. It registers the beat
-(TVALID with reset, TDATA, TUSER and TLAST), so a beat is classified, written to its buffer and
+In the array build the antenna, channel and a-priori streams each pass through an input stage,
+``spt_ingress_input``, one module for all three with the data width as a parameter. It registers the
+beat (TVALID with reset, TDATA, TUSER and TLAST), so a beat is classified, written to its buffer and
 applied to the per-tenant state in the cycle after it arrives, and the tenant bits of TUSER, which
 select among every per-tenant table, start from flops. The register also holds the tenant's enable
 and reset and its tenant-ready bit, all sampled in the arrival cycle, and the drop and overrun rules
 are judged on these. The stage then checks the registered tag against the tenant's ingest and next
-job, selects the job the beat belongs to and forms the close record of a cut, and it decodes the
-arriving beat for the term of the tenant-ready bit below. A beat whose tenant enters reset while it
-is in the register is discarded with the tenant's data and is not counted in DROPPED, because it
-arrived before the reset. TREADY stays high out of reset, and the reduced build's front-end stream
-has no input register.
+job, selects the job the beat belongs to and forms the close record of a cut, and for the antenna
+and channel streams it decodes the arriving beat for the term of the tenant-ready bit below. A beat
+whose tenant enters reset while it is in the register is discarded with the tenant's data and is not
+counted in DROPPED, APRI_IN or APRI_DROPPED, because it arrived before the reset. TREADY stays high
+out of reset, and the reduced build's front-end and a-priori streams have no input register.
 
-The drops of a stream judged in the arrival cycle pass a register of counter events on their way to
-``ing_csr_drop_o``. The drops of the antenna and channel streams are judged one cycle later, from
-the input register, and go to ``ing_csr_drop_o`` without that register, so every stream counts a
-beat in the cycle after its arrival. Registered once more, a dropped beat of the cycle before the
-last cycle of a tenant reset would be counted after the clear. The path therefore runs from the input
+Every stream counts a beat in the cycle after its arrival. The reduced build judges its beats in
+the arrival cycle and registers the counter events on their way to ``spt_csr``. The array build
+judges them from the input registers one cycle later, so its drops and a-priori takes go to
+``spt_csr`` without that register. Registered once more, a dropped beat of the cycle before the last
+cycle of a tenant reset would be counted after the clear. The path therefore runs from the input
 register through the tag check into the counters of ``spt_csr`` in one cycle.
 
 The antenna buffer's write port is registered as well, so the beat count of the classification does
@@ -369,18 +369,33 @@ fault is the fault of the lowest rank, the first stream on a tie.
 A-priori intake
 ~~~~~~~~~~~~~~~
 
-``spt_ingress_apri`` takes the a-priori stream without an input register. A beat is classified
-against the tenant's ingest and next flagged job in its arrival cycle, and the earlier beats of a
-unit wait in a staging register per tenant. The last beat of a unit loads a write register with the
-stream bytes and the job's QAM fields, and in the next cycle the bytes are unpacked into layer order
-on their way into the unit RAM (4 x 32 x 512 bits). The tag and element index of the unit go into a
-table of 4 x 32 flop entries in its arrival cycle.
+``spt_ingress_apri`` classifies an a-priori beat against the tenant's ingest and next flagged job.
+In the array build the beat passes the input stage above and is classified in the cycle after it
+arrives, like the antenna and channel beats, so the tenant bits of TUSER select among the per-tenant
+tables from flops. Classified in its arrival cycle, the beat would have the input delay, the
+classification and the write of the stream's close FIFO in ``spt_ingress_jobs`` in one cycle, which
+leaves too little setup margin for wires. In the reduced build a beat is classified in its arrival
+cycle, because the front-end bit and the pairing of a vector with its unit count the units whose
+last beat arrived in the previous cycle. The earlier beats of a unit wait in a staging register per
+tenant. The last beat of a unit loads a write register with the stream bytes and the job's QAM
+fields, and in the next cycle the bytes are unpacked into layer order on their way into the unit RAM
+(4 x 32 x 512 bits). The tag and element index of the unit go into a table of 4 x 32 flop entries in
+the cycle in which the beat is classified.
 
 Each tenant's buffer has three pointers: the write slot, the read slot of the next unit to pair,
 and the oldest slot not yet released. A unit that is paired or passed over moves the read slot, and
 the release pointer follows one unit a cycle, each step a pulse on ``ing_apri_release_o``. A pairing
-in a cycle without a backlog is released in the same cycle. The tenant-ready bit is a flop of the
-units held, the partial unit included, after the beats and releases of its cycle.
+in a cycle without a backlog is released in the same cycle.
+
+The tenant-ready bit counts the units held, the partial unit included, after the beats and releases
+of the previous cycle. The reduced build keeps it in a flop. In the array build the beat of the
+previous cycle is still in the input register, so the bit is decoded from the counts and from the
+classification of the registered beat. Only flops feed the decode, and the bit therefore has no path
+from an input port. Unit completion and the last element of a job are decoded per tenant from the
+beat counts and the job fields, and the registered beat only selects them, so the decode stays
+short. The same decode gives the bit that the input stage samples for the overrun rule. The streams
+of each build are all classified with the same delay after arrival, so the ranks of their close
+records order faults by arrival cycle.
 
 The consumer of the units reports a position, a tag and an element index: in the array build the
 oldest element of the antenna buffer (or the stream's position when it is empty), in the reduced
@@ -1038,7 +1053,7 @@ rotation, the store, the load bus and the engines see one fixed layout. Word 0 o
    * - ``ing_csr_apri_in_o``, ``ing_csr_apri_drop_o``
      - ing to csr
      - 4, 4
-     - an a-priori beat taken, or dropped on arrival, this cycle (APRI_IN and APRI_DROPPED)
+     - an a-priori beat taken or dropped, in the cycle after its arrival (APRI_IN and APRI_DROPPED)
 
 The ingress keeps 32 a-priori units per tenant in a RAM of 4 x 32 blocks of 512 bits. In the array
 build an element of a flagged job is handed to the rotation only once its unit is there, and the

@@ -209,8 +209,6 @@ module spt_ingress
 
   logic               [NumTenants-1:0]                 stream_idle;
   spt_elems_t         [NumTenants-1:0]                 elem_in;
-  logic               [NumTenants-1:0][           1:0] drop;
-  logic               [NumTenants-1:0][           1:0] input_drop;
 
   // a-priori stream, the same in both builds
   logic               [NumTenants-1:0]                 apri_room;
@@ -414,10 +412,13 @@ module spt_ingress
     assign s_axis_fe_tready_o   = 1'b0;
     assign fe_tenant_ready_o    = '0;
 
+    // Every stream judges a beat from its input register, in the cycle after its arrival, so the
+    // counter events go to spt_csr without a register and a beat is counted in that cycle.
     for (genvar t = 0; t < NumTenants; t++) begin : gen_drop
-      assign drop[t]       = 2'(apri_drop[t]);
-      assign input_drop[t] = 2'(ant_drop[t]) + 2'(chan_drop[t]);
+      assign ing_csr_drop_o[t] = 2'(ant_drop[t]) + 2'(chan_drop[t]) + 2'(apri_drop[t]);
     end
+    assign ing_csr_apri_in_o            = apri_take;
+    assign ing_csr_apri_drop_o          = apri_drop;
     assign stream_idle                  = ant_idle & chan_idle;
     assign apri_other_pos               = {pos[1], pos[0]};
     assign apri_front_tag               = '0;
@@ -544,11 +545,32 @@ module spt_ingress
     assign ing_fe_record_done_o = record_done & ~flush;
     assign ing_ant_discard_o    = '0;
 
-    for (genvar t = 0; t < NumTenants; t++) begin : gen_drop
-      assign drop[t]       = 2'(fe_drop[t]) + 2'(apri_drop[t]);
-      assign input_drop[t] = '0;
-      assign elem_in[t]    = spt_elems_t'(fe_elem_in[t]);
+    for (genvar t = 0; t < NumTenants; t++) begin : gen_elem_in
+      assign elem_in[t] = spt_elems_t'(fe_elem_in[t]);
     end
+
+    // every stream judges a beat in its arrival cycle, so a beat is counted in the next cycle
+    logic [NumTenants-1:0][1:0] drop_q;
+    logic [NumTenants-1:0] apri_take_q;
+    logic [NumTenants-1:0] apri_drop_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        drop_q      <= '0;
+        apri_take_q <= '0;
+        apri_drop_q <= '0;
+      end else begin
+        for (int unsigned t = 0; t < NumTenants; t++) begin
+          drop_q[t] <= 2'(fe_drop[t]) + 2'(apri_drop[t]);
+        end
+        apri_take_q <= apri_take;
+        apri_drop_q <= apri_drop;
+      end
+    end
+
+    assign ing_csr_drop_o         = drop_q;
+    assign ing_csr_apri_in_o      = apri_take_q;
+    assign ing_csr_apri_drop_o    = apri_drop_q;
     assign stream_idle            = fe_idle & rec_idle;
 
     // a front-end vector takes its a-priori unit when it is taken
@@ -574,22 +596,13 @@ module spt_ingress
   // counter events and flush completion
   logic [NumTenants-1:0] flush_done_q;
   spt_elems_t [NumTenants-1:0] elem_in_q;
-  logic [NumTenants-1:0][1:0] drop_q;
-  logic [NumTenants-1:0] apri_take_q;
-  logic [NumTenants-1:0] apri_drop_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       flush_done_q <= '0;
       elem_in_q    <= '0;
-      drop_q       <= '0;
-      apri_take_q  <= '0;
-      apri_drop_q  <= '0;
     end else begin
-      elem_in_q   <= elem_in;
-      drop_q      <= drop;
-      apri_take_q <= apri_take;
-      apri_drop_q <= apri_drop;
+      elem_in_q <= elem_in;
       for (int unsigned t = 0; t < NumTenants; t++) begin
         logic busy;
         busy = 1'b0;
@@ -602,14 +615,6 @@ module spt_ingress
   end
 
   assign ing_csr_elem_in_o    = elem_in_q;
-  assign ing_csr_apri_in_o    = apri_take_q;
-  assign ing_csr_apri_drop_o  = apri_drop_q;
   assign ing_csr_flush_done_o = flush_done_q;
-
-  // A dropped beat is counted in the cycle after its arrival on every stream. A stream behind an
-  // input register judges the beat in that cycle, so its drops bypass the event register.
-  for (genvar t = 0; t < NumTenants; t++) begin : gen_drop_count
-    assign ing_csr_drop_o[t] = drop_q[t] + input_drop[t];
-  end
 
 endmodule

@@ -106,21 +106,27 @@ module spt_ingress_apri
   logic               [NumTenants-1:0][   ApriSlotW-1:0]                head_slot_q;
   logic               [NumTenants-1:0][    ApriOccW-1:0]                held_q;
   logic               [NumTenants-1:0][    ApriOccW-1:0]                pend_q;
-  logic               [NumTenants-1:0]                                  room_q;
+  logic               [NumTenants-1:0]                                  room;
   spt_ing_apri_meta_t [NumTenants-1:0][ApriBufElems-1:0]                meta_q;
 
-  // beat classification, in the arrival cycle
+  // beat under judgement and its tag check
   spt_tenant_t                                                          beat_tenant;
-  spt_tag_t                                                             beat_tag;
-  apri_state_t                                                          state;
-  apri_state_t                                                          state_next;
+  logic                                                                 beat_last;
+  logic                                                                 beat_room;
+  logic               [ ApriDataW-1:0]                                  beat_data;
+  logic                                                                 beat_drop;
+  spt_ing_rec_t                                                         cut_rec;
+  logic                                                                 handle;
+  logic                                                                 cut;
   // verilator lint_off UNUSEDSIGNAL
-  // the stream reads only the counts and the bit layout of its job
+  // the unit rules read the counts of the job per tenant, and the write only its bit layout
   spt_job_t                                                             job;
   // verilator lint_on UNUSEDSIGNAL
   spt_tag_t                                                             job_tag;
-  logic                                                                 handle;
-  logic                                                                 cut;
+
+  // unit and close rules
+  apri_state_t                                                          state;
+  apri_state_t                                                          state_next;
   logic                                                                 drop;
   logic                                                                 take;
   logic                                                                 complete;
@@ -128,14 +134,14 @@ module spt_ingress_apri
   logic                                                                 closing;
   spt_fault_e                                                           close_fault;
   logic               [    CountW-1:0]                                  close_count;
-  logic               [UnitBeatsW-1:0]                                  beats;
-
-  assign beat_tenant = s_axis_apri_tuser_i[InUserW-1:TagW];
-  assign beat_tag    = s_axis_apri_tuser_i[TagW-1:0];
+  logic               [NumTenants-1:0]                                  cur_complete;
+  logic               [NumTenants-1:0]                                  cur_last;
+  logic               [NumTenants-1:0]                                  nxt_complete;
+  logic               [NumTenants-1:0]                                  nxt_last;
 
   // other streams that had closed the ingest or the next job before this beat
-  logic [RankW-1:0] cur_rank;
-  logic [RankW-1:0] next_rank;
+  logic               [     RankW-1:0]                                  cur_rank;
+  logic               [     RankW-1:0]                                  next_rank;
 
   assign cur_rank = close_rank(
       cur_tag_i[beat_tenant], other_pos_i[0][beat_tenant], other_pos_i[1][beat_tenant], !Reduced
@@ -144,43 +150,123 @@ module spt_ingress_apri
       nxt_tag_i[beat_tenant], other_pos_i[0][beat_tenant], other_pos_i[1][beat_tenant], !Reduced
   );
 
-  always_comb begin
-    state = state_q[beat_tenant];
-    job = cur_job_i[beat_tenant];
-    job_tag = cur_tag_i[beat_tenant];
-    handle = 1'b0;
-    cut = 1'b0;
-    drop = 1'b0;
-    rec_valid_o = '0;
-    rec_o = '0;
+  if (Reduced) begin : gen_arrival
 
-    if (s_axis_apri_tvalid_i) begin
-      if (!en_i[beat_tenant] || flush_i[beat_tenant]) begin
-        drop = 1'b1;
-      end else if (cur_valid_i[beat_tenant] && beat_tag == cur_tag_i[beat_tenant]) begin
-        handle = 1'b1;
-      end else if (cur_valid_i[beat_tenant] && nxt_valid_i[beat_tenant] &&
-                   beat_tag == nxt_tag_i[beat_tenant]) begin
-        handle = 1'b1;
-        cut = 1'b1;
-        rec_valid_o[0] = 1'b1;
-        rec_o[0] = '{
-            tenant: beat_tenant,
-            tag: job_tag,
-            fault: FaultCut,
-            rank: cur_rank,
-            count: CountW'(state.elem)
-        };
-        state = Fresh;
-        job = nxt_job_i[beat_tenant];
-        job_tag = nxt_tag_i[beat_tenant];
-      end else begin
-        drop = 1'b1;
+    // The front-end bit and the vector pairing count the units whose last beat came in the
+    // previous cycle, so the reduced build judges a beat in its arrival cycle.
+    spt_tag_t beat_tag;
+
+    assign beat_tenant = s_axis_apri_tuser_i[InUserW-1:TagW];
+    assign beat_tag    = s_axis_apri_tuser_i[TagW-1:0];
+    assign beat_last   = s_axis_apri_tlast_i;
+    assign beat_room   = room[beat_tenant];
+    assign beat_data   = s_axis_apri_tdata_i;
+
+    always_comb begin
+      handle = 1'b0;
+      cut = 1'b0;
+      beat_drop = 1'b0;
+      job = cur_job_i[beat_tenant];
+      job_tag = cur_tag_i[beat_tenant];
+      if (s_axis_apri_tvalid_i) begin
+        if (!en_i[beat_tenant] || flush_i[beat_tenant]) begin
+          beat_drop = 1'b1;
+        end else if (cur_valid_i[beat_tenant] && beat_tag == cur_tag_i[beat_tenant]) begin
+          handle = 1'b1;
+        end else if (cur_valid_i[beat_tenant] && nxt_valid_i[beat_tenant] &&
+                     beat_tag == nxt_tag_i[beat_tenant]) begin
+          handle = 1'b1;
+          cut = 1'b1;
+          job = nxt_job_i[beat_tenant];
+          job_tag = nxt_tag_i[beat_tenant];
+        end else begin
+          beat_drop = 1'b1;
+        end
       end
     end
 
-    beats = unit_beats(job.desc.layers, job.desc.qam);
-    last_elem = state.elem_p1 == job.desc.elems;
+    assign cut_rec = '{
+            tenant: beat_tenant,
+            tag: cur_tag_i[beat_tenant],
+            fault: FaultCut,
+            rank: cur_rank,
+            count: CountW'(state_q[beat_tenant].elem)
+        };
+
+  end else begin : gen_registered
+
+    // The array build registers the stream as the antenna and channel streams, because the tenant
+    // bits select among every per-tenant table. The bit is decoded from the registered beat, so it
+    // still counts the beat of the previous cycle.
+    // verilator lint_off UNUSEDSIGNAL
+    // the tag and the enable are judged in the input stage
+    spt_ing_beat_t beat;
+    // verilator lint_on UNUSEDSIGNAL
+
+    spt_ingress_input #(
+        .DataW(ApriDataW)
+    ) u_input (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .en_i           (en_i),
+        .flush_i        (flush_i),
+        .room_i         (room),
+        .s_axis_tdata_i (s_axis_apri_tdata_i),
+        .s_axis_tuser_i (s_axis_apri_tuser_i),
+        .s_axis_tlast_i (s_axis_apri_tlast_i),
+        .s_axis_tvalid_i(s_axis_apri_tvalid_i),
+        .cur_valid_i    (cur_valid_i),
+        .cur_tag_i      (cur_tag_i),
+        .cur_job_i      (cur_job_i),
+        .nxt_valid_i    (nxt_valid_i),
+        .nxt_tag_i      (nxt_tag_i),
+        .nxt_job_i      (nxt_job_i),
+        .other_pos_i    (other_pos_i),
+        .cut_count_i    (CountW'(state_q[beat_tenant].elem)),
+        // verilator lint_off PINCONNECTEMPTY
+        // the bit counts the registered beat, so it needs no arriving-beat term
+        .start_o        (),
+        // verilator lint_on PINCONNECTEMPTY
+        .beat_o         (beat),
+        .beat_data_o    (beat_data),
+        .handle_o       (handle),
+        .cut_o          (cut),
+        .drop_o         (beat_drop),
+        .job_o          (job),
+        .job_tag_o      (job_tag),
+        .cut_rec_o      (cut_rec)
+    );
+
+    assign beat_tenant = beat.tenant;
+    assign beat_last   = beat.last;
+    assign beat_room   = beat.room;
+
+  end
+
+  // Completion and the last element are decoded per tenant from flops, so the judged beat only
+  // selects them and the tenant-ready bit of the array build stays a short decode.
+  always_comb begin
+    for (int unsigned t = 0; t < NumTenants; t++) begin
+      cur_complete[t] = UnitBeatsW'(state_q[t].beat) + 1'b1 ==
+          unit_beats(cur_job_i[t].desc.layers, cur_job_i[t].desc.qam);
+      cur_last[t] = state_q[t].elem_p1 == cur_job_i[t].desc.elems;
+      nxt_complete[t] = unit_beats(nxt_job_i[t].desc.layers, nxt_job_i[t].desc.qam) ==
+          UnitBeatsW'(1);
+      nxt_last[t] = Fresh.elem_p1 == nxt_job_i[t].desc.elems;
+    end
+  end
+
+  always_comb begin
+    state = cut ? Fresh : state_q[beat_tenant];
+    drop = beat_drop;
+    rec_valid_o = '0;
+    rec_o = '0;
+    if (cut) begin
+      rec_valid_o[0] = 1'b1;
+      rec_o[0] = cut_rec;
+    end
+
+    last_elem = cut ? nxt_last[beat_tenant] : cur_last[beat_tenant];
 
     take = 1'b0;
     complete = 1'b0;
@@ -189,13 +275,13 @@ module spt_ingress_apri
     close_count = CountW'(state.elem);
     state_next = state;
     if (handle) begin
-      if (state.beat == '0 && !room_q[beat_tenant]) begin
+      if (state.beat == '0 && !beat_room) begin
         drop = 1'b1;
         closing = 1'b1;
         close_fault = FaultOverrun;
       end else begin
         take = 1'b1;
-        complete = UnitBeatsW'(state.beat) + 1'b1 == beats;
+        complete = cut ? nxt_complete[beat_tenant] : cur_complete[beat_tenant];
         state_next.beat = complete ? '0 : state.beat + 1'b1;
         if (complete) begin
           state_next.elem = state.elem_p1;
@@ -203,9 +289,9 @@ module spt_ingress_apri
         end
         if (complete && last_elem) begin
           closing = 1'b1;
-          close_fault = s_axis_apri_tlast_i ? FaultNone : FaultLateLast;
+          close_fault = beat_last ? FaultNone : FaultLateLast;
           close_count = CountW'(state.elem_p1);
-        end else if (s_axis_apri_tlast_i) begin
+        end else if (beat_last) begin
           closing = 1'b1;
           close_fault = FaultEarlyLast;
           close_count = CountW'(state.elem) + CountW'(complete);
@@ -276,7 +362,7 @@ module spt_ingress_apri
   always_comb begin
     for (int unsigned k = 0; k <= StageBeats; k++) begin
       if (ApriBeatW'(k) == state.beat || k == StageBeats) begin
-        unit_bytes[ApriDataW*k+:ApriDataW] = s_axis_apri_tdata_i;
+        unit_bytes[ApriDataW*k+:ApriDataW] = beat_data;
       end else begin
         unit_bytes[ApriDataW*k+:ApriDataW] = stage_q[beat_tenant][k];
       end
@@ -302,7 +388,7 @@ module spt_ingress_apri
       write_qam_q    <= job.desc.qam;
     end
     if (take && !complete) begin
-      stage_q[beat_tenant][state.beat] <= s_axis_apri_tdata_i;
+      stage_q[beat_tenant][state.beat] <= beat_data;
     end
   end
 
@@ -410,7 +496,7 @@ module spt_ingress_apri
 
     // every unit read or passed leaves the buffer, one a cycle
     assign release_now = !flush_i[t] && (held_q[t] != pend_q[t] || consume_i[t]);
-    assign partial_next = here && handle ? state_next.beat != '0 : state_q[t].beat != '0;
+    assign partial_next = here && handle ? take && !complete && !beat_last : state_q[t].beat != '0;
     assign held_next = held_q[t] + ApriOccW'(written) - ApriOccW'(release_now);
     assign pend_next = pend_q[t] + ApriOccW'(written) - ApriOccW'(consume_i[t]) - skip;
 
@@ -422,7 +508,6 @@ module spt_ingress_apri
         head_slot_q[t] <= '0;
         held_q[t]      <= '0;
         pend_q[t]      <= '0;
-        room_q[t]      <= 1'b0;
       end else if (flush_i[t]) begin
         state_q[t]     <= Fresh;
         wr_slot_q[t]   <= '0;
@@ -430,7 +515,6 @@ module spt_ingress_apri
         head_slot_q[t] <= '0;
         held_q[t]      <= '0;
         pend_q[t]      <= '0;
-        room_q[t]      <= 1'b0;
       end else begin
         if (here && handle) begin
           state_q[t] <= state_next;
@@ -444,8 +528,28 @@ module spt_ingress_apri
         end
         held_q[t] <= held_next;
         pend_q[t] <= pend_next;
-        room_q[t] <= held_next + ApriOccW'(partial_next) < ApriOccW'(ApriBufElems);
       end
+    end
+
+    // tenant-ready bit, the units held after the judged beat
+    if (Reduced) begin : gen_room_flop
+      logic room_q;
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          room_q <= 1'b0;
+        end else if (flush_i[t]) begin
+          room_q <= 1'b0;
+        end else begin
+          room_q <= held_next + ApriOccW'(partial_next) < ApriOccW'(ApriBufElems);
+        end
+      end
+
+      assign room[t] = room_q;
+    end else begin : gen_room_live
+      // held_q leaves out the release of this cycle, which the bit counts from the next cycle
+      assign room[t] = held_q[t] + ApriOccW'(written) + ApriOccW'(partial_next) <
+          ApriOccW'(ApriBufElems);
     end
 
     always_ff @(posedge clk) begin
@@ -463,6 +567,6 @@ module spt_ingress_apri
 
   end
 
-  assign room_o = room_q;
+  assign room_o = room;
 
 endmodule

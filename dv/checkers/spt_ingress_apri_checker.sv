@@ -7,7 +7,7 @@ module spt_ingress_apri_checker
     input logic                                                         clk,
     input logic                                                         rst_n,
     input logic               [       NumTenants-1:0]                   flush_i,
-    input logic               [       NumTenants-1:0]                   room_q,
+    input logic               [       NumTenants-1:0]                   room_o,
     input logic               [       NumTenants-1:0][    ApriOccW-1:0] held_q,
     input logic               [       NumTenants-1:0][    ApriOccW-1:0] pend_q,
     input logic               [       NumTenants-1:0][   ApriSlotW-1:0] cons_slot_q,
@@ -21,6 +21,8 @@ module spt_ingress_apri_checker
     input logic               [       NumTenants-1:0]                   take_o,
     input logic               [       NumTenants-1:0]                   drop_o,
     input spt_tenant_t                                                  beat_tenant,
+    input logic                                                         beat_room,
+    input logic                                                         handle,
     input logic                                                         complete,
     input logic                                                         rd_en_i,
     input logic               [TenantW+ApriSlotW-1:0]                   rd_addr,
@@ -58,7 +60,7 @@ module spt_ingress_apri_checker
         complete && beat_tenant == spt_tenant_t'(t) && !flush_i[t] |->
         held_q[t] < ApriOccW'(ApriBufElems));
     assert property (@(posedge clk) disable iff (!rst_n)
-        room_q[t] |-> held_q[t] < ApriOccW'(ApriBufElems));
+        room_o[t] |-> held_q[t] < ApriOccW'(ApriBufElems));
     assert property (@(posedge clk) disable iff (!rst_n)
         consume_i[t] && !flush_i[t] |-> pend_q[t] != '0);
     assert property (@(posedge clk) disable iff (!rst_n) release_o[t] |-> held_q[t] != '0);
@@ -75,10 +77,20 @@ module spt_ingress_apri_checker
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(take_o | drop_o));
   assert property (@(posedge clk) disable iff (!rst_n) (take_o & drop_o) == '0);
 
-  // the array build reads a unit only after its write, the reduced build bypasses the write
   if (!Reduced) begin : gen_array
+    logic [NumTenants-1:0] room_prev_q;
+
+    always_ff @(posedge clk) begin
+      room_prev_q <= room_o;
+    end
+
+    // a unit is read only after its write, where the reduced build bypasses the write
     assert property (@(posedge clk) disable iff (!rst_n)
         rd_en_i && write_valid_q |-> rd_addr != {write_tenant_q, write_slot_q});
+
+    // a registered beat is judged on the bit of its arrival cycle
+    assert property (@(posedge clk) disable iff (!rst_n)
+        handle |-> beat_room == room_prev_q[beat_tenant]);
   end
 
 endmodule
