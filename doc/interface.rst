@@ -266,15 +266,17 @@ low in cycle c although there is room in exactly two cases, each for that one cy
 The bit is never high without room, so a source that starts units only while the bit is high is
 not affected by these cycles.
 
-A-priori bit (both builds). The a-priori stream has no input register. A beat is judged and applied
-in its arrival cycle. For tenant t and cycle c, U is the number of a-priori units that the tenant
-holds, a partial unit counted as one, after every a-priori beat of t that arrived in cycle c-1 or
-earlier and every a-priori release event of t in cycle c-1 or earlier. The bit is high in cycle c
-exactly when U is less than 32. A beat changes U in the cycle after its arrival as an antenna beat
-changes it (table above): a taken first beat of a unit adds one (a unit of one beat is complete at
-once), an early TLAST or a beat of the next job removes the partial unit, and an overrun or a dropped
-beat changes nothing. Every a-priori unit that is taken is held until its release event, also when
-it is later discarded. The bit is never low with room.
+A-priori bit (both builds). For tenant t and cycle c, U is the number of a-priori units that the
+tenant holds, a partial unit counted as one, after every a-priori beat of t that arrived in cycle
+c-1 or earlier and every a-priori release event of t in cycle c-1 or earlier. The bit is high in
+cycle c exactly when U is less than 32. A beat changes U in the cycle after its arrival as an
+antenna beat changes it (table above): a taken first beat of a unit adds one (a unit of one beat is
+complete at once), an early TLAST or a beat of the next job removes the partial unit, and an overrun
+or a dropped beat changes nothing. Every a-priori unit that is taken is held until its release
+event, also when it is later discarded. The bit is never low with room. The rule is the same in both
+builds, although the array build takes the a-priori stream through an input register like its other
+input streams. An a-priori beat that is dropped is counted in APRI_DROPPED and in DROPPED, whatever
+the reason (tenant disabled or in reset, unknown tag, unflagged job, overrun, beat after the close).
 
 Antenna elements of a flagged job are not held back by the antenna bit. An element whose a-priori
 unit has not yet arrived waits in the antenna buffer, as an element waits for its group's matrix,
@@ -613,7 +615,9 @@ The global page is at 0x0000. Tenant t's page is at 0x1000 * (t+1).
 
 ``irq[t]`` is a flop holding the OR over the bits of IRQ_STATUS AND IRQ_ENABLE of tenant t. The counters
 are 32 bits and wrap. Writing a counter clears it. An increment in the same cycle as a clearing write
-is applied after the clear, so the counter then holds that increment. Writing 1 to an IRQ_STATUS bit
+is applied after the clear, so the counter then holds that increment. DROPPED, APRI_IN and
+APRI_DROPPED count a beat in the cycle after its arrival, on every input stream and in both builds,
+so a read whose AR handshake comes in that cycle or later includes it. Writing 1 to an IRQ_STATUS bit
 in the same cycle as the event that sets it leaves the bit set. The staging registers keep their
 values after a submit, so a driver rewrites only the fields that change.
 
@@ -1027,8 +1031,8 @@ until the reset ends, the tenant's ready bits are low, its submits are refused, 
 dropped, every unit drops the tenant's queued work and data, engine contexts of the tenant are killed
 from the second cycle (expansions in flight are squashed), and no further element of the tenant is
 sent. Completions of its jobs are not reported. A beat that arrived before the next cycle is part
-of the tenant's data, also while the array build's input register still holds it, so it is dropped
-with that data and not counted in DROPPED.
+of the tenant's data, also while an input register of the array build still holds it, so it is
+dropped with that data and is counted in none of DROPPED, APRI_IN and APRI_DROPPED.
 
 The next cycle is the one in which BVALID of the write is first asserted. An element of the tenant
 that starts in that cycle or earlier is sent in full, however long TREADY holds it, because it was
@@ -1041,7 +1045,10 @@ the cycles in which the output stream is stalled by TREADY while an element of t
 TENANT_RST[t] then reads 0. The end of the reset wins over a write in the same cycle to a register
 that the reset returns to its reset value, in the tenant's page or in the global page. The tenant's
 counters keep counting during the reset and are cleared when it ends, but an element sent during the
-reset is not counted in ELEMS_OUT or EXHAUSTED. An element counts as sent in the cycle in which its
+reset is not counted in ELEMS_OUT or EXHAUSTED. The reset ends in its last cycle, the last one in
+which TENANT_RST[t] holds 1. The clear in that cycle wins over every increment of the same cycle, so
+a beat that arrived in the cycle before is not counted, and a beat that arrives in the last cycle is
+counted after the clear. An element counts as sent in the cycle in which its
 last beat is taken, so one whose last beat is taken in the first cycle of the reset or later is not
 counted. ELEMS_IN counts an element when it is accepted, so until the reset ends it includes the
 accepted elements that the reset drops. The tenant's staging registers,
