@@ -161,7 +161,6 @@ runner reads.
 | Flops without reset that move internal timing | A lookup of a stale tag by the antenna buffer made the cycle count of `top_chan_far_ahead` depend on the random initial values. It is fixed, and `top_chan_far_ahead_init` runs the test with a second set of initial values and requires the same cycle count. In a trace of that test under three sets of initial values, `lend_ok_q` of the scheduler had no reset and is now reset. `live_hit` of the antenna buffer, `head_stale` of the rotation and the a-priori bit of the store's head entry still differ, only while their valid bits are low, and a checker assertion now fails if one of them is used then. `charge_q` of the scheduler and `head_apri_q` of the antenna buffer also differ while their valid bits are low and have no such assertion. The `top_init_` lines compare every output port in every cycle under two sets of initial values in six scenarios of the array build and five of the reduced build, and all pass, but they see only ports. The data fields of the outputs differ while their VALID is low, which AXI allows, so they are compared only while VALID is high. |
 | Paths across layout parts | The parts of `spt_rts` and `spt_ingress_ant` keep every register where it was, so some paths leave a part and come back within one cycle (the a-priori part's layer choice into the working row and back, the antenna buffer's head read into the element table and back). Each part alone sees a quarter of the period at its ports, so these paths are checked only when the whole unit or top is timed. The element-table part of the antenna buffer (37,607 cells) is 6 % under the size at which a unit is laid out whole. |
 | Reduced lane counts tested only per part | `unit_spt_rot_mac`, `unit_spt_qrd_lanes` and `unit_spt_qrd_pivot` run each part at its reduced and its shipped lane count against a model written from the specification's numeric rules, but `spt_qrd` and `spt_rot` as units run only at the shipped count. The pivot bench never sends a norm chunk in the cycle of a q-pass chunk, nor writes the chunk being read in that cycle, an ordering taken from the microarchitecture and not checked against `spt_qrd_seq`. The pivot part stores its input column while in reset, which is harmless in `spt_qrd` because the source of that input is reset too. |
-| `top_antenna_reset_end` and `top_channel_reset_end` fail | In the array build, an antenna or channel beat sent in the first cycle after `rst_n` is released is taken (TREADY high) but never counted in DROPPED, and after a tenant reset DROPPED reads 2 where the specification gives 1, which fits a beat of the reset's last cycle being counted after the counters were cleared. Both streams pass through the shared input register, which judges a beat a cycle after it arrives. The a-priori stream (no input register) and the reduced build's front-end stream pass the same test. The RTL was not changed in this landing. |
 | Coverage is line and branch only | Toggle and expression coverage are not collected. |
 | Power-up cycle of the tenant-ready bits not compared | The model is not compared in the first simulated cycle, before the first clock edge, where the asynchronous reset has not yet acted on flops that start at random values in Verilator. |
 | `top_reduced_record_close` catches only a full leak | It closes a front-end group in the cycle of its record's commit eight times and fails when the tenant's R slots are then gone. A fault that leaks on some of these closes but not all would pass. A close by a beat of the next job in that cycle is not tested, because the harness cannot send an overrun of a job that is not yet open on the source. |
