@@ -147,8 +147,8 @@ void expect_one_dropped(Bench& bench, Stream stream, uint32_t page, const std::s
 // The end of the tenant reset is taken from irq. The tenant's interrupts are masked while a
 // malformed job sets its IRQ_STATUS, and IRQ_ENABLE is written just before TENANT_RST, so irq is
 // high through the reset until both registers return to 0 at its end. irq is a flop and is first
-// low in the second cycle after the end, so a beat in every cycle until then puts the last one in
-// the first cycle after the end, the only one that the cleared counters keep. TREADY of every
+// low in the cycle after the reset's last cycle, so a beat in every cycle until then puts the last
+// one in that last cycle, the only one counted after the clear. TREADY of every
 // stream is checked by the bench in every cycle out of reset.
 int reset_end_beats(Bench& bench, Stream stream) {
   const Options& opt = bench.options();
@@ -261,7 +261,7 @@ int reset_end_beats(Bench& bench, Stream stream) {
   }
   bench.hold_output(false);
 
-  // the beat of the first cycle after the end goes to the model once the model has ended the reset
+  // the beat of the reset's last cycle goes to the model once the model has ended the reset
   bool replayed = false;
   bench.run_until(
       [&] {
