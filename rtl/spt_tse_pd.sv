@@ -46,13 +46,79 @@ module spt_tse_pd
     odd_minus = (m & 1) != 0 ? 5'b00001 : 5'b00000;
   endfunction
 
-  // stage 1: products of Rs and the fixed symbols, two partial sums
+  // multiplier of one Rs part as signed shifts by 0, 2 and 3 or 4, the last two sharing one sign
+  typedef struct packed {
+    logic unit;
+    logic unit_negative;
+    logic four;
+    logic high;
+    logic high_sixteen;
+    logic negative;
+  } shift_digits_t;
+
+  localparam int unsigned DigitRows = HalfSlots * 2 * 3;
+  localparam int unsigned TermRows = DigitRows + 1;
+  localparam int unsigned NegationCountW = $clog2(DigitRows + 1);
+
+  // Only zero and the odd values up to 15 have a decoding, because the symbols never take others.
+  function automatic shift_digits_t shift_digits(logic signed [SymValueW-1:0] value, logic negate);
+    logic [SymValueW-1:0] magnitude;
+    logic sign;
+    magnitude = value < 0 ? SymValueW'(-value) : SymValueW'(value);
+    sign = (value < 0) ^ negate;
+    shift_digits = '0;
+    if (value != '0) begin
+      shift_digits.unit = 1'b1;
+      shift_digits.unit_negative = sign ^ magnitude[1];
+      shift_digits.four = magnitude[2] ^ magnitude[1];
+      shift_digits.high = magnitude[3] | (magnitude[2] & magnitude[1]);
+      shift_digits.high_sixteen = magnitude == SymValueW'(15);
+      shift_digits.negative = sign;
+    end
+  endfunction
+
+  // a negated shift is inverted here and its +1 comes in through the negation count
+  function automatic logic [InterferenceW-1:0] shifted_term(logic [InterferenceW-1:0] operand,
+                                                            logic enable, logic negative);
+    shifted_term = enable ? (negative ? ~operand : operand) : '0;
+  endfunction
+
+  function automatic int reduced_rows(int rows);
+    reduced_rows = 2 * (rows / 3) + rows % 3;
+  endfunction
+
+  function automatic int level_rows(int level);
+    level_rows = TermRows;
+    for (int i = 0; i < level; i++) begin
+      level_rows = reduced_rows(level_rows);
+    end
+  endfunction
+
+  function automatic int tree_levels();
+    tree_levels = 0;
+    while (level_rows(
+        tree_levels
+    ) > 2) begin
+      tree_levels++;
+    end
+  endfunction
+
+  localparam int unsigned TreeLevels = tree_levels();
+
+  // stage 0: multipliers decoded to shifts
+  shift_digits_t                               re_digits_s0     [    RowSlots];
+  shift_digits_t                               im_digits_s0     [    RowSlots];
+  logic             [      NegationCountW-1:0] negations_s0     [           2];
+
+  // stage 1: each half of the row product summed from signed shifts of the Rs
   logic                                        valid_s1;
   spt_tse_op_t                                 op_s1;
-  logic signed      [           SymValueW-1:0] sym_re_s1        [    RowSlots];
-  logic signed      [           SymValueW-1:0] sym_im_s1        [    RowSlots];
+  shift_digits_t                               re_digits_s1     [    RowSlots];
+  shift_digits_t                               im_digits_s1     [    RowSlots];
+  logic             [      NegationCountW-1:0] negations_s1     [           2];
   spt_tse_row_t                                row_s1;
-  logic signed      [            ProductW-1:0] term_s1          [    RowSlots];
+  logic             [       InterferenceW-1:0] term_rows_s1     [           2] [TermRows];
+  logic signed      [       InterferenceW-1:0] half_sum_s1      [           2];
   logic signed      [       InterferenceW-1:0] low_sum_s1;
   logic signed      [       InterferenceW-1:0] high_sum_s1;
   logic signed      [                VecW-1:0] target_s1;
@@ -77,7 +143,7 @@ module spt_tse_pd
   logic                                        valid_s3;
   logic             [        ApriProductW-1:0] product_s3       [LabelsPerDim];
   logic             [        LabelsPerDim-1:0] hard_s3;
-  logic             [        ApriProductW-1:0] cost_s3          [LabelsPerDim] [2];
+  logic             [        ApriProductW-1:0] cost_s3          [LabelsPerDim] [       2];
   logic             [            PairLowW-1:0] pair_low_s3      [  LabelPairs];
   logic             [           PairHighW-1:0] pair_high_s3     [  LabelPairs];
   spt_tse_op_t                                 op_s3;
@@ -131,12 +197,40 @@ module spt_tse_pd
     end
   end
 
+  // stage 0: pair each Rs part with its multiplier, the imaginary part negated in the real row
+  always_comb begin
+    for (int j = 0; j < RowSlots; j++) begin
+      if (issue_op_i.part) begin
+        re_digits_s0[j] = shift_digits(issue_sym_im_i[j], 1'b0);
+        im_digits_s0[j] = shift_digits(issue_sym_re_i[j], 1'b0);
+      end else begin
+        re_digits_s0[j] = shift_digits(issue_sym_re_i[j], 1'b0);
+        im_digits_s0[j] = shift_digits(issue_sym_im_i[j], 1'b1);
+      end
+    end
+    for (int half = 0; half < 2; half++) begin
+      negations_s0[half] = '0;
+      for (int slot = 0; slot < HalfSlots; slot++) begin
+        shift_digits_t digits[2];
+        digits[0] = re_digits_s0[half*HalfSlots+slot];
+        digits[1] = im_digits_s0[half*HalfSlots+slot];
+        for (int part = 0; part < 2; part++) begin
+          negations_s0[half] = negations_s0[half] +
+              NegationCountW'(digits[part].unit & digits[part].unit_negative) +
+              NegationCountW'(digits[part].four & digits[part].negative) +
+              NegationCountW'(digits[part].high & digits[part].negative);
+        end
+      end
+    end
+  end
+
   // stage 1
   always_ff @(posedge clk) begin
     if (issue_valid_i) begin
-      op_s1     <= issue_op_i;
-      sym_re_s1 <= issue_sym_re_i;
-      sym_im_s1 <= issue_sym_im_i;
+      op_s1        <= issue_op_i;
+      re_digits_s1 <= re_digits_s0;
+      im_digits_s1 <= im_digits_s0;
+      negations_s1 <= negations_s0;
     end
   end
 
@@ -144,27 +238,66 @@ module spt_tse_pd
   assign pd_s1 = op_s1.depth == '0 ? '0 : pd_i;
   assign target_s1 = op_s1.part ? row_s1.ybar[2*VecW-1:VecW] : row_s1.ybar[VecW-1:0];
 
+  // shifted Rs parts of each half, three rows for each part and one for the negation count
   always_comb begin
-    for (int j = 0; j < RowSlots; j++) begin
-      logic signed [RW-1:0] rs_re;
-      logic signed [RW-1:0] rs_im;
-      rs_re = row_s1.rs[j][RW-1:0];
-      rs_im = row_s1.rs[j][2*RW-1:RW];
-      if (op_s1.part) begin
-        term_s1[j] = ProductW'(rs_im * sym_re_s1[j]) + ProductW'(rs_re * sym_im_s1[j]);
-      end else begin
-        term_s1[j] = ProductW'(rs_re * sym_re_s1[j]) - ProductW'(rs_im * sym_im_s1[j]);
+    for (int half = 0; half < 2; half++) begin
+      for (int slot = 0; slot < HalfSlots; slot++) begin
+        logic [InterferenceW-1:0] operand[2];
+        shift_digits_t digits[2];
+        int row;
+        operand[0] = InterferenceW'($signed(row_s1.rs[half*HalfSlots+slot][RW-1:0]));
+        operand[1] = InterferenceW'($signed(row_s1.rs[half*HalfSlots+slot][2*RW-1:RW]));
+        digits[0]  = re_digits_s1[half*HalfSlots+slot];
+        digits[1]  = im_digits_s1[half*HalfSlots+slot];
+        for (int part = 0; part < 2; part++) begin
+          row = (2 * slot + part) * 3;
+          term_rows_s1[half][row] =
+              shifted_term(operand[part], digits[part].unit, digits[part].unit_negative);
+          term_rows_s1[half][row+1] =
+              shifted_term(operand[part] << 2, digits[part].four, digits[part].negative);
+          term_rows_s1[half][row+2] = shifted_term(
+            digits[part].high_sixteen ? operand[part] << 4 : operand[part] << 3,
+            digits[part].high,
+            digits[part].negative
+          );
+        end
       end
-    end
-    low_sum_s1  = '0;
-    high_sum_s1 = '0;
-    for (int j = 0; j < HalfSlots; j++) begin
-      low_sum_s1 = low_sum_s1 + InterferenceW'(term_s1[j]);
-    end
-    for (int j = HalfSlots; j < RowSlots; j++) begin
-      high_sum_s1 = high_sum_s1 + InterferenceW'(term_s1[j]);
+      term_rows_s1[half][TermRows-1] = InterferenceW'(negations_s1[half]);
     end
   end
+
+  // 3:2 compressor tree, then one carry-propagate add per half
+  always_comb begin
+    for (int half = 0; half < 2; half++) begin
+      logic [InterferenceW-1:0] rows[TermRows];
+      logic [InterferenceW-1:0] a;
+      logic [InterferenceW-1:0] b;
+      logic [InterferenceW-1:0] c;
+      rows = term_rows_s1[half];
+      for (int level = 0; level < TreeLevels; level++) begin
+        for (int group = 0; group < TermRows / 3; group++) begin
+          if (3 * group + 2 < level_rows(level)) begin
+            a = rows[3*group];
+            b = rows[3*group+1];
+            c = rows[3*group+2];
+            rows[2*group] = a ^ b ^ c;
+            rows[2*group+1] = ((a & b) | (a & c) | (b & c)) << 1;
+          end
+        end
+
+        // rows left over from the groups of three move down unchanged
+        for (int rest = 0; rest < 2; rest++) begin
+          if (3 * (level_rows(level) / 3) + rest < level_rows(level)) begin
+            rows[2*(level_rows(level)/3)+rest] = rows[3*(level_rows(level)/3)+rest];
+          end
+        end
+      end
+      half_sum_s1[half] = rows[0] + rows[1];
+    end
+  end
+
+  assign low_sum_s1  = half_sum_s1[0];
+  assign high_sum_s1 = half_sum_s1[1];
 
   // stage 2
   always_ff @(posedge clk) begin

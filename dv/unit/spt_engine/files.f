@@ -16,6 +16,7 @@ rtl/spt_llr.sv
 rtl/spt_engine.sv
 dv/checkers/spt_tse_checker.sv
 dv/checkers/spt_tse_load_checker.sv
+dv/checkers/spt_tse_pd_checker.sv
 dv/checkers/spt_tse_list_checker.sv
 dv/checkers/spt_rts_lambda_checker.sv
 dv/checkers/spt_rts_checker.sv
