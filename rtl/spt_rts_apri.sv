@@ -96,8 +96,8 @@ module spt_rts_apri
     upper_q <= ExtrinsicW'(lambda_ml_i) + ExtrinsicW'(thr_radius_i);
   end
 
-  // the working row returns the staged layer's positions
-  assign row_o = stage_row_q;
+  // the working row registers the layer's positions beside its products
+  assign row_o = row;
 
   always_comb begin
     for (int i = 0; i < RowBytes; i++) begin

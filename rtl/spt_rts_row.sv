@@ -23,13 +23,15 @@ module spt_rts_row
     output logic            [MaxBitsPerLayer-1:0]      apri_valid_o
 );
 
-  spt_lambda_row_t                    acc_q;
-  logic            [BitPositions-1:0] valid_positions_q;
-  logic            [     RadiusW-1:0] class2_limit_q;
-  logic            [BitPositions-1:0] scan_differ;
-  spt_lambda_row_t                    scan_row;
-  logic            [BitPositions-1:0] acc_class1;
-  logic            [BitPositions-1:0] acc_class2;
+  spt_lambda_row_t                       acc_q;
+  logic            [   BitPositions-1:0] valid_positions_q;
+  logic            [        RadiusW-1:0] class2_limit_q;
+  logic            [   BitPositions-1:0] scan_differ;
+  spt_lambda_row_t                       scan_row;
+  logic            [   BitPositions-1:0] acc_class1;
+  logic            [   BitPositions-1:0] acc_class2;
+  spt_lambda_t     [MaxBitsPerLayer-1:0] apri_lambda_q;
+  logic            [MaxBitsPerLayer-1:0] apri_valid_q;
 
   // context constants, a cycle behind the context
   // They are first used two cycles after the pick, and neither the header nor the list of a context
@@ -90,11 +92,17 @@ module spt_rts_row
   assign class2_o = acc_class2;
 
   // one sorted layer of the row for the flagged class-2 test
-  always_comb begin
+  // The layer is registered in the cycle of its products, so the wide row select ends at flops and
+  // not in the class compare. The row and the valid positions do not change from the first class
+  // cycle to the last stage cycle, so the copy holds the values the compare read before.
+  always_ff @(posedge clk) begin
     for (int i = 0; i < MaxBitsPerLayer; i++) begin
-      apri_lambda_o[i] = acc_q[apri_row_i*MaxBitsPerLayer+i];
-      apri_valid_o[i]  = valid_positions_q[apri_row_i*MaxBitsPerLayer+i];
+      apri_lambda_q[i] <= acc_q[apri_row_i*MaxBitsPerLayer+i];
+      apri_valid_q[i]  <= valid_positions_q[apri_row_i*MaxBitsPerLayer+i];
     end
   end
+
+  assign apri_lambda_o = apri_lambda_q;
+  assign apri_valid_o  = apri_valid_q;
 
 endmodule

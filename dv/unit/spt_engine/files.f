@@ -19,6 +19,7 @@ dv/checkers/spt_tse_load_checker.sv
 dv/checkers/spt_tse_pd_checker.sv
 dv/checkers/spt_tse_list_checker.sv
 dv/checkers/spt_rts_lambda_checker.sv
+dv/checkers/spt_rts_apri_checker.sv
 dv/checkers/spt_rts_checker.sv
 dv/checkers/spt_llr_checker.sv
 dv/model/spt_model.cpp
