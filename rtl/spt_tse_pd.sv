@@ -106,80 +106,80 @@ module spt_tse_pd
   localparam int unsigned TreeLevels = tree_levels();
 
   // stage 0: multipliers decoded to shifts
-  shift_digits_t                               re_digits_s0     [    RowSlots];
-  shift_digits_t                               im_digits_s0     [    RowSlots];
-  logic             [      NegationCountW-1:0] negations_s0     [           2];
+  shift_digits_t re_digits_s0[RowSlots];
+  shift_digits_t im_digits_s0[RowSlots];
+  logic [NegationCountW-1:0] negations_s0[2];
 
   // stage 1: each half of the row product summed from signed shifts of the Rs
-  logic                                        valid_s1;
-  spt_tse_op_t                                 op_s1;
-  shift_digits_t                               re_digits_s1     [    RowSlots];
-  shift_digits_t                               im_digits_s1     [    RowSlots];
-  logic             [      NegationCountW-1:0] negations_s1     [           2];
-  spt_tse_row_t                                row_s1;
-  logic             [       InterferenceW-1:0] term_rows_s1     [           2] [TermRows];
-  logic signed      [       InterferenceW-1:0] half_sum_s1      [           2];
-  logic signed      [       InterferenceW-1:0] low_sum_s1;
-  logic signed      [       InterferenceW-1:0] high_sum_s1;
-  logic signed      [                VecW-1:0] target_s1;
-  logic             [             MetricW-1:0] pd_s1;
+  logic valid_s1;
+  spt_tse_op_t op_s1;
+  shift_digits_t re_digits_s1[RowSlots];
+  shift_digits_t im_digits_s1[RowSlots];
+  logic [NegationCountW-1:0] negations_s1[2];
+  spt_tse_row_t row_s1;
+  logic [TermRows-1:0][InterferenceW-1:0] term_rows_s1[2];
+  logic signed [InterferenceW-1:0] half_sum_s1[2];
+  logic signed [InterferenceW-1:0] low_sum_s1;
+  logic signed [InterferenceW-1:0] high_sum_s1;
+  logic signed [VecW-1:0] target_s1;
+  logic [MetricW-1:0] pd_s1;
 
   // stage 2: residual, and the products |a| v of the level's labels
-  logic                                        valid_s2;
-  logic             [            ApriMagW-1:0] magnitude_s2     [LabelsPerDim];
-  logic             [        LabelsPerDim-1:0] hard_s2;
-  logic             [               NvarW-1:0] nvar_s2;
-  logic             [        ApriProductW-1:0] product_s2       [LabelsPerDim];
-  spt_tse_op_t                                 op_s2;
-  logic signed      [       InterferenceW-1:0] low_sum_s2;
-  logic signed      [       InterferenceW-1:0] high_sum_s2;
-  logic signed      [                VecW-1:0] target_s2;
-  spt_layer_const_t                            lc_s2;
-  logic             [             MetricW-1:0] pd_s2;
-  logic signed      [       InterferenceW+1:0] residual_full_s2;
-  logic signed      [           ResidualW-1:0] residual_s2;
+  logic valid_s2;
+  logic [ApriMagW-1:0] magnitude_s2[LabelsPerDim];
+  logic [LabelsPerDim-1:0] hard_s2;
+  logic [NvarW-1:0] nvar_s2;
+  logic [ApriProductW-1:0] product_s2[LabelsPerDim];
+  spt_tse_op_t op_s2;
+  logic signed [InterferenceW-1:0] low_sum_s2;
+  logic signed [InterferenceW-1:0] high_sum_s2;
+  logic signed [VecW-1:0] target_s2;
+  spt_layer_const_t lc_s2;
+  logic [MetricW-1:0] pd_s2;
+  logic signed [InterferenceW+1:0] residual_full_s2;
+  logic signed [ResidualW-1:0] residual_s2;
 
   // stage 3: center, square and cross term, and the penalty of each label pair on the parent
-  logic                                        valid_s3;
-  logic             [        ApriProductW-1:0] product_s3       [LabelsPerDim];
-  logic             [        LabelsPerDim-1:0] hard_s3;
-  logic             [        ApriProductW-1:0] cost_s3          [LabelsPerDim] [       2];
-  logic             [            PairLowW-1:0] pair_low_s3      [  LabelPairs];
-  logic             [           PairHighW-1:0] pair_high_s3     [  LabelPairs];
-  spt_tse_op_t                                 op_s3;
-  logic signed      [           ResidualW-1:0] residual_s3;
-  spt_layer_const_t                            lc_s3;
-  logic             [             MetricW-1:0] pd_s3;
-  logic signed      [ResidualW+CenterScaleW:0] center_full_s3;
-  logic signed      [             CenterW-1:0] center_s3;
-  logic signed      [             SquareW-1:0] square_s3;
-  logic signed      [              CrossW-1:0] cross_s3;
-  logic             [         EnergyTermW-1:0] energy_term_s3   [  Magnitudes];
+  logic valid_s3;
+  logic [ApriProductW-1:0] product_s3[LabelsPerDim];
+  logic [LabelsPerDim-1:0] hard_s3;
+  logic [ApriProductW-1:0] cost_s3[LabelsPerDim][2];
+  logic [PairLowW-1:0] pair_low_s3[LabelPairs];
+  logic [PairHighW-1:0] pair_high_s3[LabelPairs];
+  spt_tse_op_t op_s3;
+  logic signed [ResidualW-1:0] residual_s3;
+  spt_layer_const_t lc_s3;
+  logic [MetricW-1:0] pd_s3;
+  logic signed [ResidualW+CenterScaleW:0] center_full_s3;
+  logic signed [CenterW-1:0] center_s3;
+  logic signed [SquareW-1:0] square_s3;
+  logic signed [CrossW-1:0] cross_s3;
+  logic [EnergyTermW-1:0] energy_term_s3[Magnitudes];
 
   // stage 4: increments of every symbol value, then the child choice
-  logic                                        valid_s4;
-  spt_tse_op_t                                 op_s4;
-  logic signed      [             CenterW-1:0] center_s4;
-  logic signed      [             SquareW-1:0] square_s4;
-  logic signed      [              CrossW-1:0] cross_s4;
-  logic             [         EnergyTermW-1:0] energy_term_s4   [  Magnitudes];
-  logic             [             MetricW-1:0] pd_s4;
-  logic signed      [             LinearW-1:0] scaled_s4        [   PamPoints];
-  logic             [             MetricW-1:0] candidate_s4     [   PamPoints];
-  spt_tse_child_t                              child_s4;
-  logic             [           SymIndexW-1:0] value_index_s4;
-  logic             [            PairLowW-1:0] pair_low_s4      [  LabelPairs];
-  logic             [           PairHighW-1:0] pair_high_s4     [  LabelPairs];
-  logic             [      PenaltyMetricW-1:0] penalized_s4     [   PamPoints];
+  logic valid_s4;
+  spt_tse_op_t op_s4;
+  logic signed [CenterW-1:0] center_s4;
+  logic signed [SquareW-1:0] square_s4;
+  logic signed [CrossW-1:0] cross_s4;
+  logic [EnergyTermW-1:0] energy_term_s4[Magnitudes];
+  logic [MetricW-1:0] pd_s4;
+  logic signed [LinearW-1:0] scaled_s4[PamPoints];
+  logic [MetricW-1:0] candidate_s4[PamPoints];
+  spt_tse_child_t child_s4;
+  logic [SymIndexW-1:0] value_index_s4;
+  logic [PairLowW-1:0] pair_low_s4[LabelPairs];
+  logic [PairHighW-1:0] pair_high_s4[LabelPairs];
+  logic [PenaltyMetricW-1:0] penalized_s4[PamPoints];
 
   // stage 5: partial distance
-  logic                                        valid_s5;
-  spt_tse_op_t                                 op_s5;
-  spt_tse_child_t                              child_s5;
-  logic             [             MetricW-1:0] pd_s5;
-  logic             [             MetricW-1:0] increment_s5;
-  logic             [      PenaltyMetricW-1:0] penalized_s5;
-  logic             [      PenaltyMetricW+1:0] metric_full_s5;
+  logic valid_s5;
+  spt_tse_op_t op_s5;
+  spt_tse_child_t child_s5;
+  logic [MetricW-1:0] pd_s5;
+  logic [MetricW-1:0] increment_s5;
+  logic [PenaltyMetricW-1:0] penalized_s5;
+  logic [PenaltyMetricW+1:0] metric_full_s5;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -211,14 +211,16 @@ module spt_tse_pd
     for (int half = 0; half < 2; half++) begin
       negations_s0[half] = '0;
       for (int slot = 0; slot < HalfSlots; slot++) begin
-        shift_digits_t digits[2];
-        digits[0] = re_digits_s0[half*HalfSlots+slot];
-        digits[1] = im_digits_s0[half*HalfSlots+slot];
-        for (int part = 0; part < 2; part++) begin
-          negations_s0[half] = negations_s0[half] +
-              NegationCountW'(digits[part].unit & digits[part].unit_negative) +
-              NegationCountW'(digits[part].four & digits[part].negative) +
-              NegationCountW'(digits[part].high & digits[part].negative);
+        shift_digits_t [1:0] digits;
+        if (half * HalfSlots + slot < RowSlots) begin
+          digits[0] = re_digits_s0[half*HalfSlots+slot];
+          digits[1] = im_digits_s0[half*HalfSlots+slot];
+          for (int part = 0; part < 2; part++) begin
+            negations_s0[half] = negations_s0[half] +
+                NegationCountW'(digits[part].unit & digits[part].unit_negative) +
+                NegationCountW'(digits[part].four & digits[part].negative) +
+                NegationCountW'(digits[part].high & digits[part].negative);
+          end
         end
       end
     end
@@ -239,27 +241,31 @@ module spt_tse_pd
   assign target_s1 = op_s1.part ? row_s1.ybar[2*VecW-1:VecW] : row_s1.ybar[VecW-1:0];
 
   // shifted Rs parts of each half, three rows for each part and one for the negation count
+  // The high half has one slot fewer than the low half, and its last six rows stay zero.
   always_comb begin
     for (int half = 0; half < 2; half++) begin
+      term_rows_s1[half] = '0;
       for (int slot = 0; slot < HalfSlots; slot++) begin
-        logic [InterferenceW-1:0] operand[2];
-        shift_digits_t digits[2];
+        logic [1:0][InterferenceW-1:0] operand;
+        shift_digits_t [1:0] digits;
         int row;
-        operand[0] = InterferenceW'($signed(row_s1.rs[half*HalfSlots+slot][RW-1:0]));
-        operand[1] = InterferenceW'($signed(row_s1.rs[half*HalfSlots+slot][2*RW-1:RW]));
-        digits[0]  = re_digits_s1[half*HalfSlots+slot];
-        digits[1]  = im_digits_s1[half*HalfSlots+slot];
-        for (int part = 0; part < 2; part++) begin
-          row = (2 * slot + part) * 3;
-          term_rows_s1[half][row] =
-              shifted_term(operand[part], digits[part].unit, digits[part].unit_negative);
-          term_rows_s1[half][row+1] =
-              shifted_term(operand[part] << 2, digits[part].four, digits[part].negative);
-          term_rows_s1[half][row+2] = shifted_term(
-            digits[part].high_sixteen ? operand[part] << 4 : operand[part] << 3,
-            digits[part].high,
-            digits[part].negative
-          );
+        if (half * HalfSlots + slot < RowSlots) begin
+          operand[0] = InterferenceW'($signed(row_s1.rs[half*HalfSlots+slot][RW-1:0]));
+          operand[1] = InterferenceW'($signed(row_s1.rs[half*HalfSlots+slot][2*RW-1:RW]));
+          digits[0]  = re_digits_s1[half*HalfSlots+slot];
+          digits[1]  = im_digits_s1[half*HalfSlots+slot];
+          for (int part = 0; part < 2; part++) begin
+            row = (2 * slot + part) * 3;
+            term_rows_s1[half][row] =
+                shifted_term(operand[part], digits[part].unit, digits[part].unit_negative);
+            term_rows_s1[half][row+1] =
+                shifted_term(operand[part] << 2, digits[part].four, digits[part].negative);
+            term_rows_s1[half][row+2] = shifted_term(
+              digits[part].high_sixteen ? operand[part] << 4 : operand[part] << 3,
+              digits[part].high,
+              digits[part].negative
+            );
+          end
         end
       end
       term_rows_s1[half][TermRows-1] = InterferenceW'(negations_s1[half]);
@@ -269,7 +275,7 @@ module spt_tse_pd
   // 3:2 compressor tree, then one carry-propagate add per half
   always_comb begin
     for (int half = 0; half < 2; half++) begin
-      logic [InterferenceW-1:0] rows[TermRows];
+      logic [TermRows-1:0][InterferenceW-1:0] rows;
       logic [InterferenceW-1:0] a;
       logic [InterferenceW-1:0] b;
       logic [InterferenceW-1:0] c;
