@@ -820,10 +820,10 @@ in parallel with the distance path of that stage.
      - Distance
      - Penalty
    * - issue
-     - row and partial-distance reads
+     - row and partial-distance reads, and the symbols decoded to shifts
      - the level's four bytes from the block, addressed by context, sorted layer and part
    * - 1
-     - products of Rs and the fixed symbols, two partial sums
+     - shifted Rs parts in a carry-save tree, two partial sums
      - magnitude and sign of each byte, and v of the context
    * - 2
      - residual b
@@ -838,6 +838,19 @@ in parallel with the distance path of that stage.
    * - 5
      - q = pd + inc_d
      - p = (pd + pen) + inc_d
+
+Stage 1 has no multiplier. Every symbol value is zero or odd and at most 15 in magnitude, so each
+product of an Rs part with a symbol is a sum of at most three signed shifts of that part, by 0, 2,
+and 3 or 4 bits. The issue step pairs each Rs part with its multiplier for the residual part (for
+the real part re(Rs) takes sym_re and im(Rs) takes -sym_im, for the imaginary part re(Rs) takes
+sym_im and im(Rs) takes sym_re), decodes each multiplier into
+those shifts, and counts the negated ones of each half. Stage 1 forms six shifted parts for each Rs
+entry, inverted where the shift is negative, and adds those of each half with the half's count,
+which supplies the +1 of each inversion. The low half holds entries 0 to 3 and the high half
+entries 4 to 6. A tree of 3:2 compressors takes the 25 rows of the low half to two in seven levels,
+and one carry-propagate add gives each partial sum. The sums are exact because they cannot exceed the
+34-bit width. The checker of ``spt_tse_pd`` holds every issued symbol to the values that have a
+decoding.
 
 Writeback compares both sums with the context's radius. When q reaches the radius the level's
 remaining children are dropped as before. When only p reaches it, the child yields nothing, and the
@@ -896,8 +909,12 @@ so the parts add no cycle.
        selected bit, and the constants of the sequencer's context for the other parts
 
 The flagged class-2 test reads the working row through ``spt_rts_row``. ``spt_rts_apri`` sends the
-layer of its staged products, and ``spt_rts_row`` returns that layer's eight lambdas and valid bits
-in the same cycle, so the row of 2,368 bits does not enter the test's part.
+layer in the cycle that forms its products, and ``spt_rts_row`` registers that layer's eight lambdas
+and valid bits beside them, so the row of 2,368 bits and its select do not enter the compare. The
+row and its valid positions do not change from the first class cycle to the cycle after the last,
+because the scan and the clear take other states of the sequencer, which changes its context only
+when idle. Therefore the registered layer equals the one the compare read when the layer was
+selected in its own cycle. A checker bound to ``spt_rts`` compares the two in every stage cycle.
 
 spt_egress
 ----------
