@@ -108,7 +108,6 @@ module spt_tse_pd
   // stage 0: multipliers decoded to shifts
   shift_digits_t re_digits_s0[RowSlots];
   shift_digits_t im_digits_s0[RowSlots];
-  logic [NegationCountW-1:0] negations_s0[2];
 
   // stage 1: each half of the row product summed from signed shifts of the Rs
   logic valid_s1;
@@ -208,22 +207,6 @@ module spt_tse_pd
         im_digits_s0[j] = shift_digits(issue_sym_im_i[j], 1'b1);
       end
     end
-    for (int half = 0; half < 2; half++) begin
-      negations_s0[half] = '0;
-      for (int slot = 0; slot < HalfSlots; slot++) begin
-        shift_digits_t [1:0] digits;
-        if (half * HalfSlots + slot < RowSlots) begin
-          digits[0] = re_digits_s0[half*HalfSlots+slot];
-          digits[1] = im_digits_s0[half*HalfSlots+slot];
-          for (int part = 0; part < 2; part++) begin
-            negations_s0[half] = negations_s0[half] +
-                NegationCountW'(digits[part].unit & digits[part].unit_negative) +
-                NegationCountW'(digits[part].four & digits[part].negative) +
-                NegationCountW'(digits[part].high & digits[part].negative);
-          end
-        end
-      end
-    end
   end
 
   // stage 1
@@ -232,13 +215,33 @@ module spt_tse_pd
       op_s1        <= issue_op_i;
       re_digits_s1 <= re_digits_s0;
       im_digits_s1 <= im_digits_s0;
-      negations_s1 <= negations_s0;
     end
   end
 
   assign row_s1 = op_s1.layer[0] ? row_odd_i : row_even_i;
   assign pd_s1 = op_s1.depth == '0 ? '0 : pd_i;
   assign target_s1 = op_s1.part ? row_s1.ybar[2*VecW-1:VecW] : row_s1.ybar[VecW-1:0];
+
+  // The count of negated shifts is formed here and not at issue, because the issue path has no room
+  // for it and the count settles while the row is read.
+  always_comb begin
+    for (int half = 0; half < 2; half++) begin
+      negations_s1[half] = '0;
+      for (int slot = 0; slot < HalfSlots; slot++) begin
+        shift_digits_t [1:0] digits;
+        if (half * HalfSlots + slot < RowSlots) begin
+          digits[0] = re_digits_s1[half*HalfSlots+slot];
+          digits[1] = im_digits_s1[half*HalfSlots+slot];
+          for (int part = 0; part < 2; part++) begin
+            negations_s1[half] = negations_s1[half] +
+                NegationCountW'(digits[part].unit & digits[part].unit_negative) +
+                NegationCountW'(digits[part].four & digits[part].negative) +
+                NegationCountW'(digits[part].high & digits[part].negative);
+          end
+        end
+      end
+    end
+  end
 
   // shifted Rs parts of each half, three rows for each part and one for the negation count
   // The high half has one slot fewer than the low half, and its last six rows stay zero.
