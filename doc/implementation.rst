@@ -410,12 +410,33 @@ of each unit are counted here, and whole units are sized in the synthesis and la
      - +14.1 ps
 
 The engine is held to at least a tenth of the period (260.4 ps) of setup slack at WC before layout,
-to leave room for the wires. Its worst setup path is the product stage of ``spt_tse_pd``, from the
-row read data to the partial sums (``high_sum_s2``). The read of the odd row macro takes 218.0 ps,
-and the products and the sum take the other 2,076.8 ps in 47 cells of at most 73.6 ps each. Its
-worst hold path at BC ends at a write-data pin of the context row macros (``u_row_even_ram``), which
-the loader's flops drive directly, and its worst hold path at WC ends at the row valid of
-``spt_rts`` (``rts_llr_row_valid_o``).
+to leave room for the wires. On the netlist of commit c98c853 the engine failed it. The worst setup path, at -182.3 ps,
+ran from the issue round robin (``last_issue_q``) through the symbol values and their shift decoding
+into the count of negated shifts of ``spt_tse_pd`` (``negations_s1``). The count is now formed in
+stage 1 from the registered shifts, and that RTL has not been synthesized or timed.
+
+The product stage of ``spt_tse_pd`` had +111.8 ps at WC on the netlist of commit bb5c03e, ending at
+``high_sum_s2``, although the same RTL had given +286.6 ps on an earlier netlist. Its multiplies and
+chained sums took whatever gate structure the generic mapping (``SYNTH_ARGS = -noabc``) gave them.
+Stage 1 now adds shifted Rs parts in a carry-save tree of its own, described in the
+microarchitecture (spt_engine). The worst path into the partial sums (``low_sum_s2`` and
+``high_sum_s2``) has +509.0 ps at WC, and the worst path into the decoded shifts of the issue step
+(``re_digits_s1``, ``im_digits_s1`` and ``negations_s1``) has +420.6 ps, both on that netlist.
+
+On the same netlist the flagged class-2 compare of ``spt_rts_apri`` had +179.0 ps. The staged layer
+(``row_o``) selected the layer's lambdas from the working row in ``spt_rts_row``, and its net of
+about 370 loads was buffered as a chain of 37 buffers ahead of the compare. ``spt_rts_row`` now
+registers the selected layer in the cycle of the products, and the worst path into the class-2
+registers has +603.6 ps at WC.
+
+These slacks come from ``make synth DESIGN=spt_engine`` and ``make sta DESIGN=spt_engine`` on
+commit c98c853 (21,472 registers and macros in ``spt_tse``, setup BC +1401.6 ps, hold WC +67.2 ps,
+hold BC +14.1 ps), with the slack of each register group read by a query on the same netlist. The
+table above is from the earlier netlist and was not updated. With the same seeds,
+``make unit UNIT=spt_engine SEEDS="1 2 3 4"`` prints the same output as before these changes. The
+array harness passes ``top_bringup``, ``top_qam_mixed``, ``top_qam_sweep_8``,
+``top_accuracy_16qam``, ``top_accuracy_256qam`` and ``top_apri_random`` on commit c98c853, and
+the rest of the test lists, the reduced build and the layout were not run.
 
 The worst path was in ``spt_tse`` at +250.5 ps on the previous netlist (RTL of commit 95ba67d). It
 started at a context's phase (``phase_q``), ran through the issue round robin to the selected
