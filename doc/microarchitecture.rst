@@ -844,7 +844,7 @@ product of an Rs part with a symbol is a sum of at most three signed shifts of t
 and 3 or 4 bits. The issue step pairs each Rs part with its multiplier for the residual part (for
 the real part re(Rs) takes sym_re and im(Rs) takes -sym_im, for the imaginary part re(Rs) takes
 sym_im and im(Rs) takes sym_re), decodes each multiplier into
-those shifts, and counts the negated ones of each half. Stage 1 forms six shifted parts for each Rs
+those shifts. Stage 1 counts the negated shifts of each half while the row is read. Stage 1 forms six shifted parts for each Rs
 entry, inverted where the shift is negative, and adds those of each half with the half's count,
 which supplies the +1 of each inversion. The low half holds entries 0 to 3 and the high half
 entries 4 to 6. A tree of 3:2 compressors takes the 25 rows of the low half to two in seven levels,
