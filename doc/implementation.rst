@@ -75,6 +75,9 @@ Flow targets
    * - ``PNR_OVERSIZE``
      - see the Makefile
      - units and parts that ``make pnr`` fails at once, past the layout size
+   * - ``PNR_PARAMS_<part>``
+     - see ``syn/config.mk``
+     - module parameters of a part that is synthesized and laid out at a reduced size
    * - ``NETSIM_ENGINES``
      - 1
      - engines of the netlist-simulation build
@@ -369,7 +372,7 @@ The models leave out the following, which the flat unit runs cover or which is n
 The combinational cells of a flattened netlist lose their unit's name, so the registers and macros
 of each unit are counted here, and whole units are sized in the synthesis and layout tables.
 
-.. list-table:: Timing of ``spt_engine`` (``make sta DESIGN=spt_engine``)
+.. list-table:: Timing of ``spt_engine`` (``make sta DESIGN=spt_engine``, RTL of commit ca921ef)
    :header-rows: 1
    :widths: 22 20 14 11 11 11 11
 
@@ -455,6 +458,15 @@ to the results. The array harness passes ``top_bringup``, ``top_qam_mixed``, ``t
 ``top_throughput``, and the rest of the test lists were not run. The engine gained 6,262 cells over
 the 318,219 of the previous netlist (``make synth DESIGN=spt_engine``).
 
+On the RTL of commit bb5c03e, where the repeated-tree search is cut into its layout parts and the
+partial-distance RTL is unchanged, the same targets give 320,058 cells and setup +111.8 ps at WC
+(+1296.9 ps at BC), hold +67.2 ps at WC and +14.0 ps at BC. The worst path is again the product
+stage to ``high_sum_s2[30]``, now at 2,468.9 ps, because the generic mapping of its products and
+sums chose a different gate structure, and the a-priori class-2 compare of ``spt_rts_apri``
+(``class2_o``) follows at +179.0 ps. The engine is therefore 148.2 ps short of its margin on the
+landed RTL. Decoding each symbol into at most three signed shifts with an explicit carry-save tree
+was tried and is not part of this RTL.
+
 An earlier netlist had its worst path in ``spt_rts`` at +248.3 ps. It started at the
 sequencer's context (``seq_ctx_q``), selected ``lambda_ml`` and ``thr_radius`` from the eight
 contexts, and ran through a 37-bit subtraction and a comparison at each of the 64 bit positions into
@@ -470,7 +482,7 @@ counts as before the change, and ``top_bringup``, ``top_qam_64``, ``top_accuracy
 The table of the array top below gives setup at WC and hold at BC, and the text after it the other
 two checks.
 
-.. list-table:: Timing of ``spt_top_reduced`` with 16 engine models (``make sta DESIGN=spt_top_reduced``, RTL of commit e590a6e)
+.. list-table:: Timing of ``spt_top_reduced`` with 16 engine models (``make sta DESIGN=spt_top_reduced``, RTL of commit e590a6e, repeated with the same figures and cells on commit 5885a9b around the engine netlist of commit bb5c03e, where the engine models at their ports give +1159.9 ps of setup at WC)
    :header-rows: 1
    :widths: 40 30 30
 
@@ -830,6 +842,13 @@ build meets setup with +17.4 ps at WC and +1030.6 ps at BC, and hold at WC with 
 ``make sta DESIGN=spt_top_array`` fails because hold at BC is missed by 1.7 ps (total -3,450.6 ps),
 as on the RTL of commit fc875be.
 
+On the RTL of commit 5885a9b, with the antenna buffer in two parts, the same QR and rotation
+netlists and the engine netlist of commit bb5c03e, the top has 279,756 cells and gives setup
++37.9 ps at WC and +1068.5 ps at BC, hold +48.2 ps at WC and the same -1.7 ps at BC. Its worst
+setup path runs from the tenant flush flop of ``spt_csr`` (``flush_q[0]``) to ``head_apri_q`` of the
+antenna buffer, through a chain of buffers that synthesis builds for the flush net of about 600
+loads. The ingress's worst setup path is therefore no longer the a-priori input.
+
 The worst setup path now runs from ``s_axis_apri_tuser`` to the a-priori stream's entry of the
 job FIFO in ``spt_ingress_jobs`` (``gen_stream[2].fifo_q``). The a-priori stream is not registered at
 the ingress input as the antenna and channel streams are, so its tenant bits select among per-tenant
@@ -988,9 +1007,19 @@ with the same ports and no parameters, so one layout covers both. ``spt_ingress_
      -
      -
      -
-   * - ``spt_ingress_ant``
-     - not laid out since its input stage became shared
+   * - ``spt_ingress_ant_stream``
+     - 19,806 with 32 macros
+     - not laid out
      -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - ``spt_ingress_ant_table``
+     - 37,607
+     - not laid out
      -
      -
      -
@@ -1040,14 +1069,14 @@ with the same ports and no parameters, so one layout covers both. ``spt_ingress_
      -
    * - ``spt_rts_seq``
      - 14,457
-     - not laid out
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+     - 16,625
+     - 1,964
+     - +420.4 ps
+     - +37.2 ps
+     - +880.5 ps
+     - +82.5 ps
+     - 0
+     - 0
    * - ``spt_rts_lambda``
      - 17,789 with 52 macros
      - not laid out
@@ -1084,6 +1113,15 @@ outside its three parts is 36,721 cells with 26 ``fakeregfile_32x46`` macros, th
 ``spt_ingress`` is 800 cells and that of ``spt_rts`` is 14,796 cells (``make synth-glue``). None of
 them is laid out.
 
+``spt_ingress_ant`` is laid out by its two parts. Synthesized whole it has 55,593 cells with 32
+``fakeregfile_128x64`` macros and 4,341 port bits (``make synth DESIGN=spt_ingress_ant``), past the
+size at which a unit is laid out whole. Most of it is the element table. Its 4 x 32 entries are
+read at four head candidates and searched by the flag clear, the waiting count and the a-priori
+lookup in every cycle, so they stay in flops. ``spt_ingress_ant_table`` holds the entries with every
+search and has 389 port bits, and ``spt_ingress_ant_stream`` holds the rest with the sample RAM and
+has 4,538 port bits. The unit's own logic outside the two parts is their two instances (``make
+synth-glue DESIGN=spt_ingress_ant``).
+
 ``spt_csr`` passes ``make pnr DESIGN=spt_csr``. ``spt_ingress_track`` passes
 ``make pnr DESIGN=spt_ingress_track`` on the RTL of commit 95ba67d, in 48 min with 3 cores and a
 peak of 8.6 GB. Its two earlier layouts had their detailed router stopped for lack of memory while
@@ -1100,7 +1138,11 @@ so it is listed with these figures. The setup margin after global routing is thi
 path was not read.
 
 ``spt_ingress_chan`` passes ``make pnr DESIGN=spt_ingress_chan`` on the RTL of commit 95ba67d, in
-42 min with 3 cores and a peak of 6.3 GB.
+42 min with 3 cores and a peak of 6.3 GB. ``make pnr DESIGN=spt_rts`` was started on the RTL of
+commit 83d61aa, which lays out the parts one after another. ``spt_rts_seq`` passes, and the run of
+``spt_rts_lambda`` had not ended when these figures were written, so the other three parts have no
+result. The two parts of ``spt_ingress_ant`` have not been
+laid out.
 
 ``spt_tse_list`` passes ``make pnr DESIGN=spt_tse_list`` on the RTL of commit 65e70b0, in 1 h 49 min
 with 3 cores. Detailed routing takes 1 h 20 min of that, ends its first pass with 11,551 violations
@@ -1285,10 +1327,9 @@ pins at the common settings, so none has settings of its own. The parts have not
 Units past the size
 -------------------
 
-``spt_qrd`` and ``spt_rot`` have no parameter that reduces them, because their lane and port counts
-are package constants. Their parts are past the size as well. ``spt_qrd_pivot``, ``spt_qrd_lanes``,
-``spt_qrd_out`` and ``spt_rot_mac`` have not been synthesized alone since their last change, and the
-section above gives their generic sizes.
+``spt_qrd`` and ``spt_rot`` have no parameter that reduces them as units, because their lane and
+port counts are package constants. ``spt_qrd_out`` has not been synthesized alone since its last
+change, and the section above gives its generic size.
 
 .. list-table:: Parts of ``spt_qrd`` and ``spt_rot``
    :header-rows: 1
@@ -1323,9 +1364,61 @@ section above gives their generic sizes.
      - ``make synth-glue DESIGN=spt_qrd`` with ``PNR_PARTS_spt_qrd`` naming the eight parts
 
 Nearly all of ``spt_rot`` is ``spt_rot_mac``, whose 64 lanes form the 256 products a cycle that the
-rotation rate needs at 64 ports. A module parameter for the lane count of ``spt_rot_mac``,
-``spt_qrd_lanes`` and ``spt_qrd_pivot``, with the package value as its default, would let each be
-laid out at a reduced size, and the rest of each unit by parts.
+rotation rate needs at 64 ports, and most of ``spt_qrd`` is ``spt_qrd_lanes`` and ``spt_qrd_pivot``.
+These three parts take their lane count from a module parameter (``LaneCount``) whose default is
+the package value, 64 lanes in the rotation and 16 in the QR unit, and the units instantiate them at
+the default. The ports, the sum trees and the widths of the partial sums follow the count. The
+rotation MAC takes 2 to 64 lanes. The pivot unit keeps 5 x ``LaneCount`` rows of q and gives the
+first 64 of them, or all of them at fewer than 13 lanes, at its column output.
+
+``syn/config.mk`` gives each of the three a reduced lane count in ``PNR_PARAMS_<part>`` and passes
+it to synthesis as the flow's ``VERILOG_TOP_PARAMS``, so ``make synth DESIGN=<part>`` and
+``make pnr DESIGN=<part>`` both run at that count, and ``PNR_PARAMS_<part>=`` on the command line
+gives the full size. The flow does not rebuild a netlist when only the count changes, so the
+part's results must be removed before it is run at another count. The reduced count is the largest
+that synthesizes under 40,000 cells, and the rows at one lane more show the bound. Each pipeline
+stage is kept at any count, but a sum stage with fewer than its full number of inputs is shorter,
+so a reduced layout does not give the timing of those stages at the full size. None of the three
+has been laid out at its reduced count, and ``spt_qrd`` and ``spt_rot`` stay in ``PNR_OVERSIZE``.
+
+.. list-table:: Parts at a reduced lane count (``make synth DESIGN=<part>``, the rows at one lane more with ``PNR_PARAMS_<part>="LaneCount <n>"``)
+   :header-rows: 1
+
+   * - Part
+     - Lanes
+     - Cells after synthesis
+     - Macros
+     - Port bits
+   * - ``spt_rot_mac``
+     - 4
+     - 33,812
+     - 0
+     - 310
+   * - ``spt_rot_mac``
+     - 5
+     - 42,113
+     - 0
+     - 374
+   * - ``spt_qrd_lanes``
+     - 2
+     - 30,660
+     - 0
+     - 478
+   * - ``spt_qrd_lanes``
+     - 3
+     - 44,757
+     - 0
+     - 654
+   * - ``spt_qrd_pivot``
+     - 3
+     - 38,514
+     - 0
+     - 815
+   * - ``spt_qrd_pivot``
+     - 4
+     - 51,012
+     - 0
+     - 1,055
 
 In ``spt_tse_pd`` a cut between pipeline stages 2 and 3 (the products of the R row and the fixed
 symbols, their partial sums and the residual ahead of it) gives two parts and costs no cycle. Any
@@ -1388,4 +1481,12 @@ from cycle 119. Driving them was the only change to the bench before the replay 
 ``make netsim-synth`` and ``make netsim`` were run on the reduced build's RTL at commit a188b93, with
 the engine netlist of ``make synth DESIGN=spt_engine``. The reset check ran 275 cycles with every
 control output known. The replay from X ran 2,663 cycles with every output as in the RTL and 64 of
-64 beats as in the model. ``NETSIM_TEST`` has no flagged job, and a flagged test was not replayed.
+64 beats as in the model. ``NETSIM_TEST`` has no flagged job.
+
+On the RTL of commit 95ba67d both netlists were synthesized again and ``make netsim`` was run with
+``NETSIM_TEST`` set to a flagged run (``--test=random --apri=uniform``, otherwise the default test,
+seed ``netsim_apri``). The reset check ran 275 cycles with every control output known, and the
+replay from X ran 2,664 cycles with every output as in the RTL and 64 of 64 beats as in the model,
+with the a-priori stream driven from the recording. A replay of ``top_reduced_apri_mixed`` (40,501
+cycles, two tenants, flagged and unflagged jobs) was stopped after 75 minutes in Icarus without a
+result.

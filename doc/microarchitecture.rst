@@ -307,7 +307,19 @@ is discarded when it reaches the head.
 The metadata and flag of a completed element reach their tables of 4 x 32 flop entries in the cycle
 after its last beat is classified, from a write register, so the decode of the tenant and slot
 starts from flops. The head selection and a matrix completion in that cycle read the element from
-the write register.
+the write register. The head register holds the previous cycle's candidate, so a channel-count
+lookup is requested only when that candidate was a buffered element, never for a stale or unwritten
+table entry.
+
+The antenna ingress is built from two modules, so that each can be laid out alone, and
+``spt_ingress_ant`` only connects them. ``spt_ingress_ant_table`` contains the element metadata, the
+coverage flags with their clear register and the a-priori flags of ``spt_ingress_ant_apri``, every
+search of these tables, and the head read of each tenant. ``spt_ingress_ant_stream`` contains the
+input stage, the classification and its write register, the channel-count table, the sample RAM and
+the per-tenant head state. In each cycle the stream module sends the table the write register and
+each tenant's read slot, occupancy, retire bit and candidate slot. The table returns the candidate
+element, whether it is still in the write register, its unit flag, the count of waiting elements for
+a completed matrix and the a-priori acceptances, all combinationally.
 
 The done tag is the tag of the oldest element in the antenna buffer, or the stream's ingest position
 when the buffer is empty. It lags the buffer by one cycle and never moves back between tenant resets.

@@ -18,9 +18,9 @@ one 384 MHz clock.
 
 Both builds contain every feature of the requirements' first release and pass their test lists, and
 no known issue corrupts data or hangs. The release criteria are not yet met, so this is not a
-release. Still missing are a passing `make pnr` for every unit or part (nine units and parts pass, the rest
+release. Still missing are a passing `make pnr` for every unit or part (ten units and parts pass, the rest
 fail, are unfinished on the current RTL or are past the layout size), hold at BC of the array top
-before layout (missed by 1.7 ps), and CI within half an hour. Known issues lists each.
+before layout (missed by 1.7 ps), the engine's setup margin of 260 ps, and CI within half an hour. Known issues lists each.
 
 ## Builds
 
@@ -83,11 +83,11 @@ the coverage merge side by side. The two lists run as one `make test VARIANT="ar
 of the eight slots, longest tests first, and the mutants take the other three. A mutant starts as
 soon as the list line that builds its unit or harness has ended, so that its own build hits the
 compiler cache, and its baseline is that list's result. When the lists or the mutants end, the
-other step takes over their slots. The last run, on a clean clone of commit e2fa7ff with an empty
-HOME on this 8-core machine, shared the machine with a synthesis of `spt_qrd`, a synthesis and timing
-run of the reduced top and the builds of two other branches. It took 2,486 s from the start of lint
-(lint 135 s, elab 473 s, both test lists 2,482 s, mutants 2,438 s, formal 365 s, coverage merge
-4 s) and ended with `217 passed, 0 failed`. Its idle time was not measured.
+other step takes over their slots. The last run, on a clean clone of commit c4df62d with an empty
+HOME on this 8-core machine, shared the machine with a layout (`make pnr DESIGN=spt_rts`, three
+threads) and the synthesis and timing of both tops. It took 2,473 s from the start of lint (lint
+127 s, elab 440 s, both test lists 2,468 s, mutants 2,425 s, formal 310 s, coverage merge 4 s) and
+ended with `231 passed, 0 failed`. Its time on an idle machine has not been measured.
 
 ## Results
 
@@ -97,18 +97,18 @@ built with coverage.
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | Aggregate rate at the throughput condition (4 layers, 64-QAM, 20 dB, budget 128, L = 8, K = 15, four tenants backlogged) | at least 48 M elements/s | 60.0 M elements/s; reduced build 59.7 M | `make test` (`top_throughput`, `top_reduced_throughput`) |
-| Engine utilization at that condition | at least 85 % | 88.8 % (mean 90.9 nodes); reduced build 88.9 % (mean 91.5) | the same |
+| Engine utilization at that condition | at least 85 % | 88.8 % (mean 90.9 nodes); reduced build 88.8 % (mean 91.4) | the same |
 | Rate at 8 layers, QPSK and 16-QAM, L = 1, K = 0, four tenants backlogged | at least 45 M elements/s | 48.0 M for both (the rotation's 8 cycles an element); reduced build 54.9 M for both (7 load beats an element) | `make test` (`top_throughput_8_qpsk`, `top_throughput_8_16qam` and their reduced counterparts) |
 | Worst share of a tenant beside a stalled hog, 100,000-cycle windows | at least 0.95 of its weighted share | 1.000; reduced build 1.000 | `make test` (`top_isolation`, `top_reduced_isolation`) |
-| Job latency beside the stalled hog against the hog idle | at most 1.10 | 1.004 to 1.012; reduced build 1.026 to 1.034 | the same |
-| The requirements' hog run (`--budget=128 --hog=0`), hog stalled with its 256 reorder entries taken | share at least 0.95, latency at most 1.10 | reorder buffer full in every window, worst share 1.333, latency 0.975 to 0.991; reduced build 1.333, 0.999 to 1.004 | `make test` (`top_requirements_hog_isolation`, `top_reduced_requirements_hog_isolation`) |
+| Job latency beside the stalled hog against the hog idle | at most 1.10 | 1.005 to 1.013; reduced build 1.027 to 1.031 | the same |
+| The requirements' hog run (`--budget=128 --hog=0`), hog stalled with its 256 reorder entries taken | share at least 0.95, latency at most 1.10 | reorder buffer full in every window, worst share 1.333, latency 0.976 to 0.989; reduced build 1.333, 1.000 to 1.004 | `make test` (`top_requirements_hog_isolation`, `top_reduced_requirements_hog_isolation`) |
 | Worst share with one tenant at budget 65,536, then 128 | at least 0.95 | 1.000; reduced build 1.000 | `make test` (`top_charge_spent`, `top_reduced_charge_spent`) |
 | Worst share of an 8-layer and a 4-layer tenant | at least 0.95 | 1.000; reduced build 1.000 | `make test` (`top_mixed_layers`, `top_reduced_mixed_layers`) |
 | Worst share of a tenant reset and reconfigured to CTX_QUOTA 96, 25,000-cycle windows in which every tenant contends | at least 0.95 | 0.989 in 20 windows; reduced build 0.987 in 20 (at CTX_QUOTA 64 no window can be judged, known issue) | `make test` (`top_tenant_reconfig_large_quota`, `top_reduced_tenant_reconfig_large_quota`) |
-| Job latency of a newly active tenant beside one that holds its full context quota | at most 1.10 | 1.008 | `make test VARIANT=array` (`top_no_lending`) |
+| Job latency of a newly active tenant beside one that holds its full context quota | at most 1.10 | 1.005 | `make test VARIANT=array` (`top_no_lending`) |
 | LLRs within 1 LSB of exhaustive max-log, unlimited budget, L = K = 16, 20,000 elements a condition | at least 99 % of bits | 100 % at every condition | `make accuracy` (bit-exact model) |
 | LDPC block errors from the RTL's LLRs on the link, 4-layer 16-QAM at -7.75 dB, budget 2^20 - 1, L = K = 16, 512 blocks of the rate-1/2 code a build | at most 10 % plus two blocks above the floating-point exhaustive max-log detector, each tenant | 69 against 69 (13.5 %); reduced build 59 against 59 (11.5 %); at budget 128, 461 and 445 | `make link` (`link_bler`, `link_reduced_bler`) |
-| Rate driven from the link, 4 layers, 64-QAM, 20 dB, budget 128, four tenants backlogged, the LDPC decoder models as the only output back-pressure | at least 48 M elements/s | 60.2 M elements/s at 88.9 % utilization; reduced build 59.9 M at 88.8 % | `make test` (`top_link_throughput`, `top_reduced_link_throughput`) |
+| Rate driven from the link, 4 layers, 64-QAM, 20 dB, budget 128, four tenants backlogged, the LDPC decoder models as the only output back-pressure | at least 48 M elements/s | 60.2 M elements/s at 88.9 % utilization; reduced build 60.0 M at 88.8 % | `make test` (`top_link_throughput`, `top_reduced_link_throughput`) |
 | Share beside a hog from the link (rank-deficient channel at 0 dB, its decoder stalled), 100,000-cycle windows | at least 0.95, latency at most 1.10 | worst share 1.333, latency 0.975 to 0.991, hog's reorder buffer full in 24 of 24 windows; reduced build 1.333, 0.993 to 1.000, 25 of 25 | `make link` (`link_isolation`, `link_reduced_isolation`); `make test` runs the same at 10,000-cycle windows |
 | Rate at the throughput condition with every job flagged, its a-priori LLRs the extrinsic bytes of the LDPC decoder's pass over the same blocks | at least 48 M elements/s | 60.0 M elements/s at 88.3 % utilization, mean 90.4 nodes; reduced build 59.5 M at 88.1 %, mean 90.9 | `make test` (`top_link_apri_throughput`, `top_reduced_link_apri_throughput`) |
 | Share and latency beside a stalled hog with flagged jobs at budget 2^20 - 1, its a-priori units sent at full rate, 100,000-cycle windows | share at least 0.95, latency at most 1.10, the hog at its context quota and spending nodes in every window | worst share 1.000 in 27 windows, latency 1.006 to 1.014, hog at 32 contexts in every read and at least 382,819 nodes a window; reduced build 1.000 in 29, 1.024 to 1.030, at least 381,970 | `make link` (`link_apri_isolation`, `link_reduced_apri_isolation`); `make test` runs the same at 10,000-cycle windows |
@@ -122,16 +122,17 @@ built with coverage.
 | The same through each build, 1,024 elements a condition | at least 99 % of bits | 100 % in all four runs, largest error 1 LSB; unclipped 60.4 % and 68.2 % (array), 59.0 % and 67.7 % (reduced) | `make test` (`top_accuracy_apri_16qam`, `top_accuracy_apri_256qam` and their reduced counterparts) |
 | QR from group start to last write, 64 x 4 and 64 x 8 | at most 200 and 640 cycles | 187 and 471 cycles, seeds 1 to 4 | `make unit UNIT=spt_qrd SEEDS="1 2 3 4"` |
 | Rotation interval at n layers | every 4 cycles at 4 layers, every 8 at 8 | max(4, n) cycles at every n | `make unit UNIT=spt_rot` |
-| Line and branch-arm coverage of `rtl/` over both builds' top-level tests | at least 90 %, every cover point hit | lines 99.9 %, branch arms 98.9 %, 42 of 42 cover points; two checker cover points never hit in that run (`c_apri_load_8`, `c_vec_read_held_flagged`), for which `top_apri_wide` and `top_apri_read_held` were added after it | `make coverage-merge` in `.ci/run` |
+| Line and branch-arm coverage of `rtl/` over both builds' top-level tests | at least 90 %, every cover point hit | lines 99.7 %, branch arms 98.8 %, 42 of 42 cover points, and every checker cover point hit | `make coverage-merge` in `.ci/run` |
 | Mutants (38 drawn one-line faults and three placed by hand) | every one killed, proved equivalent or waived (at most two) | 39 killed, 1 proved equivalent by eqy (m06), 1 waived (m35, the direction of a round robin that the specification leaves open) | `make mutants` in `.ci/run` |
-| Timing of `spt_engine`, netlist without wires, RTL of commit ca921ef | no negative slack at 384 MHz at WC and BC, and at least 260 ps of setup slack at WC | setup +286.6 ps (WC) and +1381.4 ps (BC), hold +67.2 ps (WC) and +14.1 ps (BC), 324,481 cells; on commit 95ba67d, before each context's level fields were registered, +250.5 ps (WC) | `make synth DESIGN=spt_engine`, `make sta DESIGN=spt_engine` |
+| Timing of `spt_engine`, netlist without wires, RTL of commit bb5c03e (the engine's RTL on this landing) | no negative slack at 384 MHz at WC and BC, and at least 260 ps of setup slack at WC | setup +111.8 ps (WC, 148.2 ps short of the margin, known issue) and +1296.9 ps (BC), hold +67.2 ps (WC) and +14.0 ps (BC), 320,058 cells; on commit ca921ef, with the same partial-distance RTL, +286.6 ps (WC) | `make synth DESIGN=spt_engine`, `make sta DESIGN=spt_engine` |
 | Timing of `spt_qrd` alone, RTL of commits 588427a, e590a6e and 95ba67d (the same figures on each) | the same | setup +309.7 ps (WC) and +1126.2 ps (BC), hold +80.3 ps (WC) and +28.2 ps (BC), 541,232 cells | `make synth DESIGN=spt_qrd`, `make sta DESIGN=spt_qrd` |
 | Timing of `spt_rot` alone, RTL of commits a188b93 (with the a-priori block) and 95ba67d (the same figures on both) | the same | setup +343.6 ps (WC) and +1231.9 ps (BC), hold +78.4 ps (WC) and +36.3 ps (BC), 526,813 cells; before the a-priori block +385.6 ps (WC) | `make synth DESIGN=spt_rot`, `make sta DESIGN=spt_rot` |
-| Timing of `spt_top_reduced` with 16 engine models, RTL of commit e590a6e (the engine's netlist from commit a188b93, whose engine RTL is the same) | no negative slack at 384 MHz at WC and BC | setup +96.2 ps (WC, from `s_axis_fe_tuser` to the front-end room flops) and +1075.9 ps (BC), hold +54.9 ps (WC) and +1.4 ps (BC, at the write-data pins of the store's a-priori RAM), 237,819 cells without the engines | `make synth DESIGN=spt_top_reduced SYN_KEEP_UNITS=1`, `make sta DESIGN=spt_top_reduced` |
-| Timing of `spt_top_array` with the engine, QR and rotation models, RTL of commit e590a6e | no negative slack at 384 MHz at WC and BC | setup +17.4 ps (WC, from `s_axis_apri_tuser` to the job FIFO of the ingress) and +1030.6 ps (BC), hold +48.2 ps (WC) and -1.7 ps (BC) at the Q buffer write pins of `spt_rot` (known issue); before soft-input detection setup +486.2 ps (WC) | `make synth DESIGN=spt_top_array SYN_KEEP_UNITS=1`, `make sta DESIGN=spt_top_array` |
+| Timing of `spt_top_reduced` with 16 engine models, RTL of commits e590a6e (the engine's netlist from commit a188b93, whose engine RTL is the same) and 5885a9b (the engine's netlist from commit bb5c03e), the same figures on both | no negative slack at 384 MHz at WC and BC | setup +96.2 ps (WC, from `s_axis_fe_tuser` to the front-end room flops) and +1075.9 ps (BC), hold +54.9 ps (WC) and +1.4 ps (BC, at the write-data pins of the store's a-priori RAM), 237,819 cells without the engines | `make synth DESIGN=spt_top_reduced SYN_KEEP_UNITS=1`, `make sta DESIGN=spt_top_reduced` |
+| Timing of `spt_top_array` with the engine, QR and rotation models, RTL of commit 5885a9b (the QR and rotation netlists of commit 95ba67d, the engine netlist of commit bb5c03e) | no negative slack at 384 MHz at WC and BC | setup +37.9 ps (WC, from the tenant flush flop of `spt_csr` through its buffer chain to `head_apri_q` of the antenna buffer) and +1068.5 ps (BC), hold +48.2 ps (WC) and -1.7 ps (BC) at the Q buffer write pins of `spt_rot` (known issue), 279,756 cells without the three units; on commit e590a6e setup +17.4 ps (WC, from `s_axis_apri_tuser`) | `make synth DESIGN=spt_top_array SYN_KEEP_UNITS=1`, `make sta DESIGN=spt_top_array` |
 | Synthesized `spt_top_reduced` at one engine, from X in Icarus, RTL of commit a188b93 (with soft-input detection) | every control output known after reset | known in all 275 cycles checked after reset, the a-priori ready outputs among them | `make netsim` (`netsim-reset`) |
-| The same netlist, `NETSIM_TEST` replayed from X | passes one top-level test against the model | passes: every output as in the RTL in 2,663 cycles, 64 of 64 beats as in the model (no flagged job in this test) | `make netsim` (`netsim-replay`) |
-| Layout of each unit | every net routed, no DRC violation, no negative slack at WC and BC | passes for `spt_desc`, `spt_tse_load`, `spt_sched`, `spt_llr`, `spt_ingress_jobs`, `spt_csr` (setup +954.0 ps WC, +1142.3 ps BC, hold +81.9 ps WC, +36.8 ps BC), `spt_ingress_chan` (setup +49.7 ps WC, +721.8 ps BC, hold +79.0 ps WC, +15.7 ps BC, RTL of commit 95ba67d), `spt_ingress_track` (setup +417.8 ps WC, +1175.7 ps BC, hold +78.8 ps WC, +35.7 ps BC, RTL of commit 95ba67d) and `spt_tse_list` (setup +103.00 ps WC, +1066.99 ps BC, hold +29.63 ps WC, +37.87 ps BC, 0 DRC violations, 0 unrouted nets, `make pnr DESIGN=spt_tse_list` on the RTL of commit 65e70b0); the others fail or were not finished (known issue) | `make pnr DESIGN=<unit or part>`, read by `scripts/pnr_report.py` |
+| The same netlist, `NETSIM_TEST` replayed from X | passes one top-level test against the model | passes: every output as in the RTL in 2,663 cycles, 64 of 64 beats as in the model (no flagged job in this test) | `make netsim` (`netsim-replay`) 
+| The same netlist at RTL of commit 95ba67d, with a flagged test replayed (`NETSIM_TEST` with `--apri=uniform`: one tenant, 4 layers, 16-QAM, two flagged jobs of 32 elements) | passes one flagged top-level test against the model | passes: every output as in the RTL in 2,664 cycles, 64 of 64 beats as in the model; the reset check passes again (275 cycles) | `make netsim NETSIM_TEST="--test=random --apri=uniform --tenants=1 --layers=4 --qam=16 --elems=32 --group=32 --jobs=2 --list=4 --sparse=4 --snr-db=12 --seed=netsim_apri"` |
+| Layout of each unit | every net routed, no DRC violation, no negative slack at WC and BC | passes for `spt_desc`, `spt_tse_load`, `spt_sched`, `spt_llr`, `spt_ingress_jobs`, `spt_csr` (setup +954.0 ps WC, +1142.3 ps BC, hold +81.9 ps WC, +36.8 ps BC), `spt_ingress_chan` (setup +49.7 ps WC, +721.8 ps BC, hold +79.0 ps WC, +15.7 ps BC, RTL of commit 95ba67d), `spt_ingress_track` (setup +417.8 ps WC, +1175.7 ps BC, hold +78.8 ps WC, +35.7 ps BC, RTL of commit 95ba67d), `spt_rts_seq` (setup +420.4 ps WC, +880.5 ps BC, hold +82.5 ps WC, +37.2 ps BC, RTL of commit 83d61aa) and `spt_tse_list` (setup +103.00 ps WC, +1066.99 ps BC, hold +29.63 ps WC, +37.87 ps BC, 0 DRC violations, 0 unrouted nets, `make pnr DESIGN=spt_tse_list` on the RTL of commit 65e70b0); the others fail or were not finished (known issue) | `make pnr DESIGN=<unit or part>`, read by `scripts/pnr_report.py` |
 
 The three rows of flagged jobs on the link were measured by the list lines and `make link` lines on
 harnesses built without coverage, not by `.ci/run`.
@@ -149,14 +150,20 @@ runner reads.
 | `top_vector_credit` fails | With the reset quotas the 1-layer victim's vector queue never fills, so no read finds its writer out of credit. `top_vector_credit_small_quota` reaches that state and passes. |
 | `top_reduced_vector_credit_small_quota` fails | 24 of the 32 required reads find the writer out of credit, because the front-end source refills the victim's queue more slowly than the rotation. `top_reduced_vector_credit` passes with 45. |
 | `top_tenant_reconfig` and `top_reduced_tenant_reconfig` fail | The reconfigured tenant holds its whole quota of 64 contexts at a refill in every window, so by the specification it is not contending and no window can be judged. With a quota of 96, `top_tenant_reconfig_large_quota` and `top_reduced_tenant_reconfig_large_quota` judge 20 windows each and pass. `top_reduced_tenant_reconfig` passed while every window was judged. |
-| Array top misses hold before layout | `make sta DESIGN=spt_top_array` fails with hold at BC missed by 1.7 ps (total -3,450.6 ps on commit e590a6e) at the write-data pins of the Q buffer macros in `spt_rot`, which are driven straight from output flops of `spt_qrd` (48.3 ps against a hold time of 50.0 ps, ideal clocks and no wires). No logic was added in the RTL to delay these pins, and the hold repair of a layout is left to fix them. Every other check of the array top is met. |
-| Layout incomplete | `spt_rstore` now passes clock-tree synthesis with hold met (+20.0 ps at BC, setup +211.4 ps at WC) once its macros have rows and a leaf buffer each, but its hold repair still adds 7,463 buffers, because the last level of the macro clock tree fans out along the die edge and its slot write port runs straight from input pins to the macros. Its layout was not finished. `spt_egress`, with the store's macro and clock settings, ends global routing with no overflow, setup +4.05 ps at WC and hold +15.78 ps at BC, but its detailed router was killed for lack of memory (24.4 GB) at 10 % of its first pass, on its second layout. `spt_ingress_ant` synthesizes to 56,090 cells (RTL of commit 95ba67d), past the size at which a unit is laid out whole, and was not laid out. |
-| Units past the layout size | `spt_qrd`, `spt_rot` and `spt_tse_pd` are over 40,000 cells, with no parameter or parts that bring them under, so `spt_tse` fails `make pnr` although its parts `spt_tse_list` (43,339 cells, laid out whole in 1 h 49 min with a peak of 13.3 GB) and `spt_tse_load` pass. `spt_rts` (87,344 cells whole) is now cut into four parts of 14,457 to 25,767 cells (`make synth DESIGN=<part>`), none of them laid out yet, and its own logic outside the parts (14,796 cells, mostly the selection of the context's a-priori block and of the chosen bit's lambda) is not laid out. |
+| Array top misses hold before layout | `make sta DESIGN=spt_top_array` fails with hold at BC missed by 1.7 ps (total -3,450.6 ps on commits e590a6e and 5885a9b) at the write-data pins of the Q buffer macros in `spt_rot`, which are driven straight from output flops of `spt_qrd` (48.3 ps against a hold time of 50.0 ps, ideal clocks and no wires). No logic was added in the RTL to delay these pins, and the hold repair of a layout is left to fix them. Every other check of the array top is met. |
+| Layout incomplete | `spt_rstore` now passes clock-tree synthesis with hold met (+20.0 ps at BC, setup +211.4 ps at WC) once its macros have rows and a leaf buffer each, but its hold repair still adds 7,463 buffers, because the last level of the macro clock tree fans out along the die edge and its slot write port runs straight from input pins to the macros. Its layout was not finished. `spt_egress`, with the store's macro and clock settings, ends global routing with no overflow, setup +4.05 ps at WC and hold +15.78 ps at BC, but its detailed router was killed for lack of memory (24.4 GB) at 10 % of its first pass, on its second layout. `spt_ingress_ant` synthesizes to 55,593 cells, past the size at which a unit is laid out whole, so it is cut into an element-table part (37,607 cells) and a stream part (19,806 cells with 32 macros), and neither part has been laid out. |
+| Units past the layout size | `spt_qrd`, `spt_rot` and `spt_tse_pd` are over 40,000 cells and are not laid out. `spt_rot_mac`, `spt_qrd_lanes` and `spt_qrd_pivot` now take a lane count (`LaneCount`, the shipped value by default), and at 4, 2 and 3 lanes they synthesize to 33,812, 30,660 and 38,514 cells (`make synth DESIGN=<part>` with the reduced counts of `syn/config.mk`), but no part list of `spt_qrd` or `spt_rot` is set and none of these parts has been laid out. `spt_tse_pd` has no parameter or parts that bring it under, so `spt_tse` fails `make pnr` although its parts `spt_tse_list` (43,339 cells, laid out whole in 1 h 49 min with a peak of 13.3 GB) and `spt_tse_load` pass. `spt_rts` (87,344 cells whole) is now cut into four parts of 14,457 to 25,767 cells (`make synth DESIGN=<part>`), of which only `spt_rts_seq` has been laid out (it passes), and its own logic outside the parts (14,796 cells, mostly the selection of the context's a-priori block and of the chosen bit's lambda) is not laid out. |
+| `spt_engine` setup margin | The engine meets setup with +111.8 ps at WC on this landing's RTL, 148.2 ps short of the 260 ps margin it is pipelined for. The worst path runs from the read data of the row RAM through the products and sums of the first partial-distance stage to `u_tse.u_pd.high_sum_s2[30]`. The same stage had +286.6 ps on commit ca921ef: its RTL did not change, but the generic mapping of its `*` products and chained sums gave a different gate structure after the repeated-tree search was cut into parts, so its margin depends on unrelated RTL. That cut also left the a-priori class-2 compare (`u_rts.u_apri.class2_o`) at +179.0 ps. Two attempts were made. Registering each context's level fields took the former worst path (the issue round robin into the QAM mask) to +998.9 ps. A second change, which decodes each symbol into at most three signed shifts and adds the shifted R parts in an explicit carry-save tree, gave the stage-1 sums +509.0 ps and the class-2 compare +603.6 ps when registered a cycle earlier, but its count of negated shifts then failed setup by 182.3 ps, and the version that moves that count into stage 1 was not synthesized, so neither change of the second attempt is on this landing. |
 | Soft-input pass at a small budget | When an element exhausts its budget, a bit without a counter-hypothesis gets LD of C + abs(a) with the ML bit's sign, so LE is plus or minus C in the direction the a-priori already favoured. In the bit-exact model at 4-layer 64-QAM, 0 dB, L = 8, K = 15, a second, soft-input link pass counted 137 block errors of 768 against 44 in the first. The rule follows the specification; the soft-input targets are met at the unlimited budget. |
-| Netlist simulation is partial | The replayed test (`NETSIM_TEST`) has no flagged job, so the a-priori path of the netlist is driven idle and only its ready outputs are compared. A flagged test (such as `top_reduced_apri_mixed`) was not replayed. The full-size reduced build is too large to simulate here, and the array build has no netlist simulation. |
-| Thin setup margin of the a-priori input | The array top meets setup with only +17.4 ps at WC, from `s_axis_apri_tuser` to the a-priori entry of the ingress job FIFO, because the a-priori stream is not registered at the ingress input as the antenna and channel streams are (`make sta DESIGN=spt_top_array`, RTL of commit e590a6e). Wires will take more than that. The reduced top's hold at BC is +1.4 ps at the store's a-priori RAM write-data pins, driven from a store flop with no logic between. |
+| Netlist simulation is partial | The netlists simulated are those of commit 95ba67d, before this landing's changes to the engine and the antenna buffer, and they were not synthesized again. The default `NETSIM_TEST` has no flagged job; a flagged run passes when named on the command line (Results), but `make netsim` does not run it by default. A replay of `top_reduced_apri_mixed` (40,501 cycles) was stopped after 75 minutes in Icarus without a result. The full-size reduced build is too large to simulate here, and the array build has no netlist simulation. |
+| Thin setup margins at the array top's ingress | The array top met setup with only +17.4 ps at WC on commit e590a6e, from `s_axis_apri_tuser` to the a-priori entry of the ingress job FIFO, because the a-priori stream is not registered at the ingress input as the antenna and channel streams are. On commit 5885a9b its worst path is +37.9 ps, from the tenant flush flop of `spt_csr`, whose net of about 600 loads synthesis buffers as one chain, to the antenna buffer (`make sta DESIGN=spt_top_array`); the a-priori input path is not among the worst listed there. Wires will take more than either margin. An input register for the array build's a-priori stream was built and gave that path +1754.6 ps, but `top_apri_reset_end` then found a beat sent in the first cycle after `rst_n` is released not counted in APRI_DROPPED, the fault that the shared input register also has on the antenna and channel streams (below), so it was taken back out before landing. The reduced top's hold at BC is +1.4 ps at the store's a-priori RAM write-data pins, driven from a store flop with no logic between. |
+| Reset ends seen through `irq` | `top_apri_reset_end` finds the cycle in which a tenant reset ends from the fall of `irq`, because no port shows it. A design that delayed both the end of the reset and the clearing of the interrupt registers by the same number of cycles would pass. While the test waits for that cycle it holds every tenant's output and the other tenants' a-priori beats for about 35 cycles. A beat of the next job that is also an overrun is tested on the a-priori stream only. |
+| Flops without reset that move internal timing | A lookup of a stale tag by the antenna buffer made the cycle count of `top_chan_far_ahead` depend on the random initial values. It is fixed, and `top_chan_far_ahead_init` runs the test with a second set of initial values and requires the same cycle count. In the traced run, `live_hit` of the antenna buffer, `head_stale` of the rotation, `lend_ok_q` of the scheduler and the a-priori bit of the store's head entry still differ between the two sets of initial values for some cycles without changing a port, and were not examined. |
+| Paths across layout parts | The parts of `spt_rts` and `spt_ingress_ant` keep every register where it was, so some paths leave a part and come back within one cycle (the a-priori part's layer choice into the working row and back, the antenna buffer's head read into the element table and back). Each part alone sees a quarter of the period at its ports, so these paths are checked only when the whole unit or top is timed. The element-table part of the antenna buffer (37,607 cells) is 6 % under the size at which a unit is laid out whole. |
+| Reduced lane counts not simulated | The lane count of `spt_rot_mac`, `spt_qrd_lanes` and `spt_qrd_pivot` was shown equal to the previous RTL at the shipped value by a Yosys equivalence check (`equiv_make` and `equiv_induct`) that is not kept in the repository, and the unit tests run at that value. No committed test runs a reduced count, so the reduced sizes that are laid out are checked only by lint and synthesis. |
+| `top_antenna_reset_end` and `top_channel_reset_end` fail | In the array build, an antenna or channel beat sent in the first cycle after `rst_n` is released is taken (TREADY high) but never counted in DROPPED, and after a tenant reset DROPPED reads 2 where the specification gives 1, which fits a beat of the reset's last cycle being counted after the counters were cleared. Both streams pass through the shared input register, which judges a beat a cycle after it arrives. The a-priori stream (no input register) and the reduced build's front-end stream pass the same test. The RTL was not changed in this landing. |
 | Coverage is line and branch only | Toggle and expression coverage are not collected. |
 | Power-up cycle of the tenant-ready bits not compared | The model is not compared in the first simulated cycle, before the first clock edge, where the asynchronous reset has not yet acted on flops that start at random values in Verilator. |
 | `top_reduced_record_close` catches only a full leak | It closes a front-end group in the cycle of its record's commit eight times and fails when the tenant's R slots are then gone. A fault that leaks on some of these closes but not all would pass. A close by a beat of the next job in that cycle is not tested, because the harness cannot send an overrun of a job that is not yet open on the source. |
 | Link runs in CI are short | `top_link` judges 32 blocks a build, so its margin of two blocks dominates, and the link isolation runs in `make test` judge 10,000-cycle windows. The 512-block and 100,000-cycle runs are under `make link`, outside CI. `top_link_soft` runs its soft pass at 2 layers, while `link_soft` runs the 4-layer condition, of which 48 blocks took 374 s. |
-| CI over its half-hour aim | The last `.ci/run` took 2,486 s from the start of lint on a machine shared with a synthesis, a timing run and two other builds (load average up to 11.6 on 8 cores); its time on an idle machine has not been measured for this version. The longest tests are the hog and budget isolation runs (`top_isolation_budget` 660 s, `top_requirements_hog_isolation` 607 s in that run), and the harness builds took 520 s and 504 s. |
+| CI over its half-hour aim | The last `.ci/run` took 2,473 s from the start of lint on a machine shared with a layout and two synthesis and timing runs (load average up to about 16 on 8 cores); its time on an idle machine has not been measured for this version. The two test lists and the mutants each take about 2,400 s of it under that load. |
