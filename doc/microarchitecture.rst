@@ -855,20 +855,26 @@ Stage 1 has no multiplier. Every symbol value is zero or odd and at most 15 in m
 product of an Rs part with a symbol is a sum of at most three signed shifts of that part, by 0, 2,
 and 3 or 4 bits. The issue step pairs each Rs part with its multiplier for the residual part (for
 the real part re(Rs) takes sym_re and im(Rs) takes -sym_im, for the imaginary part re(Rs) takes
-sym_im and im(Rs) takes sym_re), decodes each multiplier into
-those shifts. Stage 1 counts the negated shifts of each half while the row is read. Stage 1 forms six shifted parts for each Rs
-entry, inverted where the shift is negative, and adds those of each half with the half's count,
-which supplies the +1 of each inversion. The low half holds entries 0 to 3 and the high half
-entries 4 to 6. A tree of 3:2 compressors takes the 25 rows of the low half to two in seven levels,
-and one carry-propagate add gives each partial sum. The sums are exact because they cannot exceed the
-34-bit width. The checker of ``spt_tse_pd`` holds every issued symbol to the values that have a
-decoding.
+sym_im and im(Rs) takes sym_re) and decodes each multiplier into those shifts. Stage 1 forms six
+shifted parts for each Rs entry, inverted where the shift is negative, and adds those of each half
+with the half's count of negated shifts, which supplies the +1 of each inversion. The count is
+formed in stage 1 from the registered shifts while the row is read. The low half holds entries 0 to
+3 and the high half entries 4 to 6. A tree of 3:2 compressors takes the 25 rows of the low half to
+two in seven levels, and one carry-propagate add gives each partial sum. The sums are exact because
+they cannot exceed the 34-bit width. The checker of ``spt_tse_pd`` holds every issued symbol to the
+values that have a decoding.
 
 Writeback compares both sums with the context's radius. When q reaches the radius the level's
 remaining children are dropped as before. When only p reaches it, the child yields nothing, and the
 next child of the same level follows, or the search moves up when the level has none left.
 Otherwise p is the child's partial distance, or its metric when it is a leaf. For an unflagged
 element every cost is zero, so p equals q.
+
+For layout, ``spt_tse_pd`` is cut after the logic of stage 2 into two parts that it instances.
+``spt_tse_pd_residual`` holds the issue step and stages 1 and 2, and ``spt_tse_pd_child`` holds
+stages 3 to 5 with ``spt_tse_order``. The residual, the products |a| v and the fields that travel
+with them leave the first part unregistered and are taken by the stage-3 flops of the second, so the
+cut moves no register and adds no cycle.
 
 For an unflagged element ``spt_rts`` tests class 2 on all 64 positions in parallel as before. A
 flagged element's test needs the product a v of every position, so ``spt_rts_apri`` runs it after

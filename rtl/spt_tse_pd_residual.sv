@@ -1,0 +1,291 @@
+module spt_tse_pd_residual
+  import spt_pkg::*;
+  import spt_tse_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic issue_valid_i,
+    input spt_tse_op_t issue_op_i,
+    input logic signed [SymValueW-1:0] issue_sym_re_i[RowSlots],
+    input logic signed [SymValueW-1:0] issue_sym_im_i[RowSlots],
+    input spt_tse_row_t row_even_i,
+    input spt_tse_row_t row_odd_i,
+    input logic [MetricW-1:0] pd_i,
+    input spt_apri_level_t apri_i,
+    input logic [NvarW-1:0] ctx_nvar_i[NumContexts],
+    output logic valid_o,
+    output spt_tse_op_t op_o,
+    output logic signed [ResidualW-1:0] residual_o,
+    output spt_layer_const_t lc_o,
+    output logic [MetricW-1:0] pd_o,
+    output logic [ApriProductW-1:0] product_o[LabelsPerDim],
+    output logic [LabelsPerDim-1:0] hard_o
+);
+
+  localparam int unsigned HalfSlots = 4;
+
+  // multiplier of one Rs part as signed shifts by 0, 2 and 3 or 4, the last two sharing one sign
+  typedef struct packed {
+    logic unit;
+    logic unit_negative;
+    logic four;
+    logic high;
+    logic high_sixteen;
+    logic negative;
+  } shift_digits_t;
+
+  localparam int unsigned DigitRows = HalfSlots * 2 * 3;
+  localparam int unsigned TermRows = DigitRows + 1;
+  localparam int unsigned NegationCountW = $clog2(DigitRows + 1);
+
+  // Only zero and the odd values up to 15 have a decoding, because the symbols never take others.
+  function automatic shift_digits_t shift_digits(logic signed [SymValueW-1:0] value, logic negate);
+    logic [SymValueW-1:0] magnitude;
+    logic sign;
+    magnitude = value < 0 ? SymValueW'(-value) : SymValueW'(value);
+    sign = (value < 0) ^ negate;
+    shift_digits = '0;
+    if (value != '0) begin
+      shift_digits.unit = 1'b1;
+      shift_digits.unit_negative = sign ^ magnitude[1];
+      shift_digits.four = magnitude[2] ^ magnitude[1];
+      shift_digits.high = magnitude[3] | (magnitude[2] & magnitude[1]);
+      shift_digits.high_sixteen = magnitude == SymValueW'(15);
+      shift_digits.negative = sign;
+    end
+  endfunction
+
+  // a negated shift is inverted here and its +1 comes in through the negation count
+  function automatic logic [InterferenceW-1:0] shifted_term(logic [InterferenceW-1:0] operand,
+                                                            logic enable, logic negative);
+    shifted_term = enable ? (negative ? ~operand : operand) : '0;
+  endfunction
+
+  function automatic int reduced_rows(int rows);
+    reduced_rows = 2 * (rows / 3) + rows % 3;
+  endfunction
+
+  function automatic int level_rows(int level);
+    level_rows = TermRows;
+    for (int i = 0; i < level; i++) begin
+      level_rows = reduced_rows(level_rows);
+    end
+  endfunction
+
+  function automatic int tree_levels();
+    tree_levels = 0;
+    while (level_rows(
+        tree_levels
+    ) > 2) begin
+      tree_levels++;
+    end
+  endfunction
+
+  localparam int unsigned TreeLevels = tree_levels();
+
+  // stage 0: multipliers decoded to shifts
+  shift_digits_t re_digits_s0[RowSlots];
+  shift_digits_t im_digits_s0[RowSlots];
+
+  // stage 1: each half of the row product summed from signed shifts of the Rs
+  logic valid_s1;
+  spt_tse_op_t op_s1;
+  shift_digits_t re_digits_s1[RowSlots];
+  shift_digits_t im_digits_s1[RowSlots];
+  logic [NegationCountW-1:0] negations_s1[2];
+  spt_tse_row_t row_s1;
+  logic [TermRows-1:0][InterferenceW-1:0] term_rows_s1[2];
+  logic signed [InterferenceW-1:0] half_sum_s1[2];
+  logic signed [InterferenceW-1:0] low_sum_s1;
+  logic signed [InterferenceW-1:0] high_sum_s1;
+  logic signed [VecW-1:0] target_s1;
+  logic [MetricW-1:0] pd_s1;
+
+  // stage 2: residual, and the products |a| v of the level's labels
+  logic valid_s2;
+  logic [ApriMagW-1:0] magnitude_s2[LabelsPerDim];
+  logic [LabelsPerDim-1:0] hard_s2;
+  logic [NvarW-1:0] nvar_s2;
+  logic [ApriProductW-1:0] product_s2[LabelsPerDim];
+  spt_tse_op_t op_s2;
+  logic signed [InterferenceW-1:0] low_sum_s2;
+  logic signed [InterferenceW-1:0] high_sum_s2;
+  logic signed [VecW-1:0] target_s2;
+  spt_layer_const_t lc_s2;
+  logic [MetricW-1:0] pd_s2;
+  logic signed [InterferenceW+1:0] residual_full_s2;
+  logic signed [ResidualW-1:0] residual_s2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s1 <= 1'b0;
+      valid_s2 <= 1'b0;
+    end else begin
+      valid_s1 <= issue_valid_i;
+      valid_s2 <= valid_s1;
+    end
+  end
+
+  // stage 0: pair each Rs part with its multiplier, the imaginary part negated in the real row
+  always_comb begin
+    for (int j = 0; j < RowSlots; j++) begin
+      if (issue_op_i.part) begin
+        re_digits_s0[j] = shift_digits(issue_sym_im_i[j], 1'b0);
+        im_digits_s0[j] = shift_digits(issue_sym_re_i[j], 1'b0);
+      end else begin
+        re_digits_s0[j] = shift_digits(issue_sym_re_i[j], 1'b0);
+        im_digits_s0[j] = shift_digits(issue_sym_im_i[j], 1'b1);
+      end
+    end
+  end
+
+  // stage 1
+  always_ff @(posedge clk) begin
+    if (issue_valid_i) begin
+      op_s1        <= issue_op_i;
+      re_digits_s1 <= re_digits_s0;
+      im_digits_s1 <= im_digits_s0;
+    end
+  end
+
+  assign row_s1 = op_s1.layer[0] ? row_odd_i : row_even_i;
+  assign pd_s1 = op_s1.depth == '0 ? '0 : pd_i;
+  assign target_s1 = op_s1.part ? row_s1.ybar[2*VecW-1:VecW] : row_s1.ybar[VecW-1:0];
+
+  // The count of negated shifts is formed here and not at issue, because the issue path has no room
+  // for it and the count settles while the row is read.
+  always_comb begin
+    for (int half = 0; half < 2; half++) begin
+      negations_s1[half] = '0;
+      for (int slot = 0; slot < HalfSlots; slot++) begin
+        shift_digits_t [1:0] digits;
+        if (half * HalfSlots + slot < RowSlots) begin
+          digits[0] = re_digits_s1[half*HalfSlots+slot];
+          digits[1] = im_digits_s1[half*HalfSlots+slot];
+          for (int part = 0; part < 2; part++) begin
+            negations_s1[half] = negations_s1[half] +
+                NegationCountW'(digits[part].unit & digits[part].unit_negative) +
+                NegationCountW'(digits[part].four & digits[part].negative) +
+                NegationCountW'(digits[part].high & digits[part].negative);
+          end
+        end
+      end
+    end
+  end
+
+  // shifted Rs parts of each half, three rows for each part and one for the negation count
+  // The high half has one slot fewer than the low half, and its last six rows stay zero.
+  always_comb begin
+    for (int half = 0; half < 2; half++) begin
+      term_rows_s1[half] = '0;
+      for (int slot = 0; slot < HalfSlots; slot++) begin
+        logic [1:0][InterferenceW-1:0] operand;
+        shift_digits_t [1:0] digits;
+        int row;
+        if (half * HalfSlots + slot < RowSlots) begin
+          operand[0] = InterferenceW'($signed(row_s1.rs[half*HalfSlots+slot][RW-1:0]));
+          operand[1] = InterferenceW'($signed(row_s1.rs[half*HalfSlots+slot][2*RW-1:RW]));
+          digits[0]  = re_digits_s1[half*HalfSlots+slot];
+          digits[1]  = im_digits_s1[half*HalfSlots+slot];
+          for (int part = 0; part < 2; part++) begin
+            row = (2 * slot + part) * 3;
+            term_rows_s1[half][row] =
+                shifted_term(operand[part], digits[part].unit, digits[part].unit_negative);
+            term_rows_s1[half][row+1] =
+                shifted_term(operand[part] << 2, digits[part].four, digits[part].negative);
+            term_rows_s1[half][row+2] = shifted_term(
+              digits[part].high_sixteen ? operand[part] << 4 : operand[part] << 3,
+              digits[part].high,
+              digits[part].negative
+            );
+          end
+        end
+      end
+      term_rows_s1[half][TermRows-1] = InterferenceW'(negations_s1[half]);
+    end
+  end
+
+  // 3:2 compressor tree, then one carry-propagate add per half
+  always_comb begin
+    for (int half = 0; half < 2; half++) begin
+      logic [TermRows-1:0][InterferenceW-1:0] rows;
+      logic [InterferenceW-1:0] a;
+      logic [InterferenceW-1:0] b;
+      logic [InterferenceW-1:0] c;
+      rows = term_rows_s1[half];
+      for (int level = 0; level < TreeLevels; level++) begin
+        for (int group = 0; group < TermRows / 3; group++) begin
+          if (3 * group + 2 < level_rows(level)) begin
+            a = rows[3*group];
+            b = rows[3*group+1];
+            c = rows[3*group+2];
+            rows[2*group] = a ^ b ^ c;
+            rows[2*group+1] = ((a & b) | (a & c) | (b & c)) << 1;
+          end
+        end
+
+        // rows left over from the groups of three move down unchanged
+        for (int rest = 0; rest < 2; rest++) begin
+          if (3 * (level_rows(level) / 3) + rest < level_rows(level)) begin
+            rows[2*(level_rows(level)/3)+rest] = rows[3*(level_rows(level)/3)+rest];
+          end
+        end
+      end
+      half_sum_s1[half] = rows[0] + rows[1];
+    end
+  end
+
+  assign low_sum_s1  = half_sum_s1[0];
+  assign high_sum_s1 = half_sum_s1[1];
+
+  // stage 2
+  always_ff @(posedge clk) begin
+    if (valid_s1) begin
+      op_s2       <= op_s1;
+      low_sum_s2  <= low_sum_s1;
+      high_sum_s2 <= high_sum_s1;
+      target_s2   <= target_s1;
+      lc_s2       <= row_s1.lc;
+      pd_s2       <= pd_s1;
+    end
+  end
+
+  // sign and magnitude of each label's a-priori byte, zero for an unflagged element
+  always_ff @(posedge clk) begin
+    if (valid_s1) begin
+      for (int i = 0; i < LabelsPerDim; i++) begin
+        magnitude_s2[i] <= apri_magnitude(apri_i[i]);
+        hard_s2[i]      <= apri_i[i][LlrW-1];
+      end
+      nvar_s2 <= ctx_nvar_i[op_s1.ctx];
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < LabelsPerDim; i++) begin
+      product_s2[i] = ApriProductW'(magnitude_s2[i] * nvar_s2);
+    end
+  end
+
+  assign residual_full_s2 = (InterferenceW + 2)'(target_s2) - (InterferenceW + 2)'(low_sum_s2) -
+      (InterferenceW + 2)'(high_sum_s2);
+
+  always_comb begin
+    if (residual_full_s2 > (InterferenceW + 2)'(2 ** (ResidualW - 1) - 1)) begin
+      residual_s2 = {1'b0, {(ResidualW - 1) {1'b1}}};
+    end else if (residual_full_s2 < -(InterferenceW + 2)'(2 ** (ResidualW - 1))) begin
+      residual_s2 = {1'b1, {(ResidualW - 1) {1'b0}}};
+    end else begin
+      residual_s2 = ResidualW'(residual_full_s2);
+    end
+  end
+
+  assign valid_o = valid_s2;
+  assign op_o = op_s2;
+  assign residual_o = residual_s2;
+  assign lc_o = lc_s2;
+  assign pd_o = pd_s2;
+  assign product_o = product_s2;
+  assign hard_o = hard_s2;
+
+endmodule
