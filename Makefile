@@ -259,7 +259,7 @@ PNR_PARTS_spt_tse ?= spt_tse_pd spt_tse_list spt_tse_load
 PNR_PARTS_spt_ingress ?= spt_ingress_ant spt_ingress_chan spt_ingress_jobs spt_ingress_track
 PNR_PARTS_spt_rts ?= spt_rts_seq spt_rts_lambda spt_rts_row spt_rts_apri
 PNR_PARTS_spt_ingress_ant ?= spt_ingress_ant_stream spt_ingress_ant_table
-PNR_PARTS_spt_tse_pd ?= spt_tse_pd_residual spt_tse_pd_child
+PNR_PARTS_spt_tse_pd ?= spt_tse_pd_terms spt_tse_pd_child
 
 # units and parts past about 40,000 cells that neither a parameter nor parts bring under
 PNR_OVERSIZE ?= spt_qrd spt_rot spt_tse_pd

@@ -870,11 +870,11 @@ next child of the same level follows, or the search moves up when the level has 
 Otherwise p is the child's partial distance, or its metric when it is a leaf. For an unflagged
 element every cost is zero, so p equals q.
 
-For layout, ``spt_tse_pd`` is cut after the logic of stage 2 into two parts that it instances.
-``spt_tse_pd_residual`` holds the issue step and stages 1 and 2, and ``spt_tse_pd_child`` holds
-stages 3 to 5 with ``spt_tse_order``. The residual, the products |a| v and the fields that travel
-with them leave the first part unregistered and are taken by the stage-3 flops of the second, so the
-cut moves no register and adds no cycle.
+For layout, ``spt_tse_pd`` is cut after the logic of stage 3 into two parts that it instances.
+``spt_tse_pd_terms`` holds the issue step and stages 1 to 3, and ``spt_tse_pd_child`` holds stages
+4 and 5 with ``spt_tse_order``. The center, b^2, the cross term, the energy terms and the label-pair
+costs leave the first part unregistered and are taken by the stage-4 flops of the second, so the cut
+moves no register and adds no cycle.
 
 For an unflagged element ``spt_rts`` tests class 2 on all 64 positions in parallel as before. A
 flagged element's test needs the product a v of every position, so ``spt_rts_apri`` runs it after

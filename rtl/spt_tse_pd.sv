@@ -20,51 +20,57 @@ module spt_tse_pd
     output logic            [  MetricW-1:0] out_metric_o
 );
 
-  logic valid_s2;
-  spt_tse_op_t op_s2;
-  logic signed [ResidualW-1:0] residual_s2;
-  spt_layer_const_t lc_s2;
-  logic [MetricW-1:0] pd_s2;
-  logic [ApriProductW-1:0] product_s2[LabelsPerDim];
-  logic [LabelsPerDim-1:0] hard_s2;
+  logic valid_s3;
+  spt_tse_op_t op_s3;
+  logic signed [CenterW-1:0] center_s3;
+  logic signed [SquareW-1:0] square_s3;
+  logic signed [CrossW-1:0] cross_s3;
+  logic [EnergyTermW-1:0] energy_term_s3[PamPoints/2];
+  logic [MetricW-1:0] pd_s3;
+  logic [PairLowW-1:0] pair_low_s3[LabelPairs];
+  logic [PairHighW-1:0] pair_high_s3[LabelPairs];
 
-  // The pipeline is laid out as two parts cut after the stage-2 logic, so the residual and the
-  // a-priori products leave the first part unregistered and are captured by the stage-3 flops.
-  spt_tse_pd_residual u_residual (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .issue_valid_i (issue_valid_i),
-      .issue_op_i    (issue_op_i),
+  // The pipeline is laid out as two parts cut after the stage-3 logic, so the terms leave the
+  // first part unregistered and are captured by the stage-4 flops of the second.
+  spt_tse_pd_terms u_terms (
+      .clk(clk),
+      .rst_n(rst_n),
+      .issue_valid_i(issue_valid_i),
+      .issue_op_i(issue_op_i),
       .issue_sym_re_i(issue_sym_re_i),
       .issue_sym_im_i(issue_sym_im_i),
-      .row_even_i    (row_even_i),
-      .row_odd_i     (row_odd_i),
-      .pd_i          (pd_i),
-      .apri_i        (apri_i),
-      .ctx_nvar_i    (ctx_nvar_i),
-      .valid_o       (valid_s2),
-      .op_o          (op_s2),
-      .residual_o    (residual_s2),
-      .lc_o          (lc_s2),
-      .pd_o          (pd_s2),
-      .product_o     (product_s2),
-      .hard_o        (hard_s2)
+      .row_even_i(row_even_i),
+      .row_odd_i(row_odd_i),
+      .pd_i(pd_i),
+      .apri_i(apri_i),
+      .ctx_nvar_i(ctx_nvar_i),
+      .valid_o(valid_s3),
+      .op_o(op_s3),
+      .center_o(center_s3),
+      .square_o(square_s3),
+      .cross_o(cross_s3),
+      .energy_term_o(energy_term_s3),
+      .pd_o(pd_s3),
+      .pair_low_o(pair_low_s3),
+      .pair_high_o(pair_high_s3)
   );
 
   spt_tse_pd_child u_child (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .valid_i     (valid_s2),
-      .op_i        (op_s2),
-      .residual_i  (residual_s2),
-      .lc_i        (lc_s2),
-      .pd_i        (pd_s2),
-      .product_i   (product_s2),
-      .hard_i      (hard_s2),
-      .out_valid_o (out_valid_o),
-      .out_op_o    (out_op_o),
-      .out_child_o (out_child_o),
-      .out_dist_o  (out_dist_o),
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid_i(valid_s3),
+      .op_i(op_s3),
+      .center_i(center_s3),
+      .square_i(square_s3),
+      .cross_i(cross_s3),
+      .energy_term_i(energy_term_s3),
+      .pd_i(pd_s3),
+      .pair_low_i(pair_low_s3),
+      .pair_high_i(pair_high_s3),
+      .out_valid_o(out_valid_o),
+      .out_op_o(out_op_o),
+      .out_child_o(out_child_o),
+      .out_dist_o(out_dist_o),
       .out_metric_o(out_metric_o)
   );
 

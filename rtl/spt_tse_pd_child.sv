@@ -6,11 +6,13 @@ module spt_tse_pd_child
     input logic rst_n,
     input logic valid_i,
     input spt_tse_op_t op_i,
-    input logic signed [ResidualW-1:0] residual_i,
-    input spt_layer_const_t lc_i,
+    input logic signed [CenterW-1:0] center_i,
+    input logic signed [SquareW-1:0] square_i,
+    input logic signed [CrossW-1:0] cross_i,
+    input logic [EnergyTermW-1:0] energy_term_i[PamPoints/2],
     input logic [MetricW-1:0] pd_i,
-    input logic [ApriProductW-1:0] product_i[LabelsPerDim],
-    input logic [LabelsPerDim-1:0] hard_i,
+    input logic [PairLowW-1:0] pair_low_i[LabelPairs],
+    input logic [PairHighW-1:0] pair_high_i[LabelPairs],
     output logic out_valid_o,
     output spt_tse_op_t out_op_o,
     output spt_tse_child_t out_child_o,
@@ -19,11 +21,6 @@ module spt_tse_pd_child
 );
 
   localparam int unsigned Magnitudes = PamPoints / 2;
-
-  // square of the odd magnitude 2 m + 1
-  function automatic logic [7:0] odd_square(int m);
-    odd_square = 8'((2 * m + 1) * (2 * m + 1));
-  endfunction
 
   // signed digits of the odd magnitude 2 m + 1, weight 2^b at bit b
   function automatic logic [4:0] odd_plus(int m);
@@ -42,23 +39,6 @@ module spt_tse_pd_child
   function automatic logic [4:0] odd_minus(int m);
     odd_minus = (m & 1) != 0 ? 5'b00001 : 5'b00000;
   endfunction
-
-  // stage 3: center, square and cross term, and the penalty of each label pair on the parent
-  logic valid_s3;
-  logic [ApriProductW-1:0] product_s3[LabelsPerDim];
-  logic [LabelsPerDim-1:0] hard_s3;
-  logic [ApriProductW-1:0] cost_s3[LabelsPerDim][2];
-  logic [PairLowW-1:0] pair_low_s3[LabelPairs];
-  logic [PairHighW-1:0] pair_high_s3[LabelPairs];
-  spt_tse_op_t op_s3;
-  logic signed [ResidualW-1:0] residual_s3;
-  spt_layer_const_t lc_s3;
-  logic [MetricW-1:0] pd_s3;
-  logic signed [ResidualW+CenterScaleW:0] center_full_s3;
-  logic signed [CenterW-1:0] center_s3;
-  logic signed [SquareW-1:0] square_s3;
-  logic signed [CrossW-1:0] cross_s3;
-  logic [EnergyTermW-1:0] energy_term_s3[Magnitudes];
 
   // stage 4: increments of every symbol value, then the child choice
   logic valid_s4;
@@ -87,84 +67,25 @@ module spt_tse_pd_child
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_s3 <= 1'b0;
       valid_s4 <= 1'b0;
       valid_s5 <= 1'b0;
     end else begin
-      valid_s3 <= valid_i;
-      valid_s4 <= valid_s3;
+      valid_s4 <= valid_i;
       valid_s5 <= valid_s4;
-    end
-  end
-
-  // stage 3
-  always_ff @(posedge clk) begin
-    if (valid_i) begin
-      op_s3       <= op_i;
-      residual_s3 <= residual_i;
-      lc_s3       <= lc_i;
-      pd_s3       <= pd_i;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (valid_i) begin
-      product_s3 <= product_i;
-      hard_s3    <= hard_i;
-    end
-  end
-
-  // a label costs |a| v when the symbol's label differs from the sign of a
-  always_comb begin
-    for (int i = 0; i < LabelsPerDim; i++) begin
-      cost_s3[i][0] = hard_s3[i] ? product_s3[i] : '0;
-      cost_s3[i][1] = hard_s3[i] ? '0 : product_s3[i];
-    end
-    for (int pair = 0; pair < LabelPairs; pair++) begin
-      pair_low_s3[pair] = PairLowW'(pd_s3) + PairLowW'(cost_s3[0][pair%2]) +
-          PairLowW'(cost_s3[1][pair/2]);
-      pair_high_s3[pair] = PairHighW'(cost_s3[2][pair%2]) + PairHighW'(cost_s3[3][pair/2]);
-    end
-  end
-
-  assign center_full_s3 = residual_s3 * $signed({1'b0, lc_s3.cs});
-  assign center_s3 = CenterW'(center_full_s3 >>> 24);
-  assign square_s3 = SquareW'(residual_s3 * residual_s3);
-  assign cross_s3 = CrossW'(residual_s3 * $signed({1'b0, lc_s3.rd})) <<< 1;
-
-  // e * s * s + g for each odd magnitude s, shifted copies of e in carry-save form
-  always_comb begin
-    for (int m = 0; m < Magnitudes; m++) begin
-      logic [7:0] square;
-      logic [EnergyTermW-1:0] sum;
-      logic [EnergyTermW-1:0] carry;
-      logic [EnergyTermW-1:0] addend;
-      square = odd_square(m);
-      sum = EnergyTermW'(lc_s3.g);
-      carry = '0;
-      for (int b = 0; b < 8; b++) begin
-        if (square[b]) begin
-          addend = EnergyTermW'(lc_s3.e) << b;
-          {sum, carry} = {
-            sum ^ carry ^ addend, ((sum & carry) | (sum & addend) | (carry & addend)) << 1
-          };
-        end
-      end
-      energy_term_s3[m] = sum + carry;
     end
   end
 
   // stage 4
   always_ff @(posedge clk) begin
-    if (valid_s3) begin
-      op_s4          <= op_s3;
-      center_s4      <= center_s3;
-      square_s4      <= square_s3;
-      cross_s4       <= cross_s3;
-      pd_s4          <= pd_s3;
-      energy_term_s4 <= energy_term_s3;
-      pair_low_s4    <= pair_low_s3;
-      pair_high_s4   <= pair_high_s3;
+    if (valid_i) begin
+      op_s4          <= op_i;
+      center_s4      <= center_i;
+      square_s4      <= square_i;
+      cross_s4       <= cross_i;
+      pd_s4          <= pd_i;
+      energy_term_s4 <= energy_term_i;
+      pair_low_s4    <= pair_low_i;
+      pair_high_s4   <= pair_high_i;
     end
   end
 

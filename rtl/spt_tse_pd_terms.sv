@@ -1,4 +1,4 @@
-module spt_tse_pd_residual
+module spt_tse_pd_terms
   import spt_pkg::*;
   import spt_tse_pkg::*;
 (
@@ -15,14 +15,22 @@ module spt_tse_pd_residual
     input logic [NvarW-1:0] ctx_nvar_i[NumContexts],
     output logic valid_o,
     output spt_tse_op_t op_o,
-    output logic signed [ResidualW-1:0] residual_o,
-    output spt_layer_const_t lc_o,
+    output logic signed [CenterW-1:0] center_o,
+    output logic signed [SquareW-1:0] square_o,
+    output logic signed [CrossW-1:0] cross_o,
+    output logic [EnergyTermW-1:0] energy_term_o[PamPoints/2],
     output logic [MetricW-1:0] pd_o,
-    output logic [ApriProductW-1:0] product_o[LabelsPerDim],
-    output logic [LabelsPerDim-1:0] hard_o
+    output logic [PairLowW-1:0] pair_low_o[LabelPairs],
+    output logic [PairHighW-1:0] pair_high_o[LabelPairs]
 );
 
   localparam int unsigned HalfSlots = 4;
+  localparam int unsigned Magnitudes = PamPoints / 2;
+
+  // square of the odd magnitude 2 m + 1
+  function automatic logic [7:0] odd_square(int m);
+    odd_square = 8'((2 * m + 1) * (2 * m + 1));
+  endfunction
 
   // multiplier of one Rs part as signed shifts by 0, 2 and 3 or 4, the last two sharing one sign
   typedef struct packed {
@@ -116,13 +124,32 @@ module spt_tse_pd_residual
   logic signed [InterferenceW+1:0] residual_full_s2;
   logic signed [ResidualW-1:0] residual_s2;
 
+  // stage 3: center, square and cross term, and the penalty of each label pair on the parent
+  logic valid_s3;
+  logic [ApriProductW-1:0] product_s3[LabelsPerDim];
+  logic [LabelsPerDim-1:0] hard_s3;
+  logic [ApriProductW-1:0] cost_s3[LabelsPerDim][2];
+  logic [PairLowW-1:0] pair_low_s3[LabelPairs];
+  logic [PairHighW-1:0] pair_high_s3[LabelPairs];
+  spt_tse_op_t op_s3;
+  logic signed [ResidualW-1:0] residual_s3;
+  spt_layer_const_t lc_s3;
+  logic [MetricW-1:0] pd_s3;
+  logic signed [ResidualW+CenterScaleW:0] center_full_s3;
+  logic signed [CenterW-1:0] center_s3;
+  logic signed [SquareW-1:0] square_s3;
+  logic signed [CrossW-1:0] cross_s3;
+  logic [EnergyTermW-1:0] energy_term_s3[Magnitudes];
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_s1 <= 1'b0;
       valid_s2 <= 1'b0;
+      valid_s3 <= 1'b0;
     end else begin
       valid_s1 <= issue_valid_i;
       valid_s2 <= valid_s1;
+      valid_s3 <= valid_s2;
     end
   end
 
@@ -280,12 +307,71 @@ module spt_tse_pd_residual
     end
   end
 
-  assign valid_o = valid_s2;
-  assign op_o = op_s2;
-  assign residual_o = residual_s2;
-  assign lc_o = lc_s2;
-  assign pd_o = pd_s2;
-  assign product_o = product_s2;
-  assign hard_o = hard_s2;
+  // stage 3
+  always_ff @(posedge clk) begin
+    if (valid_s2) begin
+      op_s3       <= op_s2;
+      residual_s3 <= residual_s2;
+      lc_s3       <= lc_s2;
+      pd_s3       <= pd_s2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s2) begin
+      product_s3 <= product_s2;
+      hard_s3    <= hard_s2;
+    end
+  end
+
+  // a label costs |a| v when the symbol's label differs from the sign of a
+  always_comb begin
+    for (int i = 0; i < LabelsPerDim; i++) begin
+      cost_s3[i][0] = hard_s3[i] ? product_s3[i] : '0;
+      cost_s3[i][1] = hard_s3[i] ? '0 : product_s3[i];
+    end
+    for (int pair = 0; pair < LabelPairs; pair++) begin
+      pair_low_s3[pair] = PairLowW'(pd_s3) + PairLowW'(cost_s3[0][pair%2]) +
+          PairLowW'(cost_s3[1][pair/2]);
+      pair_high_s3[pair] = PairHighW'(cost_s3[2][pair%2]) + PairHighW'(cost_s3[3][pair/2]);
+    end
+  end
+
+  assign center_full_s3 = residual_s3 * $signed({1'b0, lc_s3.cs});
+  assign center_s3 = CenterW'(center_full_s3 >>> 24);
+  assign square_s3 = SquareW'(residual_s3 * residual_s3);
+  assign cross_s3 = CrossW'(residual_s3 * $signed({1'b0, lc_s3.rd})) <<< 1;
+
+  // e * s * s + g for each odd magnitude s, shifted copies of e in carry-save form
+  always_comb begin
+    for (int m = 0; m < Magnitudes; m++) begin
+      logic [7:0] square;
+      logic [EnergyTermW-1:0] sum;
+      logic [EnergyTermW-1:0] carry;
+      logic [EnergyTermW-1:0] addend;
+      square = odd_square(m);
+      sum = EnergyTermW'(lc_s3.g);
+      carry = '0;
+      for (int b = 0; b < 8; b++) begin
+        if (square[b]) begin
+          addend = EnergyTermW'(lc_s3.e) << b;
+          {sum, carry} = {
+            sum ^ carry ^ addend, ((sum & carry) | (sum & addend) | (carry & addend)) << 1
+          };
+        end
+      end
+      energy_term_s3[m] = sum + carry;
+    end
+  end
+
+  assign valid_o = valid_s3;
+  assign op_o = op_s3;
+  assign center_o = center_s3;
+  assign square_o = square_s3;
+  assign cross_o = cross_s3;
+  assign energy_term_o = energy_term_s3;
+  assign pd_o = pd_s3;
+  assign pair_low_o = pair_low_s3;
+  assign pair_high_o = pair_high_s3;
 
 endmodule
