@@ -38,6 +38,7 @@ rtl/spt_sched_ctx.sv
 rtl/spt_sched.sv
 rtl/spt_tse_load.sv
 rtl/spt_tse_order.sv
+rtl/spt_tse_pd_add.sv
 rtl/spt_tse_pd_terms.sv
 rtl/spt_tse_pd_child.sv
 rtl/spt_tse_pd.sv

@@ -48,6 +48,8 @@ module spt_tse_pd_child
   logic signed [CrossW-1:0] cross_s4;
   logic [EnergyTermW-1:0] energy_term_s4[Magnitudes];
   logic [MetricW-1:0] pd_s4;
+  logic [LinearW-1:0] scaled_sum_s4[PamPoints];
+  logic [LinearW-1:0] scaled_carry_s4[PamPoints];
   logic signed [LinearW-1:0] scaled_s4[PamPoints];
   logic [MetricW-1:0] candidate_s4[PamPoints];
   spt_tse_child_t child_s4;
@@ -63,31 +65,27 @@ module spt_tse_pd_child
   logic [MetricW-1:0] pd_s5;
   logic [MetricW-1:0] increment_s5;
   logic [PenaltyMetricW-1:0] penalized_s5;
+  logic [MetricW:0] dist_full_s5;
   logic [PenaltyMetricW+1:0] metric_full_s5;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_s4 <= 1'b0;
       valid_s5 <= 1'b0;
     end else begin
-      valid_s4 <= valid_i;
       valid_s5 <= valid_s4;
     end
   end
 
-  // stage 4
-  always_ff @(posedge clk) begin
-    if (valid_i) begin
-      op_s4          <= op_i;
-      center_s4      <= center_i;
-      square_s4      <= square_i;
-      cross_s4       <= cross_i;
-      pd_s4          <= pd_i;
-      energy_term_s4 <= energy_term_i;
-      pair_low_s4    <= pair_low_i;
-      pair_high_s4   <= pair_high_i;
-    end
-  end
+  // stage 4, registered in the terms part
+  assign valid_s4 = valid_i;
+  assign op_s4 = op_i;
+  assign center_s4 = center_i;
+  assign square_s4 = square_i;
+  assign cross_s4 = cross_i;
+  assign pd_s4 = pd_i;
+  assign energy_term_s4 = energy_term_i;
+  assign pair_low_s4 = pair_low_i;
+  assign pair_high_s4 = pair_high_i;
 
   // Every symbol value gets its increment while the child is chosen, so the choice only selects.
   // The sum is kept in carry-save form by hand because synthesis otherwise splits it into a chain
@@ -117,7 +115,23 @@ module spt_tse_pd_child
           };
         end
       end
-      scaled_s4[j] = sum + carry;
+      scaled_sum_s4[j]   = sum;
+      scaled_carry_s4[j] = carry;
+    end
+  end
+
+  for (genvar j = 0; j < PamPoints; j++) begin : gen_scaled
+    spt_tse_pd_add #(
+        .Width(LinearW)
+    ) u_scaled_add (
+        .a_i  (scaled_sum_s4[j]),
+        .b_i  (scaled_carry_s4[j]),
+        .sum_o(scaled_s4[j])
+    );
+  end
+
+  always_comb begin
+    for (int j = 0; j < PamPoints; j++) begin
       if (scaled_s4[j][LinearW-1]) begin
         candidate_s4[j] = '0;
       end else if (|scaled_s4[j][LinearW-2:MetricW+6]) begin
@@ -175,12 +189,26 @@ module spt_tse_pd_child
   end
 
   // the distance alone ends the zigzag, the penalized metric goes on down the tree
-  assign metric_full_s5 = (PenaltyMetricW + 2)'(penalized_s5) + (PenaltyMetricW + 2)'(increment_s5);
+  spt_tse_pd_add #(
+      .Width(PenaltyMetricW + 2)
+  ) u_metric_add (
+      .a_i  ((PenaltyMetricW + 2)'(penalized_s5)),
+      .b_i  ((PenaltyMetricW + 2)'(increment_s5)),
+      .sum_o(metric_full_s5)
+  );
+
+  spt_tse_pd_add #(
+      .Width(MetricW + 1)
+  ) u_dist_add (
+      .a_i  ({1'b0, pd_s5}),
+      .b_i  ({1'b0, increment_s5}),
+      .sum_o(dist_full_s5)
+  );
 
   assign out_valid_o = valid_s5;
   assign out_op_o = op_s5;
   assign out_child_o = child_s5;
-  assign out_dist_o = usat_metric({1'b0, pd_s5} + {1'b0, increment_s5});
+  assign out_dist_o = usat_metric(dist_full_s5);
   assign out_metric_o = |metric_full_s5[PenaltyMetricW+1:MetricW] ? MetricMax :
       metric_full_s5[MetricW-1:0];
 

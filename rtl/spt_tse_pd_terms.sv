@@ -46,19 +46,23 @@ module spt_tse_pd_terms
   localparam int unsigned TermRows = DigitRows + 1;
   localparam int unsigned NegationCountW = $clog2(DigitRows + 1);
 
+  localparam int unsigned MagnitudeW = 4;
+
   // Only zero and the odd values up to 15 have a decoding, because the symbols never take others.
+  // Zero is then the only even value, and above bit 0 the magnitude of an odd value is its bits
+  // inverted by the sign, so the decoding needs no carry.
   function automatic shift_digits_t shift_digits(logic signed [SymValueW-1:0] value, logic negate);
-    logic [SymValueW-1:0] magnitude;
+    logic [MagnitudeW-1:1] magnitude;
     logic sign;
-    magnitude = value < 0 ? SymValueW'(-value) : SymValueW'(value);
-    sign = (value < 0) ^ negate;
+    magnitude = value[MagnitudeW-1:1] ^ {(MagnitudeW - 1) {value[SymValueW-1]}};
+    sign = value[SymValueW-1] ^ negate;
     shift_digits = '0;
-    if (value != '0) begin
+    if (value[0]) begin
       shift_digits.unit = 1'b1;
       shift_digits.unit_negative = sign ^ magnitude[1];
       shift_digits.four = magnitude[2] ^ magnitude[1];
       shift_digits.high = magnitude[3] | (magnitude[2] & magnitude[1]);
-      shift_digits.high_sixteen = magnitude == SymValueW'(15);
+      shift_digits.high_sixteen = magnitude[3] & magnitude[2] & magnitude[1];
       shift_digits.negative = sign;
     end
   endfunction
@@ -91,13 +95,12 @@ module spt_tse_pd_terms
 
   localparam int unsigned TreeLevels = tree_levels();
 
-  // stage 0: multipliers decoded to shifts
-  shift_digits_t re_digits_s0[RowSlots];
-  shift_digits_t im_digits_s0[RowSlots];
 
   // stage 1: each half of the row product summed from signed shifts of the Rs
   logic valid_s1;
   spt_tse_op_t op_s1;
+  logic signed [SymValueW-1:0] sym_re_s1[RowSlots];
+  logic signed [SymValueW-1:0] sym_im_s1[RowSlots];
   shift_digits_t re_digits_s1[RowSlots];
   shift_digits_t im_digits_s1[RowSlots];
   logic [NegationCountW-1:0] negations_s1[2];
@@ -141,37 +144,37 @@ module spt_tse_pd_terms
   logic signed [CrossW-1:0] cross_s3;
   logic [EnergyTermW-1:0] energy_term_s3[Magnitudes];
 
+  // stage 4: the terms registered for the child choice
+  logic valid_s4;
+  spt_tse_op_t op_s4;
+  logic signed [CenterW-1:0] center_s4;
+  logic signed [SquareW-1:0] square_s4;
+  logic signed [CrossW-1:0] cross_s4;
+  logic [EnergyTermW-1:0] energy_term_s4[Magnitudes];
+  logic [MetricW-1:0] pd_s4;
+  logic [PairLowW-1:0] pair_low_s4[LabelPairs];
+  logic [PairHighW-1:0] pair_high_s4[LabelPairs];
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_s1 <= 1'b0;
       valid_s2 <= 1'b0;
       valid_s3 <= 1'b0;
+      valid_s4 <= 1'b0;
     end else begin
       valid_s1 <= issue_valid_i;
       valid_s2 <= valid_s1;
       valid_s3 <= valid_s2;
-    end
-  end
-
-  // stage 0: pair each Rs part with its multiplier, the imaginary part negated in the real row
-  always_comb begin
-    for (int j = 0; j < RowSlots; j++) begin
-      if (issue_op_i.part) begin
-        re_digits_s0[j] = shift_digits(issue_sym_im_i[j], 1'b0);
-        im_digits_s0[j] = shift_digits(issue_sym_re_i[j], 1'b0);
-      end else begin
-        re_digits_s0[j] = shift_digits(issue_sym_re_i[j], 1'b0);
-        im_digits_s0[j] = shift_digits(issue_sym_im_i[j], 1'b1);
-      end
+      valid_s4 <= valid_s3;
     end
   end
 
   // stage 1
   always_ff @(posedge clk) begin
     if (issue_valid_i) begin
-      op_s1        <= issue_op_i;
-      re_digits_s1 <= re_digits_s0;
-      im_digits_s1 <= im_digits_s0;
+      op_s1     <= issue_op_i;
+      sym_re_s1 <= issue_sym_re_i;
+      sym_im_s1 <= issue_sym_im_i;
     end
   end
 
@@ -179,8 +182,22 @@ module spt_tse_pd_terms
   assign pd_s1 = op_s1.depth == '0 ? '0 : pd_i;
   assign target_s1 = op_s1.part ? row_s1.ybar[2*VecW-1:VecW] : row_s1.ybar[VecW-1:0];
 
-  // The count of negated shifts is formed here and not at issue, because the issue path has no room
-  // for it and the count settles while the row is read.
+  // The symbols are decoded here and not at issue, because the issue path has no room for it, and
+  // the shifts and their count settle while the row is read.
+  // Each Rs part is paired with its multiplier, the imaginary part negated in the real row.
+  always_comb begin
+    for (int j = 0; j < RowSlots; j++) begin
+      if (op_s1.part) begin
+        re_digits_s1[j] = shift_digits(sym_im_s1[j], 1'b0);
+        im_digits_s1[j] = shift_digits(sym_re_s1[j], 1'b0);
+      end else begin
+        re_digits_s1[j] = shift_digits(sym_re_s1[j], 1'b0);
+        im_digits_s1[j] = shift_digits(sym_im_s1[j], 1'b1);
+      end
+    end
+  end
+
+  // count of negated shifts
   always_comb begin
     for (int half = 0; half < 2; half++) begin
       negations_s1[half] = '0;
@@ -364,14 +381,28 @@ module spt_tse_pd_terms
     end
   end
 
-  assign valid_o = valid_s3;
-  assign op_o = op_s3;
-  assign center_o = center_s3;
-  assign square_o = square_s3;
-  assign cross_o = cross_s3;
-  assign energy_term_o = energy_term_s3;
-  assign pd_o = pd_s3;
-  assign pair_low_o = pair_low_s3;
-  assign pair_high_o = pair_high_s3;
+  // stage 4
+  always_ff @(posedge clk) begin
+    if (valid_s3) begin
+      op_s4          <= op_s3;
+      center_s4      <= center_s3;
+      square_s4      <= square_s3;
+      cross_s4       <= cross_s3;
+      pd_s4          <= pd_s3;
+      energy_term_s4 <= energy_term_s3;
+      pair_low_s4    <= pair_low_s3;
+      pair_high_s4   <= pair_high_s3;
+    end
+  end
+
+  assign valid_o = valid_s4;
+  assign op_o = op_s4;
+  assign center_o = center_s4;
+  assign square_o = square_s4;
+  assign cross_o = cross_s4;
+  assign energy_term_o = energy_term_s4;
+  assign pd_o = pd_s4;
+  assign pair_low_o = pair_low_s4;
+  assign pair_high_o = pair_high_s4;
 
 endmodule

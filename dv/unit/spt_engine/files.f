@@ -3,6 +3,7 @@ rtl/spt_ram_1r1w.sv
 rtl/spt_tse_pkg.sv
 rtl/spt_tse_order.sv
 rtl/spt_tse_load.sv
+rtl/spt_tse_pd_add.sv
 rtl/spt_tse_pd_terms.sv
 rtl/spt_tse_pd_child.sv
 rtl/spt_tse_pd.sv
