@@ -262,7 +262,7 @@ PNR_PARTS_spt_ingress_ant ?= spt_ingress_ant_stream spt_ingress_ant_table
 PNR_PARTS_spt_tse_pd ?= spt_tse_pd_terms spt_tse_pd_child
 
 # units and parts past about 40,000 cells that neither a parameter nor parts bring under
-PNR_OVERSIZE ?= spt_qrd spt_rot spt_tse_pd
+PNR_OVERSIZE ?= spt_qrd spt_rot spt_tse_pd spt_tse_pd_terms
 
 ifeq ($(origin DESIGN),command line)
 ifneq ($(PNR_PARTS_$(DESIGN)),)

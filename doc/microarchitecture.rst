@@ -832,10 +832,10 @@ in parallel with the distance path of that stage.
      - Distance
      - Penalty
    * - issue
-     - row and partial-distance reads, and the symbols decoded to shifts
+     - row and partial-distance reads, and the symbols registered
      - the level's four bytes from the block, addressed by context, sorted layer and part
    * - 1
-     - shifted Rs parts in a carry-save tree, two partial sums
+     - symbols decoded to shifts, shifted Rs parts in a carry-save tree, two partial sums
      - magnitude and sign of each byte, and v of the context
    * - 2
      - residual b
@@ -853,16 +853,21 @@ in parallel with the distance path of that stage.
 
 Stage 1 has no multiplier. Every symbol value is zero or odd and at most 15 in magnitude, so each
 product of an Rs part with a symbol is a sum of at most three signed shifts of that part, by 0, 2,
-and 3 or 4 bits. The issue step pairs each Rs part with its multiplier for the residual part (for
-the real part re(Rs) takes sym_re and im(Rs) takes -sym_im, for the imaginary part re(Rs) takes
-sym_im and im(Rs) takes sym_re) and decodes each multiplier into those shifts. Stage 1 forms six
-shifted parts for each Rs entry, inverted where the shift is negative, and adds those of each half
-with the half's count of negated shifts, which supplies the +1 of each inversion. The count is
-formed in stage 1 from the registered shifts while the row is read. The low half holds entries 0 to
-3 and the high half entries 4 to 6. A tree of 3:2 compressors takes the 25 rows of the low half to
-two in seven levels, and one carry-propagate add gives each partial sum. The sums are exact because
-they cannot exceed the 34-bit width. The checker of ``spt_tse_pd`` holds every issued symbol to the
-values that have a decoding.
+and 3 or 4 bits. The issue step registers the symbols, and stage 1 pairs each Rs part with its
+multiplier for the residual part (for the real part re(Rs) takes sym_re and im(Rs) takes -sym_im,
+for the imaginary part re(Rs) takes sym_im and im(Rs) takes sym_re) and decodes each multiplier into
+those shifts while the row is read. Zero is the only even value, and above bit 0 the magnitude of an
+odd value is its bits inverted by its sign, so the decoding has no carry. Stage 1 forms six shifted
+parts for each Rs entry, inverted where the shift is negative, and adds those of each half with the
+half's count of negated shifts, which supplies the +1 of each inversion. The low half holds entries
+0 to 3 and the high half entries 4 to 6. A tree of 3:2 compressors takes the 25 rows of the low half
+to two in seven levels, and one carry-propagate add gives each partial sum. The sums are exact
+because they cannot exceed the 34-bit width. The checker of ``spt_tse_pd`` holds every issued symbol
+to the values that have a decoding.
+
+The sixteen scaled sums of stage 4 and the two sums of stage 5 (q and p) are formed by a
+Kogge-Stone adder (``spt_tse_pd_add``), because the generic mapping of the flow turns a plain add
+into a ripple chain.
 
 Writeback compares both sums with the context's radius. When q reaches the radius the level's
 remaining children are dropped as before. When only p reaches it, the child yields nothing, and the
@@ -870,11 +875,12 @@ next child of the same level follows, or the search moves up when the level has 
 Otherwise p is the child's partial distance, or its metric when it is a leaf. For an unflagged
 element every cost is zero, so p equals q.
 
-For layout, ``spt_tse_pd`` is cut after the logic of stage 3 into two parts that it instances.
-``spt_tse_pd_terms`` holds the issue step and stages 1 to 3, and ``spt_tse_pd_child`` holds stages
-4 and 5 with ``spt_tse_order``. The center, b^2, the cross term, the energy terms and the label-pair
-costs leave the first part unregistered and are taken by the stage-4 flops of the second, so the cut
-moves no register and adds no cycle.
+For layout, ``spt_tse_pd`` is cut after the stage-4 flops into two parts that it instances.
+``spt_tse_pd_terms`` holds the issue step, stages 1 to 3 and the stage-4 flops, and
+``spt_tse_pd_child`` holds the logic of stages 4 and 5 with ``spt_tse_order``. The cut moves no
+register and adds no cycle. It is placed there because a part is timed with a quarter of the period
+at each port, and the logic of stages 2 and 3 takes more than the other three quarters, while that
+of stage 4 does not.
 
 For an unflagged element ``spt_rts`` tests class 2 on all 64 positions in parallel as before. A
 flagged element's test needs the product a v of every position, so ``spt_rts_apri`` runs it after
