@@ -372,7 +372,7 @@ The models leave out the following, which the flat unit runs cover or which is n
 The combinational cells of a flattened netlist lose their unit's name, so the registers and macros
 of each unit are counted here, and whole units are sized in the synthesis and layout tables.
 
-.. list-table:: Timing of ``spt_engine`` (``make sta DESIGN=spt_engine``, RTL of commit ca921ef)
+.. list-table:: Timing of ``spt_engine`` (``make synth DESIGN=spt_engine`` and ``make sta DESIGN=spt_engine``, RTL of commit e348ff3)
    :header-rows: 1
    :widths: 22 20 14 11 11 11 11
 
@@ -384,64 +384,93 @@ of each unit are counted here, and whole units are sized in the synthesis and la
      - Setup BC
      - Hold BC
    * - ``spt_tse``
-     - 21,452
-     - 10,320
-     - +286.6 ps
+     - 21,433
+     - 10,313
+     - +184.1 ps
      - +79.4 ps
-     - +1381.4 ps
-     - +14.1 ps
+     - +1387.1 ps
+     - +14.0 ps
    * - ``spt_rts``
-     - 5,516
-     - 6,303
-     - +300.2 ps
+     - 5,816
+     - 6,412
+     - +225.1 ps
      - +67.2 ps
-     - +1503.8 ps
-     - +20.2 ps
+     - +1468.6 ps
+     - +21.4 ps
    * - ``spt_llr``
      - 3,073
      - 1,121
-     - +368.4 ps
+     - +223.9 ps
      - +99.3 ps
-     - +1534.7 ps
+     - +1476.3 ps
      - +48.7 ps
    * - whole engine
-     - 324,481 (all cells)
-     - 46,660
-     - +286.6 ps
+     - 303,802 (all cells)
+     - 44,561 (all cells)
+     - +184.1 ps
      - +67.2 ps
-     - +1381.4 ps
-     - +14.1 ps
+     - +1387.1 ps
+     - +14.0 ps
 
 The engine is held to at least a tenth of the period (260.4 ps) of setup slack at WC before layout,
-to leave room for the wires. On the netlist of commit c98c853 the engine failed it. The worst setup path, at -182.3 ps,
-ran from the issue round robin (``last_issue_q``) through the symbol values and their shift decoding
-into the count of negated shifts of ``spt_tse_pd`` (``negations_s1``). The count is now formed in
-stage 1 from the registered shifts, and that RTL has not been synthesized or timed.
+to leave room for the wires, and it misses that margin on commit e348ff3. Synthesis took 14 min 55 s
+with a peak of 1.57 GB. These endpoints are under the margin at WC:
 
-The product stage of ``spt_tse_pd`` had +111.8 ps at WC on the netlist of commit bb5c03e, ending at
-``high_sum_s2``, although the same RTL had given +286.6 ps on an earlier netlist. Its multiplies and
-chained sums took whatever gate structure the generic mapping (``SYNTH_ARGS = -noabc``) gave them.
-Stage 1 now adds shifted Rs parts in a carry-save tree of its own, described in the
-microarchitecture (spt_engine). The worst path into the partial sums (``low_sum_s2`` and
-``high_sum_s2``) has +509.0 ps at WC, and the worst path into the decoded shifts of the issue step
-(``re_digits_s1``, ``im_digits_s1`` and ``negations_s1``) has +420.6 ps, both on that netlist.
+.. list-table:: Setup paths of ``spt_engine`` under 260.4 ps at WC (RTL of commit e348ff3)
+   :header-rows: 1
+   :widths: 34 12 54
 
-On the same netlist the flagged class-2 compare of ``spt_rts_apri`` had +179.0 ps. The staged layer
-(``row_o``) selected the layer's lambdas from the working row in ``spt_rts_row``, and its net of
-about 370 loads was buffered as a chain of 37 buffers ahead of the compare. ``spt_rts_row`` now
-registers the selected layer in the cycle of the products, and the worst path into the class-2
-registers has +603.6 ps at WC.
+   * - Endpoint
+     - Slack
+     - Start and path
+   * - ``u_tse.u_pd.u_terms.energy_term_o`` (``energy_term_s4``)
+     - +184.1 ps
+     - ``lc_s3``, the carry-save sum of e s^2 + g and its ripple add in stage 3
+   * - ``u_llr.delta_m1``
+     - +223.9 ps
+     - ``walk_bit_q`` in ``spt_llr``
+   * - ``u_rts.u_apri.reach_o`` (``reach_q``)
+     - +225.1 ps
+     - the sequencer's ``apri_bit_o``, the byte select, (C + |a_b|) v and the add of lambda_ML
+   * - ``u_tse.u_pd.u_child.increment_s5``
+     - +234.2 ps
+     - ``cross_s4``, the scaled sums of stage 4 and the selection by the child
+   * - ``u_rts.u_apri.product_q``
+     - +252.7 ps
+     - the sequencer's ``class_layer_q``, the layer's bytes and their products a v
 
-These slacks come from ``make synth DESIGN=spt_engine`` and ``make sta DESIGN=spt_engine`` on
-commit c98c853 (21,472 registers and macros in ``spt_tse``, setup BC +1401.6 ps, hold WC +67.2 ps,
-hold BC +14.1 ps), with the slack of each register group read by a query on the same netlist. The
-table above is from the earlier netlist and was not updated. With the same seeds,
-``make unit UNIT=spt_engine SEEDS="1 2 3 4"`` prints the same output as before these changes. The
-array harness passes ``top_bringup``, ``top_qam_mixed``, ``top_qam_sweep_8``,
-``top_accuracy_16qam``, ``top_accuracy_256qam`` and ``top_apri_random`` on commit c98c853, and
-the rest of the test lists, the reduced build and the layout were not run.
+The slack of a path moves by more than 100 ps between netlists when other RTL changes, because the
+generic mapping gives the arithmetic a new gate structure. ``spt_llr`` and the a-priori products
+of ``spt_rts_apri`` did not change between the netlists of commits bb80e65 and e348ff3, yet their
+worst paths went from +358.2 ps to +223.9 ps and from +222.5 ps to +252.7 ps, and the a-priori
+products had +362.8 ps on the netlist of commit c98c853.
 
-The worst path was in ``spt_tse`` at +250.5 ps on the previous netlist (RTL of commit 95ba67d). It
+The partial-distance pipeline has been reworked three times for this margin. On the RTL of commit
+bb5c03e, with plain multiplies and chained sums in stage 1, the engine had +111.8 ps at WC at
+``high_sum_s2[30]``, and the a-priori class-2 compare of ``spt_rts_apri`` (``class2_o``) followed
+at +179.0 ps. Stage 1 then took the carry-save tree of shifted Rs parts described in the
+microarchitecture (spt_engine), and ``spt_rts_row`` registered the flagged layer beside its
+products. On commit c98c853 the sums had +509.0 ps and the class-2 compare +603.6 ps, but the count
+of negated shifts, formed at issue, failed with -182.3 ps. With the count formed in stage 1
+(commit bb80e65, 307,898 cells), the engine had +99.2 ps into the decoded shifts (``re_digits_s1``
+and ``im_digits_s1``). That path ran from a context's phase through the issue round robin and the
+symbol selection, where one gate with 29 loads took 745.3 ps, and then through the decoding. The
+next paths, at +221.2 ps to +255.4 ps, ran from ``increment_s5`` through the ripple add of stage 5
+into the list (``best_o``, ``ml_index_o`` and the metric registers) and the radius (``radius_q``),
+and through the ripple adds of stage 4 into ``increment_s5`` at +246.3 ps.
+
+Commit e348ff3 registers the symbols at issue and decodes them in stage 1 without a carry, and forms
+the scaled sums of stage 4 and both sums of stage 5 with a Kogge-Stone adder. The path into the
+registered symbols now has +920.9 ps, the partial sums +267.6 ps (``low_sum_s2``) and +337.9 ps
+(``high_sum_s2``), the list +416.1 ps and the radius +423.9 ps, each read by a query on the same
+netlist. Setup at BC is +1387.1 ps and hold is +67.2 ps at WC and +14.0 ps at BC.
+
+With the same seeds, ``make unit UNIT=spt_engine SEEDS="1 2 3 4"`` prints the same output on commit
+e348ff3 as on the engine RTL of commit bb5c03e. The array harness passes ``top_bringup``,
+``top_qam_mixed``, ``top_qam_sweep_8``, ``top_accuracy_16qam``, ``top_accuracy_256qam`` and
+``top_apri_random``, and the rest of the test lists, the reduced build and the layout were not run.
+
+The worst path was in ``spt_tse`` at +250.5 ps on an earlier netlist (RTL of commit 95ba67d). It
 started at a context's phase (``phase_q``), ran through the issue round robin to the selected
 context, took that context's depth and layer count, formed the sorted layer and selected its QAM
 order, and ended at the allowed points of the first pipeline stage (``op_s1``) after the constraint
@@ -457,15 +486,6 @@ to the results. The array harness passes ``top_bringup``, ``top_qam_mixed``, ``t
 ``top_apri_random``, ``top_apri_wide``, ``top_apri_budget_mix``, ``top_accuracy_16qam`` and
 ``top_throughput``, and the rest of the test lists were not run. The engine gained 6,262 cells over
 the 318,219 of the previous netlist (``make synth DESIGN=spt_engine``).
-
-On the RTL of commit bb5c03e, where the repeated-tree search is cut into its layout parts and the
-partial-distance RTL is unchanged, the same targets give 320,058 cells and setup +111.8 ps at WC
-(+1296.9 ps at BC), hold +67.2 ps at WC and +14.0 ps at BC. The worst path is again the product
-stage to ``high_sum_s2[30]``, now at 2,468.9 ps, because the generic mapping of its products and
-sums chose a different gate structure, and the a-priori class-2 compare of ``spt_rts_apri``
-(``class2_o``) follows at +179.0 ps. The engine is therefore 148.2 ps short of its margin on the
-landed RTL. Decoding each symbol into at most three signed shifts with an explicit carry-save tree
-was tried and is not part of this RTL.
 
 An earlier netlist had its worst path in ``spt_rts`` at +248.3 ps. It started at the
 sequencer's context (``seq_ctx_q``), selected ``lambda_ml`` and ``thr_radius`` from the eight
@@ -1027,9 +1047,19 @@ with the same ports and no parameters, so one layout covers both. ``spt_ingress_
      -
      -
      -
-   * - ``spt_tse_pd`` with ``spt_tse_order``
-     - 61,346
+   * - ``spt_tse_pd_terms``
+     - 41,330
      - past the size
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - ``spt_tse_pd_child`` with ``spt_tse_order``
+     - 24,259
+     - not laid out
      -
      -
      -
@@ -1324,6 +1354,55 @@ The perimeter at 40 % is that of a square core holding the synthesis area at 40 
 the macros at their liberty area, which is smaller than their LEF area. Every part has room for its
 pins at the common settings, so none has settings of its own. The parts have not been laid out.
 
+Partial-distance pipeline by parts
+----------------------------------
+
+``spt_tse_pd`` synthesized whole to 61,346 cells with ``spt_tse_order`` before its stage 1 lost its
+multipliers, and it is now laid out by two parts (``PNR_PARTS_spt_tse_pd``), cut after the stage-4
+flops as described under spt_engine in the Spinetail-MIMO microarchitecture. A part is timed with
+the port delays of ``syn/constraint.sdc``, a quarter of the period at each input and output, so a
+pipeline stage whose logic starts at an input port or ends at an output port must fit in three
+quarters of the period. Stages 2 and 3 do not, and stage 4 does.
+
+Two earlier cuts were synthesized. With the cut after the stage-2 logic, the part holding stages 3
+to 5 had 42,041 cells. With the cut after the stage-3 logic, the first part had 38,193 cells, but
+its stage-3 outputs missed setup at WC by 122.5 ps (``make sta DESIGN=spt_tse_pd_terms``). The
+stage-4 flops now belong to ``spt_tse_pd_terms``, which puts it 1,330 cells over the size, so it is
+in ``PNR_OVERSIZE`` and ``make pnr DESIGN=spt_tse_pd`` still fails. ``spt_tse_pd`` stays there as
+well.
+
+.. list-table:: Parts of ``spt_tse_pd`` (``make synth DESIGN=<part>`` and ``make sta DESIGN=<part>``, RTL of commit e348ff3)
+   :header-rows: 1
+   :widths: 24 14 10 10 14 14 14
+
+   * - Part
+     - Cells after synthesis
+     - Area (um^2)
+     - Port bits
+     - Perimeter the pins need
+     - Perimeter at 40 %
+     - Setup WC with the port delays
+   * - ``spt_tse_pd_terms``
+     - 41,330
+     - 5,042
+     - 2,315
+     - 222.2 um
+     - 449.1 um
+     - +213.2 ps
+   * - ``spt_tse_pd_child``
+     - 24,259
+     - 2,684
+     - 1,028
+     - 98.7 um
+     - 327.7 um
+     - +520.3 ps
+
+Neither part has macros. The perimeters are found as for the parts of ``spt_rts``. Hold at both
+corners is met in each part, with +80.3 ps at WC and +38.5 ps at BC, and setup at BC with
++1124.8 ps and +1268.7 ps. The worst setup path of ``spt_tse_pd_terms`` runs from the row inputs
+through the stage-1 sums, and that of ``spt_tse_pd_child`` from the stage-4 inputs into the selected
+increment (``increment_s5``). Neither part has been laid out.
+
 Units past the size
 -------------------
 
@@ -1419,10 +1498,6 @@ has been laid out at its reduced count, and ``spt_qrd`` and ``spt_rot`` stay in 
      - 51,012
      - 0
      - 1,055
-
-In ``spt_tse_pd`` a cut between pipeline stages 2 and 3 (the products of the R row and the fixed
-symbols, their partial sums and the residual ahead of it) gives two parts and costs no cycle. Any
-new part must be synthesized with ``make synth`` before it is laid out.
 
 Netlist simulation
 ------------------
