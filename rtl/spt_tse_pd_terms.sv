@@ -142,6 +142,8 @@ module spt_tse_pd_terms
   logic signed [CenterW-1:0] center_s3;
   logic signed [SquareW-1:0] square_s3;
   logic signed [CrossW-1:0] cross_s3;
+  logic [EnergyTermW-1:0] energy_sum_s3[Magnitudes];
+  logic [EnergyTermW-1:0] energy_carry_s3[Magnitudes];
   logic [EnergyTermW-1:0] energy_term_s3[Magnitudes];
 
   // stage 4: the terms registered for the child choice
@@ -182,7 +184,7 @@ module spt_tse_pd_terms
   assign pd_s1 = op_s1.depth == '0 ? '0 : pd_i;
   assign target_s1 = op_s1.part ? row_s1.ybar[2*VecW-1:VecW] : row_s1.ybar[VecW-1:0];
 
-  // The symbols are decoded here and not at issue, because the issue path has no room for it, and
+  // The symbols are decoded here and not at issue, because the issue path has no room for them, and
   // the shifts and their count settle while the row is read.
   // Each Rs part is paired with its multiplier, the imaginary part negated in the real row.
   always_comb begin
@@ -377,8 +379,19 @@ module spt_tse_pd_terms
           };
         end
       end
-      energy_term_s3[m] = sum + carry;
+      energy_sum_s3[m]   = sum;
+      energy_carry_s3[m] = carry;
     end
+  end
+
+  for (genvar m = 0; m < Magnitudes; m++) begin : gen_energy
+    spt_tse_pd_add #(
+        .Width(EnergyTermW)
+    ) u_energy_add (
+        .a_i  (energy_sum_s3[m]),
+        .b_i  (energy_carry_s3[m]),
+        .sum_o(energy_term_s3[m])
+    );
   end
 
   // stage 4
