@@ -372,7 +372,7 @@ The models leave out the following, which the flat unit runs cover or which is n
 The combinational cells of a flattened netlist lose their unit's name, so the registers and macros
 of each unit are counted here, and whole units are sized in the synthesis and layout tables.
 
-.. list-table:: Timing of ``spt_engine`` (``make synth DESIGN=spt_engine`` and ``make sta DESIGN=spt_engine``, RTL of commit e348ff3)
+.. list-table:: Timing of ``spt_engine`` (``make synth DESIGN=spt_engine`` and ``make sta DESIGN=spt_engine``, RTL of commit 792e4a8)
    :header-rows: 1
    :widths: 22 20 14 11 11 11 11
 
@@ -384,68 +384,85 @@ of each unit are counted here, and whole units are sized in the synthesis and la
      - Setup BC
      - Hold BC
    * - ``spt_tse``
-     - 21,433
-     - 10,313
-     - +184.1 ps
+     - 21,441
+     - 10,316
+     - +274.0 ps
      - +79.4 ps
-     - +1387.1 ps
-     - +14.0 ps
+     - +1426.0 ps
+     - +14.1 ps
    * - ``spt_rts``
      - 5,816
      - 6,412
-     - +225.1 ps
+     - +280.1 ps
      - +67.2 ps
-     - +1468.6 ps
-     - +21.4 ps
+     - +1487.5 ps
+     - +20.3 ps
    * - ``spt_llr``
      - 3,073
      - 1,121
-     - +223.9 ps
+     - +324.7 ps
      - +99.3 ps
-     - +1476.3 ps
+     - +1533.6 ps
      - +48.7 ps
    * - whole engine
-     - 303,802 (all cells)
-     - 44,561 (all cells)
-     - +184.1 ps
+     - 308,166 (all cells)
+     - 44,909 (all cells)
+     - +274.0 ps
      - +67.2 ps
-     - +1387.1 ps
-     - +14.0 ps
+     - +1426.0 ps
+     - +14.1 ps
 
 The engine is held to at least a tenth of the period (260.4 ps) of setup slack at WC before layout,
-to leave room for the wires, and it misses that margin on commit e348ff3. Synthesis took 14 min 55 s
-with a peak of 1.57 GB. These endpoints are under the margin at WC:
+to leave room for the wires, and on commit 792e4a8 it has +274.0 ps. Synthesis took 13 min 44 s with
+a peak of 1.57 GB. The worst path runs from a context's phase through the issue round robin and the
+symbol selection of ``spt_tse`` into the registered symbols of ``spt_tse_pd_terms``
+(``sym_re_s1`` and ``sym_im_s1``). The a-priori radius of ``spt_rts_apri`` (``reach_o``) follows at
++280.1 ps. A query on the same netlist gives these register groups:
 
-.. list-table:: Setup paths of ``spt_engine`` under 260.4 ps at WC (RTL of commit e348ff3)
+.. list-table:: Worst setup path into register groups of ``spt_engine`` at WC (RTL of commit 792e4a8)
    :header-rows: 1
-   :widths: 34 12 54
+   :widths: 46 14 40
 
    * - Endpoint
      - Slack
-     - Start and path
-   * - ``u_tse.u_pd.u_terms.energy_term_o`` (``energy_term_s4``)
-     - +184.1 ps
-     - ``lc_s3``, the carry-save sum of e s^2 + g and its ripple add in stage 3
-   * - ``u_llr.delta_m1``
-     - +223.9 ps
-     - ``walk_bit_q`` in ``spt_llr``
-   * - ``u_rts.u_apri.reach_o`` (``reach_q``)
-     - +225.1 ps
-     - the sequencer's ``apri_bit_o``, the byte select, (C + |a_b|) v and the add of lambda_ML
-   * - ``u_tse.u_pd.u_child.increment_s5``
-     - +234.2 ps
-     - ``cross_s4``, the scaled sums of stage 4 and the selection by the child
+     - Start
+   * - ``u_tse.u_pd.u_terms.sym_re_s1``, ``sym_im_s1``
+     - +274.0 ps
+     - ``u_tse.tse_phase_o``
    * - ``u_rts.u_apri.product_q``
-     - +252.7 ps
-     - the sequencer's ``class_layer_q``, the layer's bytes and their products a v
+     - +305.8 ps
+     - ``u_rts.u_seq.class_layer_q``
+   * - ``u_tse.u_pd.u_terms.low_sum_s2``
+     - +321.4 ps
+     - ``u_tse.u_pd.u_terms.sym_im_s1``
+   * - ``u_tse.u_pd.u_child.increment_s5``
+     - +324.3 ps
+     - ``u_tse.u_pd.u_terms.cross_o``
+   * - ``u_llr.delta_m1``
+     - +324.7 ps
+     - ``u_llr.walk_bit_q``
+   * - ``u_tse.u_pd.u_terms.energy_term_o``
+     - +374.7 ps
+     - ``u_tse.u_pd.u_terms.lc_s3``
+   * - ``u_tse.u_pd.u_terms.high_sum_s2``
+     - +386.8 ps
+     - ``u_tse.u_apri.rd_part_q``
+   * - ``u_tse.radius_q``
+     - +402.7 ps
+     - ``u_tse.u_pd.u_child.increment_s5``
+   * - ``u_tse.u_list.best_o``
+     - +465.4 ps
+     - ``u_tse.u_pd.u_child.increment_s5``
+   * - ``u_rts.u_apri.class2_o``
+     - +472.9 ps
+     - ``u_rts.u_apri.product_q``
 
-The slack of a path moves by more than 100 ps between netlists when other RTL changes, because the
-generic mapping gives the arithmetic a new gate structure. ``spt_llr`` and the a-priori products
-of ``spt_rts_apri`` did not change between the netlists of commits bb80e65 and e348ff3, yet their
-worst paths went from +358.2 ps to +223.9 ps and from +222.5 ps to +252.7 ps, and the a-priori
-products had +362.8 ps on the netlist of commit c98c853.
+The margin is thin, and the slack of a path moves by more than 100 ps between netlists when other
+RTL changes, because the generic mapping gives the arithmetic a new gate structure. ``spt_llr`` did
+not change between commits bb80e65, e348ff3 and 792e4a8, and its worst path had +358.2 ps, +223.9 ps
+and +324.7 ps on their netlists.
 
-The partial-distance pipeline has been reworked three times for this margin. On the RTL of commit
+The partial-distance pipeline has been reworked four times for this margin. On the RTL of commit
 bb5c03e, with plain multiplies and chained sums in stage 1, the engine had +111.8 ps at WC at
 ``high_sum_s2[30]``, and the a-priori class-2 compare of ``spt_rts_apri`` (``class2_o``) followed
 at +179.0 ps. Stage 1 then took the carry-save tree of shifted Rs parts described in the
@@ -460,13 +477,14 @@ into the list (``best_o``, ``ml_index_o`` and the metric registers) and the radi
 and through the ripple adds of stage 4 into ``increment_s5`` at +246.3 ps.
 
 Commit e348ff3 registers the symbols at issue and decodes them in stage 1 without a carry, and forms
-the scaled sums of stage 4 and both sums of stage 5 with a Kogge-Stone adder. The path into the
-registered symbols now has +920.9 ps, the partial sums +267.6 ps (``low_sum_s2``) and +337.9 ps
-(``high_sum_s2``), the list +416.1 ps and the radius +423.9 ps, each read by a query on the same
-netlist. Setup at BC is +1387.1 ps and hold is +67.2 ps at WC and +14.0 ps at BC.
+the scaled sums of stage 4 and both sums of stage 5 with a Kogge-Stone adder. On its netlist
+(303,802 cells) the path into the registered symbols had +920.9 ps and the list +416.1 ps, but the
+engine had +184.1 ps into the energy terms of stage 3 (``energy_term_o``), whose carry-save sum
+ended in a ripple add, with four more groups from +223.9 ps to +252.7 ps in ``spt_llr``,
+``spt_rts_apri`` and stage 4. Commit 792e4a8 gives the energy terms the same adder.
 
 With the same seeds, ``make unit UNIT=spt_engine SEEDS="1 2 3 4"`` prints the same output on commit
-e348ff3 as on the engine RTL of commit bb5c03e. The array harness passes ``top_bringup``,
+792e4a8 as on the engine RTL of commit bb5c03e. The array harness passes ``top_bringup``,
 ``top_qam_mixed``, ``top_qam_sweep_8``, ``top_accuracy_16qam``, ``top_accuracy_256qam`` and
 ``top_apri_random``, and the rest of the test lists, the reduced build and the layout were not run.
 
@@ -1048,7 +1066,7 @@ with the same ports and no parameters, so one layout covers both. ``spt_ingress_
      -
      -
    * - ``spt_tse_pd_terms``
-     - 41,330
+     - 41,035
      - past the size
      -
      -
@@ -1367,11 +1385,11 @@ quarters of the period. Stages 2 and 3 do not, and stage 4 does.
 Two earlier cuts were synthesized. With the cut after the stage-2 logic, the part holding stages 3
 to 5 had 42,041 cells. With the cut after the stage-3 logic, the first part had 38,193 cells, but
 its stage-3 outputs missed setup at WC by 122.5 ps (``make sta DESIGN=spt_tse_pd_terms``). The
-stage-4 flops now belong to ``spt_tse_pd_terms``, which puts it 1,330 cells over the size, so it is
+stage-4 flops now belong to ``spt_tse_pd_terms``, which puts it 1,035 cells over the size, so it is
 in ``PNR_OVERSIZE`` and ``make pnr DESIGN=spt_tse_pd`` still fails. ``spt_tse_pd`` stays there as
 well.
 
-.. list-table:: Parts of ``spt_tse_pd`` (``make synth DESIGN=<part>`` and ``make sta DESIGN=<part>``, RTL of commit e348ff3)
+.. list-table:: Parts of ``spt_tse_pd`` (``make synth DESIGN=<part>`` and ``make sta DESIGN=<part>``, ``spt_tse_pd_terms`` on commit 792e4a8, ``spt_tse_pd_child`` on commit e348ff3, whose RTL of the part is the same)
    :header-rows: 1
    :widths: 24 14 10 10 14 14 14
 
@@ -1383,12 +1401,12 @@ well.
      - Perimeter at 40 %
      - Setup WC with the port delays
    * - ``spt_tse_pd_terms``
-     - 41,330
-     - 5,042
+     - 41,035
+     - 5,019
      - 2,315
      - 222.2 um
-     - 449.1 um
-     - +213.2 ps
+     - 448.0 um
+     - -44.3 ps
    * - ``spt_tse_pd_child``
      - 24,259
      - 2,684
@@ -1398,10 +1416,13 @@ well.
      - +520.3 ps
 
 Neither part has macros. The perimeters are found as for the parts of ``spt_rts``. Hold at both
-corners is met in each part, with +80.3 ps at WC and +38.5 ps at BC, and setup at BC with
-+1124.8 ps and +1268.7 ps. The worst setup path of ``spt_tse_pd_terms`` runs from the row inputs
-through the stage-1 sums, and that of ``spt_tse_pd_child`` from the stage-4 inputs into the selected
-increment (``increment_s5``). Neither part has been laid out.
+corners is met in each part, with +80.3 ps at WC and +38.5 ps at BC, and setup at BC with +998.8 ps
+and +1268.7 ps. ``spt_tse_pd_terms`` misses setup at WC from the row inputs (``row_odd_i``) through
+the stage-1 sums into ``low_sum_s2``, which take the row in the cycle it is read and so start a
+quarter period late in the part. The same part had +213.2 ps on the netlist of commit e348ff3, so
+this path is another that moves with the mapping. The worst setup path of ``spt_tse_pd_child`` runs
+from the stage-4 inputs into the selected increment (``increment_s5``). Neither part has been laid
+out.
 
 Units past the size
 -------------------

@@ -865,9 +865,9 @@ to two in seven levels, and one carry-propagate add gives each partial sum. The 
 because they cannot exceed the 34-bit width. The checker of ``spt_tse_pd`` holds every issued symbol
 to the values that have a decoding.
 
-The sixteen scaled sums of stage 4 and the two sums of stage 5 (q and p) are formed by a
-Kogge-Stone adder (``spt_tse_pd_add``), because the generic mapping of the flow turns a plain add
-into a ripple chain.
+The eight energy terms of stage 3, the sixteen scaled sums of stage 4 and the two sums of stage 5
+(q and p) end in a Kogge-Stone adder (``spt_tse_pd_add``), because the generic mapping of the flow
+turns a plain add into a ripple chain.
 
 Writeback compares both sums with the context's radius. When q reaches the radius the level's
 remaining children are dropped as before. When only p reaches it, the child yields nothing, and the
