@@ -269,9 +269,10 @@ PNR_PARTS_spt_ingress_ant ?= spt_ingress_ant_stream spt_ingress_ant_table
 PNR_PARTS_spt_qrd ?= spt_qrd_arb spt_qrd_load spt_qrd_seq spt_qrd_lanes spt_qrd_pivot spt_qrd_sqrt \
   spt_lvlconst spt_qrd_out
 PNR_PARTS_spt_rot ?= spt_rot_arb spt_rot_mac
+PNR_PARTS_spt_tse_pd ?= spt_tse_pd_terms spt_tse_pd_child
 
 # units and parts past about 40,000 cells that neither a parameter nor parts bring under
-PNR_OVERSIZE ?= spt_tse_pd
+PNR_OVERSIZE ?= spt_tse_pd_terms
 
 ifeq ($(origin DESIGN),command line)
 ifneq ($(PNR_PARTS_$(DESIGN)),)

@@ -372,7 +372,7 @@ The models leave out the following, which the flat unit runs cover or which is n
 The combinational cells of a flattened netlist lose their unit's name, so the registers and macros
 of each unit are counted here, and whole units are sized in the synthesis and layout tables.
 
-.. list-table:: Timing of ``spt_engine`` (``make sta DESIGN=spt_engine``, RTL of commit ca921ef)
+.. list-table:: Timing of ``spt_engine`` (``make synth DESIGN=spt_engine`` and ``make sta DESIGN=spt_engine``, RTL of commit 792e4a8)
    :header-rows: 1
    :widths: 22 20 14 11 11 11 11
 
@@ -384,43 +384,111 @@ of each unit are counted here, and whole units are sized in the synthesis and la
      - Setup BC
      - Hold BC
    * - ``spt_tse``
-     - 21,452
-     - 10,320
-     - +286.6 ps
+     - 21,441
+     - 10,316
+     - +274.0 ps
      - +79.4 ps
-     - +1381.4 ps
+     - +1426.0 ps
      - +14.1 ps
    * - ``spt_rts``
-     - 5,516
-     - 6,303
-     - +300.2 ps
+     - 5,816
+     - 6,412
+     - +280.1 ps
      - +67.2 ps
-     - +1503.8 ps
-     - +20.2 ps
+     - +1487.5 ps
+     - +20.3 ps
    * - ``spt_llr``
      - 3,073
      - 1,121
-     - +368.4 ps
+     - +324.7 ps
      - +99.3 ps
-     - +1534.7 ps
+     - +1533.6 ps
      - +48.7 ps
    * - whole engine
-     - 324,481 (all cells)
-     - 46,660
-     - +286.6 ps
+     - 308,166 (all cells)
+     - 44,909 (all cells)
+     - +274.0 ps
      - +67.2 ps
-     - +1381.4 ps
+     - +1426.0 ps
      - +14.1 ps
 
 The engine is held to at least a tenth of the period (260.4 ps) of setup slack at WC before layout,
-to leave room for the wires. Its worst setup path is the product stage of ``spt_tse_pd``, from the
-row read data to the partial sums (``high_sum_s2``). The read of the odd row macro takes 218.0 ps,
-and the products and the sum take the other 2,076.8 ps in 47 cells of at most 73.6 ps each. Its
-worst hold path at BC ends at a write-data pin of the context row macros (``u_row_even_ram``), which
-the loader's flops drive directly, and its worst hold path at WC ends at the row valid of
-``spt_rts`` (``rts_llr_row_valid_o``).
+to leave room for the wires, and on commit 792e4a8 it has +274.0 ps. Synthesis took 13 min 44 s with
+a peak of 1.57 GB. The worst path runs from a context's phase through the issue round robin and the
+symbol selection of ``spt_tse`` into the registered symbols of ``spt_tse_pd_terms``
+(``sym_re_s1`` and ``sym_im_s1``). The a-priori radius of ``spt_rts_apri`` (``reach_o``) follows at
++280.1 ps. A query on the same netlist gives these register groups:
 
-The worst path was in ``spt_tse`` at +250.5 ps on the previous netlist (RTL of commit 95ba67d). It
+.. list-table:: Worst setup path into register groups of ``spt_engine`` at WC (RTL of commit 792e4a8)
+   :header-rows: 1
+   :widths: 46 14 40
+
+   * - Endpoint
+     - Slack
+     - Start
+   * - ``u_tse.u_pd.u_terms.sym_re_s1``, ``sym_im_s1``
+     - +274.0 ps
+     - ``u_tse.tse_phase_o``
+   * - ``u_rts.u_apri.product_q``
+     - +305.8 ps
+     - ``u_rts.u_seq.class_layer_q``
+   * - ``u_tse.u_pd.u_terms.low_sum_s2``
+     - +321.4 ps
+     - ``u_tse.u_pd.u_terms.sym_im_s1``
+   * - ``u_tse.u_pd.u_child.increment_s5``
+     - +324.3 ps
+     - ``u_tse.u_pd.u_terms.cross_o``
+   * - ``u_llr.delta_m1``
+     - +324.7 ps
+     - ``u_llr.walk_bit_q``
+   * - ``u_tse.u_pd.u_terms.energy_term_o``
+     - +374.7 ps
+     - ``u_tse.u_pd.u_terms.lc_s3``
+   * - ``u_tse.u_pd.u_terms.high_sum_s2``
+     - +386.8 ps
+     - ``u_tse.u_apri.rd_part_q``
+   * - ``u_tse.radius_q``
+     - +402.7 ps
+     - ``u_tse.u_pd.u_child.increment_s5``
+   * - ``u_tse.u_list.best_o``
+     - +465.4 ps
+     - ``u_tse.u_pd.u_child.increment_s5``
+   * - ``u_rts.u_apri.class2_o``
+     - +472.9 ps
+     - ``u_rts.u_apri.product_q``
+
+The margin is thin, and the slack of a path moves by more than 100 ps between netlists when other
+RTL changes, because the generic mapping gives the arithmetic a new gate structure. ``spt_llr`` did
+not change between commits bb80e65, e348ff3 and 792e4a8, and its worst path had +358.2 ps, +223.9 ps
+and +324.7 ps on their netlists.
+
+The partial-distance pipeline has been reworked four times for this margin. On the RTL of commit
+bb5c03e, with plain multiplies and chained sums in stage 1, the engine had +111.8 ps at WC at
+``high_sum_s2[30]``, and the a-priori class-2 compare of ``spt_rts_apri`` (``class2_o``) followed
+at +179.0 ps. Stage 1 then took the carry-save tree of shifted Rs parts described in the
+microarchitecture (spt_engine), and ``spt_rts_row`` registered the flagged layer beside its
+products. On commit c98c853 the sums had +509.0 ps and the class-2 compare +603.6 ps, but the count
+of negated shifts, formed at issue, failed with -182.3 ps. With the count formed in stage 1
+(commit bb80e65, 307,898 cells), the engine had +99.2 ps into the decoded shifts (``re_digits_s1``
+and ``im_digits_s1``). That path ran from a context's phase through the issue round robin and the
+symbol selection, where one gate with 29 loads took 745.3 ps, and then through the decoding. The
+next paths, at +221.2 ps to +255.4 ps, ran from ``increment_s5`` through the ripple add of stage 5
+into the list (``best_o``, ``ml_index_o`` and the metric registers) and the radius (``radius_q``),
+and through the ripple adds of stage 4 into ``increment_s5`` at +246.3 ps.
+
+Commit e348ff3 registers the symbols at issue and decodes them in stage 1 without a carry, and forms
+the scaled sums of stage 4 and both sums of stage 5 with a Kogge-Stone adder. On its netlist
+(303,802 cells) the path into the registered symbols had +920.9 ps and the list +416.1 ps, but the
+engine had +184.1 ps into the energy terms of stage 3 (``energy_term_o``), whose carry-save sum
+ended in a ripple add, with four more groups from +223.9 ps to +252.7 ps in ``spt_llr``,
+``spt_rts_apri`` and stage 4. Commit 792e4a8 gives the energy terms the same adder.
+
+With the same seeds, ``make unit UNIT=spt_engine SEEDS="1 2 3 4"`` prints the same output on commit
+792e4a8 as on the engine RTL of commit bb5c03e. The array harness passes ``top_bringup``,
+``top_qam_mixed``, ``top_qam_sweep_8``, ``top_accuracy_16qam``, ``top_accuracy_256qam`` and
+``top_apri_random``, and the rest of the test lists, the reduced build and the layout were not run.
+
+The worst path was in ``spt_tse`` at +250.5 ps on an earlier netlist (RTL of commit 95ba67d). It
 started at a context's phase (``phase_q``), ran through the issue round robin to the selected
 context, took that context's depth and layer count, formed the sorted layer and selected its QAM
 order, and ended at the allowed points of the first pipeline stage (``op_s1``) after the constraint
@@ -436,15 +504,6 @@ to the results. The array harness passes ``top_bringup``, ``top_qam_mixed``, ``t
 ``top_apri_random``, ``top_apri_wide``, ``top_apri_budget_mix``, ``top_accuracy_16qam`` and
 ``top_throughput``, and the rest of the test lists were not run. The engine gained 6,262 cells over
 the 318,219 of the previous netlist (``make synth DESIGN=spt_engine``).
-
-On the RTL of commit bb5c03e, where the repeated-tree search is cut into its layout parts and the
-partial-distance RTL is unchanged, the same targets give 320,058 cells and setup +111.8 ps at WC
-(+1296.9 ps at BC), hold +67.2 ps at WC and +14.0 ps at BC. The worst path is again the product
-stage to ``high_sum_s2[30]``, now at 2,468.9 ps, because the generic mapping of its products and
-sums chose a different gate structure, and the a-priori class-2 compare of ``spt_rts_apri``
-(``class2_o``) follows at +179.0 ps. The engine is therefore 148.2 ps short of its margin on the
-landed RTL. Decoding each symbol into at most three signed shifts with an explicit carry-save tree
-was tried and is not part of this RTL.
 
 An earlier netlist had its worst path in ``spt_rts`` at +248.3 ps. It started at the
 sequencer's context (``seq_ctx_q``), selected ``lambda_ml`` and ``thr_radius`` from the eight
@@ -1006,9 +1065,19 @@ with the same ports and no parameters, so one layout covers both. ``spt_ingress_
      -
      -
      -
-   * - ``spt_tse_pd`` with ``spt_tse_order``
-     - 61,346
+   * - ``spt_tse_pd_terms``
+     - 41,035
      - past the size
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - ``spt_tse_pd_child`` with ``spt_tse_order``
+     - 24,259
+     - not laid out
      -
      -
      -
@@ -1303,6 +1372,57 @@ The perimeter at 40 % is that of a square core holding the synthesis area at 40 
 the macros at their liberty area, which is smaller than their LEF area. Every part has room for its
 pins at the common settings, so none has settings of its own. The parts have not been laid out.
 
+Partial-distance pipeline by parts
+----------------------------------
+
+``spt_tse_pd`` synthesized whole to 61,346 cells with ``spt_tse_order`` before its stage 1 lost its
+multipliers, and it is now laid out by two parts (``PNR_PARTS_spt_tse_pd``), cut after the stage-4
+flops as described under spt_engine in the Spinetail-MIMO microarchitecture. A part is timed with
+the port delays of ``syn/constraint.sdc``, a quarter of the period at each input and output, so a
+pipeline stage whose logic starts at an input port or ends at an output port must fit in three
+quarters of the period. Stages 2 and 3 do not, and stage 4 does.
+
+Two earlier cuts were synthesized. With the cut after the stage-2 logic, the part holding stages 3
+to 5 had 42,041 cells. With the cut after the stage-3 logic, the first part had 38,193 cells, but
+its stage-3 outputs missed setup at WC by 122.5 ps (``make sta DESIGN=spt_tse_pd_terms``). The
+stage-4 flops now belong to ``spt_tse_pd_terms``, which puts it 1,035 cells over the size, so it is
+in ``PNR_OVERSIZE`` and ``make pnr DESIGN=spt_tse_pd`` still fails.
+
+.. list-table:: Parts of ``spt_tse_pd`` (``make synth DESIGN=<part>`` and ``make sta DESIGN=<part>``, ``spt_tse_pd_terms`` on commit 792e4a8, ``spt_tse_pd_child`` on commit e348ff3, whose RTL of the part is the same)
+   :header-rows: 1
+   :widths: 24 14 10 10 14 14 14
+
+   * - Part
+     - Cells after synthesis
+     - Area (um^2)
+     - Port bits
+     - Perimeter the pins need
+     - Perimeter at 40 %
+     - Setup WC with the port delays
+   * - ``spt_tse_pd_terms``
+     - 41,035
+     - 5,019
+     - 2,315
+     - 222.2 um
+     - 448.0 um
+     - -44.3 ps
+   * - ``spt_tse_pd_child``
+     - 24,259
+     - 2,684
+     - 1,028
+     - 98.7 um
+     - 327.7 um
+     - +520.3 ps
+
+Neither part has macros. The perimeters are found as for the parts of ``spt_rts``. Hold at both
+corners is met in each part, with +80.3 ps at WC and +38.5 ps at BC, and setup at BC with +998.8 ps
+and +1268.7 ps. ``spt_tse_pd_terms`` misses setup at WC from the row inputs (``row_odd_i``) through
+the stage-1 sums into ``low_sum_s2``, which take the row in the cycle it is read and so start a
+quarter period late in the part. The same part had +213.2 ps on the netlist of commit e348ff3, so
+this path is another that moves with the mapping. The worst setup path of ``spt_tse_pd_child`` runs
+from the stage-4 inputs into the selected increment (``increment_s5``). Neither part has been laid
+out.
+
 Front end by parts
 ------------------
 
@@ -1454,10 +1574,9 @@ rows below, at one lane more, show the bound of each reduced count.
 Units past the size
 -------------------
 
-``spt_tse_pd`` is the one part in ``PNR_OVERSIZE``, because neither a parameter nor a part list
-brings it under the size. In ``spt_tse_pd`` a cut between pipeline stages 2 and 3 (the products of the R row and the fixed
-symbols, their partial sums and the residual ahead of it) gives two parts and costs no cycle. Any
-new part must be synthesized with ``make synth`` before it is laid out.
+``spt_tse_pd_terms`` is the one part in ``PNR_OVERSIZE``, 1,035 cells over the size, so
+``make pnr DESIGN=spt_tse_pd`` and therefore ``make pnr DESIGN=spt_tse`` fail. Any new part must be
+synthesized with ``make synth`` before it is laid out.
 
 Netlist simulation
 ------------------

@@ -20,358 +20,58 @@ module spt_tse_pd
     output logic            [  MetricW-1:0] out_metric_o
 );
 
-  localparam int unsigned HalfSlots = 4;
-  localparam int unsigned Magnitudes = PamPoints / 2;
+  logic valid_s4;
+  spt_tse_op_t op_s4;
+  logic signed [CenterW-1:0] center_s4;
+  logic signed [SquareW-1:0] square_s4;
+  logic signed [CrossW-1:0] cross_s4;
+  logic [EnergyTermW-1:0] energy_term_s4[PamPoints/2];
+  logic [MetricW-1:0] pd_s4;
+  logic [PairLowW-1:0] pair_low_s4[LabelPairs];
+  logic [PairHighW-1:0] pair_high_s4[LabelPairs];
 
-  // square of the odd magnitude 2 m + 1
-  function automatic logic [7:0] odd_square(int m);
-    odd_square = 8'((2 * m + 1) * (2 * m + 1));
-  endfunction
-
-  // signed digits of the odd magnitude 2 m + 1, weight 2^b at bit b
-  function automatic logic [4:0] odd_plus(int m);
-    unique case (m)
-      0: odd_plus = 5'b00001;
-      1: odd_plus = 5'b00100;
-      2: odd_plus = 5'b00101;
-      3: odd_plus = 5'b01000;
-      4: odd_plus = 5'b01001;
-      5: odd_plus = 5'b01100;
-      6: odd_plus = 5'b01101;
-      default: odd_plus = 5'b10000;
-    endcase
-  endfunction
-
-  function automatic logic [4:0] odd_minus(int m);
-    odd_minus = (m & 1) != 0 ? 5'b00001 : 5'b00000;
-  endfunction
-
-  // stage 1: products of Rs and the fixed symbols, two partial sums
-  logic                                        valid_s1;
-  spt_tse_op_t                                 op_s1;
-  logic signed      [           SymValueW-1:0] sym_re_s1        [    RowSlots];
-  logic signed      [           SymValueW-1:0] sym_im_s1        [    RowSlots];
-  spt_tse_row_t                                row_s1;
-  logic signed      [            ProductW-1:0] term_s1          [    RowSlots];
-  logic signed      [       InterferenceW-1:0] low_sum_s1;
-  logic signed      [       InterferenceW-1:0] high_sum_s1;
-  logic signed      [                VecW-1:0] target_s1;
-  logic             [             MetricW-1:0] pd_s1;
-
-  // stage 2: residual, and the products |a| v of the level's labels
-  logic                                        valid_s2;
-  logic             [            ApriMagW-1:0] magnitude_s2     [LabelsPerDim];
-  logic             [        LabelsPerDim-1:0] hard_s2;
-  logic             [               NvarW-1:0] nvar_s2;
-  logic             [        ApriProductW-1:0] product_s2       [LabelsPerDim];
-  spt_tse_op_t                                 op_s2;
-  logic signed      [       InterferenceW-1:0] low_sum_s2;
-  logic signed      [       InterferenceW-1:0] high_sum_s2;
-  logic signed      [                VecW-1:0] target_s2;
-  spt_layer_const_t                            lc_s2;
-  logic             [             MetricW-1:0] pd_s2;
-  logic signed      [       InterferenceW+1:0] residual_full_s2;
-  logic signed      [           ResidualW-1:0] residual_s2;
-
-  // stage 3: center, square and cross term, and the penalty of each label pair on the parent
-  logic                                        valid_s3;
-  logic             [        ApriProductW-1:0] product_s3       [LabelsPerDim];
-  logic             [        LabelsPerDim-1:0] hard_s3;
-  logic             [        ApriProductW-1:0] cost_s3          [LabelsPerDim] [2];
-  logic             [            PairLowW-1:0] pair_low_s3      [  LabelPairs];
-  logic             [           PairHighW-1:0] pair_high_s3     [  LabelPairs];
-  spt_tse_op_t                                 op_s3;
-  logic signed      [           ResidualW-1:0] residual_s3;
-  spt_layer_const_t                            lc_s3;
-  logic             [             MetricW-1:0] pd_s3;
-  logic signed      [ResidualW+CenterScaleW:0] center_full_s3;
-  logic signed      [             CenterW-1:0] center_s3;
-  logic signed      [             SquareW-1:0] square_s3;
-  logic signed      [              CrossW-1:0] cross_s3;
-  logic             [         EnergyTermW-1:0] energy_term_s3   [  Magnitudes];
-
-  // stage 4: increments of every symbol value, then the child choice
-  logic                                        valid_s4;
-  spt_tse_op_t                                 op_s4;
-  logic signed      [             CenterW-1:0] center_s4;
-  logic signed      [             SquareW-1:0] square_s4;
-  logic signed      [              CrossW-1:0] cross_s4;
-  logic             [         EnergyTermW-1:0] energy_term_s4   [  Magnitudes];
-  logic             [             MetricW-1:0] pd_s4;
-  logic signed      [             LinearW-1:0] scaled_s4        [   PamPoints];
-  logic             [             MetricW-1:0] candidate_s4     [   PamPoints];
-  spt_tse_child_t                              child_s4;
-  logic             [           SymIndexW-1:0] value_index_s4;
-  logic             [            PairLowW-1:0] pair_low_s4      [  LabelPairs];
-  logic             [           PairHighW-1:0] pair_high_s4     [  LabelPairs];
-  logic             [      PenaltyMetricW-1:0] penalized_s4     [   PamPoints];
-
-  // stage 5: partial distance
-  logic                                        valid_s5;
-  spt_tse_op_t                                 op_s5;
-  spt_tse_child_t                              child_s5;
-  logic             [             MetricW-1:0] pd_s5;
-  logic             [             MetricW-1:0] increment_s5;
-  logic             [      PenaltyMetricW-1:0] penalized_s5;
-  logic             [      PenaltyMetricW+1:0] metric_full_s5;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_s1 <= 1'b0;
-      valid_s2 <= 1'b0;
-      valid_s3 <= 1'b0;
-      valid_s4 <= 1'b0;
-      valid_s5 <= 1'b0;
-    end else begin
-      valid_s1 <= issue_valid_i;
-      valid_s2 <= valid_s1;
-      valid_s3 <= valid_s2;
-      valid_s4 <= valid_s3;
-      valid_s5 <= valid_s4;
-    end
-  end
-
-  // stage 1
-  always_ff @(posedge clk) begin
-    if (issue_valid_i) begin
-      op_s1     <= issue_op_i;
-      sym_re_s1 <= issue_sym_re_i;
-      sym_im_s1 <= issue_sym_im_i;
-    end
-  end
-
-  assign row_s1 = op_s1.layer[0] ? row_odd_i : row_even_i;
-  assign pd_s1 = op_s1.depth == '0 ? '0 : pd_i;
-  assign target_s1 = op_s1.part ? row_s1.ybar[2*VecW-1:VecW] : row_s1.ybar[VecW-1:0];
-
-  always_comb begin
-    for (int j = 0; j < RowSlots; j++) begin
-      logic signed [RW-1:0] rs_re;
-      logic signed [RW-1:0] rs_im;
-      rs_re = row_s1.rs[j][RW-1:0];
-      rs_im = row_s1.rs[j][2*RW-1:RW];
-      if (op_s1.part) begin
-        term_s1[j] = ProductW'(rs_im * sym_re_s1[j]) + ProductW'(rs_re * sym_im_s1[j]);
-      end else begin
-        term_s1[j] = ProductW'(rs_re * sym_re_s1[j]) - ProductW'(rs_im * sym_im_s1[j]);
-      end
-    end
-    low_sum_s1  = '0;
-    high_sum_s1 = '0;
-    for (int j = 0; j < HalfSlots; j++) begin
-      low_sum_s1 = low_sum_s1 + InterferenceW'(term_s1[j]);
-    end
-    for (int j = HalfSlots; j < RowSlots; j++) begin
-      high_sum_s1 = high_sum_s1 + InterferenceW'(term_s1[j]);
-    end
-  end
-
-  // stage 2
-  always_ff @(posedge clk) begin
-    if (valid_s1) begin
-      op_s2       <= op_s1;
-      low_sum_s2  <= low_sum_s1;
-      high_sum_s2 <= high_sum_s1;
-      target_s2   <= target_s1;
-      lc_s2       <= row_s1.lc;
-      pd_s2       <= pd_s1;
-    end
-  end
-
-  // sign and magnitude of each label's a-priori byte, zero for an unflagged element
-  always_ff @(posedge clk) begin
-    if (valid_s1) begin
-      for (int i = 0; i < LabelsPerDim; i++) begin
-        magnitude_s2[i] <= apri_magnitude(apri_i[i]);
-        hard_s2[i]      <= apri_i[i][LlrW-1];
-      end
-      nvar_s2 <= ctx_nvar_i[op_s1.ctx];
-    end
-  end
-
-  always_comb begin
-    for (int i = 0; i < LabelsPerDim; i++) begin
-      product_s2[i] = ApriProductW'(magnitude_s2[i] * nvar_s2);
-    end
-  end
-
-  assign residual_full_s2 = (InterferenceW + 2)'(target_s2) - (InterferenceW + 2)'(low_sum_s2) -
-      (InterferenceW + 2)'(high_sum_s2);
-
-  always_comb begin
-    if (residual_full_s2 > (InterferenceW + 2)'(2 ** (ResidualW - 1) - 1)) begin
-      residual_s2 = {1'b0, {(ResidualW - 1) {1'b1}}};
-    end else if (residual_full_s2 < -(InterferenceW + 2)'(2 ** (ResidualW - 1))) begin
-      residual_s2 = {1'b1, {(ResidualW - 1) {1'b0}}};
-    end else begin
-      residual_s2 = ResidualW'(residual_full_s2);
-    end
-  end
-
-  // stage 3
-  always_ff @(posedge clk) begin
-    if (valid_s2) begin
-      op_s3       <= op_s2;
-      residual_s3 <= residual_s2;
-      lc_s3       <= lc_s2;
-      pd_s3       <= pd_s2;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (valid_s2) begin
-      product_s3 <= product_s2;
-      hard_s3    <= hard_s2;
-    end
-  end
-
-  // a label costs |a| v when the symbol's label differs from the sign of a
-  always_comb begin
-    for (int i = 0; i < LabelsPerDim; i++) begin
-      cost_s3[i][0] = hard_s3[i] ? product_s3[i] : '0;
-      cost_s3[i][1] = hard_s3[i] ? '0 : product_s3[i];
-    end
-    for (int pair = 0; pair < LabelPairs; pair++) begin
-      pair_low_s3[pair] = PairLowW'(pd_s3) + PairLowW'(cost_s3[0][pair%2]) +
-          PairLowW'(cost_s3[1][pair/2]);
-      pair_high_s3[pair] = PairHighW'(cost_s3[2][pair%2]) + PairHighW'(cost_s3[3][pair/2]);
-    end
-  end
-
-  assign center_full_s3 = residual_s3 * $signed({1'b0, lc_s3.cs});
-  assign center_s3 = CenterW'(center_full_s3 >>> 24);
-  assign square_s3 = SquareW'(residual_s3 * residual_s3);
-  assign cross_s3 = CrossW'(residual_s3 * $signed({1'b0, lc_s3.rd})) <<< 1;
-
-  // e * s * s + g for each odd magnitude s, shifted copies of e in carry-save form
-  always_comb begin
-    for (int m = 0; m < Magnitudes; m++) begin
-      logic [7:0] square;
-      logic [EnergyTermW-1:0] sum;
-      logic [EnergyTermW-1:0] carry;
-      logic [EnergyTermW-1:0] addend;
-      square = odd_square(m);
-      sum = EnergyTermW'(lc_s3.g);
-      carry = '0;
-      for (int b = 0; b < 8; b++) begin
-        if (square[b]) begin
-          addend = EnergyTermW'(lc_s3.e) << b;
-          {sum, carry} = {
-            sum ^ carry ^ addend, ((sum & carry) | (sum & addend) | (carry & addend)) << 1
-          };
-        end
-      end
-      energy_term_s3[m] = sum + carry;
-    end
-  end
-
-  // stage 4
-  always_ff @(posedge clk) begin
-    if (valid_s3) begin
-      op_s4          <= op_s3;
-      center_s4      <= center_s3;
-      square_s4      <= square_s3;
-      cross_s4       <= cross_s3;
-      pd_s4          <= pd_s3;
-      energy_term_s4 <= energy_term_s3;
-      pair_low_s4    <= pair_low_s3;
-      pair_high_s4   <= pair_high_s3;
-    end
-  end
-
-  // Every symbol value gets its increment while the child is chosen, so the choice only selects.
-  // The sum is kept in carry-save form by hand because synthesis otherwise splits it into a chain
-  // of adders. The energy term enters above the rounding shift, which leaves the floor unchanged,
-  // and the six free bits below it carry the rounding constant and the +1 of each negation.
-  always_comb begin
-    for (int j = 0; j < PamPoints; j++) begin
-      int magnitude;
-      logic [4:0] add_digits;
-      logic [4:0] subtract_digits;
-      logic [5:0] low_constant;
-      logic [LinearW-1:0] sum;
-      logic [LinearW-1:0] carry;
-      logic [LinearW-1:0] addend;
-      magnitude = j < Magnitudes ? Magnitudes - 1 - j : j - Magnitudes;
-      add_digits = j < Magnitudes ? odd_plus(magnitude) : odd_minus(magnitude);
-      subtract_digits = j < Magnitudes ? odd_minus(magnitude) : odd_plus(magnitude);
-      low_constant = 6'd32 + 6'($countones(subtract_digits));
-      sum = LinearW'(square_s4);
-      carry = {(LinearW - 6)'(energy_term_s4[magnitude]), low_constant};
-      for (int b = 0; b < 5; b++) begin
-        if (add_digits[b] || subtract_digits[b]) begin
-          addend = LinearW'(cross_s4) << b;
-          if (subtract_digits[b]) addend = ~addend;
-          {sum, carry} = {
-            sum ^ carry ^ addend, ((sum & carry) | (sum & addend) | (carry & addend)) << 1
-          };
-        end
-      end
-      scaled_s4[j] = sum + carry;
-      if (scaled_s4[j][LinearW-1]) begin
-        candidate_s4[j] = '0;
-      end else if (|scaled_s4[j][LinearW-2:MetricW+6]) begin
-        candidate_s4[j] = MetricMax;
-      end else begin
-        candidate_s4[j] = scaled_s4[j][MetricW+5:6];
-      end
-    end
-  end
-
-  spt_tse_order u_order (
-      .fresh_i    (op_s4.fresh),
-      .center_i   (center_s4),
-      .qam_i      (op_s4.qam),
-      .allowed_i  (op_s4.allowed),
-      .remaining_i(op_s4.remaining),
-      .first_i    (op_s4.first),
-      .up_i       (op_s4.up),
-      .child_o    (child_s4)
+  // The pipeline is laid out as two parts cut after the stage-4 flops. The logic of stages 2 and 3
+  // takes nearly the whole period, so only stage 4 has room for the port delay of a part.
+  spt_tse_pd_terms u_terms (
+      .clk(clk),
+      .rst_n(rst_n),
+      .issue_valid_i(issue_valid_i),
+      .issue_op_i(issue_op_i),
+      .issue_sym_re_i(issue_sym_re_i),
+      .issue_sym_im_i(issue_sym_im_i),
+      .row_even_i(row_even_i),
+      .row_odd_i(row_odd_i),
+      .pd_i(pd_i),
+      .apri_i(apri_i),
+      .ctx_nvar_i(ctx_nvar_i),
+      .valid_o(valid_s4),
+      .op_o(op_s4),
+      .center_o(center_s4),
+      .square_o(square_s4),
+      .cross_o(cross_s4),
+      .energy_term_o(energy_term_s4),
+      .pd_o(pd_s4),
+      .pair_low_o(pair_low_s4),
+      .pair_high_o(pair_high_s4)
   );
 
-  // candidate j holds symbol value 2 j - 15
-  assign value_index_s4 = child_s4.index + SymIndexW'((4'd15 - qam_amax(op_s4.qam)) >> 1);
-
-  // parent distance plus penalty for every child index, picked by the child before its offset to
-  // the candidate index is added
-  always_comb begin
-    for (int j = 0; j < PamPoints; j++) begin
-      logic [LabelsPerDim-1:0] labels;
-      labels = sym_labels(op_s4.qam, SymIndexW'(j));
-      penalized_s4[j] = PenaltyMetricW'(pair_low_s4[labels[1:0]]) +
-          PenaltyMetricW'(pair_high_s4[labels[3:2]]);
-    end
-  end
-
-  // stage 5
-  // The returning operation is reset although its valid masks it, because synthesis can merge its
-  // context and depth into the context phase logic in a form that a netlist started from X cannot
-  // resolve while the pipeline is empty.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      op_s5 <= '0;
-    end else if (valid_s4) begin
-      op_s5 <= op_s4;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (valid_s4) begin
-      child_s5     <= child_s4;
-      increment_s5 <= candidate_s4[value_index_s4];
-      pd_s5        <= pd_s4;
-      penalized_s5 <= penalized_s4[child_s4.index];
-    end
-  end
-
-  // the distance alone ends the zigzag, the penalized metric goes on down the tree
-  assign metric_full_s5 = (PenaltyMetricW + 2)'(penalized_s5) + (PenaltyMetricW + 2)'(increment_s5);
-
-  assign out_valid_o = valid_s5;
-  assign out_op_o = op_s5;
-  assign out_child_o = child_s5;
-  assign out_dist_o = usat_metric({1'b0, pd_s5} + {1'b0, increment_s5});
-  assign out_metric_o = |metric_full_s5[PenaltyMetricW+1:MetricW] ? MetricMax :
-      metric_full_s5[MetricW-1:0];
+  spt_tse_pd_child u_child (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid_i(valid_s4),
+      .op_i(op_s4),
+      .center_i(center_s4),
+      .square_i(square_s4),
+      .cross_i(cross_s4),
+      .energy_term_i(energy_term_s4),
+      .pd_i(pd_s4),
+      .pair_low_i(pair_low_s4),
+      .pair_high_i(pair_high_s4),
+      .out_valid_o(out_valid_o),
+      .out_op_o(out_op_o),
+      .out_child_o(out_child_o),
+      .out_dist_o(out_dist_o),
+      .out_metric_o(out_metric_o)
+  );
 
 endmodule
