@@ -50,6 +50,7 @@ module tb_spt_rot;
 
   class Group;
     int tenant;
+    int job;
     int tag;
     int index;
     int n;
@@ -59,6 +60,7 @@ module tb_spt_rot;
 
   class Element;
     int tenant;
+    int job;
     int tag;
     int index;
     int group;
@@ -159,6 +161,7 @@ module tb_spt_rot;
   Element ing_q[NumTenants][$];
   Entry exp_q[NumTenants][$];
   int next_tag[NumTenants];
+  int job_serial;
   int slot_next[NumTenants];
   int qbuf_wptr[NumTenants];
   int qbuf_used[NumTenants];
@@ -172,6 +175,8 @@ module tb_spt_rot;
   int pop_mode[NumTenants];
   int pop_percent;
   int elem_gap_max;
+  int long_gap_percent;
+  int long_gap_max;
   int q_gap_percent;
   int q_wait_max;
 
@@ -192,6 +197,8 @@ module tb_spt_rot;
   int first_cycle_writes;
   bit reset_first_cycle;
   longint start_cycle[NumTenants];
+  int stale_garbage_cycles;
+  int early_frees;
   bit stall_bursts;
   bit tag_wrapped;
 
@@ -366,10 +373,55 @@ module tb_spt_rot;
     end
   endfunction
 
+  function automatic longint element_gap();
+    if ($urandom_range(99, 0) < long_gap_percent) return longint'($urandom_range(long_gap_max, 1));
+    return longint'($urandom_range(elem_gap_max, 0));
+  endfunction
+
   task automatic push_element(int t, Element e);
-    if (ing_q[t].size() == 0) e.shown = cycle + longint'($urandom_range(elem_gap_max, 0));
+    if (ing_q[t].size() == 0) e.shown = cycle + element_gap();
     ing_q[t].push_back(e);
   endtask
+
+  function automatic logic [AntDataW-1:0] random_beat();
+    logic [AntDataW-1:0] data;
+    for (int w = 0; w < AntDataW / 32; w++) data[32*w+:32] = $urandom;
+    return data;
+  endfunction
+
+  function automatic logic [ApriW-1:0] random_apri();
+    logic [ApriW-1:0] data;
+    for (int w = 0; w < ApriW / 32; w++) data[32*w+:32] = $urandom;
+    return data;
+  endfunction
+
+  // element fields while nothing is offered. Half of them sit just at or after the oldest held
+  // group, so that a release or a match formed without the valid bit would fire.
+  function automatic spt_ing_elem_t garbage_elem(int t);
+    spt_ing_elem_t value;
+    value = spt_ing_elem_t'($bits(spt_ing_elem_t)'({$urandom, $urandom}));
+    if (q_held[t].size() > 0 && $urandom_range(1, 0) == 0) begin
+      value.elem.tag = spt_tag_t'(q_held[t][0].tag + $urandom_range(1, 0));
+      value.group = GroupCountW'(q_held[t][0].index + $urandom_range(2, 0));
+    end
+    return value;
+  endfunction
+
+  // the element fields name a newer job or a newer group of the same job than the buffer
+  function automatic bit newer_than(spt_ing_elem_t value, Group g);
+    logic [TagW-1:0] ahead;
+    ahead = value.elem.tag - spt_tag_t'(g.tag);
+    if (ahead == '0) return int'(value.group) > g.index;
+    return !ahead[TagW-1];
+  endfunction
+
+  // index of an element of the group still at the ingress, or -1
+  function automatic int waiting_index(int t, Group g, bit popping);
+    for (int i = popping ? 1 : 0; i < ing_q[t].size(); i++) begin
+      if (ing_q[t][i].job == g.job && ing_q[t][i].group == g.index) return ing_q[t][i].index;
+    end
+    return -1;
+  endfunction
 
   // one job: elements below ant_cut of groups below chan_cut arrive, and a hole cuts one group short
   task automatic add_job(int t, int n, int elems, int group, int ant_cut, int chan_cut, int source,
@@ -379,6 +431,7 @@ module tb_spt_rot;
     int nvar;
     tag = next_tag[t];
     next_tag[t] = (next_tag[t] + 1) % 256;
+    job_serial++;
     if (tag == 0) tag_wrapped = 1'b1;
     groups = (elems + group - 1) / group;
     nvar   = nvar_for_snr($urandom_range(30, 0));
@@ -386,6 +439,7 @@ module tb_spt_rot;
       Group grp;
       bit   complete;
       grp = make_group(t, tag, g, n, source, nvar);
+      grp.job = job_serial;
       q_todo[t].push_back(grp);
       complete = 1'b0;
       for (int i = g * group; i < (g + 1) * group && i < elems && i < ant_cut; i++) begin
@@ -393,6 +447,7 @@ module tb_spt_rot;
         if (g == hole && i - g * group >= hole_keep) break;
         e = new();
         e.tenant = t;
+        e.job = job_serial;
         e.tag = tag;
         e.index = i;
         e.group = g;
@@ -444,6 +499,13 @@ module tb_spt_rot;
       end
       releases++;
       if (share_on) share_cycles[t] += 1;
+      return;
+    end
+    if (vec_entry.kind == VecKindRelease) begin
+      $display(
+          "ERROR cycle %0d: tenant %0d released slot %0d while its element tag %0d index %0d of slot %0d was due",
+          cycle, t, vec_entry.slot, x.tag, x.index, x.slot);
+      errors++;
       return;
     end
     if (vec_entry.kind != VecKindVector || int'(vec_entry.slot) != x.slot ||
@@ -511,6 +573,8 @@ module tb_spt_rot;
       ant_rd_data <= '0;
       apri_rd_data <= '0;
     end else begin
+      ant_rd_data  <= random_beat();
+      apri_rd_data <= random_apri();
 
       // flush-done rule
       for (int t = 0; t < NumTenants; t++) begin
@@ -541,6 +605,15 @@ module tb_spt_rot;
           $display("ERROR cycle %0d: tenant %0d frees a Q buffer it does not hold", cycle, t);
           errors++;
         end else begin
+          int index;
+          index = waiting_index(t, q_held[t][0], elem_pop[t] && ing_q[t].size() > 0);
+          if (index >= 0) begin
+            $display(
+                "ERROR cycle %0d: tenant %0d freed the Q buffer of tag %0d group %0d while its element %0d waits at the ingress",
+                cycle, t, q_held[t][0].tag, q_held[t][0].index, index);
+            errors++;
+            early_frees++;
+          end
           qbuf_used[t]--;
           void'(q_held[t].pop_front());
         end
@@ -550,8 +623,6 @@ module tb_spt_rot;
       if (ant_rd_en) begin
         int t;
         t = int'(ant_rd_tenant);
-        ant_rd_data  <= 'x;
-        apri_rd_data <= 'x;
         if (cfg.tenant_flush[t]) begin
           if (done_seen[t]) begin
             $display("ERROR cycle %0d: tenant %0d antenna read after flush done", cycle, t);
@@ -582,7 +653,7 @@ module tb_spt_rot;
         end else begin
           void'(ing_q[t].pop_front());
           if (ing_q[t].size() > 0) begin
-            ing_q[t][0].shown = cycle + longint'($urandom_range(elem_gap_max, 0));
+            ing_q[t][0].shown = cycle + element_gap();
           end
         end
       end
@@ -679,15 +750,24 @@ module tb_spt_rot;
         bit shown;
         shown = ing_q[t].size() > 0 && ing_q[t][0].shown <= cycle;
         head_shown[t] <= shown;
-        done_tag[t] <= spt_tag_t'(ing_q[t].size() > 0 ? ing_q[t][0].tag : next_tag[t]);
-        elem[t] <= '0;
-        if (ing_q[t].size() > 0) begin
+        done_tag[t]   <= spt_tag_t'(ing_q[t].size() > 0 ? ing_q[t][0].tag : next_tag[t]);
+        if (shown) begin
+          elem[t]                  <= '0;
           elem[t].elem.tag         <= spt_tag_t'(ing_q[t][0].tag);
           elem[t].elem.index       <= ElemCountW'(ing_q[t][0].index);
           elem[t].elem.last_of_job <= ing_q[t][0].last_of_job;
           elem[t].group            <= GroupCountW'(ing_q[t][0].group);
           elem[t].last_of_group    <= ing_q[t][0].last_of_group;
           elem[t].apri             <= ing_q[t][0].apri;
+        end else begin
+          spt_ing_elem_t garbage;
+          bit held;
+          garbage = garbage_elem(t);
+          elem[t] <= garbage;
+          held = !cfg.tenant_flush[t] && q_held[t].size() > 0;
+          if (held && newer_than(garbage, q_held[t][0])) begin
+            if (waiting_index(t, q_held[t][0], 1'b0) >= 0) stale_garbage_cycles++;
+          end
         end
       end
     end
@@ -708,6 +788,7 @@ module tb_spt_rot;
     start = cycle;
     while (pending_work() > 0 && cycle - start < limit) @(posedge clk);
     repeat (20) @(posedge clk);
+    $display("%s: idle at cycle %0d", phase, cycle);
     for (int t = 0; t < NumTenants; t++) begin
       if (exp_q[t].size() != 0) begin
         $display(
@@ -726,6 +807,27 @@ module tb_spt_rot;
         errors++;
       end
     end
+  endtask
+
+  task automatic add_random_job();
+    int t;
+    int n;
+    int group;
+    int elems;
+    int groups;
+    int ant_cut;
+    int chan_cut;
+    int source;
+    t = $urandom_range(3, 0);
+    n = $urandom_range(8, 1);
+    group = int'(min_group(4'(n))) + $urandom_range(int'(min_group(4'(n))), 0);
+    elems = $urandom_range(3 * group, 1);
+    groups = (elems + group - 1) / group;
+    ant_cut = $urandom_range(3, 0) == 0 ? $urandom_range(elems, 0) : elems;
+    chan_cut = $urandom_range(5, 0) == 0 ? $urandom_range(groups, 1) : groups;
+    source = $urandom_range(9, 0);
+    source = source < 8 ? QModel : (source == 8 ? QRandom : QExtreme);
+    add_job(t, n, elems, group, ant_cut, chan_cut, source, YMixed);
   endtask
 
   // tenant reset as the csr runs it, with an optional job ready in the first cycle after it
@@ -802,37 +904,54 @@ module tb_spt_rot;
     end
   endtask
 
-  // weighted share of two backlogged tenants, in rotation cycles
-  task automatic share_run(int ta, int wa, int na, int tb, int wb, int nb);
+  // weighted share of two backlogged tenants, in rotation cycles. With cut_jobs each job of the
+  // first tenant has one element of a larger group, so its buffer leaves with a release entry.
+  task automatic share_run(int ta, int wa, int na, int tb, int wb, int nb, bit cut_jobs = 1'b0);
     real expected;
     real seen;
     longint total;
     int elems_a;
     int elems_b;
+    int releases_before;
+    int window_releases;
     cfg.weight[ta] = WeightW'(wa);
     cfg.weight[tb] = WeightW'(wb);
     elems_a = (ShareWarmup + ShareWindow) * wa / (wa + wb) / max_cycles(na) * 3 / 2 + 64;
     elems_b = (ShareWarmup + ShareWindow) * wb / (wa + wb) / max_cycles(nb) * 3 / 2 + 64;
-    add_job(ta, na, elems_a, int'(min_group(4'(na))), elems_a, 1 << 20, QModel, YModerate);
+    if (cut_jobs) begin
+      elems_a = (ShareWarmup + ShareWindow) * wa / (wa + wb) / (max_cycles(na) + 1) * 3 / 2 + 64;
+      for (int job = 0; job < elems_a; job++) begin
+        add_job(ta, na, 2 * int'(min_group(4'(na))), int'(min_group(4'(na))), 1, 1, QModel,
+                YModerate);
+      end
+    end else begin
+      add_job(ta, na, elems_a, int'(min_group(4'(na))), elems_a, 1 << 20, QModel, YModerate);
+    end
     add_job(tb, nb, elems_b, int'(min_group(4'(nb))), elems_b, 1 << 20, QModel, YModerate);
     repeat (ShareWarmup) @(posedge clk);
     #1;
     for (int t = 0; t < NumTenants; t++) share_cycles[t] = 0;
+    releases_before = releases;
     share_on = 1'b1;
     repeat (ShareWindow) @(posedge clk);
     #1;
     share_on = 1'b0;
+    window_releases = releases - releases_before;
     if (ing_q[ta].size() == 0 || ing_q[tb].size() == 0) begin
       $display("ERROR share run: a tenant ran dry inside the window");
+      errors++;
+    end
+    if (cut_jobs && window_releases == 0) begin
+      $display("ERROR share run: no release entry inside the window");
       errors++;
     end
     total = share_cycles[ta] + share_cycles[tb];
     expected = real'(wa) / real'(wa + wb);
     seen = real'(share_cycles[ta]) / real'(total);
     $display(
-        "  t%0d w=%0d n=%0d: %0d cycles  t%0d w=%0d n=%0d: %0d cycles  share of t%0d %0.4f, rule %0.4f, charged cycles per cycle %0.3f",
+        "  t%0d w=%0d n=%0d: %0d cycles  t%0d w=%0d n=%0d: %0d cycles  share of t%0d %0.4f, rule %0.4f, charged cycles per cycle %0.3f, releases %0d",
         ta, wa, na, share_cycles[ta], tb, wb, nb, share_cycles[tb], ta, seen, expected,
-        real'(total) / real'(ShareWindow));
+        real'(total) / real'(ShareWindow), window_releases);
     if (seen < expected * (1.0 - ShareTolerance) || seen > expected * (1.0 + ShareTolerance) ||
         (1.0 - seen) < (1.0 - expected) * (1.0 - ShareTolerance) ||
         (1.0 - seen) > (1.0 - expected) * (1.0 + ShareTolerance)) begin
@@ -912,8 +1031,13 @@ module tb_spt_rot;
     run_on = 1'b0;
     pop_percent = 50;
     elem_gap_max = 0;
+    long_gap_percent = 0;
+    long_gap_max = 0;
     q_gap_percent = 0;
     q_wait_max = 0;
+    stale_garbage_cycles = 0;
+    early_frees = 0;
+    job_serial = 0;
     for (int t = 0; t < NumTenants; t++) begin
       next_tag[t] = 0;
       slot_next[t] = 0;
@@ -973,6 +1097,8 @@ module tb_spt_rot;
     share_run(0, 1, 4, 1, 3, 4);
     share_run(2, 1, 8, 3, 3, 2);
     share_run(1, 3, 8, 2, 1, 1);
+    share_run(0, 1, 4, 3, 2, 4, 1'b1);
+    share_run(2, 2, 2, 1, 1, 8, 1'b1);
 
     // saved credit: tenant 1 idles while tenant 0 runs alone, then it may burst one refill only
     add_job(0, 4, 900, 32, 900, 1 << 20, QModel, YModerate);
@@ -1020,6 +1146,22 @@ module tb_spt_rot;
     add_job(2, 1, 8, 8, 8, 1, QExtreme, YMixed);
     wait_idle(20000, "extreme");
 
+    // elements offered after long gaps, with random fields and read data while none is offered
+    for (int t = 0; t < NumTenants; t++) begin
+      cfg.weight[t] = WeightW'($urandom_range(15, 1));
+      pop_mode[t]   = $urandom_range(1, 0) == 0 ? PopRandom : PopAlways;
+    end
+    pop_percent = 50;
+    elem_gap_max = 3;
+    long_gap_percent = 25;
+    long_gap_max = 150;
+    q_gap_percent = 10;
+    q_wait_max = 10;
+    for (int job = 0; job < 60; job++) add_random_job();
+    wait_idle(400000, "gaps");
+    $display("cycles with fields newer than a held group whose elements wait: %0d",
+             stale_garbage_cycles);
+
     // random traffic on four tenants with backpressure, then tenants 2 and 3 flushed in mid-traffic
     for (int t = 0; t < NumTenants; t++) begin
       cfg.weight[t] = WeightW'($urandom_range(15, 1));
@@ -1027,29 +1169,12 @@ module tb_spt_rot;
     end
     pop_percent = 30;
     elem_gap_max = 6;
+    long_gap_percent = 5;
+    long_gap_max = 60;
     q_gap_percent = 20;
     q_wait_max = 30;
     stall_bursts = 1'b1;
-    for (int job = 0; job < 120; job++) begin
-      int t;
-      int n;
-      int group;
-      int elems;
-      int groups;
-      int ant_cut;
-      int chan_cut;
-      int source;
-      t = $urandom_range(3, 0);
-      n = $urandom_range(8, 1);
-      group = int'(min_group(4'(n))) + $urandom_range(int'(min_group(4'(n))), 0);
-      elems = $urandom_range(3 * group, 1);
-      groups = (elems + group - 1) / group;
-      ant_cut = $urandom_range(3, 0) == 0 ? $urandom_range(elems, 0) : elems;
-      chan_cut = $urandom_range(5, 0) == 0 ? $urandom_range(groups, 1) : groups;
-      source = $urandom_range(9, 0);
-      source = source < 8 ? QModel : (source == 8 ? QRandom : QExtreme);
-      add_job(t, n, elems, group, ant_cut, chan_cut, source, YMixed);
-    end
+    for (int job = 0; job < 120; job++) add_random_job();
     for (int t = 0; t < NumTenants; t++) add_job(t, 2, 16, 16, 16, 1, QModel, YMixed);
     repeat (3000) @(posedge clk);
     if (ing_q[2].size() == 0) begin
@@ -1070,6 +1195,7 @@ module tb_spt_rot;
     // tenant 0 stalls its store: credits run out, the others keep going, then a flush
     for (int t = 0; t < NumTenants; t++) pop_mode[t] = PopAlways;
     elem_gap_max = 0;
+    long_gap_percent = 0;
     q_gap_percent = 0;
     q_wait_max = 0;
     pop_mode[0] = PopStall;
@@ -1179,6 +1305,11 @@ module tb_spt_rot;
     $display("entries with a nonzero lane at or above n: %0d", unused_lane_nonzero);
     $display("model and interface formula disagree on %0d lanes", model_disagree);
     $display("entries with an a-priori block: %0d", apri_vectors);
+    $display("Q buffers freed while an element of their group waited: %0d", early_frees);
+    if (stale_garbage_cycles == 0) begin
+      $display("ERROR no cycle offered nothing while the fields were newer than a held group");
+      errors++;
+    end
     if (apri_vectors == 0) begin
       $display("ERROR no entry carried an a-priori block");
       errors++;
