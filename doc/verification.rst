@@ -2152,6 +2152,69 @@ the cycle, the candidates and the expected tenant, and when no pick had two cand
 passes it at every seed from 1 to 20 (``+seed=1`` to ``+seed=20``, run by hand), and the list runs
 the default seed.
 
+Rotation testbench
+------------------
+
+``unit_spt_rot`` drives ``spt_rot`` alone. The testbench plays the QR, which writes a group's
+columns and commits the buffer one group at a time, the antenna ingress, which shows each tenant's
+oldest element and returns its beats, a-priori block and done tag, and the store, which pops entries
+at random or stalls. Every vector entry is compared with the bit-exact model, whose rotation is in
+turn checked against the interface formula, and every release entry with the R slot of the group
+that ends without its last element. The run holds the mean element interval to max(4, n) at each
+layer count, the share of two backlogged tenants to within 5 % of their weights over 6,000 cycles,
+and the saved credit of an idle tenant to one refill. It covers stale buffers, jobs cut with nothing
+after them, saturated lanes, credit stalls, tenant resets in mid-traffic and a global reset.
+
+In two phases an element is offered after a random gap: up to 3 cycles with a quarter of the gaps up
+to 150 in the gap phase, and up to 6 cycles with one in twenty up to 60 in the random traffic.
+Elsewhere the next element is offered in the cycle after a pop. Whenever a tenant offers no element,
+its element fields carry random values, half of them with the tag and group at or just after its
+oldest held buffer. The antenna read data is random in every cycle that follows no read of an
+offered element, and the a-priori data in every cycle that follows no beat-0 read of one. The
+Microarchitecture section on spt_rot allows neither a release nor a grant to rest on those fields.
+The run fails on:
+
+- a store entry that differs from the model's next entry for its tenant, and a release entry where a
+  vector is due;
+- a Q buffer free while an element of that buffer's group still waits at the ingress;
+- an antenna read or a pop of a tenant that offers no element;
+- a free, a read, a pop or a store write of a tenant after its flush is done.
+
+It also fails when no cycle had fields newer than a held group whose elements were still waiting,
+because the checks above could not then see a release that ignores the valid bit.
+
+Two of the share runs give one tenant jobs of a single element in a larger group, so each job writes
+a vector and then a release entry. The share counts each release as one cycle, as the interface
+specification charges it. By the weights, a rotation that charged releases nothing would give tenant
+0 of the first run a counted share of about 0.385, beyond the tolerance. No copy of the RTL with
+that fault has been run.
+
+.. list-table:: Release charge share runs (``make unit UNIT=spt_rot SEEDS="1 2 3 4"``)
+   :header-rows: 1
+
+   * - Tenant with releases (weight, n)
+     - Other tenant (weight, n)
+     - Releases in the window
+     - Share of the first tenant
+     - Rule
+   * - 1, 4
+     - 2, 4
+     - 400
+     - 0.3333
+     - 0.3333
+   * - 2, 2
+     - 1, 8
+     - 852
+     - 0.6685
+     - 0.6667
+
+The run passes at seeds 1 to 4 (``make unit UNIT=spt_rot SEEDS="1 2 3 4"``), and the list runs the
+default seed. On a copy of the RTL whose release of a stale head did not need an offered element,
+the run failed at each of those seeds in the phase with long gaps. The bound checker's
+``a_grant_offered`` stopped it first (cycles 80,695 to 80,710). With that assertion also removed
+from the copy, the testbench reported a Q buffer freed while an element of its group waited and then
+a release entry where a vector was due.
+
 Lane-count testbenches
 ----------------------
 
