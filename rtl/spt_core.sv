@@ -63,6 +63,7 @@ module spt_core
 
   logic                                             core_rst_n;
   spt_cfg_t                                         cfg;
+  logic           [NumTenants-1:0]                  csr_rot_flush;
 
   logic                                             csr_desc_submit_valid;
   spt_tenant_t                                      csr_desc_submit_tenant;
@@ -193,6 +194,7 @@ module spt_core
       .s_axil_rready_i         (s_axil_rready),
       .build_reduced_i         (Reduced),
       .csr_cfg_o               (cfg),
+      .csr_rot_flush_o         (csr_rot_flush),
       .csr_desc_submit_valid_o (csr_desc_submit_valid),
       .csr_desc_submit_tenant_o(csr_desc_submit_tenant),
       .csr_desc_submit_desc_o  (csr_desc_submit_desc),
@@ -352,6 +354,7 @@ module spt_core
 
   // array front end
   if (!Reduced) begin : g_array
+    spt_cfg_t                        cfg_rot;
     logic                            qrd_rot_q_wr_en;
     spt_tenant_t                     qrd_rot_q_wr_tenant;
     logic           [     QBufW-1:0] qrd_rot_q_wr_buf;
@@ -373,6 +376,11 @@ module spt_core
     spt_tenant_t                     rot_sto_vec_tenant;
     spt_vec_entry_t                  rot_sto_vec_entry;
     logic           [     ApriW-1:0] rot_sto_vec_apri;
+
+    always_comb begin
+      cfg_rot              = cfg;
+      cfg_rot.tenant_flush = csr_rot_flush;
+    end
 
     spt_qrd u_qrd (
         .clk                         (clk),
@@ -416,7 +424,7 @@ module spt_core
     spt_rot u_rot (
         .clk                      (clk),
         .rst_n                    (core_rst_n),
-        .cfg_i                    (cfg),
+        .cfg_i                    (cfg_rot),
         .qrd_rot_q_wr_en_i        (qrd_rot_q_wr_en),
         .qrd_rot_q_wr_tenant_i    (qrd_rot_q_wr_tenant),
         .qrd_rot_q_wr_buf_i       (qrd_rot_q_wr_buf),

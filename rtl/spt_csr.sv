@@ -26,6 +26,7 @@ module spt_csr
     input  logic                                          s_axil_rready_i,
     input  logic                                          build_reduced_i,
     output spt_cfg_t                                      csr_cfg_o,
+    output logic        [NumTenants-1:0]                  csr_rot_flush_o,
     output logic                                          csr_desc_submit_valid_o,
     output spt_tenant_t                                   csr_desc_submit_tenant_o,
     output spt_desc_t                                     csr_desc_submit_desc_o,
@@ -136,6 +137,7 @@ module spt_csr
   logic         [   NumTenants-1:0]                tenant_en_q;
   logic         [   NumTenants-1:0]                flush_q;
   logic         [   NumTenants-1:0]                flush_seen_q;
+  logic         [   NumTenants-1:0]                flush_rot_n_q;
   logic         [   NumTenants-1:0]                tenant_clear;
   logic         [     QuantumW-1:0]                quantum_q;
   logic         [      BudgetW-1:0]                lend_limit_q;
@@ -339,21 +341,30 @@ module spt_csr
     end
   end
 
+  // The rotation gets its own copy of the flush, because its element pop depends on the flush
+  // within the cycle and goes on into the antenna buffer, a path that synthesis sees only in two
+  // halves on either side of the rotation. The copy is stored inverted, so that synthesis does not
+  // merge it with flush_q and hang it at the end of that net's buffer chain.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      flush_q      <= '0;
-      flush_seen_q <= '0;
+      flush_q       <= '0;
+      flush_seen_q  <= '0;
+      flush_rot_n_q <= '1;
     end else begin
       flush_seen_q <= flush_q & ~tenant_clear;
       for (int unsigned t = 0; t < NumTenants; t++) begin
         if (tenant_clear[t]) begin
-          flush_q[t] <= 1'b0;
+          flush_q[t]       <= 1'b0;
+          flush_rot_n_q[t] <= 1'b1;
         end else if (global_write && access_offset == RegTenantRst && w_data_q[t]) begin
-          flush_q[t] <= 1'b1;
+          flush_q[t]       <= 1'b1;
+          flush_rot_n_q[t] <= 1'b0;
         end
       end
     end
   end
+
+  assign csr_rot_flush_o = ~flush_rot_n_q;
 
   // administrator registers
   always_ff @(posedge clk or negedge rst_n) begin

@@ -26,6 +26,7 @@ module spt_csr_checker
     input logic                                      ar_held_q,
     input logic        [NumTenants-1:0]              flush_q,
     input logic        [NumTenants-1:0]              flush_seen_q,
+    input logic        [NumTenants-1:0]              csr_rot_flush_o,
     input logic        [NumTenants-1:0]              tenant_en_q,
     input logic        [NumTenants-1:0][WeightW-1:0] weight_q,
     input logic        [NumTenants-1:0][  ClipW-1:0] clip_q,
@@ -36,6 +37,10 @@ module spt_csr_checker
 );
 
   localparam logic [1:0] RespSlverr = 2'b10;
+
+  // the rotation's copy of the flush
+  a_rot_flush_copy :
+  assert property (@(posedge clk) csr_rot_flush_o == flush_q);
 
   // response channels hold until taken
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -64,10 +69,10 @@ module spt_csr_checker
   assert property (@(posedge clk) disable iff (!rst_n) s_axil_wready_o |-> !w_held_q);
 
   // submit request held until answered
-  logic        submit_held_q;
+  logic                         submit_held_q;
   logic        [NumTenants-1:0] submit_flush_prev_q;
-  spt_tenant_t submit_tenant_prev_q;
-  spt_desc_t   submit_desc_prev_q;
+  spt_tenant_t                  submit_tenant_prev_q;
+  spt_desc_t                    submit_desc_prev_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
