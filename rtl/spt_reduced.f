@@ -41,6 +41,7 @@ rtl/spt_tse_order.sv
 rtl/spt_tse_pd.sv
 rtl/spt_tse_list.sv
 rtl/spt_tse_apri.sv
+rtl/spt_tse_ctx.sv
 rtl/spt_tse.sv
 rtl/spt_rts_seq.sv
 rtl/spt_rts_lambda.sv

@@ -97,21 +97,21 @@ module spt_core_cover
       logic                insert_valid;
       logic                insert_full;
 
-      assign writeback_live = u_backend.g_engine[engine].g_present.u_engine.u_tse.wb_live;
+      assign writeback_live = u_backend.g_engine[engine].g_present.u_engine.u_tse.u_ctx.wb_live;
       assign writeback_constrained =
           u_backend.g_engine[engine].g_present.u_engine.u_tse.wb_op.constrained;
       assign writeback_exhausted =
-          !u_backend.g_engine[engine].g_present.u_engine.u_tse.wb_complete &&
-          u_backend.g_engine[engine].g_present.u_engine.u_tse.wb_out_of_budget;
-      assign leaf_taken = u_backend.g_engine[engine].g_present.u_engine.u_tse.wb_leaf_taken;
+          !u_backend.g_engine[engine].g_present.u_engine.u_tse.u_ctx.wb_complete &&
+          u_backend.g_engine[engine].g_present.u_engine.u_tse.u_ctx.wb_out_of_budget;
+      assign leaf_taken = u_backend.g_engine[engine].g_present.u_engine.u_tse.u_ctx.wb_leaf_taken;
 
       assign radius_valid = u_backend.g_engine[engine].g_present.u_engine.u_tse.list_radius_valid;
       assign radius_ctx = u_backend.g_engine[engine].g_present.u_engine.u_tse.list_radius_ctx;
       assign radius_new = u_backend.g_engine[engine].g_present.u_engine.u_tse.list_radius;
-      assign radius_old = u_backend.g_engine[engine].g_present.u_engine.u_tse.radius_q[radius_ctx];
+      assign radius_old = u_backend.g_engine[engine].g_present.u_engine.u_tse.u_ctx.radius_q[radius_ctx];
       assign radius_list_phase =
-          u_backend.g_engine[engine].g_present.u_engine.u_tse.phase_q[radius_ctx] == CtxSearch &&
-          !u_backend.g_engine[engine].g_present.u_engine.u_tse.constrained_q[radius_ctx];
+          u_backend.g_engine[engine].g_present.u_engine.u_tse.u_ctx.phase_q[radius_ctx] == CtxSearch &&
+          !u_backend.g_engine[engine].g_present.u_engine.u_tse.u_ctx.constrained_q[radius_ctx];
 
       assign insert_valid =
           u_backend.g_engine[engine].g_present.u_engine.u_tse.u_list.insert_valid_i;

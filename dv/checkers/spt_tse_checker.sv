@@ -267,4 +267,29 @@ module spt_tse_checker
 
 endmodule
 
-bind spt_tse spt_tse_checker u_spt_tse_checker (.*);
+bind spt_tse spt_tse_checker u_spt_tse_checker (
+    .flush_hit_q   (u_ctx.flush_hit_q),
+    .credit_hit_q  (u_ctx.credit_hit_q),
+    .last_issue_q  (u_ctx.last_issue_q),
+    .phase_q       (u_ctx.phase_q),
+    .busy_q        (u_ctx.busy_q),
+    .hdr_q         (u_ctx.hdr_q),
+    .nodes_q       (u_ctx.nodes_q),
+    .depth_q       (u_ctx.depth_q),
+    .level_q       (u_ctx.level_q),
+    .qam_q         (u_ctx.qam_q),
+    .constrained_q (u_ctx.constrained_q),
+    .con_depth_q   (u_ctx.con_depth_q),
+    .con_mask_q    (u_ctx.con_mask_q),
+    .radius_q      (u_ctx.radius_q),
+    .free_pending_q(u_ctx.free_pending_q),
+    .kill_now      (u_ctx.kill_now),
+    .killed_q      (u_ctx.killed_q),
+    .free_set      (u_ctx.free_set),
+    .wb_live       (u_ctx.wb_live),
+    .wb_ctx        (u_ctx.wb_ctx),
+    .wb_prune      (u_ctx.wb_prune),
+    .wb_reject     (u_ctx.wb_reject),
+    .wb_leaf_taken (u_ctx.wb_leaf_taken),
+    .*
+);

@@ -177,7 +177,7 @@ module tb_spt_engine;
       end
       for (int c = 0; c < NumContexts; c++) begin
         spt_ctx_phase_e phase;
-        phase = u_dut.u_tse.phase_q[c];
+        phase = u_dut.u_tse.u_ctx.phase_q[c];
         if (phase_seen_q[c] == CtxCopy && phase != CtxCopy) begin
           copy_cycle[c] = cycle;
           if (phase != CtxFree && flush_seen_qq[ctx_tenant[c]]) begin
@@ -200,9 +200,9 @@ module tb_spt_engine;
       held = 0;
       searching = 0;
       for (int c = 0; c < NumContexts; c++) begin
-        if (u_dut.u_tse.phase_q[c] != CtxFree) held++;
-        if (u_dut.u_tse.phase_q[c] == CtxSearch) searching++;
-        phase_cycles[u_dut.u_tse.phase_q[c]]++;
+        if (u_dut.u_tse.u_ctx.phase_q[c] != CtxFree) held++;
+        if (u_dut.u_tse.u_ctx.phase_q[c] == CtxSearch) searching++;
+        phase_cycles[u_dut.u_tse.u_ctx.phase_q[c]]++;
       end
       if (held == NumContexts) begin
         all_busy_cycles++;
@@ -1172,7 +1172,7 @@ module tb_spt_engine;
     while (!flush_done[flushed_tenant] && cycle - start < 2048) drive_idle();
     if (!flush_done[flushed_tenant]) fail("flush done not reached");
     for (int c = 0; c < NumContexts; c++) begin
-      if (u_dut.u_tse.phase_q[c] != CtxFree && u_dut.u_tse.hdr_q[c].tenant == TenantW'(flushed_tenant)) begin
+      if (u_dut.u_tse.u_ctx.phase_q[c] != CtxFree && u_dut.u_tse.u_ctx.hdr_q[c].tenant == TenantW'(flushed_tenant)) begin
         fail($sformatf("context %0d still held after flush", c));
       end
     end
@@ -1270,7 +1270,7 @@ module tb_spt_engine;
       while (!flush_done[flushed_tenant] && cycle - start < 2048) @(posedge clk);
       if (!flush_done[flushed_tenant])
         fail($sformatf("copy flush %0d: flush done not reached", delay));
-      if (!ctx_free[ctx] || u_dut.u_tse.phase_q[ctx] != CtxFree) begin
+      if (!ctx_free[ctx] || u_dut.u_tse.u_ctx.phase_q[ctx] != CtxFree) begin
         fail($sformatf("copy flush %0d: context %0d not free at flush done", delay, ctx));
       end
 
