@@ -1087,10 +1087,52 @@ with the same ports and no parameters, so one layout covers both. ``spt_ingress_
      -
      -
 
-Cells after synthesis come from ``make synth DESIGN=<unit or part>``. The own logic of ``spt_tse``
-outside its three parts is 36,721 cells with 26 ``fakeregfile_32x46`` macros, that of
-``spt_ingress`` is 800 cells and that of ``spt_rts`` is 14,796 cells (``make synth-glue``). None of
-them is laid out.
+Cells after synthesis come from ``make synth DESIGN=<unit or part>``. The own logic of
+``spt_ingress`` is 800 cells and that of ``spt_rts`` is 14,796 cells (``make synth-glue``). Neither is
+laid out.
+
+``spt_tse`` is laid out by four parts (``PNR_PARTS_spt_tse``): ``spt_tse_pd``, ``spt_tse_list``,
+``spt_tse_load`` and ``spt_tse_ctx``. Its RTL contains only its part instances and the wires
+between them. ``spt_tse_ctx`` holds the context state, the issue pick, the write-back and the row and
+partial-distance RAMs. The RAMs stay with the issue pick because their read addresses are formed
+from it in the same cycle. ``spt_tse_apri`` is not a layout part, so it is the whole of the unit's
+own logic that ``make synth-glue DESIGN=spt_tse`` reports, and it is not laid out. Its pins need more
+perimeter than a square core at 40 % gives. On the RTL of commit 0a7fa6d, before
+``spt_tse_ctx`` was split off, ``make synth-glue DESIGN=spt_tse`` gave 69,076 cells with 26
+``fakeregfile_32x46`` macros.
+
+.. list-table:: Parts of ``spt_tse`` outside the search pipeline and list (``make synth DESIGN=<part>``, own logic ``make synth-glue DESIGN=spt_tse``)
+   :header-rows: 1
+   :widths: 22 22 12 12 16 16
+
+   * - Part
+     - Cells after synthesis
+     - Area (um^2)
+     - Port bits
+     - Perimeter the pins need
+     - Perimeter at 40 %
+   * - ``spt_tse_ctx``
+     - 40,163 with 26 macros
+     - 7,518
+     - 5,056
+     - 485.4 um
+     - 548.4 um
+   * - ``spt_tse_apri``
+     - 29,859
+     - 3,886
+     - 5,222
+     - 501.3 um
+     - 394.2 um
+   * - ``spt_tse`` own logic
+     - 29,999
+     - 3,910
+     - 7,941
+     - not laid out
+     - not laid out
+
+The perimeters are computed as for the parts of ``spt_rts`` below. ``spt_tse_ctx`` is 0.4 % over
+40,000 cells when synthesized alone, because it keeps every port. Most of its port bits are the
+context headers (1,976) and the row words in and out (2,016). Neither part has been laid out.
 
 ``spt_ingress_ant`` is laid out by its two parts. Synthesized whole it has 55,593 cells with 32
 ``fakeregfile_128x64`` macros and 4,341 port bits (``make synth DESIGN=spt_ingress_ant``), past the
