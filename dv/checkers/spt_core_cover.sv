@@ -108,9 +108,11 @@ module spt_core_cover
       assign radius_valid = u_backend.g_engine[engine].g_present.u_engine.u_tse.list_radius_valid;
       assign radius_ctx = u_backend.g_engine[engine].g_present.u_engine.u_tse.list_radius_ctx;
       assign radius_new = u_backend.g_engine[engine].g_present.u_engine.u_tse.list_radius;
-      assign radius_old = u_backend.g_engine[engine].g_present.u_engine.u_tse.u_ctx.radius_q[radius_ctx];
+      assign radius_old =
+          u_backend.g_engine[engine].g_present.u_engine.u_tse.u_ctx.radius_q[radius_ctx];
       assign radius_list_phase =
-          u_backend.g_engine[engine].g_present.u_engine.u_tse.u_ctx.phase_q[radius_ctx] == CtxSearch &&
+          u_backend.g_engine[engine].g_present.u_engine.u_tse.u_ctx.phase_q[radius_ctx] ==
+          CtxSearch &&
           !u_backend.g_engine[engine].g_present.u_engine.u_tse.u_ctx.constrained_q[radius_ctx];
 
       assign insert_valid =
