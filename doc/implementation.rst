@@ -1160,13 +1160,13 @@ Cells after synthesis come from ``make synth DESIGN=<unit or part>``. The own lo
 ``spt_ingress`` is 800 cells and that of ``spt_rts`` is 14,796 cells (``make synth-glue``). Neither is
 laid out.
 
-``spt_tse`` is laid out by four parts (``PNR_PARTS_spt_tse``): ``spt_tse_pd``, ``spt_tse_list``,
-``spt_tse_load`` and ``spt_tse_ctx``. Its RTL contains only its part instances and the wires
-between them. ``spt_tse_ctx`` holds the context state, the issue pick, the write-back and the row and
-partial-distance RAMs. The RAMs stay with the issue pick because their read addresses are formed
-from it in the same cycle. ``spt_tse_apri`` is not a layout part, so it is the whole of the unit's
-own logic that ``make synth-glue DESIGN=spt_tse`` reports, and it is not laid out. Its pins need more
-perimeter than a square core at 40 % gives. On the RTL of commit 0a7fa6d, before
+``spt_tse`` is laid out by five parts (``PNR_PARTS_spt_tse``): ``spt_tse_pd``, ``spt_tse_list``,
+``spt_tse_load``, ``spt_tse_ctx`` and ``spt_tse_apri``. Its RTL contains only its part instances and
+the wires between them. ``spt_tse_ctx`` holds the context state, the issue pick, the write-back and
+the row and partial-distance RAMs. The RAMs stay with the issue pick because their read addresses
+are formed from it in the same cycle. The pins of ``spt_tse_apri`` need more perimeter than a square
+core at 40 % gives, so it is laid out at 22 % (``syn/config.mk``), which gives about 535 um. On the
+RTL of commit 0a7fa6d, before
 ``spt_tse_ctx`` was split off, ``make synth-glue DESIGN=spt_tse`` gave 69,076 cells with 26
 ``fakeregfile_32x46`` macros.
 
@@ -1192,7 +1192,7 @@ perimeter than a square core at 40 % gives. On the RTL of commit 0a7fa6d, before
      - 5,222
      - 501.3 um
      - 394.2 um
-   * - ``spt_tse`` own logic
+   * - ``spt_tse`` own logic, before ``spt_tse_apri`` was made a part
      - 29,999
      - 3,910
      - 7,941
@@ -1201,7 +1201,9 @@ perimeter than a square core at 40 % gives. On the RTL of commit 0a7fa6d, before
 
 The perimeters are computed as for the parts of ``spt_rts`` below. ``spt_tse_ctx`` is 0.4 % over
 40,000 cells when synthesized alone, because it keeps every port. Most of its port bits are the
-context headers (1,976) and the row words in and out (2,016). Neither part has been laid out.
+context headers (1,976) and the row words in and out (2,016). Neither part has been laid out. With
+``spt_tse_apri`` a part, the own logic of ``spt_tse`` is the few header-field assignments between
+the parts.
 
 ``spt_ingress_ant`` is laid out by its two parts. Synthesized whole it has 55,593 cells with 32
 ``fakeregfile_128x64`` macros and 4,341 port bits (``make synth DESIGN=spt_ingress_ant``), past the

@@ -51,9 +51,13 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # floorplan and placement
-# spt_llr has 5,122 pins, which need a longer perimeter than its cells give at 40 %
+# spt_llr has 5,122 pins and spt_tse_apri 5,222, which need a longer perimeter than their cells
+# give at 40 %
 ifeq ($(SPT_DESIGN),spt_llr)
 export CORE_UTILIZATION ?= 18
+endif
+ifeq ($(SPT_DESIGN),spt_tse_apri)
+export CORE_UTILIZATION ?= 22
 endif
 # At 40 % the egress routes with overflow, the channel tracker and the register file end detailed
 # routing with thousands of violations, and the store cannot place the hold buffers of its input
