@@ -1165,7 +1165,7 @@ laid out.
 the wires between them. ``spt_tse_ctx`` holds the context state, the issue pick, the write-back and
 the row and partial-distance RAMs. The RAMs stay with the issue pick because their read addresses
 are formed from it in the same cycle. The pins of ``spt_tse_apri`` need more perimeter than a square
-core at 40 % gives, so it is laid out at 22 % (``syn/config.mk``), which gives about 535 um. On the
+core at 40 % gives, so it is laid out at 22 % (``syn/config.mk``), which gives about 532 um. On the
 RTL of commit 0a7fa6d, before
 ``spt_tse_ctx`` was split off, ``make synth-glue DESIGN=spt_tse`` gave 69,076 cells with 26
 ``fakeregfile_32x46`` macros.
