@@ -40,7 +40,7 @@ module spt_csr_checker
 
   // the rotation's copy of the flush
   a_rot_flush_copy :
-  assert property (@(posedge clk) csr_rot_flush_o == flush_q);
+  assert property (@(posedge clk) disable iff (!rst_n) csr_rot_flush_o == flush_q);
 
   // response channels hold until taken
   assert property (@(posedge clk) disable iff (!rst_n)
