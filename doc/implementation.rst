@@ -563,6 +563,15 @@ timed commit. The engine models were rebuilt from that netlist, and ``STA_ENGINE
 been run. On the RTL before soft-input detection the top met setup with +130.5 ps and hold with
 +19.2 ps.
 
+On the RTL of commit efda496 (the engine netlist of commit e71c135), with the drop counters of the
+input streams counted in the cycle after arrival, the reduced top gives 240,533 cells in
+13.4 minutes with a peak of 1.46 GB (``make synth DESIGN=spt_top_reduced SYN_KEEP_UNITS=1``) and
+meets setup with +155.2 ps at WC and +1095.1 ps at BC and hold with +54.9 ps at WC and +1.4 ps at
+BC (``make sta DESIGN=spt_top_reduced`` passes). The worst setup path runs from ``s_axis_fe_tuser``
+to the store's slot count (``slot_count_q``), and the worst hold path is the same as above. The
+later RTL changes of the reduced build are inside the engine and a flush copy that only the array
+build uses.
+
 .. list-table:: Timing of ``spt_qrd`` alone (``make synth`` and ``make sta DESIGN=spt_qrd``, RTL of commit 588427a, repeated with the same figures and 541,232 cells on commits e590a6e and 95ba67d)
    :header-rows: 1
    :widths: 24 14 14 12 12 12 12
@@ -880,18 +889,33 @@ build meets setup with +17.4 ps at WC and +1030.6 ps at BC, and hold at WC with 
 ``make sta DESIGN=spt_top_array`` fails because hold at BC is missed by 1.7 ps (total -3,450.6 ps),
 as on the RTL of commit fc875be.
 
-On the RTL of commit 5885a9b, with the antenna buffer in two parts, the same QR and rotation
-netlists and the engine netlist of commit bb5c03e, the top has 279,756 cells and gives setup
-+37.9 ps at WC and +1068.5 ps at BC, hold +48.2 ps at WC and the same -1.7 ps at BC. Its worst
-setup path runs from the tenant flush flop of ``spt_csr`` (``flush_q[0]``) to ``head_apri_q`` of the
-antenna buffer, through a chain of buffers that synthesis builds for the flush net of about 600
-loads. The ingress's worst setup path is therefore no longer the a-priori input.
+On that RTL the worst setup path ran from ``s_axis_apri_tuser`` to the a-priori stream's entry of
+the job FIFO in ``spt_ingress_jobs``, because the a-priori stream was not registered at the ingress
+input. It is now registered as the antenna and channel streams are (see the microarchitecture).
 
-The worst setup path now runs from ``s_axis_apri_tuser`` to the a-priori stream's entry of the
-job FIFO in ``spt_ingress_jobs`` (``gen_stream[2].fifo_q``). The a-priori stream is not registered at
-the ingress input as the antenna and channel streams are, so its tenant bits select among per-tenant
-state in the cycle they arrive, and the margin fell from +486.2 ps on the RTL before soft-input
-detection. It is met, but it has no margin for wires.
+On the RTL of commit 5885a9b, with the antenna buffer in two parts, the same QR and rotation
+netlists and the engine netlist of commit bb5c03e, the top had 279,756 cells and gave setup
++37.9 ps at WC, from the tenant flush flop of ``spt_csr`` (``flush_q[0]``) to ``head_apri_q`` of the
+antenna buffer. On the RTL of commit efda496, with the a-priori input register, the same path
+family missed setup by 115.9 ps: ``flush_q[0]`` drives about 600 loads through one chain of
+buffers, the last of which (1,037.5 ps) reached the rotation, whose element pop depends on the flush
+within the cycle, and the pop went on through the antenna buffer's head candidate to
+``head_disc_q``. Synthesis maps the top's logic against the ports of the black-box rotation, so it
+saw two short paths where the timing sees one long one. The rotation now takes the flush from a
+copy of its own in ``spt_csr`` (``csr_rot_flush_o``), stored inverted so that synthesis does not
+merge it with ``flush_q``, and a checker assertion holds it equal to ``flush_q``.
+
+On the RTL of commit dba8f54 (the QR and rotation netlists of commit 95ba67d, the engine netlist of
+commit e71c135), ``make synth DESIGN=spt_top_array SYN_KEEP_UNITS=1`` gives 284,042 cells in
+12.9 minutes with a peak of 1.99 GB, and the top meets setup with +41.9 ps at WC and +1240.5 ps at
+BC and hold with +48.2 ps at WC. Hold at BC is the same -1.7 ps, so ``make sta`` fails. The worst
+setup path now starts at the rotation's antenna read beat (``rot_ing_ant_rd_beat_o``), which the
+rotation's model drives into 33 pins (162.9 fF) with a slew of 2,299.5 ps, and ends at
+``keep_q`` of the ingress's a-priori block. Buffering that net is left to the layout flow. The
+QR and rotation netlists were not synthesized again, and the rotation's arbiter and the QR's
+arbiter now use the shared round-robin pick, which a Yosys equivalence check showed equal to the
+loops they had. The engine's RTL changed after commit e71c135 (see the engine's timing above), and
+its ports did not.
 
 The hold miss is at the write-data pins of the Q buffer macros in ``spt_rot``. Those pins are driven
 straight from the output flops of ``spt_qrd`` (``qrd_rot_q_wr_data_o``), whose clock-to-output
