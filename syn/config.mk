@@ -32,7 +32,9 @@ export GDS_ALLOW_EMPTY = fake.*
 # With the common halo they pack into arrays without rows between them, so the clock buffers of
 # their pins were legalized up to 144 um away. The wider horizontal halo leaves rows beside the pins.
 # The egress's 96 macros showed the same fault and take the same halo, pin and clock-tree settings.
-ifneq ($(filter spt_rstore spt_egress,$(SPT_DESIGN)),)
+# The antenna stream part, whose 32 macros and input register are written from its pins, missed
+# hold at 2,971 endpoints after clock-tree synthesis at the common settings, and takes them too.
+ifneq ($(filter spt_rstore spt_egress spt_ingress_ant_stream,$(SPT_DESIGN)),)
 export MACRO_PLACE_HALO = 6 2
 export MACRO_ROWS_HALO_X = 1
 endif
@@ -74,11 +76,12 @@ export TNS_END_PERCENT = 100
 # pin is placed at the middle of an edge and the wide input ports still need extra hold buffers.
 # The list takes the same pin, because its radius output is combinational from the last search
 # stage and had 7.9 ps of setup slack after clock-tree synthesis with the pin at a corner.
-ifneq ($(filter spt_rstore spt_tse_list spt_egress,$(SPT_DESIGN)),)
+ifneq ($(filter spt_rstore spt_tse_list spt_egress spt_ingress_ant_stream,$(SPT_DESIGN)),)
 export PRE_IO_PLACEMENT_TCL = $(SPT_ROOT)/syn/pnr_clock_pin.tcl
 endif
-# Every macro of the store and the egress gets a leaf buffer of its own beside its clock pins.
-ifneq ($(filter spt_rstore spt_egress,$(SPT_DESIGN)),)
+# Every macro of the store, the egress and the antenna stream gets a leaf buffer of its own beside
+# its clock pins.
+ifneq ($(filter spt_rstore spt_egress spt_ingress_ant_stream,$(SPT_DESIGN)),)
 export PRE_CTS_TCL = $(SPT_ROOT)/syn/pnr_hold_buffers.tcl
 export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -macro_clustering_size 2 \
   -macro_clustering_max_diameter 5
