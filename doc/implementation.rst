@@ -1712,3 +1712,10 @@ replay from X ran 2,664 cycles with every output as in the RTL and 64 of 64 beat
 with the a-priori stream driven from the recording. A replay of ``top_reduced_apri_mixed`` (40,501
 cycles, two tenants, flagged and unflagged jobs) was stopped after 75 minutes in Icarus without a
 result.
+
+The same flagged run was repeated on the RTL of commits e71c135 and bc21711, the second with the
+rebuilt partial-distance stages, the shared round-robin pick, the reset lending bit and the drop
+counters of this landing. Both netlists were synthesized again each time (the engine in 13.7 and
+17.9 minutes, the top at one engine in 9.5 and 38.3 minutes, the longer runs beside a layout), and
+each run passed the reset check in 275 cycles and the replay in 2,664 cycles with 64 of 64 beats as
+in the model.

@@ -131,7 +131,7 @@ built with coverage.
 | Timing of `spt_top_array` with the engine, QR and rotation models, RTL of commit dba8f54 (the QR and rotation netlists of commit 95ba67d, the engine netlist of commit e71c135) | no negative slack at 384 MHz at WC and BC | setup +41.9 ps (WC, from the rotation's antenna read beat, unbuffered into 33 pins, to the ingress's a-priori block) and +1240.5 ps (BC), hold +48.2 ps (WC) and -1.7 ps (BC) at the Q buffer write pins of `spt_rot` (known issue), 284,042 cells without the three units; on commit efda496, before the rotation had its own flush copy, setup -115.9 ps (WC) | `make synth DESIGN=spt_top_array SYN_KEEP_UNITS=1`, `make sta DESIGN=spt_top_array` |
 | Synthesized `spt_top_reduced` at one engine, from X in Icarus, RTL of commit a188b93 (with soft-input detection) | every control output known after reset | known in all 275 cycles checked after reset, the a-priori ready outputs among them | `make netsim` (`netsim-reset`) |
 | The same netlist, `NETSIM_TEST` replayed from X | passes one top-level test against the model | passes: every output as in the RTL in 2,663 cycles, 64 of 64 beats as in the model (no flagged job in this test) | `make netsim` (`netsim-replay`) 
-| The same netlist at RTL of commit 95ba67d, with a flagged test replayed (`NETSIM_TEST` with `--apri=uniform`: one tenant, 4 layers, 16-QAM, two flagged jobs of 32 elements) | passes one flagged top-level test against the model | passes: every output as in the RTL in 2,664 cycles, 64 of 64 beats as in the model; the reset check passes again (275 cycles) | `make netsim NETSIM_TEST="--test=random --apri=uniform --tenants=1 --layers=4 --qam=16 --elems=32 --group=32 --jobs=2 --list=4 --sparse=4 --snr-db=12 --seed=netsim_apri"` |
+| The reduced build at one engine, RTL of commit bc21711 (this landing's engine, antenna and input-stage RTL; the context part of the tree search, which a Yosys equivalence check showed equal to the RTL it replaced, came later), with a flagged test replayed (`NETSIM_TEST` with `--apri=uniform`: one tenant, 4 layers, 16-QAM, two flagged jobs of 32 elements) | passes one flagged top-level test against the model | passes: known in all 275 cycles after reset; every output as in the RTL in 2,664 cycles, 64 of 64 beats as in the model; the same on commit e71c135 | `make netsim-synth`, then `make netsim NETSIM_TEST="--test=random --apri=uniform --tenants=1 --layers=4 --qam=16 --elems=32 --group=32 --jobs=2 --list=4 --sparse=4 --snr-db=12 --seed=netsim_apri"` |
 | Layout of each unit | every net routed, no DRC violation, no negative slack at WC and BC | passes for `spt_desc`, `spt_tse_load`, `spt_sched`, `spt_llr`, `spt_ingress_jobs`, `spt_csr` (setup +954.0 ps WC, +1142.3 ps BC, hold +81.9 ps WC, +36.8 ps BC), `spt_ingress_chan` (setup +49.7 ps WC, +721.8 ps BC, hold +79.0 ps WC, +15.7 ps BC, RTL of commit 95ba67d), `spt_ingress_track` (setup +417.8 ps WC, +1175.7 ps BC, hold +78.8 ps WC, +35.7 ps BC, RTL of commit 95ba67d), `spt_rts_seq` (setup +420.4 ps WC, +880.5 ps BC, hold +82.5 ps WC, +37.2 ps BC, RTL of commit 83d61aa), `spt_rts_row` (setup +289.6 ps WC, +841.2 ps BC, hold +109.5 ps WC, +54.8 ps BC, 27,425 cells, RTL of commit e71c135), `spt_rts_apri` (setup +136.0 ps WC, +1093.4 ps BC, hold +76.4 ps WC, +37.7 ps BC, 23,392 cells, RTL of commit 5ea1bd6; both parts changed afterwards by the registered class-2 layer of the search's working row, which was not laid out) and `spt_tse_list` (setup +103.00 ps WC, +1066.99 ps BC, hold +29.63 ps WC, +37.87 ps BC, 0 DRC violations, 0 unrouted nets, `make pnr DESIGN=spt_tse_list` on the RTL of commit 65e70b0); the others fail or were not finished (known issue) | `make pnr DESIGN=<unit or part>`, read by `scripts/pnr_report.py` |
 
 The three rows of flagged jobs on the link were measured by the list lines and `make link` lines on
@@ -155,7 +155,7 @@ runner reads.
 | Units past the layout size | `spt_tse` is laid out by five parts: `spt_tse_list` (43,339 cells, laid out whole in 1 h 49 min with a peak of 13.3 GB) and `spt_tse_load` pass, `spt_tse_ctx` (the context state, issue, write-back and row RAMs, 40,163 cells with 26 macros, 0.4 % over the size) and `spt_tse_apri` (29,859 cells, at 22 % utilization for its 5,222 pins) are not laid out, and `spt_tse_pd` is cut into `spt_tse_pd_terms` and `spt_tse_pd_child` (24,259 cells). `spt_tse_pd_terms` is 41,035 cells and misses setup by 44.3 ps at WC with the quarter-period port delays of a part (`make sta DESIGN=spt_tse_pd_terms`), so it stays in `PNR_OVERSIZE` and `spt_tse` fails `make pnr`. `spt_qrd` and `spt_rot` are laid out by their parts (`PNR_PARTS_spt_qrd`, `PNR_PARTS_spt_rot`), `spt_rot_mac`, `spt_qrd_lanes` and `spt_qrd_pivot` at 4, 2 and 3 lanes (`PNR_PARAMS_<part>` in `syn/config.mk`). Every part synthesizes under the size, `spt_qrd_load` (38,699 cells) and `spt_qrd_pivot` (38,514) within 4 % of it (`make synth DESIGN=<part>`), and the Results give the layouts that ran. The own logic of `spt_rot` outside its parts (37,509 cells and 32 macros: the Q buffer RAM, the two y buffers and each tenant's buffer state) and of `spt_qrd` (6,692 cells, 24 macros) is synthesized (`make synth-glue`) but not laid out, as for every unit cut into parts. `spt_rts` (87,344 cells whole) is cut into four parts of 14,457 to 25,767 cells, and its own logic (14,796 cells, mostly the selection of the context's a-priori block and of the chosen bit's lambda) is not laid out. |
 | `spt_engine` setup margin moves with the mapping | The engine meets its 260 ps margin with +307.1 ps at WC on this landing's RTL (+295.7 ps on commit bc21711, before its context logic became a part). The products of the first partial-distance stage are now sums of decoded signed shifts in an explicit carry-save tree and the later adds use a prefix adder, because the generic mapping (`SYNTH_ARGS=-noabc`) turned `*` and plain `+` into structures whose depth changed with unrelated RTL. Paths that still use plain operators move by up to about 130 ps between netlists in which their own RTL did not change (`spt_llr` gave +358.2, +223.9 and +324.7 ps on three netlists of unchanged RTL, and the a-priori products of `spt_rts_apri` +222.5 to +362.8 ps), so a later change elsewhere can take the engine under the margin again. |
 | Soft-input pass at a small budget | When an element exhausts its budget, a bit without a counter-hypothesis gets LD of C + abs(a) with the ML bit's sign, so LE is plus or minus C in the direction the a-priori already favoured. In the bit-exact model at 4-layer 64-QAM, 0 dB, L = 8, K = 15, a second, soft-input link pass counted 137 block errors of 768 against 44 in the first. The rule follows the specification; the soft-input targets are met at the unlimited budget. |
-| Netlist simulation is partial | The netlists simulated are those of commit 95ba67d, before this landing's changes to the engine and the antenna buffer, and they were not synthesized again. The default `NETSIM_TEST` has no flagged job; a flagged run passes when named on the command line (Results), but `make netsim` does not run it by default. A replay of `top_reduced_apri_mixed` (40,501 cycles) was stopped after 75 minutes in Icarus without a result. The full-size reduced build is too large to simulate here, and the array build has no netlist simulation. |
+| Netlist simulation is partial | The netlists simulated are those of commit bc21711. The later context part of the tree search was shown equal to the RTL before it by a Yosys equivalence check that is not kept, and was not simulated as a netlist. The default `NETSIM_TEST` has no flagged job; the flagged run passes when named on the command line (Results), but `make netsim` does not run it by default. A replay of `top_reduced_apri_mixed` (40,501 cycles) was stopped after 75 minutes in Icarus without a result. The full-size reduced build is too large to simulate here, and the array build has no netlist simulation. |
 | Thin setup margins at the array top | The array top meets setup with +41.9 ps at WC before layout (`make sta DESIGN=spt_top_array`), from the rotation's antenna read beat, which the rotation's model drives unbuffered into 33 pins with a slew of 2,299.5 ps, to the ingress's a-priori block. Its tenant flush had taken the top to -115.9 ps on commit efda496: `flush_q` of `spt_csr` drives about 600 loads through one chain of buffers, and the rotation's element pop, which depends on the flush within the cycle, carried the end of that chain into the antenna buffer. The rotation now takes a flush copy of its own. The flush net itself still runs as one chain, and wires will take more than either margin. The a-priori stream now passes through an input register as the antenna and channel streams do. The reduced top's hold at BC is +1.4 ps at the store's a-priori RAM write-data pins, driven from a store flop with no logic between. |
 | Reset ends seen through `irq` | `top_apri_reset_end` finds the cycle in which a tenant reset ends from the fall of `irq`, because no port shows it. A design that delayed both the end of the reset and the clearing of the interrupt registers by the same number of cycles would pass. While the test waits for that cycle it holds every tenant's output and the other tenants' a-priori beats for about 35 cycles. A beat of the next job that is also an overrun is tested on every input stream (`top_apri_next_overrun`, `top_antenna_next_overrun`, `top_channel_next_overrun`, `top_reduced_frontend_next_overrun`). The array tests set each case up by the count of released units that the ready model takes from the design's release probes, and the front-end stall case reaches a record header, so an overrun in the vector phase with no credit left is not tested. |
 | Flops without reset that move internal timing | A lookup of a stale tag by the antenna buffer made the cycle count of `top_chan_far_ahead` depend on the random initial values. It is fixed, and `top_chan_far_ahead_init` runs the test with a second set of initial values and requires the same cycle count. In a trace of that test under three sets of initial values, `lend_ok_q` of the scheduler had no reset and is now reset. `live_hit` of the antenna buffer, `head_stale` of the rotation and the a-priori bit of the store's head entry still differ, only while their valid bits are low, and a checker assertion now fails if one of them is used then. `charge_q` of the scheduler and `head_apri_q` of the antenna buffer also differ while their valid bits are low and have no such assertion. The `top_init_` lines compare every output port in every cycle under two sets of initial values in six scenarios of the array build and five of the reduced build, and all pass, but they see only ports. The data fields of the outputs differ while their VALID is low, which AXI allows, so they are compared only while VALID is high. |
