@@ -1715,7 +1715,7 @@ result.
 
 The same flagged run was repeated on the RTL of commits e71c135 and bc21711, the second with the
 rebuilt partial-distance stages, the shared round-robin pick, the reset lending bit and the drop
-counters of this landing. Both netlists were synthesized again each time (the engine in 13.7 and
-17.9 minutes, the top at one engine in 9.5 and 38.3 minutes, the longer runs beside a layout), and
+counters of this landing. Both netlists were synthesized again each time (the engine in 17.9 and
+13.7 minutes, the top at one engine in 38.3 and 9.5 minutes, the longer runs beside a layout), and
 each run passed the reset check in 275 cycles and the replay in 2,664 cycles with 64 of 64 beats as
 in the model.
