@@ -880,10 +880,10 @@ in parallel with the distance path of that stage.
      - row and partial-distance reads, and the symbols registered
      - the level's four bytes from the block, addressed by context, sorted layer and part
    * - 1
-     - symbols decoded to shifts, shifted Rs parts in a carry-save tree, two partial sums
+     - symbols decoded to shifts, shifted Rs parts in a carry-save tree
      - magnitude and sign of each byte, and v of the context
    * - 2
-     - residual b
+     - two partial sums and the residual b
      - |a| v for each of the four labels
    * - 3
      - center, b^2 and the cross term
@@ -906,13 +906,19 @@ odd value is its bits inverted by its sign, so the decoding has no carry. Stage 
 parts for each Rs entry, inverted where the shift is negative, and adds those of each half with the
 half's count of negated shifts, which supplies the +1 of each inversion. The low half holds entries
 0 to 3 and the high half entries 4 to 6. A tree of 3:2 compressors takes the 25 rows of the low half
-to two in seven levels, and one carry-propagate add gives each partial sum. The sums are exact
-because they cannot exceed the 34-bit width. The checker of ``spt_tse_pd`` holds every issued symbol
+to two in seven levels, and the two rows of each half are registered. Stage 1 begins at the row
+read, so it has no room for a carry-propagate add. Stage 2 adds each pair of rows into its partial
+sum, and the sums are exact because they cannot exceed the 34-bit width. The residual is then formed
+as the inverse of ~ybar + low + high, which equals ybar - low - high, so it takes one row of 3:2
+compressors and one add with no carry-in. The checker of ``spt_tse_pd`` holds every issued symbol
 to the values that have a decoding.
 
-The eight energy terms of stage 3, the sixteen scaled sums of stage 4 and the two sums of stage 5
-(q and p) end in a Kogge-Stone adder (``spt_tse_pd_add``), because the generic mapping of the flow
-turns a plain add into a ripple chain.
+The partial sums and the residual of stage 2, the eight energy terms of stage 3, the sixteen scaled
+sums of stage 4 and the two sums of stage 5 (q and p) end in a prefix adder (``spt_tse_pd_add``),
+because the generic mapping of the flow turns a plain add into a ripple chain. The adder is a
+Kogge-Stone tree, except for the partial sums and the energy terms. These take its sparse form
+(Han-Carlson), which has one level more and about half the prefix nodes, to keep
+``spt_tse_pd_terms`` under the layout size.
 
 Writeback compares both sums with the context's radius. When q reaches the radius the level's
 remaining children are dropped as before. When only p reaches it, the child yields nothing, and the

@@ -47,6 +47,7 @@ module spt_tse_pd_terms
   localparam int unsigned NegationCountW = $clog2(DigitRows + 1);
 
   localparam int unsigned MagnitudeW = 4;
+  localparam int unsigned ResidualFullW = InterferenceW + 2;
 
   // Only zero and the odd values up to 15 have a decoding, because the symbols never take others.
   // Zero is then the only even value, and above bit 0 the magnitude of an odd value is its bits
@@ -106,25 +107,31 @@ module spt_tse_pd_terms
   logic [NegationCountW-1:0] negations_s1[2];
   spt_tse_row_t row_s1;
   logic [TermRows-1:0][InterferenceW-1:0] term_rows_s1[2];
-  logic signed [InterferenceW-1:0] half_sum_s1[2];
-  logic signed [InterferenceW-1:0] low_sum_s1;
-  logic signed [InterferenceW-1:0] high_sum_s1;
+  logic [InterferenceW-1:0] tree_sum_s1[2];
+  logic [InterferenceW-1:0] tree_carry_s1[2];
   logic signed [VecW-1:0] target_s1;
   logic [MetricW-1:0] pd_s1;
 
-  // stage 2: residual, and the products |a| v of the level's labels
+  // stage 2: the two partial sums, the residual, and the products |a| v of the level's labels
   logic valid_s2;
   logic [ApriMagW-1:0] magnitude_s2[LabelsPerDim];
   logic [LabelsPerDim-1:0] hard_s2;
   logic [NvarW-1:0] nvar_s2;
   logic [ApriProductW-1:0] product_s2[LabelsPerDim];
   spt_tse_op_t op_s2;
+  logic [InterferenceW-1:0] tree_sum_s2[2];
+  logic [InterferenceW-1:0] tree_carry_s2[2];
+  logic signed [InterferenceW-1:0] half_sum_s2[2];
   logic signed [InterferenceW-1:0] low_sum_s2;
   logic signed [InterferenceW-1:0] high_sum_s2;
   logic signed [VecW-1:0] target_s2;
   spt_layer_const_t lc_s2;
   logic [MetricW-1:0] pd_s2;
-  logic signed [InterferenceW+1:0] residual_full_s2;
+  logic [ResidualFullW-1:0] residual_terms_s2[3];
+  logic [ResidualFullW-1:0] residual_sum_s2;
+  logic [ResidualFullW-1:0] residual_carry_s2;
+  logic [ResidualFullW-1:0] residual_inverse_s2;
+  logic signed [ResidualFullW-1:0] residual_full_s2;
   logic signed [ResidualW-1:0] residual_s2;
 
   // stage 3: center, square and cross term, and the penalty of each label pair on the parent
@@ -251,7 +258,7 @@ module spt_tse_pd_terms
     end
   end
 
-  // 3:2 compressor tree, then one carry-propagate add per half
+  // 3:2 compressor tree of each half
   always_comb begin
     for (int half = 0; half < 2; half++) begin
       logic [TermRows-1:0][InterferenceW-1:0] rows;
@@ -277,22 +284,20 @@ module spt_tse_pd_terms
           end
         end
       end
-      half_sum_s1[half] = rows[0] + rows[1];
+      tree_sum_s1[half]   = rows[0];
+      tree_carry_s1[half] = rows[1];
     end
   end
-
-  assign low_sum_s1  = half_sum_s1[0];
-  assign high_sum_s1 = half_sum_s1[1];
 
   // stage 2
   always_ff @(posedge clk) begin
     if (valid_s1) begin
-      op_s2       <= op_s1;
-      low_sum_s2  <= low_sum_s1;
-      high_sum_s2 <= high_sum_s1;
-      target_s2   <= target_s1;
-      lc_s2       <= row_s1.lc;
-      pd_s2       <= pd_s1;
+      op_s2         <= op_s1;
+      tree_sum_s2   <= tree_sum_s1;
+      tree_carry_s2 <= tree_carry_s1;
+      target_s2     <= target_s1;
+      lc_s2         <= row_s1.lc;
+      pd_s2         <= pd_s1;
     end
   end
 
@@ -313,13 +318,46 @@ module spt_tse_pd_terms
     end
   end
 
-  assign residual_full_s2 = (InterferenceW + 2)'(target_s2) - (InterferenceW + 2)'(low_sum_s2) -
-      (InterferenceW + 2)'(high_sum_s2);
+  // The row sums end here and not in stage 1, because stage 1 starts at the row read and has no room
+  // for a carry-propagate add.
+  for (genvar half = 0; half < 2; half++) begin : gen_half_add
+    spt_tse_pd_add #(
+        .Width (InterferenceW),
+        .Sparse(1'b1)
+    ) u_half_add (
+        .a_i  (tree_sum_s2[half]),
+        .b_i  (tree_carry_s2[half]),
+        .sum_o(half_sum_s2[half])
+    );
+  end
+
+  assign low_sum_s2 = half_sum_s2[0];
+  assign high_sum_s2 = half_sum_s2[1];
+
+  // The residual is formed as ~(~target + low + high), which equals target - low - high and takes
+  // one 3:2 row and one add with no carry-in.
+  assign residual_terms_s2[0] = ~ResidualFullW'(target_s2);
+  assign residual_terms_s2[1] = ResidualFullW'(low_sum_s2);
+  assign residual_terms_s2[2] = ResidualFullW'(high_sum_s2);
+  assign residual_sum_s2 = residual_terms_s2[0] ^ residual_terms_s2[1] ^ residual_terms_s2[2];
+  assign residual_carry_s2 = ((residual_terms_s2[0] & residual_terms_s2[1]) |
+      (residual_terms_s2[0] & residual_terms_s2[2]) |
+      (residual_terms_s2[1] & residual_terms_s2[2])) << 1;
+
+  spt_tse_pd_add #(
+      .Width(ResidualFullW)
+  ) u_residual_add (
+      .a_i  (residual_sum_s2),
+      .b_i  (residual_carry_s2),
+      .sum_o(residual_inverse_s2)
+  );
+
+  assign residual_full_s2 = ~residual_inverse_s2;
 
   always_comb begin
-    if (residual_full_s2 > (InterferenceW + 2)'(2 ** (ResidualW - 1) - 1)) begin
+    if (residual_full_s2 > ResidualFullW'(2 ** (ResidualW - 1) - 1)) begin
       residual_s2 = {1'b0, {(ResidualW - 1) {1'b1}}};
-    end else if (residual_full_s2 < -(InterferenceW + 2)'(2 ** (ResidualW - 1))) begin
+    end else if (residual_full_s2 < -ResidualFullW'(2 ** (ResidualW - 1))) begin
       residual_s2 = {1'b1, {(ResidualW - 1) {1'b0}}};
     end else begin
       residual_s2 = ResidualW'(residual_full_s2);
@@ -386,7 +424,8 @@ module spt_tse_pd_terms
 
   for (genvar m = 0; m < Magnitudes; m++) begin : gen_energy
     spt_tse_pd_add #(
-        .Width(EnergyTermW)
+        .Width (EnergyTermW),
+        .Sparse(1'b1)
     ) u_energy_add (
         .a_i  (energy_sum_s3[m]),
         .b_i  (energy_carry_s3[m]),
