@@ -272,7 +272,7 @@ PNR_PARTS_spt_rot ?= spt_rot_arb spt_rot_mac
 PNR_PARTS_spt_tse_pd ?= spt_tse_pd_terms spt_tse_pd_child
 
 # units and parts past about 40,000 cells that neither a parameter nor parts bring under
-PNR_OVERSIZE ?= spt_tse_pd_terms
+PNR_OVERSIZE ?=
 
 ifeq ($(origin DESIGN),command line)
 ifneq ($(PNR_PARTS_$(DESIGN)),)

@@ -1422,15 +1422,21 @@ multipliers, and it is now laid out by two parts (``PNR_PARTS_spt_tse_pd``), cut
 flops as described under spt_engine in the Spinetail-MIMO microarchitecture. A part is timed with
 the port delays of ``syn/constraint.sdc``, a quarter of the period at each input and output, so a
 pipeline stage whose logic starts at an input port or ends at an output port must fit in three
-quarters of the period. Stages 2 and 3 do not, and stage 4 does.
+quarters of the period. Stages 2 and 3 do not, and stage 4 does. Stage 1 starts at the row inputs,
+so it ends at the registered carry-save rows and leaves the adds of the row sums to stage 2.
 
 Two earlier cuts were synthesized. With the cut after the stage-2 logic, the part holding stages 3
 to 5 had 42,041 cells. With the cut after the stage-3 logic, the first part had 38,193 cells, but
-its stage-3 outputs missed setup at WC by 122.5 ps (``make sta DESIGN=spt_tse_pd_terms``). The
-stage-4 flops now belong to ``spt_tse_pd_terms``, which puts it 1,035 cells over the size, so it is
-in ``PNR_OVERSIZE`` and ``make pnr DESIGN=spt_tse_pd`` still fails.
+its stage-3 outputs missed setup at WC by 122.5 ps (``make sta DESIGN=spt_tse_pd_terms``).
 
-.. list-table:: Parts of ``spt_tse_pd`` (``make synth DESIGN=<part>`` and ``make sta DESIGN=<part>``, ``spt_tse_pd_terms`` on commit 792e4a8, ``spt_tse_pd_child`` on commit e348ff3, whose RTL of the part is the same)
+On commit 792e4a8 stage 1 still ended in a plain add, and ``spt_tse_pd_terms`` had 41,035 cells and
+missed setup at WC by 44.3 ps from the row inputs (``row_odd_i``) into ``low_sum_s2``. A version
+with a Kogge-Stone add in stage 1 had 39,522 cells and missed by 92.8 ps on the same path, because
+the final mapping of the flow (abc) restructures the logic and has no input delays. The adds were
+therefore moved to stage 2. The part is now under the size and meets setup at its ports, so it is
+no longer in ``PNR_OVERSIZE``. ``make pnr DESIGN=spt_tse_pd`` has not been run since.
+
+.. list-table:: Parts of ``spt_tse_pd`` (``make synth DESIGN=<part>`` and ``make sta DESIGN=<part>``, ``spt_tse_pd_terms`` on commit e0b9edb, ``spt_tse_pd_child`` on commit e348ff3, whose logic of the part is the same)
    :header-rows: 1
    :widths: 24 14 10 10 14 14 14
 
@@ -1442,12 +1448,12 @@ in ``PNR_OVERSIZE`` and ``make pnr DESIGN=spt_tse_pd`` still fails.
      - Perimeter at 40 %
      - Setup WC with the port delays
    * - ``spt_tse_pd_terms``
-     - 41,035
-     - 5,019
+     - 38,957
+     - 4,842
      - 2,315
      - 222.2 um
-     - 448.0 um
-     - -44.3 ps
+     - 440.1 um
+     - +584.0 ps
    * - ``spt_tse_pd_child``
      - 24,259
      - 2,684
@@ -1457,11 +1463,11 @@ in ``PNR_OVERSIZE`` and ``make pnr DESIGN=spt_tse_pd`` still fails.
      - +520.3 ps
 
 Neither part has macros. The perimeters are found as for the parts of ``spt_rts``. Hold at both
-corners is met in each part, with +80.3 ps at WC and +38.5 ps at BC, and setup at BC with +998.8 ps
-and +1268.7 ps. ``spt_tse_pd_terms`` misses setup at WC from the row inputs (``row_odd_i``) through
-the stage-1 sums into ``low_sum_s2``, which take the row in the cycle it is read and so start a
-quarter period late in the part. The same part had +213.2 ps on the netlist of commit e348ff3, so
-this path is another that moves with the mapping. The worst setup path of ``spt_tse_pd_child`` runs
+corners is met in each part, with +80.3 ps at WC and +38.5 ps at BC, and setup at BC with +1508.2 ps
+and +1268.7 ps. The worst setup path of ``spt_tse_pd_terms`` at WC runs from the layer constants of
+stage 3 (``lc_s3``) through the energy adds into ``energy_term_o``. The paths from the row inputs
+into the registered rows of stage 1 (``tree_sum_s2`` and ``tree_carry_s2``) have more than +708 ps,
+because none of them is among the 20 worst endpoints. The worst setup path of ``spt_tse_pd_child`` runs
 from the stage-4 inputs into the selected increment (``increment_s5``). Neither part has been laid
 out.
 
