@@ -322,8 +322,7 @@ module spt_tse_pd_terms
   // for a carry-propagate add.
   for (genvar half = 0; half < 2; half++) begin : gen_half_add
     spt_tse_pd_add #(
-        .Width (InterferenceW),
-        .Sparse(1'b1)
+        .Width(InterferenceW)
     ) u_half_add (
         .a_i  (tree_sum_s2[half]),
         .b_i  (tree_carry_s2[half]),
