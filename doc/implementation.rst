@@ -372,7 +372,7 @@ The models leave out the following, which the flat unit runs cover or which is n
 The combinational cells of a flattened netlist lose their unit's name, so the registers and macros
 of each unit are counted here, and whole units are sized in the synthesis and layout tables.
 
-.. list-table:: Timing of ``spt_engine`` (``make synth DESIGN=spt_engine`` and ``make sta DESIGN=spt_engine``, RTL of commit 792e4a8)
+.. list-table:: Timing of ``spt_engine`` (``make synth DESIGN=spt_engine`` and ``make sta DESIGN=spt_engine``, RTL of commit 3323385)
    :header-rows: 1
    :widths: 22 20 14 11 11 11 11
 
@@ -384,40 +384,44 @@ of each unit are counted here, and whole units are sized in the synthesis and la
      - Setup BC
      - Hold BC
    * - ``spt_tse``
-     - 21,441
-     - 10,316
-     - +274.0 ps
+     - 21,505
+     - 10,339
+     - +335.5 ps
      - +79.4 ps
-     - +1426.0 ps
+     - +1528.5 ps
      - +14.1 ps
    * - ``spt_rts``
      - 5,816
      - 6,412
-     - +280.1 ps
+     - +354.7 ps
      - +67.2 ps
-     - +1487.5 ps
-     - +20.3 ps
+     - +1522.0 ps
+     - +20.1 ps
    * - ``spt_llr``
      - 3,073
      - 1,121
-     - +324.7 ps
-     - +99.3 ps
-     - +1533.6 ps
-     - +48.7 ps
+     - +398.3 ps
+     - +96.7 ps
+     - +1564.3 ps
+     - +46.1 ps
    * - whole engine
-     - 308,166 (all cells)
-     - 44,909 (all cells)
-     - +274.0 ps
+     - 306,463 (all cells)
+     - 44,746 (all cells)
+     - +335.5 ps
      - +67.2 ps
-     - +1426.0 ps
+     - +1522.0 ps
      - +14.1 ps
 
 The engine is held to at least a tenth of the period (260.4 ps) of setup slack at WC before layout,
-to leave room for the wires, and on commit 792e4a8 it has +274.0 ps. Synthesis took 13 min 44 s with
-a peak of 1.57 GB. The worst path runs from a context's phase through the issue round robin and the
-symbol selection of ``spt_tse`` into the registered symbols of ``spt_tse_pd_terms``
-(``sym_re_s1`` and ``sym_im_s1``). The a-priori radius of ``spt_rts_apri`` (``reach_o``) follows at
-+280.1 ps. A query on the same netlist gives these register groups:
+to leave room for the wires, and on commit 3323385 it has +335.5 ps. Synthesis took 15 min 33 s with
+a peak of 1.55 GB while other builds shared the machine. The worst path runs from the selected
+increment of ``spt_tse_pd_child`` (``increment_s5``) into the element count of the list
+(``u_tse.u_list.count_o``), and the a-priori products of ``spt_rts_apri`` (``product_q``) follow at
++354.7 ps. Commit e0b9edb differs only in the form of the two partial-sum adds of stage 2, and on
+its netlist (306,540 cells) the engine had +255.3 ps, short of the margin, from the registered cross
+term (``cross_o``) through stage 4 into ``increment_s5``, with ``product_q`` at +261.9 ps. Neither
+path passes through those adds. On commit 792e4a8 the engine had +274.0 ps, and a query on that
+netlist gave these register groups:
 
 .. list-table:: Worst setup path into register groups of ``spt_engine`` at WC (RTL of commit 792e4a8)
    :header-rows: 1
@@ -1431,12 +1435,13 @@ its stage-3 outputs missed setup at WC by 122.5 ps (``make sta DESIGN=spt_tse_pd
 
 On commit 792e4a8 stage 1 still ended in a plain add, and ``spt_tse_pd_terms`` had 41,035 cells and
 missed setup at WC by 44.3 ps from the row inputs (``row_odd_i``) into ``low_sum_s2``. A version
-with a Kogge-Stone add in stage 1 had 39,522 cells and missed by 92.8 ps on the same path, because
-the final mapping of the flow (abc) restructures the logic and has no input delays. The adds were
-therefore moved to stage 2. The part is now under the size and meets setup at its ports, so it is
-no longer in ``PNR_OVERSIZE``. ``make pnr DESIGN=spt_tse_pd`` has not been run since.
+with a Kogge-Stone add in stage 1 had 39,522 cells and missed by 92.8 ps on the same path. The final
+mapping of the flow (abc) restructures the logic and is not given the input delays, so the form of
+the add in the RTL did not shorten that path. The adds were therefore moved to stage 2, and the energy terms took the sparse form of the adder. The part is now
+under the size and meets setup at its ports, so it is no longer in ``PNR_OVERSIZE``.
+``make pnr DESIGN=spt_tse_pd`` has not been run since.
 
-.. list-table:: Parts of ``spt_tse_pd`` (``make synth DESIGN=<part>`` and ``make sta DESIGN=<part>``, ``spt_tse_pd_terms`` on commit e0b9edb, ``spt_tse_pd_child`` on commit e348ff3, whose logic of the part is the same)
+.. list-table:: Parts of ``spt_tse_pd`` (``make synth DESIGN=<part>`` and ``make sta DESIGN=<part>``, ``spt_tse_pd_terms`` on commit 3323385, ``spt_tse_pd_child`` on commit e348ff3, whose logic of the part is the same)
    :header-rows: 1
    :widths: 24 14 10 10 14 14 14
 
@@ -1448,12 +1453,12 @@ no longer in ``PNR_OVERSIZE``. ``make pnr DESIGN=spt_tse_pd`` has not been run s
      - Perimeter at 40 %
      - Setup WC with the port delays
    * - ``spt_tse_pd_terms``
-     - 38,957
-     - 4,842
+     - 38,698
+     - 4,807
      - 2,315
      - 222.2 um
-     - 440.1 um
-     - +584.0 ps
+     - 438.5 um
+     - +505.7 ps
    * - ``spt_tse_pd_child``
      - 24,259
      - 2,684
@@ -1463,13 +1468,23 @@ no longer in ``PNR_OVERSIZE``. ``make pnr DESIGN=spt_tse_pd`` has not been run s
      - +520.3 ps
 
 Neither part has macros. The perimeters are found as for the parts of ``spt_rts``. Hold at both
-corners is met in each part, with +80.3 ps at WC and +38.5 ps at BC, and setup at BC with +1508.2 ps
+corners is met in each part, with +80.3 ps at WC and +38.5 ps at BC, and setup at BC with +1527.4 ps
 and +1268.7 ps. The worst setup path of ``spt_tse_pd_terms`` at WC runs from the layer constants of
 stage 3 (``lc_s3``) through the energy adds into ``energy_term_o``. The paths from the row inputs
-into the registered rows of stage 1 (``tree_sum_s2`` and ``tree_carry_s2``) have more than +708 ps,
-because none of them is among the 20 worst endpoints. The worst setup path of ``spt_tse_pd_child`` runs
-from the stage-4 inputs into the selected increment (``increment_s5``). Neither part has been laid
-out.
+into the registered rows of stage 1 (``tree_sum_s2`` and ``tree_carry_s2``) have more than +612 ps,
+because none of them is among the 20 worst endpoints. With the sparse adder also on the two partial
+sums (commit e0b9edb), the part had 38,957 cells and +584.0 ps, but the engine had +255.3 ps, as
+given under the engine's timing. The worst setup path of ``spt_tse_pd_child`` runs from the stage-4
+inputs into the selected increment (``increment_s5``). Neither part has been laid out.
+
+With the same seeds, ``make unit UNIT=spt_engine SEEDS="1 2 3 4"`` printed the same output on
+commits e0b9edb and 3323385 as on commit 83ac3af, before the change. The array harness built from commit e0b9edb
+passed ``top_bringup`` and ``top_apri_random``. ``top_qam_mixed`` and ``top_accuracy_256qam`` failed
+at cycle 1 on the assertion ``a_rot_flush_copy`` of the CSR checker, outside the partial-distance
+pipeline, with no LLR mismatch against the model, and the accuracy compare of the
+``top_accuracy_256qam`` dump passed when run by hand. These two tests were not run on commit 83ac3af,
+so it is not shown that they fail there too. The harness, ``make lint`` and the mutants were not run
+again on commit 3323385.
 
 Front end by parts
 ------------------

@@ -916,9 +916,9 @@ to the values that have a decoding.
 The partial sums and the residual of stage 2, the eight energy terms of stage 3, the sixteen scaled
 sums of stage 4 and the two sums of stage 5 (q and p) end in a prefix adder (``spt_tse_pd_add``),
 because the generic mapping of the flow turns a plain add into a ripple chain. The adder is a
-Kogge-Stone tree, except for the partial sums and the energy terms. These take its sparse form
-(Han-Carlson), which has one level more and about half the prefix nodes, to keep
-``spt_tse_pd_terms`` under the layout size.
+Kogge-Stone tree, except for the energy terms. These take its sparse form (Han-Carlson), which has
+one level more and about half the prefix nodes, to keep ``spt_tse_pd_terms`` under the layout
+size.
 
 Writeback compares both sums with the context's radius. When q reaches the radius the level's
 remaining children are dropped as before. When only p reaches it, the child yields nothing, and the
