@@ -1663,9 +1663,9 @@ rows below, at one lane more, show the bound of each reduced count.
 Units past the size
 -------------------
 
-``spt_tse_pd_terms`` is the one part in ``PNR_OVERSIZE``, 1,035 cells over the size, so
-``make pnr DESIGN=spt_tse_pd`` and therefore ``make pnr DESIGN=spt_tse`` fail. Any new part must be
-synthesized with ``make synth`` before it is laid out.
+``PNR_OVERSIZE`` is empty: every unit past the size is laid out by parts, and every part
+synthesizes under it or, in the case of ``spt_tse_ctx`` (40,163 cells), within 0.4 % of it. Any new
+part must be synthesized with ``make synth`` before it is laid out.
 
 Netlist simulation
 ------------------
