@@ -1165,24 +1165,24 @@ with the same ports and no parameters, so one layout covers both. ``spt_ingress_
      -
    * - ``spt_rts_row``
      - 25,767
-     - not laid out
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+     - 27,425
+     - 3,363.5
+     - +289.6 ps
+     - +54.8 ps
+     - +841.2 ps
+     - +109.5 ps
+     - 0
+     - 0
    * - ``spt_rts_apri``
      - 22,748
-     - not laid out
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+     - 23,392
+     - 2,902.5
+     - +136.0 ps
+     - +37.7 ps
+     - +1093.4 ps
+     - +76.4 ps
+     - 0
+     - 0
 
 Cells after synthesis come from ``make synth DESIGN=<unit or part>``. The own logic of
 ``spt_ingress`` is 800 cells and that of ``spt_rts`` is 14,796 cells (``make synth-glue``). Neither is
@@ -1260,9 +1260,18 @@ path was not read.
 ``spt_ingress_chan`` passes ``make pnr DESIGN=spt_ingress_chan`` on the RTL of commit 95ba67d, in
 42 min with 3 cores and a peak of 6.3 GB. ``make pnr DESIGN=spt_rts`` was started on the RTL of
 commit 83d61aa, which lays out the parts one after another. ``spt_rts_seq`` passes, and the run of
-``spt_rts_lambda`` had not ended when these figures were written, so the other three parts have no
-result. The two parts of ``spt_ingress_ant`` have not been
-laid out.
+``spt_rts_lambda`` was still in detailed routing after 1.5 hours at about 8.5 GB when it was
+stopped. ``spt_rts_row`` passes on the RTL of commit e71c135 (1 h 25 min, 9.2 GB peak) and
+``spt_rts_apri`` on the RTL of commit 5ea1bd6 (34 min, 7.5 GB). Both parts changed afterwards: the
+working row now registers the a-priori layer's lambdas and valid bits beside its products, and
+that RTL has not been laid out.
+
+The first layout of ``spt_ingress_ant_stream`` (commit 5ea1bd6) stopped in clock-tree synthesis,
+because 2,971 endpoints missed hold and the repair reached the resizer's buffer cap after 5,914
+buffers. Its 32 macros and its input register are written straight from its pins, as in the store,
+so it now takes the store's macro halo, clock pin and hold-repair settings. The first layout of
+``spt_ingress_ant_table`` was stopped by hand after 47 minutes of detailed routing, with its first
+pass at 80 % and 7,795 violations and a peak of 10.9 GB, to leave memory for a CI run.
 
 ``spt_tse_list`` passes ``make pnr DESIGN=spt_tse_list`` on the RTL of commit 65e70b0, in 1 h 49 min
 with 3 cores. Detailed routing takes 1 h 20 min of that, ends its first pass with 11,551 violations
