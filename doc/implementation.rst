@@ -1269,7 +1269,12 @@ that RTL has not been laid out.
 The first layout of ``spt_ingress_ant_stream`` (commit 5ea1bd6) stopped in clock-tree synthesis,
 because 2,971 endpoints missed hold and the repair reached the resizer's buffer cap after 5,914
 buffers. Its 32 macros and its input register are written straight from its pins, as in the store,
-so it now takes the store's macro halo, clock pin and hold-repair settings. The first layout of
+so its second layout (commit e047a78) took the store's macro halo, clock pin and hold-repair
+settings. It stopped in macro placement (``MPL-0003``): with the wider halo the 32 macros take
+24,497 of the 28,787 um^2 of a core at 40 %, and the store runs at 25 %. The part is listed after
+these two layouts. ``spt_rot_arb`` passes ``make pnr DESIGN=spt_rot_arb`` on the same commit (954
+cells, setup +883.0 ps at WC and +1109.1 ps at BC, hold +131.7 ps at WC and +59.3 ps at BC, 0 DRC,
+0 unrouted, 6.5 minutes). The first layout of
 ``spt_ingress_ant_table`` was stopped by hand after 47 minutes of detailed routing, with its first
 pass at 80 % and 7,795 violations and a peak of 10.9 GB, to leave memory for a CI run.
 

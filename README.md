@@ -18,7 +18,7 @@ one 384 MHz clock.
 
 Both builds contain every feature of the requirements' first release and pass their test lists, and
 no known issue corrupts data or hangs. The release criteria are not yet met, so this is not a
-release. Still missing are a passing `make pnr` for every unit or part (twelve units and parts pass,
+release. Still missing are a passing `make pnr` for every unit or part (thirteen units and parts pass,
 the rest fail, are unfinished or were not run on the current RTL), hold at BC of the array top before
 layout (missed by 1.7 ps), and CI within half an hour on an idle machine, which has not been measured
 for this version. Known issues lists each.
@@ -133,7 +133,7 @@ built with coverage.
 | Synthesized `spt_top_reduced` at one engine, from X in Icarus, RTL of commit a188b93 (with soft-input detection) | every control output known after reset | known in all 275 cycles checked after reset, the a-priori ready outputs among them | `make netsim` (`netsim-reset`) |
 | The same netlist, `NETSIM_TEST` replayed from X | passes one top-level test against the model | passes: every output as in the RTL in 2,663 cycles, 64 of 64 beats as in the model (no flagged job in this test) | `make netsim` (`netsim-replay`) 
 | The reduced build at one engine, RTL of commit bc21711 (this landing's engine, antenna and input-stage RTL; the context part of the tree search, which a Yosys equivalence check showed equal to the RTL it replaced, came later), with a flagged test replayed (`NETSIM_TEST` with `--apri=uniform`: one tenant, 4 layers, 16-QAM, two flagged jobs of 32 elements) | passes one flagged top-level test against the model | passes: known in all 275 cycles after reset; every output as in the RTL in 2,664 cycles, 64 of 64 beats as in the model; the same on commit e71c135 | `make netsim-synth`, then `make netsim NETSIM_TEST="--test=random --apri=uniform --tenants=1 --layers=4 --qam=16 --elems=32 --group=32 --jobs=2 --list=4 --sparse=4 --snr-db=12 --seed=netsim_apri"` |
-| Layout of each unit | every net routed, no DRC violation, no negative slack at WC and BC | passes for `spt_desc`, `spt_tse_load`, `spt_sched`, `spt_llr`, `spt_ingress_jobs`, `spt_csr` (setup +954.0 ps WC, +1142.3 ps BC, hold +81.9 ps WC, +36.8 ps BC), `spt_ingress_chan` (setup +49.7 ps WC, +721.8 ps BC, hold +79.0 ps WC, +15.7 ps BC, RTL of commit 95ba67d), `spt_ingress_track` (setup +417.8 ps WC, +1175.7 ps BC, hold +78.8 ps WC, +35.7 ps BC, RTL of commit 95ba67d), `spt_rts_seq` (setup +420.4 ps WC, +880.5 ps BC, hold +82.5 ps WC, +37.2 ps BC, RTL of commit 83d61aa), `spt_rts_row` (setup +289.6 ps WC, +841.2 ps BC, hold +109.5 ps WC, +54.8 ps BC, 27,425 cells, RTL of commit e71c135), `spt_rts_apri` (setup +136.0 ps WC, +1093.4 ps BC, hold +76.4 ps WC, +37.7 ps BC, 23,392 cells, RTL of commit 5ea1bd6; both parts changed afterwards by the registered class-2 layer of the search's working row, which was not laid out) and `spt_tse_list` (setup +103.00 ps WC, +1066.99 ps BC, hold +29.63 ps WC, +37.87 ps BC, 0 DRC violations, 0 unrouted nets, `make pnr DESIGN=spt_tse_list` on the RTL of commit 65e70b0); the others fail or were not finished (known issue) | `make pnr DESIGN=<unit or part>`, read by `scripts/pnr_report.py` |
+| Layout of each unit | every net routed, no DRC violation, no negative slack at WC and BC | passes for `spt_desc`, `spt_tse_load`, `spt_sched`, `spt_llr`, `spt_ingress_jobs`, `spt_csr` (setup +954.0 ps WC, +1142.3 ps BC, hold +81.9 ps WC, +36.8 ps BC), `spt_ingress_chan` (setup +49.7 ps WC, +721.8 ps BC, hold +79.0 ps WC, +15.7 ps BC, RTL of commit 95ba67d), `spt_ingress_track` (setup +417.8 ps WC, +1175.7 ps BC, hold +78.8 ps WC, +35.7 ps BC, RTL of commit 95ba67d), `spt_rts_seq` (setup +420.4 ps WC, +880.5 ps BC, hold +82.5 ps WC, +37.2 ps BC, RTL of commit 83d61aa), `spt_rts_row` (setup +289.6 ps WC, +841.2 ps BC, hold +109.5 ps WC, +54.8 ps BC, 27,425 cells, RTL of commit e71c135), `spt_rts_apri` (setup +136.0 ps WC, +1093.4 ps BC, hold +76.4 ps WC, +37.7 ps BC, 23,392 cells, RTL of commit 5ea1bd6; both parts changed afterwards by the registered class-2 layer of the search's working row, which was not laid out) and `spt_rot_arb` (setup +883.0 ps WC, +1109.1 ps BC, hold +131.7 ps WC, +59.3 ps BC, 954 cells, RTL of commit e047a78), `spt_tse_list` (setup +103.00 ps WC, +1066.99 ps BC, hold +29.63 ps WC, +37.87 ps BC, 0 DRC violations, 0 unrouted nets, `make pnr DESIGN=spt_tse_list` on the RTL of commit 65e70b0); the others fail or were not finished (known issue) | `make pnr DESIGN=<unit or part>`, read by `scripts/pnr_report.py` |
 
 The three rows of flagged jobs on the link were measured by the list lines and `make link` lines on
 harnesses built without coverage, not by `.ci/run`.
@@ -152,7 +152,7 @@ runner reads.
 | `top_reduced_vector_credit_small_quota` fails | 24 of the 32 required reads find the writer out of credit, because the front-end source refills the victim's queue more slowly than the rotation. `top_reduced_vector_credit` passes with 45. |
 | `top_tenant_reconfig` and `top_reduced_tenant_reconfig` fail | The reconfigured tenant holds its whole quota of 64 contexts at a refill in every window, so by the specification it is not contending and no window can be judged. With a quota of 96, `top_tenant_reconfig_large_quota` and `top_reduced_tenant_reconfig_large_quota` judge 20 windows each and pass. `top_reduced_tenant_reconfig` passed while every window was judged. |
 | Array top misses hold before layout | `make sta DESIGN=spt_top_array` fails with hold at BC missed by 1.7 ps (total -3,450.6 ps on commits e590a6e and 5885a9b) at the write-data pins of the Q buffer macros in `spt_rot`, which are driven straight from output flops of `spt_qrd` (48.3 ps against a hold time of 50.0 ps, ideal clocks and no wires). No logic was added in the RTL to delay these pins, and the hold repair of a layout is left to fix them. Every other check of the array top is met. |
-| Layout incomplete | `spt_rstore` now passes clock-tree synthesis with hold met (+20.0 ps at BC, setup +211.4 ps at WC) once its macros have rows and a leaf buffer each, but its hold repair still adds 7,463 buffers, because the last level of the macro clock tree fans out along the die edge and its slot write port runs straight from input pins to the macros. Its layout was not finished. `spt_egress`, with the store's macro and clock settings, ends global routing with no overflow, setup +4.05 ps at WC and hold +15.78 ps at BC, but its detailed router was killed for lack of memory (24.4 GB) at 10 % of its first pass, on its second layout. `spt_ingress_ant` is laid out by an element-table part (37,607 cells) and a stream part (19,806 cells with 32 macros). The first layout of the stream part (`make pnr DESIGN=spt_ingress_ant_stream` on commit 5ea1bd6) stopped in clock-tree synthesis: 2,971 endpoints missed hold, because its 32 macros and its input register are written straight from its pins, and the repair reached the resizer's buffer cap after 5,914 buffers. It now takes the store's halo, clock pin and hold-repair settings, and its second layout has no result in this version. The first layout of the table part was stopped by hand after 47 minutes of detailed routing (first pass at 80 % with 7,795 violations and 10.9 GB), to leave memory for the CI run. |
+| Layout incomplete | `spt_rstore` now passes clock-tree synthesis with hold met (+20.0 ps at BC, setup +211.4 ps at WC) once its macros have rows and a leaf buffer each, but its hold repair still adds 7,463 buffers, because the last level of the macro clock tree fans out along the die edge and its slot write port runs straight from input pins to the macros. Its layout was not finished. `spt_egress`, with the store's macro and clock settings, ends global routing with no overflow, setup +4.05 ps at WC and hold +15.78 ps at BC, but its detailed router was killed for lack of memory (24.4 GB) at 10 % of its first pass, on its second layout. `spt_ingress_ant` is laid out by an element-table part (37,607 cells) and a stream part (19,806 cells with 32 macros). The first layout of the stream part (`make pnr DESIGN=spt_ingress_ant_stream` on commit 5ea1bd6) stopped in clock-tree synthesis: 2,971 endpoints missed hold, because its 32 macros and its input register are written straight from its pins, and the repair reached the resizer's buffer cap after 5,914 buffers. Its second layout, with the store's halo, clock pin and hold-repair settings (commit e047a78), stopped in macro placement, because with the wider halo its 32 macros take 24,497 of the 28,787 um^2 of the core at 40 % (`MPL-0003`), so it is listed after two attempts with no timing figure; a third would need the store's 25 % utilization as well. The first layout of the table part was stopped by hand after 47 minutes of detailed routing (first pass at 80 % with 7,795 violations and 10.9 GB), to leave memory for the CI run. |
 | Units past the layout size | `spt_tse` is laid out by five parts: `spt_tse_list` (43,339 cells, laid out whole in 1 h 49 min with a peak of 13.3 GB) and `spt_tse_load` pass, `spt_tse_ctx` (the context state, issue, write-back and row RAMs, 40,163 cells with 26 macros, 0.4 % over the size) and `spt_tse_apri` (29,859 cells, at 22 % utilization for its 5,222 pins) are not laid out, and `spt_tse_pd` is cut into `spt_tse_pd_terms` (38,698 cells, setup +505.7 ps at WC with the quarter-period port delays of a part, `make sta DESIGN=spt_tse_pd_terms`) and `spt_tse_pd_child` (24,259 cells), neither laid out, so `PNR_OVERSIZE` is empty but `make pnr DESIGN=spt_tse` has not been run to its end. `spt_qrd` and `spt_rot` are laid out by their parts (`PNR_PARTS_spt_qrd`, `PNR_PARTS_spt_rot`), `spt_rot_mac`, `spt_qrd_lanes` and `spt_qrd_pivot` at 4, 2 and 3 lanes (`PNR_PARAMS_<part>` in `syn/config.mk`). Every part synthesizes under the size, `spt_qrd_load` (38,699 cells) and `spt_qrd_pivot` (38,514) within 4 % of it (`make synth DESIGN=<part>`), and the Results give the layouts that ran. The own logic of `spt_rot` outside its parts (37,509 cells and 32 macros: the Q buffer RAM, the two y buffers and each tenant's buffer state) and of `spt_qrd` (6,692 cells, 24 macros) is synthesized (`make synth-glue`) but not laid out, as for every unit cut into parts. `spt_rts` (87,344 cells whole) is cut into four parts of 14,457 to 25,767 cells, and its own logic (14,796 cells, mostly the selection of the context's a-priori block and of the chosen bit's lambda) is not laid out. |
 | `spt_engine` setup margin moves with the mapping | The engine meets its 260 ps margin with +335.5 ps at WC on this landing's RTL, but on commit e0b9edb, which differs only in the form of two adders that are on none of its worst paths, it had +255.3 ps (+295.7 ps on commit bc21711 and +307.1 ps on commit 83ac3af). The products of the first partial-distance stage are now sums of decoded signed shifts in an explicit carry-save tree and the later adds use a prefix adder, because the generic mapping (`SYNTH_ARGS=-noabc`) turned `*` and plain `+` into structures whose depth changed with unrelated RTL. Paths that still use plain operators move by up to about 130 ps between netlists in which their own RTL did not change (`spt_llr` gave +358.2, +223.9 and +324.7 ps on three netlists of unchanged RTL, and the a-priori products of `spt_rts_apri` +222.5 to +362.8 ps), so a later change elsewhere can take the engine under the margin again. |
 | Soft-input pass at a small budget | When an element exhausts its budget, a bit without a counter-hypothesis gets LD of C + abs(a) with the ML bit's sign, so LE is plus or minus C in the direction the a-priori already favoured. In the bit-exact model at 4-layer 64-QAM, 0 dB, L = 8, K = 15, a second, soft-input link pass counted 137 block errors of 768 against 44 in the first. The rule follows the specification; the soft-input targets are met at the unlimited budget. |
