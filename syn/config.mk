@@ -34,6 +34,7 @@ export GDS_ALLOW_EMPTY = fake.*
 # The egress's 96 macros showed the same fault and take the same halo, pin and clock-tree settings.
 # The antenna stream part, whose 32 macros and input register are written from its pins, missed
 # hold at 2,971 endpoints after clock-tree synthesis at the common settings, and takes them too.
+# With this halo its macros fill 85 % of a core at 40 %, and its layout stops in macro placement.
 ifneq ($(filter spt_rstore spt_egress spt_ingress_ant_stream,$(SPT_DESIGN)),)
 export MACRO_PLACE_HALO = 6 2
 export MACRO_ROWS_HALO_X = 1
