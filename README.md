@@ -84,11 +84,13 @@ the coverage merge side by side. The two lists run as one `make test VARIANT="ar
 of the eight slots, longest tests first, and the mutants take the other three. A mutant starts as
 soon as the list line that builds its unit or harness has ended, so that its own build hits the
 compiler cache, and its baseline is that list's result. When the lists or the mutants end, the
-other step takes over their slots. The last run, on a clean clone of commit c4df62d with an empty
-HOME on this 8-core machine, shared the machine with a layout (`make pnr DESIGN=spt_rts`, three
-threads) and the synthesis and timing of both tops. It took 2,473 s from the start of lint (lint
-127 s, elab 440 s, both test lists 2,468 s, mutants 2,425 s, formal 310 s, coverage merge 4 s) and
-ended with `231 passed, 0 failed`. Its time on an idle machine has not been measured.
+other step takes over their slots. The run on a clean clone of commit c4df62d with an empty HOME,
+beside a layout and the synthesis and timing of both tops, took 2,473 s from the start of lint and
+ended with `231 passed, 0 failed`, and the landing check of that version took 1,524 s. This version
+adds 25 list lines and longer rotation bench phases. Its `.ci/run`, on a clean clone of commit
+3fb8138 beside a layout, had passed lint, elab and formal after 54 minutes, when this was written,
+and 49 of the 251 list lines had ended, 46 passing and three failing as listed known issues, so its
+time and closing line are not known. Its time on an idle machine has not been measured.
 
 ## Results
 
@@ -166,4 +168,4 @@ runner reads.
 | Power-up cycle of the tenant-ready bits not compared | The model is not compared in the first simulated cycle, before the first clock edge, where the asynchronous reset has not yet acted on flops that start at random values in Verilator. |
 | `top_reduced_record_close` catches only a full leak | It closes a front-end group in the cycle of its record's commit eight times and fails when the tenant's R slots are then gone. A fault that leaks on some of these closes but not all would pass. A close by a beat of the next job in that cycle is not tested, because the harness cannot send an overrun of a job that is not yet open on the source. |
 | Link runs in CI are short | `top_link` judges 32 blocks a build, so its margin of two blocks dominates, and the link isolation runs in `make test` judge 10,000-cycle windows. The 512-block and 100,000-cycle runs are under `make link`, outside CI. `top_link_soft` runs its soft pass at 2 layers, while `link_soft` runs the 4-layer condition, of which 48 blocks took 374 s. |
-| CI over its half-hour aim | The last `.ci/run` took 2,473 s from the start of lint on a machine shared with a layout and two synthesis and timing runs (load average up to about 16 on 8 cores); its time on an idle machine has not been measured for this version. The two test lists and the mutants each take about 2,400 s of it under that load. |
+| CI time not known for this version | The last complete `.ci/run` (commit c4df62d) took 2,473 s beside a layout and two synthesis runs, over the half-hour aim, and the landing check of that version took 1,524 s. The run on this version had not ended after 54 minutes beside a layout (Running), and its time on an idle machine has not been measured. |
