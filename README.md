@@ -87,7 +87,7 @@ compiler cache, and its baseline is that list's result. When the lists or the mu
 other step takes over their slots. The run on a clean clone of commit c4df62d with an empty HOME,
 beside a layout and the synthesis and timing of both tops, took 2,473 s from the start of lint and
 ended with `231 passed, 0 failed`, and the landing check of that version took 1,524 s. This version
-adds 25 list lines and longer rotation bench phases. Its `.ci/run`, on a clean clone of commit
+adds 17 list lines and longer rotation bench phases. Its `.ci/run`, on a clean clone of commit
 3fb8138 beside a layout, had passed lint, elab and formal after 54 minutes, when this was written,
 and 49 of the 251 list lines had ended, 46 passing and three failing as listed known issues, so its
 time and closing line are not known. Its time on an idle machine has not been measured.
