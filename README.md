@@ -126,7 +126,7 @@ built with coverage.
 | QR from group start to last write, 64 x 4 and 64 x 8 | at most 200 and 640 cycles | 187 and 471 cycles, seeds 1 to 4 | `make unit UNIT=spt_qrd SEEDS="1 2 3 4"` |
 | Rotation interval at n layers | every 4 cycles at 4 layers, every 8 at 8 | max(4, n) cycles at every n | `make unit UNIT=spt_rot` |
 | Line and branch-arm coverage of `rtl/` over both builds' top-level tests | at least 90 %, every cover point hit | lines 99.7 %, branch arms 98.8 %, 42 of 42 cover points, and every checker cover point hit | `make coverage-merge` in `.ci/run` |
-| Mutants (37 drawn one-line faults and four placed by hand) | every one killed, proved equivalent or waived (at most two) | see the last `.ci/run` in Running | `make mutants` in `.ci/run` |
+| Mutants (37 drawn one-line faults and four placed by hand) | every one killed, proved equivalent or waived (at most two) | 40 killed, 1 proved equivalent by eqy (m06), none waived, as `dv/mutants/mutants.tsv` records them: m35, waived before, now sits in the shared round-robin pick and is killed, and m48 replaces m47, whose line is gone. Each new or moved row was run alone; the full run of this version had not ended (Running) | `make mutants` in `.ci/run`, `python3 dv/mutants/run.py` |
 | Timing of `spt_engine`, netlist without wires, RTL of commit 3323385 (the engine's RTL on this landing) | no negative slack at 384 MHz at WC and BC, and at least 260 ps of setup slack at WC | setup +335.5 ps (WC, from the selected increment of `spt_tse_pd_child` to the list's count) and +1522.0 ps (BC), hold +67.2 ps (WC) and +14.1 ps (BC), 306,463 cells; +307.1 ps (WC) on commit 83ac3af and +255.3 ps on commit e0b9edb, between which the engine's critical paths did not change; on commit bb5c03e, before the partial-distance stages were rebuilt, +111.8 ps | `make synth DESIGN=spt_engine`, `make sta DESIGN=spt_engine` |
 | Timing of `spt_qrd` alone, RTL of commits 588427a, e590a6e and 95ba67d (the same figures on each) | the same | setup +309.7 ps (WC) and +1126.2 ps (BC), hold +80.3 ps (WC) and +28.2 ps (BC), 541,232 cells | `make synth DESIGN=spt_qrd`, `make sta DESIGN=spt_qrd` |
 | Timing of `spt_rot` alone, RTL of commits a188b93 (with the a-priori block) and 95ba67d (the same figures on both) | the same | setup +343.6 ps (WC) and +1231.9 ps (BC), hold +78.4 ps (WC) and +36.3 ps (BC), 526,813 cells; before the a-priori block +385.6 ps (WC) | `make synth DESIGN=spt_rot`, `make sta DESIGN=spt_rot` |
