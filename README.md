@@ -94,8 +94,10 @@ time and closing line are not known. Its time on an idle machine has not been me
 
 ## Results
 
-Clock figures assume 384 MHz. Figures of the test lists come from the last `.ci/run`, on harnesses
-built with coverage.
+Clock figures assume 384 MHz. Figures of the test lists come from the last complete `.ci/run`
+(commit c4df62d), on harnesses built with coverage. This version's changes to the engine, the
+ingress counters and the picks were run on the affected list lines only, which passed, and its own
+`.ci/run` had not ended (Running).
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
