@@ -1274,7 +1274,9 @@ settings. It stopped in macro placement (``MPL-0003``): with the wider halo the 
 24,497 of the 28,787 um^2 of a core at 40 %, and the store runs at 25 %. The part is listed after
 these two layouts. ``spt_rot_arb`` passes ``make pnr DESIGN=spt_rot_arb`` on the same commit (954
 cells, setup +883.0 ps at WC and +1109.1 ps at BC, hold +131.7 ps at WC and +59.3 ps at BC, 0 DRC,
-0 unrouted, 6.5 minutes). The first layout of
+0 unrouted, 6.5 minutes), and ``spt_qrd_arb`` passes ``make pnr DESIGN=spt_qrd_arb`` (3,342 cells,
+setup +1189.4 ps at WC and +1602.4 ps at BC, hold +96.8 ps at WC and +43.5 ps at BC, 0 DRC,
+0 unrouted, 17.7 minutes). The first layout of
 ``spt_ingress_ant_table`` was stopped by hand after 47 minutes of detailed routing, with its first
 pass at 80 % and 7,795 violations and a peak of 10.9 GB, to leave memory for a CI run.
 

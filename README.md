@@ -18,7 +18,7 @@ one 384 MHz clock.
 
 Both builds contain every feature of the requirements' first release and pass their test lists, and
 no known issue corrupts data or hangs. The release criteria are not yet met, so this is not a
-release. Still missing are a passing `make pnr` for every unit or part (thirteen units and parts pass,
+release. Still missing are a passing `make pnr` for every unit or part (fourteen units and parts pass,
 the rest fail, are unfinished or were not run on the current RTL), hold at BC of the array top before
 layout (missed by 1.7 ps), and CI within half an hour on an idle machine, which has not been measured
 for this version. Known issues lists each.
@@ -88,9 +88,9 @@ other step takes over their slots. The run on a clean clone of commit c4df62d wi
 beside a layout and the synthesis and timing of both tops, took 2,473 s from the start of lint and
 ended with `231 passed, 0 failed`, and the landing check of that version took 1,524 s. This version
 adds 17 list lines and longer rotation bench phases. Its `.ci/run`, on a clean clone of commit
-3fb8138 beside a layout, had passed lint, elab and formal after 54 minutes, when this was written,
-and 49 of the 251 list lines had ended, 46 passing and three failing as listed known issues, so its
-time and closing line are not known. Its time on an idle machine has not been measured.
+3fb8138 beside a layout, had passed lint, elab and formal, and 130 of the 251 list lines had ended
+after 65 minutes, when this was written, 125 passing and five failing, each a listed known issue, so
+its time and closing line are not known. Its time on an idle machine has not been measured.
 
 ## Results
 
@@ -137,7 +137,7 @@ ingress counters and the picks were run on the affected list lines only, which p
 | Synthesized `spt_top_reduced` at one engine, from X in Icarus, RTL of commit a188b93 (with soft-input detection) | every control output known after reset | known in all 275 cycles checked after reset, the a-priori ready outputs among them | `make netsim` (`netsim-reset`) |
 | The same netlist, `NETSIM_TEST` replayed from X | passes one top-level test against the model | passes: every output as in the RTL in 2,663 cycles, 64 of 64 beats as in the model (no flagged job in this test) | `make netsim` (`netsim-replay`) 
 | The reduced build at one engine, RTL of commit bc21711 (this landing's engine, antenna and input-stage RTL; the context part of the tree search, which a Yosys equivalence check showed equal to the RTL it replaced, came later), with a flagged test replayed (`NETSIM_TEST` with `--apri=uniform`: one tenant, 4 layers, 16-QAM, two flagged jobs of 32 elements) | passes one flagged top-level test against the model | passes: known in all 275 cycles after reset; every output as in the RTL in 2,664 cycles, 64 of 64 beats as in the model; the same on commit e71c135 | `make netsim-synth`, then `make netsim NETSIM_TEST="--test=random --apri=uniform --tenants=1 --layers=4 --qam=16 --elems=32 --group=32 --jobs=2 --list=4 --sparse=4 --snr-db=12 --seed=netsim_apri"` |
-| Layout of each unit | every net routed, no DRC violation, no negative slack at WC and BC | passes for `spt_desc`, `spt_tse_load`, `spt_sched`, `spt_llr`, `spt_ingress_jobs`, `spt_csr` (setup +954.0 ps WC, +1142.3 ps BC, hold +81.9 ps WC, +36.8 ps BC), `spt_ingress_chan` (setup +49.7 ps WC, +721.8 ps BC, hold +79.0 ps WC, +15.7 ps BC, RTL of commit 95ba67d), `spt_ingress_track` (setup +417.8 ps WC, +1175.7 ps BC, hold +78.8 ps WC, +35.7 ps BC, RTL of commit 95ba67d), `spt_rts_seq` (setup +420.4 ps WC, +880.5 ps BC, hold +82.5 ps WC, +37.2 ps BC, RTL of commit 83d61aa), `spt_rts_row` (setup +289.6 ps WC, +841.2 ps BC, hold +109.5 ps WC, +54.8 ps BC, 27,425 cells, RTL of commit e71c135), `spt_rts_apri` (setup +136.0 ps WC, +1093.4 ps BC, hold +76.4 ps WC, +37.7 ps BC, 23,392 cells, RTL of commit 5ea1bd6; both parts changed afterwards by the registered class-2 layer of the search's working row, which was not laid out) and `spt_rot_arb` (setup +883.0 ps WC, +1109.1 ps BC, hold +131.7 ps WC, +59.3 ps BC, 954 cells, RTL of commit e047a78), `spt_tse_list` (setup +103.00 ps WC, +1066.99 ps BC, hold +29.63 ps WC, +37.87 ps BC, 0 DRC violations, 0 unrouted nets, `make pnr DESIGN=spt_tse_list` on the RTL of commit 65e70b0); the others fail or were not finished (known issue) | `make pnr DESIGN=<unit or part>`, read by `scripts/pnr_report.py` |
+| Layout of each unit | every net routed, no DRC violation, no negative slack at WC and BC | passes for `spt_desc`, `spt_tse_load`, `spt_sched`, `spt_llr`, `spt_ingress_jobs`, `spt_csr` (setup +954.0 ps WC, +1142.3 ps BC, hold +81.9 ps WC, +36.8 ps BC), `spt_ingress_chan` (setup +49.7 ps WC, +721.8 ps BC, hold +79.0 ps WC, +15.7 ps BC, RTL of commit 95ba67d), `spt_ingress_track` (setup +417.8 ps WC, +1175.7 ps BC, hold +78.8 ps WC, +35.7 ps BC, RTL of commit 95ba67d), `spt_rts_seq` (setup +420.4 ps WC, +880.5 ps BC, hold +82.5 ps WC, +37.2 ps BC, RTL of commit 83d61aa), `spt_rts_row` (setup +289.6 ps WC, +841.2 ps BC, hold +109.5 ps WC, +54.8 ps BC, 27,425 cells, RTL of commit e71c135), `spt_rts_apri` (setup +136.0 ps WC, +1093.4 ps BC, hold +76.4 ps WC, +37.7 ps BC, 23,392 cells, RTL of commit 5ea1bd6; both parts changed afterwards by the registered class-2 layer of the search's working row, which was not laid out) and `spt_rot_arb` (setup +883.0 ps WC, +1109.1 ps BC, hold +131.7 ps WC, +59.3 ps BC, 954 cells, RTL of commit e047a78), `spt_qrd_arb` (setup +1189.4 ps WC, +1602.4 ps BC, hold +96.8 ps WC, +43.5 ps BC, 3,342 cells, RTL of commit e047a78), `spt_tse_list` (setup +103.00 ps WC, +1066.99 ps BC, hold +29.63 ps WC, +37.87 ps BC, 0 DRC violations, 0 unrouted nets, `make pnr DESIGN=spt_tse_list` on the RTL of commit 65e70b0); the others fail or were not finished (known issue) | `make pnr DESIGN=<unit or part>`, read by `scripts/pnr_report.py` |
 
 The three rows of flagged jobs on the link were measured by the list lines and `make link` lines on
 harnesses built without coverage, not by `.ci/run`.
@@ -170,4 +170,4 @@ runner reads.
 | Power-up cycle of the tenant-ready bits not compared | The model is not compared in the first simulated cycle, before the first clock edge, where the asynchronous reset has not yet acted on flops that start at random values in Verilator. |
 | `top_reduced_record_close` catches only a full leak | It closes a front-end group in the cycle of its record's commit eight times and fails when the tenant's R slots are then gone. A fault that leaks on some of these closes but not all would pass. A close by a beat of the next job in that cycle is not tested, because the harness cannot send an overrun of a job that is not yet open on the source. |
 | Link runs in CI are short | `top_link` judges 32 blocks a build, so its margin of two blocks dominates, and the link isolation runs in `make test` judge 10,000-cycle windows. The 512-block and 100,000-cycle runs are under `make link`, outside CI. `top_link_soft` runs its soft pass at 2 layers, while `link_soft` runs the 4-layer condition, of which 48 blocks took 374 s. |
-| CI time not known for this version | The last complete `.ci/run` (commit c4df62d) took 2,473 s beside a layout and two synthesis runs, over the half-hour aim, and the landing check of that version took 1,524 s. The run on this version had not ended after 54 minutes beside a layout (Running), and its time on an idle machine has not been measured. |
+| CI time not known for this version | The last complete `.ci/run` (commit c4df62d) took 2,473 s beside a layout and two synthesis runs, over the half-hour aim, and the landing check of that version took 1,524 s. The run on this version had not ended after 65 minutes beside a layout (Running), and its time on an idle machine has not been measured. |
