@@ -62,10 +62,10 @@ endif
 ifeq ($(SPT_DESIGN),spt_tse_apri)
 export CORE_UTILIZATION ?= 22
 endif
-# At 40 % the egress routes with overflow, the channel tracker and the register file end detailed
-# routing with thousands of violations, and the store cannot place the hold buffers of its input
-# pins, so these four are spread out.
-ifneq ($(filter spt_egress spt_ingress_track spt_csr spt_rstore,$(SPT_DESIGN)),)
+# At 40 % the egress routes with overflow, the channel tracker, the register file and the antenna
+# element table end detailed routing with thousands of violations, and the store cannot place the
+# hold buffers of its input pins, so these five are spread out.
+ifneq ($(filter spt_egress spt_ingress_track spt_ingress_ant_table spt_csr spt_rstore,$(SPT_DESIGN)),)
 export CORE_UTILIZATION ?= 25
 export PLACE_DENSITY ?= 0.45
 endif
