@@ -2294,8 +2294,9 @@ arms and both arms of every conditional operator. Toggle and expression coverage
 
 The step fails when line or branch-arm coverage over ``rtl/`` is below 90 %, or when a cover point
 above was never hit. The cover points of the other checkers are listed when never hit, but do not
-fail the step. Exclusions are listed in ``dv/coverage/exclusions.tsv`` (file, line or range,
-reason), and only code that no legal stimulus can reach is excluded. The step also fails when an
+fail the step. Exclusions are listed in ``dv/coverage/exclusions.tsv`` (file, the text of the
+excluded line, reason). The text must match exactly one line of the file, so an edit above the
+line does not move the exclusion. Only code that no legal stimulus can reach is excluded. The step also fails when an
 excluded point was reached, or an exclusion matches no point.
 
 CI builds the test lists' own harnesses with coverage instead, and ``make coverage-merge`` reads

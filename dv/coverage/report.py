@@ -39,13 +39,19 @@ def read_exclusions(path, errors):
             if not row.strip() or row.startswith("#"):
                 continue
             cells = row.rstrip("\n").split("\t")
-            if len(cells) != 3 or not cells[2].strip() or not re.fullmatch(r"\d+(-\d+)?", cells[1]):
-                errors.append(f"{path}:{number}: want file, line or range, and a reason")
+            if len(cells) != 3 or not cells[1].strip() or not cells[2].strip():
+                errors.append(f"{path}:{number}: want file, the excluded line's text, and a reason")
                 continue
             if not os.path.isfile(cells[0]):
                 errors.append(f"{path}:{number}: no file {cells[0]}")
                 continue
-            rows.append({"file": cells[0], "lines": parse_lines(cells[1]), "text": f"{cells[0]}:{cells[1]}",
+            # the text names the line, so an edit above it cannot move the exclusion
+            with open(cells[0], encoding="utf-8") as source:
+                found = [line for line, text in enumerate(source, 1) if text.strip() == cells[1].strip()]
+            if len(found) != 1:
+                errors.append(f"{path}:{number}: {len(found)} lines of {cells[0]} read '{cells[1].strip()}', want one")
+                continue
+            rows.append({"file": cells[0], "lines": set(found), "text": f"{cells[0]}:{found[0]}",
                          "points": 0, "hit": 0})
     return rows
 
