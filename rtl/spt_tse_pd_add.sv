@@ -10,50 +10,46 @@ module spt_tse_pd_add #(
   localparam int unsigned Levels = $clog2(Width);
   localparam int unsigned TreeLevels = Sparse ? Levels + 1 : Levels;
 
+  // bits that take a prefix node at each level, the last being the even-bit level of a sparse tree
+  typedef logic [Width-1:0] mask_t;
+  typedef mask_t [TreeLevels-1:0] level_masks_t;
+
+  function automatic level_masks_t node_masks();
+    level_masks_t masks = '0;
+    for (int unsigned level = 0; level < TreeLevels; level++) begin
+      for (int unsigned bit_index = 0; bit_index < Width; bit_index++) begin
+        if (level == Levels) masks[level][bit_index] = bit_index >= 2 && bit_index % 2 == 0;
+        else masks[level][bit_index] = bit_index >= (1 << level) && (!Sparse || bit_index % 2 == 1);
+      end
+    end
+    return masks;
+  endfunction
+
+  localparam level_masks_t NodeMasks = node_masks();
+
   // The carries are formed by a Kogge-Stone prefix tree, because the generic mapping turns a plain
   // add into a ripple chain. Every prefix node drives at most two others.
   // A sparse tree (Han-Carlson) runs the prefix levels on the odd bits only and fills in each even
   // bit from the odd bit below it in one more level, for about half the nodes.
-  logic [Width-1:0] generate_bits [TreeLevels+1];
-  logic [Width-1:0] propagate_bits[TreeLevels+1];
-  logic [Width-1:0] carry;
+  // Each level is written as whole-vector operations under a constant mask, which gives the same
+  // gates as a loop over the bits and simulates in a few word operations.
+  mask_t generate_bits [TreeLevels+1];
+  mask_t propagate_bits[TreeLevels+1];
 
   always_comb begin
     generate_bits[0]  = a_i & b_i;
     propagate_bits[0] = a_i ^ b_i;
 
-    // prefix levels
-    for (int level = 0; level < Levels; level++) begin
-      for (int bit_index = 0; bit_index < Width; bit_index++) begin
-        if (bit_index >= (1 << level) && (!Sparse || bit_index % 2 == 1)) begin
-          generate_bits[level+1][bit_index] = generate_bits[level][bit_index] |
-              (propagate_bits[level][bit_index] & generate_bits[level][bit_index-(1<<level)]);
-          propagate_bits[level+1][bit_index] = propagate_bits[level][bit_index] &
-              propagate_bits[level][bit_index-(1<<level)];
-        end else begin
-          generate_bits[level+1][bit_index]  = generate_bits[level][bit_index];
-          propagate_bits[level+1][bit_index] = propagate_bits[level][bit_index];
-        end
-      end
+    for (int unsigned level = 0; level < TreeLevels; level++) begin
+      int unsigned distance;
+      distance = level == Levels ? 1 : 1 << level;
+      generate_bits[level+1] = generate_bits[level] |
+          (NodeMasks[level] & propagate_bits[level] & (generate_bits[level] << distance));
+      propagate_bits[level+1] = propagate_bits[level] &
+          (~NodeMasks[level] | (propagate_bits[level] << distance));
     end
 
-    // even bits of a sparse tree
-    if (Sparse) begin
-      for (int bit_index = 0; bit_index < Width; bit_index++) begin
-        if (bit_index >= 2 && bit_index % 2 == 0) begin
-          generate_bits[Levels+1][bit_index] = generate_bits[Levels][bit_index] |
-              (propagate_bits[Levels][bit_index] & generate_bits[Levels][bit_index-1]);
-          propagate_bits[Levels+1][bit_index] = propagate_bits[Levels][bit_index] &
-              propagate_bits[Levels][bit_index-1];
-        end else begin
-          generate_bits[Levels+1][bit_index]  = generate_bits[Levels][bit_index];
-          propagate_bits[Levels+1][bit_index] = propagate_bits[Levels][bit_index];
-        end
-      end
-    end
-
-    carry = {generate_bits[TreeLevels][Width-2:0], 1'b0};
-    sum_o = propagate_bits[0] ^ carry;
+    sum_o = propagate_bits[0] ^ {generate_bits[TreeLevels][Width-2:0], 1'b0};
   end
 
 endmodule
