@@ -171,6 +171,14 @@ module spt_sched_checker
     ));
     a_charge :
     assert property ($past(head_valid[t]) |-> 32'(charge[t]) == $past(overhead(head_meta[t])));
+    // charge_q has no reset and is loaded every cycle, also from the metadata of an empty store
+    // head, which comes from an unwritten or freed slot. The deficit takes it only on an issue, so
+    // an issue must follow a valid head and charge the overhead of the element it issues.
+    a_charge_valid :
+    assert property (issue_valid && issue_tenant == spt_tenant_t'(t) |-> $past(head_valid[t]));
+    a_charge_issued :
+    assert property (issue_valid && issue_tenant == spt_tenant_t'(t) |->
+                     32'(charge[t]) == overhead(head_meta[t]));
     c_charge_flagged :
     cover property ($past(head_valid[t] && head_meta[t].apri) && 32'(charge[t]) == $past(
         overhead(head_meta[t])
