@@ -144,6 +144,26 @@ module spt_ingress_ant_checker
     assert property (@(posedge clk) disable iff (!rst_n)
         ing_rot_elem_valid_o[t] || discard_o[t] |-> cand_valid_q);
 
+    // head_apri_q is loaded from the candidate every cycle, so while the buffer is empty it follows
+    // an unwritten or stale table entry. It decides the offer only behind head_acc_q, and the head
+    // must then be valid. The flags are generate-local, so they are read by upward reference.
+    logic head_valid_q;
+    logic apri_used;
+
+    assign apri_used = spt_ingress_ant_stream.gen_tenant[t].head_acc_q &&
+        !spt_ingress_ant_stream.gen_tenant[t].head_adisc_q && !flush_i[t];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        head_valid_q <= 1'b0;
+      end else begin
+        head_valid_q <= cand_valid && !flush_i[t];
+      end
+    end
+
+    a_head_apri_valid :
+    assert property (@(posedge clk) disable iff (!rst_n) apri_used |-> head_valid_q);
+
     // ELEMS_IN counts an element once, when it is accepted, so an element is counted before it
     // leaves for the rotation, and one counted and not yet handed on is still in the buffer
     always_ff @(posedge clk or negedge rst_n) begin
