@@ -154,36 +154,31 @@ module spt_ingress_apri
 
     // The front-end bit and the vector pairing count the units whose last beat came in the
     // previous cycle, so the reduced build judges a beat in its arrival cycle.
-    spt_tag_t beat_tag;
+    spt_tag_t       beat_tag;
+    spt_ing_judge_t verdict;
 
     assign beat_tenant = s_axis_apri_tuser_i[InUserW-1:TagW];
-    assign beat_tag    = s_axis_apri_tuser_i[TagW-1:0];
-    assign beat_last   = s_axis_apri_tlast_i;
-    assign beat_room   = room[beat_tenant];
-    assign beat_data   = s_axis_apri_tdata_i;
+    assign beat_tag = s_axis_apri_tuser_i[TagW-1:0];
+    assign beat_last = s_axis_apri_tlast_i;
+    assign beat_room = room[beat_tenant];
+    assign beat_data = s_axis_apri_tdata_i;
 
-    always_comb begin
-      handle = 1'b0;
-      cut = 1'b0;
-      beat_drop = 1'b0;
-      job = cur_job_i[beat_tenant];
-      job_tag = cur_tag_i[beat_tenant];
-      if (s_axis_apri_tvalid_i) begin
-        if (!en_i[beat_tenant] || flush_i[beat_tenant]) begin
-          beat_drop = 1'b1;
-        end else if (cur_valid_i[beat_tenant] && beat_tag == cur_tag_i[beat_tenant]) begin
-          handle = 1'b1;
-        end else if (cur_valid_i[beat_tenant] && nxt_valid_i[beat_tenant] &&
-                     beat_tag == nxt_tag_i[beat_tenant]) begin
-          handle = 1'b1;
-          cut = 1'b1;
-          job = nxt_job_i[beat_tenant];
-          job_tag = nxt_tag_i[beat_tenant];
-        end else begin
-          beat_drop = 1'b1;
-        end
-      end
-    end
+    assign verdict = judge_beat(
+        s_axis_apri_tvalid_i,
+        en_i[beat_tenant] && !flush_i[beat_tenant],
+        flush_i[beat_tenant],
+        beat_tag,
+        cur_valid_i[beat_tenant],
+        cur_tag_i[beat_tenant],
+        nxt_valid_i[beat_tenant],
+        nxt_tag_i[beat_tenant]
+    );
+
+    assign handle = verdict.handle;
+    assign cut = verdict.cut;
+    assign beat_drop = verdict.drop;
+    assign job = cut ? nxt_job_i[beat_tenant] : cur_job_i[beat_tenant];
+    assign job_tag = cut ? nxt_tag_i[beat_tenant] : cur_tag_i[beat_tenant];
 
     assign cut_rec = '{
             tenant: beat_tenant,

@@ -90,6 +90,7 @@ module spt_ingress_fe
   // beat classification
   spt_tenant_t beat_tenant;
   spt_tag_t beat_tag;
+  spt_ing_judge_t verdict;
   spt_fe_state_t state;
   spt_fe_state_t state_next;
   // verilator lint_off UNUSEDSIGNAL
@@ -119,42 +120,41 @@ module spt_ingress_fe
 
   assign beat_tenant = s_axis_fe_tuser_i[InUserW-1:TagW];
   assign beat_tag = s_axis_fe_tuser_i[TagW-1:0];
+  assign verdict = judge_beat(
+      s_axis_fe_tvalid_i,
+      en_i[beat_tenant] && !flush_i[beat_tenant],
+      flush_i[beat_tenant],
+      beat_tag,
+      cur_valid_i[beat_tenant],
+      cur_tag_i[beat_tenant],
+      nxt_valid_i[beat_tenant],
+      nxt_tag_i[beat_tenant]
+  );
 
   always_comb begin
     state = state_q[beat_tenant];
     job = cur_job_i[beat_tenant];
     job_tag = cur_tag_i[beat_tenant];
-    handle = 1'b0;
-    cut = 1'b0;
+    handle = verdict.handle;
+    cut = verdict.cut;
     cut_open = 1'b0;
-    drop = 1'b0;
+    drop = verdict.drop;
     rec_valid_o = '0;
     rec_o = '0;
 
-    if (s_axis_fe_tvalid_i) begin
-      if (!en_i[beat_tenant] || flush_i[beat_tenant]) begin
-        drop = 1'b1;
-      end else if (cur_valid_i[beat_tenant] && beat_tag == cur_tag_i[beat_tenant]) begin
-        handle = 1'b1;
-      end else if (cur_valid_i[beat_tenant] && nxt_valid_i[beat_tenant] &&
-                   beat_tag == nxt_tag_i[beat_tenant]) begin
-        handle = 1'b1;
-        cut = 1'b1;
-        cut_open = state.phase == PhaseVector;
-        rec_valid_o[0] = 1'b1;
-        rec_o[0] = '{
-            tenant: beat_tenant,
-            tag: job_tag,
-            fault: FaultCut,
-            rank: close_rank(job_tag, apri_pos_i[beat_tenant], '0, 1'b0),
-            count: CountW'(state.elem)
-        };
-        state = Fresh;
-        job = nxt_job_i[beat_tenant];
-        job_tag = nxt_tag_i[beat_tenant];
-      end else begin
-        drop = 1'b1;
-      end
+    if (cut) begin
+      cut_open = state.phase == PhaseVector;
+      rec_valid_o[0] = 1'b1;
+      rec_o[0] = '{
+          tenant: beat_tenant,
+          tag: job_tag,
+          fault: FaultCut,
+          rank: close_rank(job_tag, apri_pos_i[beat_tenant], '0, 1'b0),
+          count: CountW'(state.elem)
+      };
+      state = Fresh;
+      job = nxt_job_i[beat_tenant];
+      job_tag = nxt_tag_i[beat_tenant];
     end
 
     // a cut is judged by the bit alone, its record waits for room at the commit

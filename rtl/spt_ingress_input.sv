@@ -75,9 +75,26 @@ module spt_ingress_input
   end
 
   // tag against the ingest job and the next job
-  spt_tenant_t tenant;
+  spt_tenant_t    tenant;
+  spt_ing_judge_t verdict;
 
   assign tenant = beat_q.tenant;
+  assign verdict = judge_beat(
+      beat_valid_q,
+      beat_q.live,
+      flush_i[tenant],
+      beat_q.tag,
+      cur_valid_i[tenant],
+      cur_tag_i[tenant],
+      nxt_valid_i[tenant],
+      nxt_tag_i[tenant]
+  );
+
+  assign handle_o = verdict.handle;
+  assign cut_o = verdict.cut;
+  assign drop_o = verdict.drop;
+  assign job_o = verdict.cut ? nxt_job_i[tenant] : cur_job_i[tenant];
+  assign job_tag_o = verdict.cut ? nxt_tag_i[tenant] : cur_tag_i[tenant];
 
   // other streams that had closed the job before this beat
   logic [RankW-1:0] cut_rank;
@@ -85,31 +102,6 @@ module spt_ingress_input
   assign cut_rank = close_rank(
       cur_tag_i[tenant], other_pos_i[0][tenant], other_pos_i[1][tenant], 1'b1
   );
-
-  always_comb begin
-    handle_o = 1'b0;
-    cut_o = 1'b0;
-    drop_o = 1'b0;
-    job_o = cur_job_i[tenant];
-    job_tag_o = cur_tag_i[tenant];
-
-    // A beat of a disabled or reset tenant is dropped and counted. One whose tenant entered reset
-    // after it arrived goes with the tenant's data, uncounted.
-    if (beat_valid_q && !beat_q.live) begin
-      drop_o = 1'b1;
-    end else if (beat_valid_q && !flush_i[tenant]) begin
-      if (cur_valid_i[tenant] && beat_q.tag == cur_tag_i[tenant]) begin
-        handle_o = 1'b1;
-      end else if (cur_valid_i[tenant] && nxt_valid_i[tenant] && beat_q.tag == nxt_tag_i[tenant]) begin
-        handle_o = 1'b1;
-        cut_o = 1'b1;
-        job_o = nxt_job_i[tenant];
-        job_tag_o = nxt_tag_i[tenant];
-      end else begin
-        drop_o = 1'b1;
-      end
-    end
-  end
 
   // a beat of the next job closes the ingest job with its partial unit
   assign cut_rec_o = '{

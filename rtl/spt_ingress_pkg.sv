@@ -83,6 +83,13 @@ package spt_ingress_pkg;
     logic [ElemCountW-1:0] index;
   } spt_ing_apri_meta_t;
 
+  // tag check of a beat
+  typedef struct packed {
+    logic handle;
+    logic cut;
+    logic drop;
+  } spt_ing_judge_t;
+
   // a is older than b within a window of 128 tags
   function automatic logic tag_older(spt_tag_t a, spt_tag_t b);
     spt_tag_t diff;
@@ -95,6 +102,26 @@ package spt_ingress_pkg;
                                                   spt_tag_t second_pos, logic second_used);
     close_rank = RankW'(tag_older(tag, first_pos)) +
         RankW'(second_used && tag_older(tag, second_pos));
+  endfunction
+
+  // A beat of a disabled or reset tenant is dropped and counted. One whose tenant entered reset
+  // after it arrived goes with the tenant's data, uncounted. live is enable and no reset at arrival.
+  function automatic spt_ing_judge_t judge_beat(logic valid, logic live, logic flush, spt_tag_t tag,
+                                                logic cur_valid, spt_tag_t cur_tag, logic nxt_valid,
+                                                spt_tag_t nxt_tag);
+    judge_beat = '0;
+    if (valid && !live) begin
+      judge_beat.drop = 1'b1;
+    end else if (valid && !flush) begin
+      if (cur_valid && tag == cur_tag) begin
+        judge_beat.handle = 1'b1;
+      end else if (cur_valid && nxt_valid && tag == nxt_tag) begin
+        judge_beat.handle = 1'b1;
+        judge_beat.cut = 1'b1;
+      end else begin
+        judge_beat.drop = 1'b1;
+      end
+    end
   endfunction
 
 endpackage
