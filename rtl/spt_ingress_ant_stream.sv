@@ -111,6 +111,8 @@ module spt_ingress_ant_stream
   spt_tenant_t                                              beat_tenant;
   ant_state_t                                               state;
   ant_state_t                                               state_next;
+  spt_ing_unit_t                                            outcome;
+  logic                                                     unit_done;
   // verilator lint_off UNUSEDSIGNAL
   // the stream reads only the counts of its job
   spt_job_t                                                 job;
@@ -179,7 +181,6 @@ module spt_ingress_ant_stream
 
   always_comb begin
     state = state_q[beat_tenant];
-    drop = beat_drop;
     rec_valid_o = '0;
     rec_o = '0;
     if (cut) begin
@@ -188,37 +189,25 @@ module spt_ingress_ant_stream
       state = Fresh;
     end
 
-    take = 1'b0;
-    complete = 1'b0;
-    closing = 1'b0;
-    close_fault = FaultNone;
-    close_count = CountW'(state.elem);
     last_elem = state.elem_p1 == job.desc.elems;
+    unit_done = state.beat == 2'd3;
+    outcome = unit_close(handle, state.beat == '0, beat.room, unit_done, last_elem, beat.last);
+    drop = beat_drop || outcome.overrun;
+    take = outcome.take;
+    complete = take && unit_done;
+    closing = outcome.closing;
+    close_fault = outcome.fault;
+    close_count = complete && last_elem ? CountW'(state.elem_p1) :
+        CountW'(state.elem) + CountW'(complete);
+
     state_next = state;
-    if (handle) begin
-      if (state.beat == '0 && !beat.room) begin
-        drop = 1'b1;
-        closing = 1'b1;
-        close_fault = FaultOverrun;
-      end else begin
-        take = 1'b1;
-        complete = state.beat == 2'd3;
-        state_next.beat = state.beat + 1'b1;
-        if (complete) begin
-          state_next.elem = state.elem_p1;
-          state_next.elem_p1 = state.elem_p1 + 1'b1;
-          state_next.group_p1 = state.group_p1 == job.desc.group ? ElemCountW'(1) :
-              state.group_p1 + 1'b1;
-        end
-        if (complete && last_elem) begin
-          closing = 1'b1;
-          close_fault = beat.last ? FaultNone : FaultLateLast;
-          close_count = CountW'(state.elem_p1);
-        end else if (beat.last) begin
-          closing = 1'b1;
-          close_fault = FaultEarlyLast;
-          close_count = CountW'(state.elem) + CountW'(complete);
-        end
+    if (take) begin
+      state_next.beat = state.beat + 1'b1;
+      if (complete) begin
+        state_next.elem = state.elem_p1;
+        state_next.elem_p1 = state.elem_p1 + 1'b1;
+        state_next.group_p1 = state.group_p1 == job.desc.group ? ElemCountW'(1) :
+            state.group_p1 + 1'b1;
       end
     end
 

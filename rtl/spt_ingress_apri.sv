@@ -127,6 +127,8 @@ module spt_ingress_apri
   // unit and close rules
   apri_state_t                                                          state;
   apri_state_t                                                          state_next;
+  spt_ing_unit_t                                                        outcome;
+  logic                                                                 unit_done;
   logic                                                                 drop;
   logic                                                                 take;
   logic                                                                 complete;
@@ -253,7 +255,6 @@ module spt_ingress_apri
 
   always_comb begin
     state = cut ? Fresh : state_q[beat_tenant];
-    drop = beat_drop;
     rec_valid_o = '0;
     rec_o = '0;
     if (cut) begin
@@ -263,34 +264,22 @@ module spt_ingress_apri
 
     last_elem = cut ? nxt_last[beat_tenant] : cur_last[beat_tenant];
 
-    take = 1'b0;
-    complete = 1'b0;
-    closing = 1'b0;
-    close_fault = FaultNone;
-    close_count = CountW'(state.elem);
+    unit_done = cut ? nxt_complete[beat_tenant] : cur_complete[beat_tenant];
+    outcome = unit_close(handle, state.beat == '0, beat_room, unit_done, last_elem, beat_last);
+    drop = beat_drop || outcome.overrun;
+    take = outcome.take;
+    complete = take && unit_done;
+    closing = outcome.closing;
+    close_fault = outcome.fault;
+    close_count = complete && last_elem ? CountW'(state.elem_p1) :
+        CountW'(state.elem) + CountW'(complete);
+
     state_next = state;
-    if (handle) begin
-      if (state.beat == '0 && !beat_room) begin
-        drop = 1'b1;
-        closing = 1'b1;
-        close_fault = FaultOverrun;
-      end else begin
-        take = 1'b1;
-        complete = cut ? nxt_complete[beat_tenant] : cur_complete[beat_tenant];
-        state_next.beat = complete ? '0 : state.beat + 1'b1;
-        if (complete) begin
-          state_next.elem = state.elem_p1;
-          state_next.elem_p1 = state.elem_p1 + 1'b1;
-        end
-        if (complete && last_elem) begin
-          closing = 1'b1;
-          close_fault = beat_last ? FaultNone : FaultLateLast;
-          close_count = CountW'(state.elem_p1);
-        end else if (beat_last) begin
-          closing = 1'b1;
-          close_fault = FaultEarlyLast;
-          close_count = CountW'(state.elem) + CountW'(complete);
-        end
+    if (take) begin
+      state_next.beat = complete ? '0 : state.beat + 1'b1;
+      if (complete) begin
+        state_next.elem = state.elem_p1;
+        state_next.elem_p1 = state.elem_p1 + 1'b1;
       end
     end
 

@@ -57,6 +57,7 @@ module spt_ingress_chan
   spt_tenant_t                                          beat_tenant;
   chan_state_t                                          state;
   chan_state_t                                          state_next;
+  spt_ing_unit_t                                        outcome;
   // verilator lint_off UNUSEDSIGNAL
   // the stream reads only the counts of its job
   spt_job_t                                             job;
@@ -125,7 +126,6 @@ module spt_ingress_chan
 
   always_comb begin
     state = state_q[beat_tenant];
-    drop = beat_drop;
     rec_valid_o = '0;
     rec_o = '0;
     if (cut) begin
@@ -141,31 +141,20 @@ module spt_ingress_chan
         {1'b0, state.beat[ChanBeatW-1:3]} + 1'b1 == job.desc.layers;
     count_next = last_matrix ? CountW'(job.desc.elems) : state.count + CountW'(job.desc.group);
 
-    take = 1'b0;
-    closing = 1'b0;
-    close_fault = FaultNone;
+    outcome = unit_close(handle, state.beat == '0, beat.room, complete, last_matrix, beat.last);
+    drop = beat_drop || outcome.overrun;
+    take = outcome.take;
+    closing = outcome.closing;
+    close_fault = outcome.fault;
+
     state_next = state;
-    if (handle) begin
-      if (state.beat == '0 && !beat.room) begin
-        drop = 1'b1;
-        closing = 1'b1;
-        close_fault = FaultOverrun;
-      end else begin
-        take = 1'b1;
-        state_next.beat = complete ? '0 : state.beat + 1'b1;
-        if (complete) begin
-          state_next.started = 1'b1;
-          state_next.remain  = remain - CountW'(job.desc.group);
-          state_next.count   = count_next;
-          state_next.group   = state.group + 1'b1;
-        end
-        if (complete && last_matrix) begin
-          closing = 1'b1;
-          close_fault = beat.last ? FaultNone : FaultLateLast;
-        end else if (beat.last) begin
-          closing = 1'b1;
-          close_fault = FaultEarlyLast;
-        end
+    if (take) begin
+      state_next.beat = complete ? '0 : state.beat + 1'b1;
+      if (complete) begin
+        state_next.started = 1'b1;
+        state_next.remain  = remain - CountW'(job.desc.group);
+        state_next.count   = count_next;
+        state_next.group   = state.group + 1'b1;
       end
     end
 

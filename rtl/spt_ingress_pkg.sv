@@ -90,6 +90,14 @@ package spt_ingress_pkg;
     logic drop;
   } spt_ing_judge_t;
 
+  // outcome of a handled beat on its unit and job
+  typedef struct packed {
+    logic       take;
+    logic       overrun;
+    logic       closing;
+    spt_fault_e fault;
+  } spt_ing_unit_t;
+
   // a is older than b within a window of 128 tags
   function automatic logic tag_older(spt_tag_t a, spt_tag_t b);
     spt_tag_t diff;
@@ -120,6 +128,29 @@ package spt_ingress_pkg;
         judge_beat.cut = 1'b1;
       end else begin
         judge_beat.drop = 1'b1;
+      end
+    end
+  endfunction
+
+  // A first beat without room is dropped and closes the job as an overrun. The beat that completes
+  // the job's last unit closes it, and TLAST on any other beat closes it early.
+  function automatic spt_ing_unit_t unit_close(logic handle, logic first_beat, logic room,
+                                               logic unit_done, logic job_done, logic last);
+    unit_close = '{take: 1'b0, overrun: 1'b0, closing: 1'b0, fault: FaultNone};
+    if (handle) begin
+      if (first_beat && !room) begin
+        unit_close.overrun = 1'b1;
+        unit_close.closing = 1'b1;
+        unit_close.fault   = FaultOverrun;
+      end else begin
+        unit_close.take = 1'b1;
+        if (unit_done && job_done) begin
+          unit_close.closing = 1'b1;
+          unit_close.fault   = last ? FaultNone : FaultLateLast;
+        end else if (last) begin
+          unit_close.closing = 1'b1;
+          unit_close.fault   = FaultEarlyLast;
+        end
       end
     end
   endfunction
