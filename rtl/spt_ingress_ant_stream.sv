@@ -403,9 +403,6 @@ module spt_ingress_ant_stream
     spt_ing_apri_meta_t                   unit_meta;
     logic               [GroupCountW-1:0] group_base;
     logic                                 partial_next;
-    logic                                 room_held;
-    logic                                 room_open;
-    logic                                 room_last;
     logic               [ClosedSlotW-1:0] closed_slot;
 
     assign here = beat_tenant == spt_tenant_t'(t);
@@ -441,11 +438,19 @@ module spt_ingress_ant_stream
 
     assign partial_next = here && handle ? state_next.beat != '0 : state_q[t].beat != '0;
 
-    // A beat arriving now reaches the state a cycle late, but an element it starts must already be
-    // counted in the next ready bit. Only the raw valid, tenant and TLAST bits enter this term.
-    assign room_held = occ_next + AntOccW'(partial_next) < AntOccW'(AntBufElems);
-    assign room_open = en_i[t] && room_q[t] && !partial_next;
-    assign room_last = occ_next >= AntOccW'(AntBufElems - 1);
+    spt_ingress_room #(
+        .OccW (AntOccW),
+        .Depth(AntBufElems)
+    ) u_room (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .en_i          (en_i[t]),
+        .flush_i       (flush_i[t]),
+        .start_i       (in_start[t]),
+        .occ_next_i    (occ_next),
+        .partial_next_i(partial_next),
+        .room_o        (room_q[t])
+    );
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -453,7 +458,6 @@ module spt_ingress_ant_stream
         wr_slot_q[t]    <= '0;
         rd_slot_q[t]    <= '0;
         occ_q[t]        <= '0;
-        room_q[t]       <= 1'b0;
         head_valid_q    <= 1'b0;
         head_acc_q      <= 1'b0;
         head_disc_q     <= 1'b0;
@@ -477,7 +481,6 @@ module spt_ingress_ant_stream
           wr_slot_q[t] <= '0;
           rd_slot_q[t] <= '0;
           occ_q[t]     <= '0;
-          room_q[t]    <= 1'b0;
           head_valid_q <= 1'b0;
           head_acc_q   <= 1'b0;
           head_disc_q  <= 1'b0;
@@ -497,7 +500,6 @@ module spt_ingress_ant_stream
           rd_slot_q[t] <= cand_slot;
           occ_q[t] <= occ_next;
           head_valid_q <= cand_valid;
-          room_q[t] <= room_held && !(in_start[t] && room_open && room_last);
           head_acc_q <= (head_acc_q && !retire) || cand_acc;
           head_disc_q <= cand_disc;
           head_apri_q <= cand_apri;

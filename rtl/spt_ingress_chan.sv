@@ -217,19 +217,25 @@ module spt_ingress_chan
     logic       pop;
     logic [1:0] occ_next;
     logic       partial_next;
-    logic       room_held;
-    logic       room_open;
-    logic       room_last;
 
     assign here = beat_tenant == spt_tenant_t'(t);
     assign pop = qrd_ing_matrix_pop_i[t] && occ_q[t] != '0 && !flush_i[t];
     assign occ_next = occ_q[t] + 2'(here && take && complete) - 2'(pop);
     assign partial_next = here && handle ? state_next.beat != '0 : state_q[t].beat != '0;
 
-    // a matrix started by the beat arriving now is counted before the beat reaches the state
-    assign room_held = 2'(occ_next) + 2'(partial_next) < 2'(ChanBufMatrices);
-    assign room_open = en_i[t] && room_q[t] && !partial_next;
-    assign room_last = occ_next >= 2'(ChanBufMatrices - 1);
+    spt_ingress_room #(
+        .OccW ($bits(occ_next)),
+        .Depth(ChanBufMatrices)
+    ) u_room (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .en_i          (en_i[t]),
+        .flush_i       (flush_i[t]),
+        .start_i       (in_start[t]),
+        .occ_next_i    (occ_next),
+        .partial_next_i(partial_next),
+        .room_o        (room_q[t])
+    );
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -237,13 +243,11 @@ module spt_ingress_chan
         wr_buf_q[t] <= 1'b0;
         rd_buf_q[t] <= 1'b0;
         occ_q[t]    <= '0;
-        room_q[t]   <= 1'b0;
       end else if (flush_i[t]) begin
         state_q[t]  <= Fresh;
         wr_buf_q[t] <= 1'b0;
         rd_buf_q[t] <= 1'b0;
         occ_q[t]    <= '0;
-        room_q[t]   <= 1'b0;
       end else begin
         if (here && handle) begin
           state_q[t] <= state_next;
@@ -254,8 +258,7 @@ module spt_ingress_chan
         if (pop) begin
           rd_buf_q[t] <= !rd_buf_q[t];
         end
-        occ_q[t]  <= occ_next;
-        room_q[t] <= room_held && !(in_start[t] && room_open && room_last);
+        occ_q[t] <= occ_next;
       end
     end
 

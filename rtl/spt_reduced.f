@@ -11,6 +11,7 @@ rtl/spt_lvlconst.sv
 rtl/spt_ingress_track.sv
 rtl/spt_ingress_jobs.sv
 rtl/spt_ingress_input.sv
+rtl/spt_ingress_room.sv
 rtl/spt_ingress_ant_apri.sv
 rtl/spt_ingress_ant_table.sv
 rtl/spt_ingress_ant_stream.sv
