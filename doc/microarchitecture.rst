@@ -265,6 +265,15 @@ whose tenant enters reset while it is in the register is discarded with the tena
 counted in DROPPED, APRI_IN or APRI_DROPPED, because it arrived before the reset. TREADY stays high
 out of reset, and the reduced build's front-end and a-priori streams have no input register.
 
+The tag check is one function of ``spt_ingress_pkg`` (``judge_beat``), called on the registered beat
+by the input stage and on the arriving beat by the front-end and a-priori streams of the reduced
+build. A beat that it hands on is then judged against its unit by a second function
+(``unit_close``), which the antenna, channel and a-priori streams share. A first beat of a unit
+without room is dropped and closes the job as an overrun. The beat that completes the job's last
+unit closes it, and TLAST on any other beat closes it early. Each stream keeps its own unit sizes,
+counts and state. The front-end stream has rules of its own for the record and row phases and does
+not use the second function.
+
 Every stream counts a beat in the cycle after its arrival. The reduced build judges its beats in
 the arrival cycle and registers the counter events on their way to ``spt_csr``. The array build
 judges them from the input registers one cycle later, so its drops and a-priori takes go to
@@ -284,9 +293,11 @@ high, TLAST low) belongs to the tenant, its bit is high, no unit of the tenant i
 one more unit would fill the buffer. Only TVALID, TLAST and the tenant bits of the arriving beat
 enter this term, to keep the input path short. The two cycles in which the bit is therefore low with
 room, and the release events that return room, are given in the interface specification (Input
-streams). The rotation's pop and an element discarded at the head both retire the head element, so
-both return room, and the discard is brought out on ``ing_ant_discard_o`` because no other port
-shows it.
+streams). The antenna and channel streams keep the bit in ``spt_ingress_room``, one instance per
+tenant, with the occupancy width and the buffer depth (32 elements or two matrices) as parameters.
+The rotation's pop and an element discarded at the head both retire the head element, so both
+return room, and the discard is brought out on ``ing_ant_discard_o`` because no other port shows
+it.
 
 An element is handed to the rotation only when it is accepted (its group's matrix is complete in the
 buffer or already taken by the QR). ``last_of_group`` is set on element G-1 of a group and on element
