@@ -111,6 +111,8 @@ module spt_ingress_ant_stream
   spt_tenant_t                                              beat_tenant;
   ant_state_t                                               state;
   ant_state_t                                               state_next;
+  spt_ing_unit_t                                            outcome;
+  logic                                                     unit_done;
   // verilator lint_off UNUSEDSIGNAL
   // the stream reads only the counts of its job
   spt_job_t                                                 job;
@@ -179,7 +181,6 @@ module spt_ingress_ant_stream
 
   always_comb begin
     state = state_q[beat_tenant];
-    drop = beat_drop;
     rec_valid_o = '0;
     rec_o = '0;
     if (cut) begin
@@ -188,37 +189,25 @@ module spt_ingress_ant_stream
       state = Fresh;
     end
 
-    take = 1'b0;
-    complete = 1'b0;
-    closing = 1'b0;
-    close_fault = FaultNone;
-    close_count = CountW'(state.elem);
     last_elem = state.elem_p1 == job.desc.elems;
+    unit_done = state.beat == 2'd3;
+    outcome = unit_close(handle, state.beat == '0, beat.room, unit_done, last_elem, beat.last);
+    drop = beat_drop || outcome.overrun;
+    take = outcome.take;
+    complete = take && unit_done;
+    closing = outcome.closing;
+    close_fault = outcome.fault;
+    close_count = complete && last_elem ? CountW'(state.elem_p1) :
+        CountW'(state.elem) + CountW'(complete);
+
     state_next = state;
-    if (handle) begin
-      if (state.beat == '0 && !beat.room) begin
-        drop = 1'b1;
-        closing = 1'b1;
-        close_fault = FaultOverrun;
-      end else begin
-        take = 1'b1;
-        complete = state.beat == 2'd3;
-        state_next.beat = state.beat + 1'b1;
-        if (complete) begin
-          state_next.elem = state.elem_p1;
-          state_next.elem_p1 = state.elem_p1 + 1'b1;
-          state_next.group_p1 = state.group_p1 == job.desc.group ? ElemCountW'(1) :
-              state.group_p1 + 1'b1;
-        end
-        if (complete && last_elem) begin
-          closing = 1'b1;
-          close_fault = beat.last ? FaultNone : FaultLateLast;
-          close_count = CountW'(state.elem_p1);
-        end else if (beat.last) begin
-          closing = 1'b1;
-          close_fault = FaultEarlyLast;
-          close_count = CountW'(state.elem) + CountW'(complete);
-        end
+    if (take) begin
+      state_next.beat = state.beat + 1'b1;
+      if (complete) begin
+        state_next.elem = state.elem_p1;
+        state_next.elem_p1 = state.elem_p1 + 1'b1;
+        state_next.group_p1 = state.group_p1 == job.desc.group ? ElemCountW'(1) :
+            state.group_p1 + 1'b1;
       end
     end
 
@@ -414,9 +403,6 @@ module spt_ingress_ant_stream
     spt_ing_apri_meta_t                   unit_meta;
     logic               [GroupCountW-1:0] group_base;
     logic                                 partial_next;
-    logic                                 room_held;
-    logic                                 room_open;
-    logic                                 room_last;
     logic               [ClosedSlotW-1:0] closed_slot;
 
     assign here = beat_tenant == spt_tenant_t'(t);
@@ -452,11 +438,19 @@ module spt_ingress_ant_stream
 
     assign partial_next = here && handle ? state_next.beat != '0 : state_q[t].beat != '0;
 
-    // A beat arriving now reaches the state a cycle late, but an element it starts must already be
-    // counted in the next ready bit. Only the raw valid, tenant and TLAST bits enter this term.
-    assign room_held = occ_next + AntOccW'(partial_next) < AntOccW'(AntBufElems);
-    assign room_open = en_i[t] && room_q[t] && !partial_next;
-    assign room_last = occ_next >= AntOccW'(AntBufElems - 1);
+    spt_ingress_room #(
+        .OccW (AntOccW),
+        .Depth(AntBufElems)
+    ) u_room (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .en_i          (en_i[t]),
+        .flush_i       (flush_i[t]),
+        .start_i       (in_start[t]),
+        .occ_next_i    (occ_next),
+        .partial_next_i(partial_next),
+        .room_o        (room_q[t])
+    );
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -464,7 +458,6 @@ module spt_ingress_ant_stream
         wr_slot_q[t]    <= '0;
         rd_slot_q[t]    <= '0;
         occ_q[t]        <= '0;
-        room_q[t]       <= 1'b0;
         head_valid_q    <= 1'b0;
         head_acc_q      <= 1'b0;
         head_disc_q     <= 1'b0;
@@ -488,7 +481,6 @@ module spt_ingress_ant_stream
           wr_slot_q[t] <= '0;
           rd_slot_q[t] <= '0;
           occ_q[t]     <= '0;
-          room_q[t]    <= 1'b0;
           head_valid_q <= 1'b0;
           head_acc_q   <= 1'b0;
           head_disc_q  <= 1'b0;
@@ -508,7 +500,6 @@ module spt_ingress_ant_stream
           rd_slot_q[t] <= cand_slot;
           occ_q[t] <= occ_next;
           head_valid_q <= cand_valid;
-          room_q[t] <= room_held && !(in_start[t] && room_open && room_last);
           head_acc_q <= (head_acc_q && !retire) || cand_acc;
           head_disc_q <= cand_disc;
           head_apri_q <= cand_apri;

@@ -127,6 +127,8 @@ module spt_ingress_apri
   // unit and close rules
   apri_state_t                                                          state;
   apri_state_t                                                          state_next;
+  spt_ing_unit_t                                                        outcome;
+  logic                                                                 unit_done;
   logic                                                                 drop;
   logic                                                                 take;
   logic                                                                 complete;
@@ -154,36 +156,31 @@ module spt_ingress_apri
 
     // The front-end bit and the vector pairing count the units whose last beat came in the
     // previous cycle, so the reduced build judges a beat in its arrival cycle.
-    spt_tag_t beat_tag;
+    spt_tag_t       beat_tag;
+    spt_ing_judge_t verdict;
 
     assign beat_tenant = s_axis_apri_tuser_i[InUserW-1:TagW];
-    assign beat_tag    = s_axis_apri_tuser_i[TagW-1:0];
-    assign beat_last   = s_axis_apri_tlast_i;
-    assign beat_room   = room[beat_tenant];
-    assign beat_data   = s_axis_apri_tdata_i;
+    assign beat_tag = s_axis_apri_tuser_i[TagW-1:0];
+    assign beat_last = s_axis_apri_tlast_i;
+    assign beat_room = room[beat_tenant];
+    assign beat_data = s_axis_apri_tdata_i;
 
-    always_comb begin
-      handle = 1'b0;
-      cut = 1'b0;
-      beat_drop = 1'b0;
-      job = cur_job_i[beat_tenant];
-      job_tag = cur_tag_i[beat_tenant];
-      if (s_axis_apri_tvalid_i) begin
-        if (!en_i[beat_tenant] || flush_i[beat_tenant]) begin
-          beat_drop = 1'b1;
-        end else if (cur_valid_i[beat_tenant] && beat_tag == cur_tag_i[beat_tenant]) begin
-          handle = 1'b1;
-        end else if (cur_valid_i[beat_tenant] && nxt_valid_i[beat_tenant] &&
-                     beat_tag == nxt_tag_i[beat_tenant]) begin
-          handle = 1'b1;
-          cut = 1'b1;
-          job = nxt_job_i[beat_tenant];
-          job_tag = nxt_tag_i[beat_tenant];
-        end else begin
-          beat_drop = 1'b1;
-        end
-      end
-    end
+    assign verdict = judge_beat(
+        s_axis_apri_tvalid_i,
+        en_i[beat_tenant] && !flush_i[beat_tenant],
+        flush_i[beat_tenant],
+        beat_tag,
+        cur_valid_i[beat_tenant],
+        cur_tag_i[beat_tenant],
+        nxt_valid_i[beat_tenant],
+        nxt_tag_i[beat_tenant]
+    );
+
+    assign handle = verdict.handle;
+    assign cut = verdict.cut;
+    assign beat_drop = verdict.drop;
+    assign job = cut ? nxt_job_i[beat_tenant] : cur_job_i[beat_tenant];
+    assign job_tag = cut ? nxt_tag_i[beat_tenant] : cur_tag_i[beat_tenant];
 
     assign cut_rec = '{
             tenant: beat_tenant,
@@ -258,7 +255,6 @@ module spt_ingress_apri
 
   always_comb begin
     state = cut ? Fresh : state_q[beat_tenant];
-    drop = beat_drop;
     rec_valid_o = '0;
     rec_o = '0;
     if (cut) begin
@@ -268,34 +264,22 @@ module spt_ingress_apri
 
     last_elem = cut ? nxt_last[beat_tenant] : cur_last[beat_tenant];
 
-    take = 1'b0;
-    complete = 1'b0;
-    closing = 1'b0;
-    close_fault = FaultNone;
-    close_count = CountW'(state.elem);
+    unit_done = cut ? nxt_complete[beat_tenant] : cur_complete[beat_tenant];
+    outcome = unit_close(handle, state.beat == '0, beat_room, unit_done, last_elem, beat_last);
+    drop = beat_drop || outcome.overrun;
+    take = outcome.take;
+    complete = take && unit_done;
+    closing = outcome.closing;
+    close_fault = outcome.fault;
+    close_count = complete && last_elem ? CountW'(state.elem_p1) :
+        CountW'(state.elem) + CountW'(complete);
+
     state_next = state;
-    if (handle) begin
-      if (state.beat == '0 && !beat_room) begin
-        drop = 1'b1;
-        closing = 1'b1;
-        close_fault = FaultOverrun;
-      end else begin
-        take = 1'b1;
-        complete = cut ? nxt_complete[beat_tenant] : cur_complete[beat_tenant];
-        state_next.beat = complete ? '0 : state.beat + 1'b1;
-        if (complete) begin
-          state_next.elem = state.elem_p1;
-          state_next.elem_p1 = state.elem_p1 + 1'b1;
-        end
-        if (complete && last_elem) begin
-          closing = 1'b1;
-          close_fault = beat_last ? FaultNone : FaultLateLast;
-          close_count = CountW'(state.elem_p1);
-        end else if (beat_last) begin
-          closing = 1'b1;
-          close_fault = FaultEarlyLast;
-          close_count = CountW'(state.elem) + CountW'(complete);
-        end
+    if (take) begin
+      state_next.beat = complete ? '0 : state.beat + 1'b1;
+      if (complete) begin
+        state_next.elem = state.elem_p1;
+        state_next.elem_p1 = state.elem_p1 + 1'b1;
       end
     end
 

@@ -57,6 +57,7 @@ module spt_ingress_chan
   spt_tenant_t                                          beat_tenant;
   chan_state_t                                          state;
   chan_state_t                                          state_next;
+  spt_ing_unit_t                                        outcome;
   // verilator lint_off UNUSEDSIGNAL
   // the stream reads only the counts of its job
   spt_job_t                                             job;
@@ -125,7 +126,6 @@ module spt_ingress_chan
 
   always_comb begin
     state = state_q[beat_tenant];
-    drop = beat_drop;
     rec_valid_o = '0;
     rec_o = '0;
     if (cut) begin
@@ -141,31 +141,20 @@ module spt_ingress_chan
         {1'b0, state.beat[ChanBeatW-1:3]} + 1'b1 == job.desc.layers;
     count_next = last_matrix ? CountW'(job.desc.elems) : state.count + CountW'(job.desc.group);
 
-    take = 1'b0;
-    closing = 1'b0;
-    close_fault = FaultNone;
+    outcome = unit_close(handle, state.beat == '0, beat.room, complete, last_matrix, beat.last);
+    drop = beat_drop || outcome.overrun;
+    take = outcome.take;
+    closing = outcome.closing;
+    close_fault = outcome.fault;
+
     state_next = state;
-    if (handle) begin
-      if (state.beat == '0 && !beat.room) begin
-        drop = 1'b1;
-        closing = 1'b1;
-        close_fault = FaultOverrun;
-      end else begin
-        take = 1'b1;
-        state_next.beat = complete ? '0 : state.beat + 1'b1;
-        if (complete) begin
-          state_next.started = 1'b1;
-          state_next.remain  = remain - CountW'(job.desc.group);
-          state_next.count   = count_next;
-          state_next.group   = state.group + 1'b1;
-        end
-        if (complete && last_matrix) begin
-          closing = 1'b1;
-          close_fault = beat.last ? FaultNone : FaultLateLast;
-        end else if (beat.last) begin
-          closing = 1'b1;
-          close_fault = FaultEarlyLast;
-        end
+    if (take) begin
+      state_next.beat = complete ? '0 : state.beat + 1'b1;
+      if (complete) begin
+        state_next.started = 1'b1;
+        state_next.remain  = remain - CountW'(job.desc.group);
+        state_next.count   = count_next;
+        state_next.group   = state.group + 1'b1;
       end
     end
 
@@ -228,19 +217,25 @@ module spt_ingress_chan
     logic       pop;
     logic [1:0] occ_next;
     logic       partial_next;
-    logic       room_held;
-    logic       room_open;
-    logic       room_last;
 
     assign here = beat_tenant == spt_tenant_t'(t);
     assign pop = qrd_ing_matrix_pop_i[t] && occ_q[t] != '0 && !flush_i[t];
     assign occ_next = occ_q[t] + 2'(here && take && complete) - 2'(pop);
     assign partial_next = here && handle ? state_next.beat != '0 : state_q[t].beat != '0;
 
-    // a matrix started by the beat arriving now is counted before the beat reaches the state
-    assign room_held = 2'(occ_next) + 2'(partial_next) < 2'(ChanBufMatrices);
-    assign room_open = en_i[t] && room_q[t] && !partial_next;
-    assign room_last = occ_next >= 2'(ChanBufMatrices - 1);
+    spt_ingress_room #(
+        .OccW ($bits(occ_next)),
+        .Depth(ChanBufMatrices)
+    ) u_room (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .en_i          (en_i[t]),
+        .flush_i       (flush_i[t]),
+        .start_i       (in_start[t]),
+        .occ_next_i    (occ_next),
+        .partial_next_i(partial_next),
+        .room_o        (room_q[t])
+    );
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -248,13 +243,11 @@ module spt_ingress_chan
         wr_buf_q[t] <= 1'b0;
         rd_buf_q[t] <= 1'b0;
         occ_q[t]    <= '0;
-        room_q[t]   <= 1'b0;
       end else if (flush_i[t]) begin
         state_q[t]  <= Fresh;
         wr_buf_q[t] <= 1'b0;
         rd_buf_q[t] <= 1'b0;
         occ_q[t]    <= '0;
-        room_q[t]   <= 1'b0;
       end else begin
         if (here && handle) begin
           state_q[t] <= state_next;
@@ -265,8 +258,7 @@ module spt_ingress_chan
         if (pop) begin
           rd_buf_q[t] <= !rd_buf_q[t];
         end
-        occ_q[t]  <= occ_next;
-        room_q[t] <= room_held && !(in_start[t] && room_open && room_last);
+        occ_q[t] <= occ_next;
       end
     end
 
