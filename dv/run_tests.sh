@@ -46,34 +46,37 @@ run_one() {
     export SPT_COVERAGE_FILE=$SPT_COVERAGE_DIR/$1.dat
     rm -f "$SPT_COVERAGE_FILE"
   fi
-  local start=$SECONDS
-  timeout --kill-after=10 "$seconds" bash -c "$2" > "$log_dir/$1.log" 2>&1 < /dev/null
-  local status=$?
+  local start=$SECONDS status user system TIMEFORMAT='%U %S'
+  { time timeout --kill-after=10 "$seconds" bash -c "$2" > "$log_dir/$1.log" 2>&1 < /dev/null; } 2> "$log_dir/$1.times"
+  status=$?
   echo "$((SECONDS - start))" > "$log_dir/$1.seconds"
+  read -r user system < "$log_dir/$1.times"
+  awk -v user="$user" -v kernel="$system" 'BEGIN { printf "%.0f\n", user + kernel }' > "$log_dir/$1.cpu"
+  rm -f "$log_dir/$1.times"
   if [[ $status -eq 124 ]]; then
     echo "timed out after $seconds s" >> "$log_dir/$1.log"
   fi
   echo "$status" > "$log_dir/$1.status"
 }
 
-# report every line in list order, with its wall-clock seconds
+# report every line in list order, with its wall-clock and CPU seconds
 report() {
-  local name status seconds
+  local name status times
   wait
   for name in "${names[@]}"; do
     status=$(cat "$log_dir/$name.status" 2> /dev/null || echo 1)
-    seconds=$(cat "$log_dir/$name.seconds" 2> /dev/null || echo -)
+    times="$(cat "$log_dir/$name.seconds" 2> /dev/null || echo -) s, CPU $(cat "$log_dir/$name.cpu" 2> /dev/null || echo -) s"
     if [[ $status -eq 0 ]] && is_known "$name"; then
-      echo "FIXED $name ($seconds s)"
+      echo "FIXED $name ($times)"
       failed=$((failed + 1))
     elif [[ $status -eq 0 ]]; then
-      echo "PASS $name ($seconds s)"
+      echo "PASS $name ($times)"
       passed=$((passed + 1))
     elif is_known "$name"; then
-      echo "KNOWN $name ($seconds s)"
+      echo "KNOWN $name ($times)"
       known=$((known + 1))
     else
-      echo "FAIL $name ($seconds s)"
+      echo "FAIL $name ($times)"
       failed=$((failed + 1))
     fi
   done
@@ -199,7 +202,7 @@ read_list() {
       continue
     fi
 
-    rm -f "$log_dir/$name.status" "$log_dir/$name.seconds"
+    rm -f "$log_dir/$name.status" "$log_dir/$name.seconds" "$log_dir/$name.cpu"
     names+=("$name")
     commands+=("$command")
     phases+=("$phase")
