@@ -16,13 +16,16 @@ its own name as the seed, except the two runs of the command given in the requir
 its seed of 11, and the reset runs ``top_reset_random_qr_flush``, ``top_reduced_reset_random_row_request``
 and the two ``_own_job`` runs, whose seeds are named after what they showed, and the two
 ``_long_search`` runs, which keep the seed of the sweep run that found the case (see Seed sweeps).
-A line that repeats a test under a second set of initial values keeps that test's seed and takes its
-own name as the initial-value seed (see Initial values).
-``make test VARIANT=array`` and ``make test VARIANT=reduced`` run them.
+A line that repeats its test under a second set of initial values names that second set with a seed
+of its own (see Initial values).
+``make test VARIANT=array`` and ``make test VARIANT=reduced`` run them. Each result line gives the
+wall-clock seconds of the line and its CPU seconds, user and system time of the line and every
+process it started, which are also left in ``build/tests/<name>.seconds`` and
+``build/tests/<name>.cpu``.
 Every top-level test in the array list has a counterpart in the reduced list with the prefix
-``top_reduced_``, except ``top_chan_ahead``, ``top_chan_far_ahead``, ``top_init_chan_far_ahead``,
-``top_antenna_next_overrun``, ``top_channel_next_overrun`` and the three ``top_frontend_share`` runs,
-which need the antenna or channel stream and the QR and rotation of the array build.
+``top_reduced_``, except ``top_chan_ahead``, ``top_chan_far_ahead``, ``top_antenna_next_overrun``,
+``top_channel_next_overrun`` and the three ``top_frontend_share`` runs, which need the antenna or
+channel stream and the QR and rotation of the array build.
 ``top_reduced_format``, ``top_reduced_record_last``, ``top_reduced_cut_record``,
 ``top_reduced_cut_slots_full``, ``top_reduced_cut_last_credit`` and
 ``top_reduced_frontend_next_overrun`` have no array counterpart, because the array build has no
@@ -452,10 +455,10 @@ checker assertion ``a_share_bound`` is on in all of them, so a row that rests on
      - ``top_refusals``
      - ``top_reduced_refusals``
    * - every output port the same in every cycle after reset under a second set of initial values
-     - ``top_init_bringup``, ``top_init_qam_mixed``, ``top_init_apri_random``,
-       ``top_init_tenant_reset``, ``top_init_tenant_reconfig``, ``top_init_chan_far_ahead``
-     - ``top_reduced_init_bringup``, ``top_reduced_init_qam_mixed``, ``top_reduced_init_apri_random``,
-       ``top_reduced_init_tenant_reset``, ``top_reduced_init_tenant_reconfig``
+     - ``top_bringup``, ``top_qam_mixed``, ``top_apri_random``, ``top_tenant_reset``,
+       ``top_tenant_reconfig_large_quota``, ``top_chan_far_ahead``
+     - ``top_reduced_bringup``, ``top_reduced_qam_mixed``, ``top_reduced_apri_random``,
+       ``top_reduced_tenant_reset``, ``top_reduced_tenant_reconfig_large_quota``
    * - global reset in mid-traffic, outputs held in reset, an access and a beat in the first cycle
        after it
      - ``top_global_reset``
@@ -2044,44 +2047,47 @@ Initial values
 --------------
 
 The harness starts every flop and RAM word at a random value, and ``--init-seed`` draws them apart
-from the test seed. A ``top_init_`` line runs a test twice with the same test seed. The first run
-writes the value of every output port in each cycle from the first cycle with ``rst_n`` high
-(``--port-log``), and the second, with the line's name as its initial-value seed, compares its own
-ports with that log in every cycle (``--port-compare``). It fails at the first cycle in which a port
-differs and prints the cycle, the port, and both values, and it fails when the two runs end in
-different cycles. The handshake ports, the tenant-ready bits and ``irq`` are compared in every
-cycle. BRESP, RDATA, RRESP and the TDATA, TKEEP, TDEST, TUSER and TLAST of the output are compared
-while their VALID is high, because AXI leaves them free otherwise and datapath flops are not reset.
-The cycles in which only such a payload differs are counted and printed. Both runs must pass.
+from the test seed. The lines in the table below run their test twice with the same test seed. The
+first run writes the value of every output port in each cycle from the first cycle with ``rst_n``
+high (``--port-log``) and makes every check of the test. The second, with the initial-value seed in
+the table, compares its own ports with that log in every cycle (``--port-compare``). It fails at the
+first cycle in which a port differs and prints the cycle, the port, and both values, and it fails
+when the two runs end in different cycles. The handshake ports, the tenant-ready bits and ``irq``
+are compared in every cycle. BRESP, RDATA, RRESP and the TDATA, TKEEP, TDEST, TUSER and TLAST of the
+output are compared while their VALID is high, because AXI leaves them free otherwise and datapath
+flops are not reset. The cycles in which only such a payload differs are counted and printed. Both
+runs must pass.
 
-.. list-table:: Tests run under two sets of initial values
+.. list-table:: Lines that compare a second set of initial values
    :header-rows: 1
-   :widths: 40 60
+   :widths: 50 50
 
    * - Line
-     - Test
-   * - ``top_init_bringup``
-     - ``top_bringup``
-   * - ``top_init_qam_mixed``
-     - ``top_qam_mixed``
-   * - ``top_init_apri_random``
-     - ``top_apri_random``, with a-priori traffic and backpressure
-   * - ``top_init_tenant_reset``
-     - ``top_tenant_reset``
-   * - ``top_init_tenant_reconfig``
-     - ``top_tenant_reconfig_large_quota``
-   * - ``top_init_chan_far_ahead``
-     - ``top_chan_far_ahead``, without its checks of the channel-count table
+     - Initial-value seed of the second run
+   * - ``top_bringup``
+     - ``top_init_bringup``
+   * - ``top_qam_mixed``
+     - ``top_init_qam_mixed``
+   * - ``top_apri_random`` (a-priori traffic and backpressure)
+     - ``top_init_apri_random``
+   * - ``top_tenant_reset``
+     - ``top_init_tenant_reset``
+   * - ``top_tenant_reconfig_large_quota``
+     - ``top_init_tenant_reconfig``
+   * - ``top_chan_far_ahead``
+     - ``top_init_chan_far_ahead``
 
-The reduced list has the same lines with the prefix ``top_reduced_``, except the last. The check was
-tried on a copy of the harness in which the second run holds the last beat of the first channel
-matrix for one cycle. ``top_init_bringup`` then fails where ``m_axis_llr_tvalid`` first differs.
+The reduced list compares the same tests, named with the prefix ``top_reduced_`` and with
+``top_reduced_init_`` in place of ``top_init_`` in the seed, except the last. The check was tried on
+a copy of the harness in which the second run holds the last beat of the first channel matrix for
+one cycle. The second run of ``top_bringup`` then fails where ``m_axis_llr_tvalid`` first differs.
 Holding the first antenna beat instead changes no port in that test, because its elements wait for
 the QR.
 
-Every ``top_init_`` line passes in both builds. In every line the output payloads differ between the
-two runs in many cycles in which their VALID is low. The coverage merge and the seed sweeps were not
-run with these lines.
+In every line the output payloads differ between the two runs in many cycles in which their VALID
+is low. ``dv/tests/seed_sweep.sh`` and ``make coverage`` take only lines that start with the
+harness, so they leave these lines out. In CI both runs of a line write their coverage counts to the
+same file, and the merge reads those of the second run.
 
 Seed sweeps
 -----------

@@ -85,7 +85,8 @@ report() {
 
 # Builds go first, the harness ahead of the unit benches, then tests by the elements that they
 # submit, with the harness's defaults. A run that is compared with the same load and the hog idle
-# counts twice, and one held to windows submits at least a window's worth, about 8 cycles an element.
+# counts twice, and so does a line that repeats its run under a second set of initial values. A run
+# held to windows submits at least a window's worth, about 8 cycles an element.
 weight() {
   local elements=64 jobs=2 tenants=1 runs=1 least=0
   case $1 in
@@ -102,6 +103,7 @@ weight() {
   [[ $1 =~ --jobs=([0-9]+) ]] && jobs=${BASH_REMATCH[1]}
   [[ $1 =~ --tenants=([0-9]+) ]] && tenants=${BASH_REMATCH[1]}
   [[ $1 =~ --require-latency= ]] && runs=2
+  [[ $1 =~ --port-compare= ]] && runs=$((runs * 2))
   [[ $1 =~ --window=([0-9]+) ]] && least=$((BASH_REMATCH[1] / 8))
   elements=$((elements * jobs * tenants))
   echo $(((elements > least ? elements : least) * runs))
