@@ -122,6 +122,8 @@ int test_apri_budget_mix(Bench& bench) {
       spec.apri_kind = draw() % 2 ? ApriKind::gaussian : ApriKind::large;
       spec.desc.budget = opt.budget + uint32_t(draw() % (opt.budget + 1));
       spec.desc.sparse = uint32_t(8 + draw() % 9);
+      // the drawn budgets can stop every search, so the last job gets the cap and always finishes
+      if (job == opt.jobs - 1 && tenant == opt.tenants - 1) spec.desc.budget = 0xFFFFF;
       bench.add_job(tenant, spec);
     }
   }
