@@ -72,6 +72,10 @@ wait
 
 passed=$(grep -c '^PASS' "$results")
 failed=$(grep -c '^FAIL' "$results")
+
+# user and system time of every run, taken in this shell because a subshell starts from zero
+times > "$results"
+cpu=$(awk 'NR == 2 { for (i = 1; i <= 2; ++i) { split($i, part, "m"); sum += part[1] * 60 + part[2] } printf "%d", sum }' "$results")
 rm -f "$results"
-echo "$passed passed, $failed failed"
+echo "$passed passed, $failed failed, CPU $cpu s"
 [[ $failed -eq 0 && $passed -gt 0 ]]
