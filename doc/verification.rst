@@ -2094,16 +2094,33 @@ failing run is repeated from its name, and options after the index range are add
 
    dv/tests/seed_sweep.sh dv/tests/reduced.list '^top_reduced_cut$' 201 3 --layers=8 --group=96 --qam=4 --elems=200
 
-The last sweep made 537 runs of the array build and 415 of the reduced build. The short random,
-QAM, tenant, back-pressure, reset, corner and stream-error lines ran with indices 1 to 9 (array) and
-1 to 7 (reduced), the reset-window, limit, lending, credit and reconfiguration lines with 1 to 4 and
-1 to 2 (reconfiguration to 8 and 5), the random reset runs with 1 to 24 and 1 to 20, and the
-isolation, throughput, charge and mixed-layer lines once. Indices 101 to 104 added jobs, elements,
-resets and back-pressure, and indices from 201 ran the stream errors at 1, 3 and 8 layers. The sweep
-found case 18 of the design review (``top_reduced_cut_record``) and two faults of the harness, both
-fixed: an overrun test whose antenna job fitted in the 32-element antenna buffer, so that its ready
-bit never fell (``top_overrun_small_job``), and the watchdog below. One run timed out while the
-machine was short of memory and passed in 17 s when repeated.
+The summary line of a sweep gives the passes, failures and CPU time of its runs.
+
+The last sweep ran on f6aaeef with indices 1 to 40 on 36 lines. In the array build these were the
+mixed-QAM, layer-sweep, back-pressure, ready-toggle, tenant-reset, reset-window, malformed, early
+and late TLAST, cut, wrong-tag, overrun, fault-log, fault-order, a-priori random, a-priori wide and
+a-priori budget-mix lines. The reduced build ran the same lines except fault order, and added the
+front-end format, record-last and cut-record lines. The sweep made 680 runs of the array build and
+760 of the reduced build, and 1,423 passed. The runs took 6,649 s of CPU time, except those of array
+indices 2 to 8, which were not timed and took about 1,070 s of wall-clock time.
+
+Of the 17 failures, 13 are array runs of ``top_apri_budget_mix`` in which the checker of
+``spt_ingress_apri`` sees the a-priori buffer read at the slot of a unit being written. The LLR
+bytes of those runs match the model. ``top_apri_read_during_write`` reduces the case to one tenant
+with an unflagged and a flagged job of one element each. Three reset-window runs (array index 25,
+reduced indices 26 and 39) reached no reset with the tenant's first beat on the port in its first
+cycle, because the windows are hit by random timing. ``top_reset_window_first_beat_missed`` and
+``top_reduced_reset_window_first_beat_missed`` keep the seeds of the first two. All three lines are
+listed as known issues. In three budget-mix runs (array indices 12 and 21, reduced index 14) every
+drawn budget stopped every search and the test failed its own check of the mix. The last job of the
+test now runs at the budget cap, and those runs pass that check. The array build's three random
+reset lines then ran with indices 1 to 34, and all 102 runs passed in 1,773 s of wall-clock time,
+with the CPU time not taken. The reduced build's random reset lines, the link lines and the
+isolation, throughput, limit and accuracy lines were not swept.
+
+An earlier sweep found case 18 of the design review (``top_reduced_cut_record``) and two faults of the
+harness, both fixed: an overrun test whose antenna job fitted in the 32-element antenna buffer, so
+that its ready bit never fell (``top_overrun_small_job``), and the watchdog below.
 
 A run fails after 50,000 cycles (``--watchdog``) without a beat on any stream, plus eight cycles for
 each node that the model gives the oldest element still to leave, taking the largest over the
