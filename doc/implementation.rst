@@ -1242,8 +1242,9 @@ words in and out (2,016). Before ``spt_tse_level`` was split off, ``spt_tse_ctx`
 with 26 macros and 5,056 port bits, 0.4 % over the size (``make synth DESIGN=spt_tse_ctx`` on the
 RTL of commit f6aaeef). The split moves registers and RAMs without a change, and a Yosys
 equivalence check of the whole ``spt_tse`` before and after it, with the other four parts cut out
-as ports and the moved registers paired by name, proved every compared signal equal. The check is
-not kept. With ``spt_tse_apri`` a part, the own logic of ``spt_tse`` is the few header-field
+as ports and the moved registers paired by name, proved every compared signal equal. On a copy
+with the two results of the prune choice of ``remaining_q`` swapped, the check leaves its 2,048 bits
+unproven and fails. The check is not kept. With ``spt_tse_apri`` a part, the own logic of ``spt_tse`` is the few header-field
 assignments between the parts.
 
 .. list-table:: Slack of the context and level parts after synthesis, without wires (``make sta DESIGN=<part>``)
