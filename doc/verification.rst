@@ -2113,11 +2113,15 @@ indices 2 to 8, which were not timed and took about 1,070 s of wall-clock time.
 Of the 17 failures, 13 are array runs of ``top_apri_budget_mix`` in which the checker of
 ``spt_ingress_apri`` sees the a-priori buffer read at the slot of a unit being written. The LLR
 bytes of those runs match the model. ``top_apri_read_during_write`` reduces the case to one tenant
-with an unflagged and a flagged job of one element each. Three reset-window runs (array index 25,
+with an unflagged and a flagged job of one element each. The array build reads the a-priori RAM on
+every first antenna beat that the rotation reads, and drops the block of an unflagged element
+through its keep register, so such a read may meet a write at its slot. The assertion was too strict
+and now holds only for a kept read. ``top_apri_read_during_write`` and the 13 runs then passed. It was
+shown to fail on a copy in which every read is kept. Three reset-window runs (array index 25,
 reduced indices 26 and 39) reached no reset with the tenant's first beat on the port in its first
 cycle, because the windows are hit by random timing. ``top_reset_window_first_beat_missed`` and
-``top_reduced_reset_window_first_beat_missed`` keep the seeds of the first two. All three lines are
-listed as known issues. In three budget-mix runs (array indices 12 and 21, reduced index 14) every
+``top_reduced_reset_window_first_beat_missed`` keep the seeds of the first two, and both are listed
+as known issues. In three budget-mix runs (array indices 12 and 21, reduced index 14) every
 drawn budget stopped every search and the test failed its own check of the mix. The last job of the
 test now runs at the budget cap, and those runs pass that check. The array build's three random
 reset lines then ran with indices 1 to 34, and all 102 runs passed in 1,773 s of wall-clock time,

@@ -25,6 +25,7 @@ module spt_ingress_apri_checker
     input logic                                                         handle,
     input logic                                                         complete,
     input logic                                                         rd_en_i,
+    input logic                                                         rd_keep_i,
     input logic               [TenantW+ApriSlotW-1:0]                   rd_addr,
     input logic                                                         write_valid_q,
     input spt_tenant_t                                                  write_tenant_q,
@@ -84,9 +85,11 @@ module spt_ingress_apri_checker
       room_prev_q <= room_o;
     end
 
-    // a unit is read only after its write, where the reduced build bypasses the write
+    // A unit is read only after its write, where the reduced build bypasses the write. Every
+    // beat-0 read of the rotation also reads the RAM, and an unflagged element's block is dropped
+    // by keep_q, so only a kept read must miss the slot being written.
     assert property (@(posedge clk) disable iff (!rst_n)
-        rd_en_i && write_valid_q |-> rd_addr != {write_tenant_q, write_slot_q});
+        rd_en_i && rd_keep_i && write_valid_q |-> rd_addr != {write_tenant_q, write_slot_q});
 
     // a registered beat is judged on the bit of its arrival cycle
     assert property (@(posedge clk) disable iff (!rst_n)
