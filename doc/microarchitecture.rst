@@ -860,13 +860,11 @@ context's register after the round robin, and the issue cycles and results are t
 formed from the depth. The checker of ``spt_tse`` compares the register with those fields in every
 phase from the search to the results.
 
-``spt_tse`` contains only the instances of six modules and the wires between them. ``spt_tse_ctx``
-holds the context state, the flush and credit flags, the issue pick, the write-back outcome and the
-free and node reports, and it forms the RAM addresses from the issue pick and the write-back in the
-same cycle. ``spt_tse_level`` holds each level's order state (the remaining, first, up and fresh
-fields) and the two row RAMs and the partial-distance RAM, and returns the issued level's order
-fields to ``spt_tse_ctx`` in that cycle. The others are the loader (``spt_tse_load``), the a-priori
-blocks (``spt_tse_apri``), the partial-distance pipeline (``spt_tse_pd``) and the list
+``spt_tse`` contains only the instances of five modules and the wires between them. ``spt_tse_ctx``
+holds the context state, the flush and credit flags, the issue pick, the write-back outcome, the free
+and node reports, and the two row RAMs and the partial-distance RAM, whose addresses come from the
+issue pick and the write-back in the same cycle. The others are the loader (``spt_tse_load``), the
+a-priori blocks (``spt_tse_apri``), the partial-distance pipeline (``spt_tse_pd``) and the list
 (``spt_tse_list``).
 
 Each context keeps its element's a-priori block in flops (``spt_tse_apri``), in tree order: bit
