@@ -261,7 +261,7 @@ PNR_WORK = $(CURDIR)/build/pnr
 
 # units past about 40,000 cells laid out by their parts, each part as its own design in
 # build/pnr/<part>, so the unit's own logic outside its parts is not laid out
-PNR_PARTS_spt_tse ?= spt_tse_pd spt_tse_list spt_tse_load spt_tse_ctx spt_tse_level spt_tse_apri
+PNR_PARTS_spt_tse ?= spt_tse_pd spt_tse_list spt_tse_load spt_tse_ctx spt_tse_apri
 PNR_PARTS_spt_ingress ?= spt_ingress_ant spt_ingress_chan spt_ingress_jobs spt_ingress_track
 PNR_PARTS_spt_rts ?= spt_rts_seq spt_rts_lambda spt_rts_row spt_rts_apri
 PNR_PARTS_spt_ingress_ant ?= spt_ingress_ant_stream spt_ingress_ant_table

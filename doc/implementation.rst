@@ -1188,14 +1188,11 @@ Cells after synthesis come from ``make synth DESIGN=<unit or part>``. The own lo
 ``spt_ingress`` is 800 cells and that of ``spt_rts`` is 14,796 cells (``make synth-glue``). Neither is
 laid out.
 
-``spt_tse`` is laid out by six parts (``PNR_PARTS_spt_tse``): ``spt_tse_pd``, ``spt_tse_list``,
-``spt_tse_load``, ``spt_tse_ctx``, ``spt_tse_level`` and ``spt_tse_apri``. Its RTL contains only its
-part instances and the wires between them. ``spt_tse_ctx`` holds the context state, the issue pick
-and the write-back outcome. ``spt_tse_level`` holds what is kept for each level of a context: the
-two row RAMs, the partial-distance RAM and the order state of the level's children (``fresh_q``,
-``remaining_q``, ``first_q`` and ``up_q``). Its read addresses come from the issue pick, and the
-issued level's order fields return to ``spt_tse_ctx`` in the same cycle, so the issue path crosses
-both parts. The pins of ``spt_tse_apri`` need more perimeter than a square
+``spt_tse`` is laid out by five parts (``PNR_PARTS_spt_tse``): ``spt_tse_pd``, ``spt_tse_list``,
+``spt_tse_load``, ``spt_tse_ctx`` and ``spt_tse_apri``. Its RTL contains only its part instances and
+the wires between them. ``spt_tse_ctx`` holds the context state, the issue pick, the write-back and
+the row and partial-distance RAMs. The RAMs stay with the issue pick because their read addresses
+are formed from it in the same cycle. The pins of ``spt_tse_apri`` need more perimeter than a square
 core at 40 % gives, so it is laid out at 22 % (``syn/config.mk``), which gives about 532 um. On the
 RTL of commit 0a7fa6d, before
 ``spt_tse_ctx`` was split off, ``make synth-glue DESIGN=spt_tse`` gave 69,076 cells with 26
@@ -1212,17 +1209,11 @@ RTL of commit 0a7fa6d, before
      - Perimeter the pins need
      - Perimeter at 40 %
    * - ``spt_tse_ctx``
-     - 23,450
-     - 3,120
-     - 3,067
-     - 294.4 um
-     - 353.3 um
-   * - ``spt_tse_level``
-     - 16,360 with 26 macros
-     - 4,415
-     - 2,245
-     - 215.5 um
-     - 420.2 um
+     - 40,163 with 26 macros
+     - 7,518
+     - 5,056
+     - 485.4 um
+     - 548.4 um
    * - ``spt_tse_apri``
      - 29,859
      - 3,886
@@ -1236,39 +1227,11 @@ RTL of commit 0a7fa6d, before
      - not laid out
      - not laid out
 
-The perimeters are computed as for the parts of ``spt_rts`` below. Most of the port bits of
-``spt_tse_ctx`` are the context headers (1,976), and most of those of ``spt_tse_level`` are the row
-words in and out (2,016). Before ``spt_tse_level`` was split off, ``spt_tse_ctx`` had 40,163 cells
-with 26 macros and 5,056 port bits, 0.4 % over the size (``make synth DESIGN=spt_tse_ctx`` on the
-RTL of commit f6aaeef). The split moves registers and RAMs without a change, and a Yosys
-equivalence check of the whole ``spt_tse`` before and after it, with the other four parts cut out
-as ports and the moved registers paired by name, proved every compared signal equal. On a copy
-with the two results of the prune choice of ``remaining_q`` swapped, the check leaves its 2,048 bits
-unproven and fails. The check is not kept. With ``spt_tse_apri`` a part, the own logic of ``spt_tse`` is the few header-field
-assignments between the parts.
-
-.. list-table:: Slack of the context and level parts after synthesis, without wires (``make sta DESIGN=<part>``)
-   :header-rows: 1
-
-   * - Part
-     - Setup WC
-     - Hold WC
-     - Setup BC
-     - Hold BC
-   * - ``spt_tse_ctx``
-     - +554.3 ps
-     - +79.4 ps
-     - +944.0 ps
-     - +37.0 ps
-   * - ``spt_tse_level``
-     - +901.3 ps
-     - +98.5 ps
-     - +1105.3 ps
-     - +46.3 ps
-
-Each part sees a quarter of the period at its ports, so the issue path through both parts is
-timed only with the whole engine, which has not been timed since the split. None of
-``spt_tse_ctx``, ``spt_tse_level`` and ``spt_tse_apri`` has been laid out.
+The perimeters are computed as for the parts of ``spt_rts`` below. ``spt_tse_ctx`` is 0.4 % over
+40,000 cells when synthesized alone, because it keeps every port. Most of its port bits are the
+context headers (1,976) and the row words in and out (2,016). Neither part has been laid out. With
+``spt_tse_apri`` a part, the own logic of ``spt_tse`` is the few header-field assignments between
+the parts.
 
 ``spt_ingress_ant`` is laid out by its two parts. Synthesized whole it has 55,593 cells with 32
 ``fakeregfile_128x64`` macros and 4,341 port bits (``make synth DESIGN=spt_ingress_ant``), past the
@@ -1717,8 +1680,8 @@ Units past the size
 -------------------
 
 ``PNR_OVERSIZE`` is empty: every unit past the size is laid out by parts, and every part
-synthesizes under it, except ``spt_tse_list`` (43,339 cells), which is laid out whole as given
-above. Any new part must be synthesized with ``make synth`` before it is laid out.
+synthesizes under it or, in the case of ``spt_tse_ctx`` (40,163 cells), within 0.4 % of it. Any new
+part must be synthesized with ``make synth`` before it is laid out.
 
 Netlist simulation
 ------------------

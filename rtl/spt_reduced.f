@@ -45,7 +45,6 @@ rtl/spt_tse_pd_child.sv
 rtl/spt_tse_pd.sv
 rtl/spt_tse_list.sv
 rtl/spt_tse_apri.sv
-rtl/spt_tse_level.sv
 rtl/spt_tse_ctx.sv
 rtl/spt_tse.sv
 rtl/spt_rts_seq.sv

@@ -48,62 +48,50 @@ module spt_tse
 );
 
   // loader
-  logic                              hdr_valid;
-  logic            [   ContextW-1:0] hdr_ctx;
-  spt_load_hdr_t                     hdr_beat;
-  logic                              last_valid;
-  logic            [   ContextW-1:0] last_ctx;
-  logic                              copy_done;
-  logic            [   ContextW-1:0] copy_ctx;
-  logic                              row_wen;
-  logic            [   RowAddrW-1:0] row_waddr;
-  spt_tse_row_t                      row_even_wdata;
-  spt_tse_row_t                      row_odd_wdata;
-  logic                              apri_wen;
-  logic            [   ContextW-1:0] apri_ctx;
-  spt_apri_row_t                     apri_block;
+  logic                             hdr_valid;
+  logic            [  ContextW-1:0] hdr_ctx;
+  spt_load_hdr_t                    hdr_beat;
+  logic                             last_valid;
+  logic            [  ContextW-1:0] last_ctx;
+  logic                             copy_done;
+  logic            [  ContextW-1:0] copy_ctx;
+  logic                             row_wen;
+  logic            [  RowAddrW-1:0] row_waddr;
+  spt_tse_row_t                     row_even_wdata;
+  spt_tse_row_t                     row_odd_wdata;
+  logic                             apri_wen;
+  logic            [  ContextW-1:0] apri_ctx;
+  spt_apri_row_t                    apri_block;
 
   // issue
-  logic                              issue_valid;
-  logic            [   ContextW-1:0] issue_ctx;
-  spt_tse_op_t                       issue_op;
-  logic signed     [  SymValueW-1:0] issue_sym_re      [   RowSlots];
-  logic signed     [  SymValueW-1:0] issue_sym_im      [   RowSlots];
-  spt_tse_row_t                      row_even_rdata;
-  spt_tse_row_t                      row_odd_rdata;
-  logic            [    MetricW-1:0] pd_rdata;
-  spt_apri_level_t                   apri_level;
-  logic            [   RowAddrW-1:0] row_raddr;
-  logic            [    PdAddrW-1:0] level_raddr;
-  logic                              level_fresh;
-  logic            [  PamPoints-1:0] level_remaining;
-  logic            [  SymIndexW-1:0] level_first;
-  logic                              level_up;
+  logic                             issue_valid;
+  logic            [  ContextW-1:0] issue_ctx;
+  spt_tse_op_t                      issue_op;
+  logic signed     [ SymValueW-1:0] issue_sym_re      [   RowSlots];
+  logic signed     [ SymValueW-1:0] issue_sym_im      [   RowSlots];
+  spt_tse_row_t                     row_even_rdata;
+  spt_tse_row_t                     row_odd_rdata;
+  logic            [   MetricW-1:0] pd_rdata;
+  spt_apri_level_t                  apri_level;
 
   // writeback
-  logic                              wb_valid;
-  spt_tse_op_t                       wb_op;
-  spt_tse_child_t                    wb_child;
-  logic            [    MetricW-1:0] wb_dist;
-  logic            [    MetricW-1:0] wb_metric;
-  logic                              list_insert;
-  logic            [      PathW-1:0] wb_path;
-  logic            [NumContexts-1:0] list_start;
-  logic            [NumContexts-1:0] search_start;
-  logic                              wb_live;
-  logic                              wb_prune;
-  logic                              wb_descend;
-  logic            [  MaxLevels-1:0] wb_open;
+  logic                             wb_valid;
+  spt_tse_op_t                      wb_op;
+  spt_tse_child_t                   wb_child;
+  logic            [   MetricW-1:0] wb_dist;
+  logic            [   MetricW-1:0] wb_metric;
+  logic                             list_insert;
+  logic            [     PathW-1:0] wb_path;
 
   // list
-  logic                              list_radius_valid;
-  logic            [   ContextW-1:0] list_radius_ctx;
-  logic            [    RadiusW-1:0] list_radius;
+  logic                             list_radius_valid;
+  logic            [  ContextW-1:0] list_radius_ctx;
+  logic            [   RadiusW-1:0] list_radius;
 
   // fields of each context's header
-  logic            [      ClipW-1:0] ctx_clip          [NumContexts];
-  logic            [      NvarW-1:0] ctx_nvar          [NumContexts];
-  logic            [ ListCountW-1:0] list_size         [NumContexts];
+  logic            [     ClipW-1:0] ctx_clip          [NumContexts];
+  logic            [     NvarW-1:0] ctx_nvar          [NumContexts];
+  logic            [ListCountW-1:0] list_size         [NumContexts];
 
   spt_tse_load u_load (
       .clk                  (clk),
@@ -138,28 +126,23 @@ module spt_tse
       .load_ctx_last_ctx_i     (last_ctx),
       .load_ctx_copy_done_i    (copy_done),
       .load_ctx_copy_ctx_i     (copy_ctx),
+      .load_row_wen_i          (row_wen),
+      .load_row_waddr_i        (row_waddr),
+      .load_row_even_i         (row_even_wdata),
+      .load_row_odd_i          (row_odd_wdata),
       .ctx_pd_issue_valid_o    (issue_valid),
       .ctx_pd_issue_ctx_o      (issue_ctx),
       .ctx_pd_issue_op_o       (issue_op),
       .ctx_pd_issue_sym_re_o   (issue_sym_re),
       .ctx_pd_issue_sym_im_o   (issue_sym_im),
-      .ctx_lvl_row_raddr_o     (row_raddr),
-      .ctx_lvl_rd_addr_o       (level_raddr),
-      .lvl_ctx_fresh_i         (level_fresh),
-      .lvl_ctx_remaining_i     (level_remaining),
-      .lvl_ctx_first_i         (level_first),
-      .lvl_ctx_up_i            (level_up),
+      .ctx_pd_row_even_o       (row_even_rdata),
+      .ctx_pd_row_odd_o        (row_odd_rdata),
+      .ctx_pd_dist_o           (pd_rdata),
       .pd_ctx_valid_i          (wb_valid),
       .pd_ctx_op_i             (wb_op),
       .pd_ctx_child_i          (wb_child),
       .pd_ctx_dist_i           (wb_dist),
       .pd_ctx_metric_i         (wb_metric),
-      .ctx_lvl_list_start_o    (list_start),
-      .ctx_lvl_search_start_o  (search_start),
-      .ctx_lvl_live_o          (wb_live),
-      .ctx_lvl_prune_o         (wb_prune),
-      .ctx_lvl_descend_o       (wb_descend),
-      .lvl_ctx_open_i          (wb_open),
       .ctx_list_insert_valid_o (list_insert),
       .ctx_list_insert_path_o  (wb_path),
       .list_ctx_radius_valid_i (list_radius_valid),
@@ -189,35 +172,6 @@ module spt_tse
       .rts_tse_start_radius_i  (rts_tse_start_radius_i),
       .llr_tse_done_i          (llr_tse_done_i),
       .llr_tse_done_ctx_i      (llr_tse_done_ctx_i)
-  );
-
-  // rows, partial distances and order state of each context's levels
-  spt_tse_level u_level (
-      .clk                   (clk),
-      .rst_n                 (rst_n),
-      .load_lvl_row_wen_i    (row_wen),
-      .load_lvl_row_waddr_i  (row_waddr),
-      .load_lvl_row_even_i   (row_even_wdata),
-      .load_lvl_row_odd_i    (row_odd_wdata),
-      .ctx_lvl_rd_en_i       (issue_valid),
-      .ctx_lvl_row_raddr_i   (row_raddr),
-      .ctx_lvl_rd_addr_i     (level_raddr),
-      .lvl_pd_row_even_o     (row_even_rdata),
-      .lvl_pd_row_odd_o      (row_odd_rdata),
-      .lvl_pd_dist_o         (pd_rdata),
-      .lvl_ctx_fresh_o       (level_fresh),
-      .lvl_ctx_remaining_o   (level_remaining),
-      .lvl_ctx_first_o       (level_first),
-      .lvl_ctx_up_o          (level_up),
-      .ctx_lvl_list_start_i  (list_start),
-      .ctx_lvl_search_start_i(search_start),
-      .pd_lvl_op_i           (wb_op),
-      .pd_lvl_child_i        (wb_child),
-      .pd_lvl_metric_i       (wb_metric),
-      .ctx_lvl_live_i        (wb_live),
-      .ctx_lvl_prune_i       (wb_prune),
-      .ctx_lvl_descend_i     (wb_descend),
-      .lvl_ctx_open_o        (wb_open)
   );
 
   always_comb begin

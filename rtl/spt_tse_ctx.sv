@@ -2,68 +2,63 @@ module spt_tse_ctx
   import spt_pkg::*;
   import spt_tse_pkg::*;
 (
-    input  logic                                  clk,
-    input  logic                                  rst_n,
-    input  logic           [ NumTenants-1:0]      cfg_tenant_flush_i,
-    input  logic           [ NumTenants-1:0]      sch_eng_credit_i,
-    input  logic                                  load_ctx_hdr_valid_i,
-    input  logic           [   ContextW-1:0]      load_ctx_hdr_ctx_i,
-    input  spt_load_hdr_t                         load_ctx_hdr_i,
-    input  logic                                  load_ctx_last_valid_i,
-    input  logic           [   ContextW-1:0]      load_ctx_last_ctx_i,
-    input  logic                                  load_ctx_copy_done_i,
-    input  logic           [   ContextW-1:0]      load_ctx_copy_ctx_i,
-    output logic                                  ctx_pd_issue_valid_o,
-    output logic           [   ContextW-1:0]      ctx_pd_issue_ctx_o,
-    output spt_tse_op_t                           ctx_pd_issue_op_o,
-    output logic signed    [  SymValueW-1:0]      ctx_pd_issue_sym_re_o   [   RowSlots],
-    output logic signed    [  SymValueW-1:0]      ctx_pd_issue_sym_im_o   [   RowSlots],
-    output logic           [   RowAddrW-1:0]      ctx_lvl_row_raddr_o,
-    output logic           [    PdAddrW-1:0]      ctx_lvl_rd_addr_o,
-    input  logic                                  lvl_ctx_fresh_i,
-    input  logic           [  PamPoints-1:0]      lvl_ctx_remaining_i,
-    input  logic           [  SymIndexW-1:0]      lvl_ctx_first_i,
-    input  logic                                  lvl_ctx_up_i,
-    input  logic                                  pd_ctx_valid_i,
-    input  spt_tse_op_t                           pd_ctx_op_i,
-    input  spt_tse_child_t                        pd_ctx_child_i,
-    input  logic           [    MetricW-1:0]      pd_ctx_dist_i,
-    input  logic           [    MetricW-1:0]      pd_ctx_metric_i,
-    output logic           [NumContexts-1:0]      ctx_lvl_list_start_o,
-    output logic           [NumContexts-1:0]      ctx_lvl_search_start_o,
-    output logic                                  ctx_lvl_live_o,
-    output logic                                  ctx_lvl_prune_o,
-    output logic                                  ctx_lvl_descend_o,
-    input  logic           [  MaxLevels-1:0]      lvl_ctx_open_i,
-    output logic                                  ctx_list_insert_valid_o,
-    output logic           [      PathW-1:0]      ctx_list_insert_path_o,
-    input  logic                                  list_ctx_radius_valid_i,
-    input  logic           [   ContextW-1:0]      list_ctx_radius_ctx_i,
-    input  logic           [    RadiusW-1:0]      list_ctx_radius_i,
-    output logic                                  eng_sch_node_valid_o,
-    output spt_tenant_t                           eng_sch_node_tenant_o,
-    output logic                                  eng_sch_ctx_free_valid_o,
-    output logic           [   ContextW-1:0]      eng_sch_ctx_free_ctx_o,
-    output logic           [ NumTenants-1:0]      eng_csr_flush_done_o,
-    output spt_ctx_phase_e                        tse_phase_o             [NumContexts],
-    output logic                                  tse_kill_o              [NumContexts],
-    output spt_load_hdr_t                         tse_hdr_o               [NumContexts],
-    output logic           [  MaxLayers-1:0][1:0] tse_qam_o               [NumContexts],
-    output logic                                  tse_exhausted_o         [NumContexts],
-    output logic                                  tse_rts_leaf_valid_o,
-    output logic           [   ContextW-1:0]      tse_rts_leaf_ctx_o,
-    output logic           [    MetricW-1:0]      tse_rts_leaf_metric_o,
-    output logic           [      PathW-1:0]      tse_rts_leaf_path_o,
-    input  logic                                  rts_tse_init_done_i,
-    input  logic           [   ContextW-1:0]      rts_tse_init_ctx_i,
-    input  logic                                  rts_tse_start_done_i,
-    input  logic           [   ContextW-1:0]      rts_tse_start_ctx_i,
-    input  logic                                  rts_tse_start_search_i,
-    input  logic           [     LevelW-1:0]      rts_tse_start_depth_i,
-    input  logic           [  PamPoints-1:0]      rts_tse_start_mask_i,
-    input  logic           [    RadiusW-1:0]      rts_tse_start_radius_i,
-    input  logic                                  llr_tse_done_i,
-    input  logic           [   ContextW-1:0]      llr_tse_done_ctx_i
+    input  logic                                 clk,
+    input  logic                                 rst_n,
+    input  logic           [NumTenants-1:0]      cfg_tenant_flush_i,
+    input  logic           [NumTenants-1:0]      sch_eng_credit_i,
+    input  logic                                 load_ctx_hdr_valid_i,
+    input  logic           [  ContextW-1:0]      load_ctx_hdr_ctx_i,
+    input  spt_load_hdr_t                        load_ctx_hdr_i,
+    input  logic                                 load_ctx_last_valid_i,
+    input  logic           [  ContextW-1:0]      load_ctx_last_ctx_i,
+    input  logic                                 load_ctx_copy_done_i,
+    input  logic           [  ContextW-1:0]      load_ctx_copy_ctx_i,
+    input  logic                                 load_row_wen_i,
+    input  logic           [  RowAddrW-1:0]      load_row_waddr_i,
+    input  spt_tse_row_t                         load_row_even_i,
+    input  spt_tse_row_t                         load_row_odd_i,
+    output logic                                 ctx_pd_issue_valid_o,
+    output logic           [  ContextW-1:0]      ctx_pd_issue_ctx_o,
+    output spt_tse_op_t                          ctx_pd_issue_op_o,
+    output logic signed    [ SymValueW-1:0]      ctx_pd_issue_sym_re_o   [   RowSlots],
+    output logic signed    [ SymValueW-1:0]      ctx_pd_issue_sym_im_o   [   RowSlots],
+    output spt_tse_row_t                         ctx_pd_row_even_o,
+    output spt_tse_row_t                         ctx_pd_row_odd_o,
+    output logic           [   MetricW-1:0]      ctx_pd_dist_o,
+    input  logic                                 pd_ctx_valid_i,
+    input  spt_tse_op_t                          pd_ctx_op_i,
+    input  spt_tse_child_t                       pd_ctx_child_i,
+    input  logic           [   MetricW-1:0]      pd_ctx_dist_i,
+    input  logic           [   MetricW-1:0]      pd_ctx_metric_i,
+    output logic                                 ctx_list_insert_valid_o,
+    output logic           [     PathW-1:0]      ctx_list_insert_path_o,
+    input  logic                                 list_ctx_radius_valid_i,
+    input  logic           [  ContextW-1:0]      list_ctx_radius_ctx_i,
+    input  logic           [   RadiusW-1:0]      list_ctx_radius_i,
+    output logic                                 eng_sch_node_valid_o,
+    output spt_tenant_t                          eng_sch_node_tenant_o,
+    output logic                                 eng_sch_ctx_free_valid_o,
+    output logic           [  ContextW-1:0]      eng_sch_ctx_free_ctx_o,
+    output logic           [NumTenants-1:0]      eng_csr_flush_done_o,
+    output spt_ctx_phase_e                       tse_phase_o             [NumContexts],
+    output logic                                 tse_kill_o              [NumContexts],
+    output spt_load_hdr_t                        tse_hdr_o               [NumContexts],
+    output logic           [ MaxLayers-1:0][1:0] tse_qam_o               [NumContexts],
+    output logic                                 tse_exhausted_o         [NumContexts],
+    output logic                                 tse_rts_leaf_valid_o,
+    output logic           [  ContextW-1:0]      tse_rts_leaf_ctx_o,
+    output logic           [   MetricW-1:0]      tse_rts_leaf_metric_o,
+    output logic           [     PathW-1:0]      tse_rts_leaf_path_o,
+    input  logic                                 rts_tse_init_done_i,
+    input  logic           [  ContextW-1:0]      rts_tse_init_ctx_i,
+    input  logic                                 rts_tse_start_done_i,
+    input  logic           [  ContextW-1:0]      rts_tse_start_ctx_i,
+    input  logic                                 rts_tse_start_search_i,
+    input  logic           [    LevelW-1:0]      rts_tse_start_depth_i,
+    input  logic           [ PamPoints-1:0]      rts_tse_start_mask_i,
+    input  logic           [   RadiusW-1:0]      rts_tse_start_radius_i,
+    input  logic                                 llr_tse_done_i,
+    input  logic           [  ContextW-1:0]      llr_tse_done_ctx_i
 );
 
   // context state
@@ -81,6 +76,10 @@ module spt_tse_ctx
   logic           [     LevelW-1:0]      depth_q           [NumContexts];
   spt_tse_level_t                        level_q           [NumContexts];
   logic           [    RadiusW-1:0]      radius_q          [NumContexts];
+  logic           [  MaxLevels-1:0]      fresh_q           [NumContexts];
+  logic           [  PamPoints-1:0]      remaining_q       [NumContexts] [MaxLevels];
+  logic           [  SymIndexW-1:0]      first_q           [NumContexts] [MaxLevels];
+  logic           [  MaxLevels-1:0]      up_q              [NumContexts];
   logic           [      PathW-1:0]      path_q            [NumContexts];
   logic           [NumContexts-1:0]      free_pending_q;
 
@@ -92,8 +91,6 @@ module spt_tse_ctx
   logic           [NumContexts-1:0]      credit_hit_q;
   spt_tse_level_t                        root_level        [NumContexts];
   spt_tse_level_t                        con_root_level    [NumContexts];
-  logic           [NumContexts-1:0]      list_start;
-  logic           [NumContexts-1:0]      search_start;
 
   // loader
   logic                                  hdr_valid;
@@ -122,12 +119,11 @@ module spt_tse_ctx
 
   // writeback
   logic                                  wb_valid;
-  // the child-order fields of a returning expansion are already in wb_child, and its first
-  // point and direction go straight to the level state
+  // the child-order fields of a returning expansion are already in wb_child
   /* verilator lint_off UNUSEDSIGNAL */
   spt_tse_op_t                           wb_op;
-  spt_tse_child_t                        wb_child;
   /* verilator lint_on UNUSEDSIGNAL */
+  spt_tse_child_t                        wb_child;
   logic           [    MetricW-1:0]      wb_dist;
   logic           [    MetricW-1:0]      wb_metric;
   logic                                  wb_live;
@@ -211,15 +207,6 @@ module spt_tse_ctx
     end
   end
 
-  // searches that start at the root, for the level state
-  always_comb begin
-    for (int c = 0; c < NumContexts; c++) begin
-      list_start[c] = copy_end[c] && !(killed_q[c] || kill_now[c]);
-      search_start[c] = rts_tse_start_done_i && rts_tse_start_ctx_i == ContextW'(c) &&
-          phase_q[c] == CtxStart && rts_tse_start_search_i && nodes_q[c] != hdr_q[c].job.budget;
-    end
-  end
-
   // issue fields of a level, formed when a context's depth or constraint is written
   function automatic spt_tse_level_t level_view(
       logic [LevelW-1:0] depth, logic [LayerCountW-1:0] layers,
@@ -291,11 +278,11 @@ module spt_tse_ctx
     issue_op.leaf        = level.leaf;
     issue_op.constrained = constrained_q[issue_ctx];
     issue_op.qam         = level.qam;
-    issue_op.fresh       = lvl_ctx_fresh_i;
+    issue_op.fresh       = fresh_q[issue_ctx][depth];
     issue_op.allowed     = level.allowed;
-    issue_op.remaining   = lvl_ctx_remaining_i;
-    issue_op.first       = lvl_ctx_first_i;
-    issue_op.up          = lvl_ctx_up_i;
+    issue_op.remaining   = remaining_q[issue_ctx][depth];
+    issue_op.first       = first_q[issue_ctx][depth];
+    issue_op.up          = up_q[issue_ctx][depth];
 
     // symbols of the deeper layers, zero elsewhere
     for (int j = 0; j < RowSlots; j++) begin
@@ -311,15 +298,52 @@ module spt_tse_ctx
         issue_sym_im[j] = '0;
       end
     end
+
+    issue_row_addr = {issue_ctx, level.layer[LayerW-1:1]};
+    issue_pd_addr  = {issue_ctx, depth};
   end
 
-  // The read addresses stay outside the issue block, because that block takes the order state read
-  // at them and would otherwise form a loop for the simulator.
-  assign issue_row_addr = {issue_ctx, level_q[issue_ctx].layer[LayerW-1:1]};
-  assign issue_pd_addr = {issue_ctx, depth_q[issue_ctx]};
+  // context rows, even and odd sorted layers
+  spt_ram_1r1w #(
+      .Depth(RowDepth),
+      .Width(RowW)
+  ) u_row_even_ram (
+      .clk    (clk),
+      .wen_i  (load_row_wen_i),
+      .waddr_i(load_row_waddr_i),
+      .wdata_i(load_row_even_i),
+      .ren_i  (issue_valid),
+      .raddr_i(issue_row_addr),
+      .rdata_o(ctx_pd_row_even_o)
+  );
 
-  assign ctx_lvl_row_raddr_o = issue_row_addr;
-  assign ctx_lvl_rd_addr_o = issue_pd_addr;
+  spt_ram_1r1w #(
+      .Depth(RowDepth),
+      .Width(RowW)
+  ) u_row_odd_ram (
+      .clk    (clk),
+      .wen_i  (load_row_wen_i),
+      .waddr_i(load_row_waddr_i),
+      .wdata_i(load_row_odd_i),
+      .ren_i  (issue_valid),
+      .raddr_i(issue_row_addr),
+      .rdata_o(ctx_pd_row_odd_o)
+  );
+
+  // partial distances of the fixed path, one per level
+  spt_ram_1r1w #(
+      .Depth(NumContexts * MaxLevels),
+      .Width(MetricW)
+  ) u_pd_ram (
+      .clk    (clk),
+      .wen_i  (wb_descend),
+      .waddr_i({wb_ctx, wb_op.depth + 1'b1}),
+      .wdata_i(wb_metric),
+      .ren_i  (issue_valid),
+      .raddr_i(issue_pd_addr),
+      .rdata_o(ctx_pd_dist_o)
+  );
+
   assign ctx_pd_issue_valid_o = issue_valid;
   assign ctx_pd_issue_ctx_o = issue_ctx;
   assign ctx_pd_issue_op_o = issue_op;
@@ -341,7 +365,7 @@ module spt_tse_ctx
 
   always_comb begin
     for (int d = 0; d < MaxLevels; d++) begin
-      wb_open[d] = LevelW'(d) < wb_op.depth && lvl_ctx_open_i[d];
+      wb_open[d] = LevelW'(d) < wb_op.depth && (fresh_q[wb_ctx][d] || remaining_q[wb_ctx][d] != '0);
     end
     wb_up_found = |wb_open;
     wb_up_depth = '0;
@@ -393,11 +417,6 @@ module spt_tse_ctx
     end
   end
 
-  assign ctx_lvl_list_start_o    = list_start;
-  assign ctx_lvl_search_start_o  = search_start;
-  assign ctx_lvl_live_o          = wb_live;
-  assign ctx_lvl_prune_o         = wb_prune;
-  assign ctx_lvl_descend_o       = wb_descend;
 
   assign ctx_list_insert_valid_o = list_insert;
   assign ctx_list_insert_path_o  = wb_path;
@@ -420,7 +439,13 @@ module spt_tse_ctx
         depth_q[c]       <= '0;
         level_q[c]       <= '0;
         radius_q[c]      <= RadiusInfinite;
+        fresh_q[c]       <= '0;
+        up_q[c]          <= '0;
         path_q[c]        <= '0;
+        for (int d = 0; d < MaxLevels; d++) begin
+          remaining_q[c][d] <= '0;
+          first_q[c][d]     <= '0;
+        end
       end
       free_pending_q <= '0;
       last_issue_q   <= ContextW'(NumContexts - 1);
@@ -458,6 +483,7 @@ module spt_tse_ctx
             depth_q[c]       <= '0;
             level_q[c]       <= root_level[c];
             radius_q[c]      <= RadiusInfinite;
+            fresh_q[c]       <= MaxLevels'(1);
             path_q[c]        <= '0;
           end
         end
@@ -473,8 +499,13 @@ module spt_tse_ctx
           busy_q[c] <= 1'b0;
         end
         if (wb_live && wb_ctx == ContextW'(c)) begin
+          fresh_q[c][wb_op.depth]     <= 1'b0;
+          first_q[c][wb_op.depth]     <= wb_child.first;
+          up_q[c][wb_op.depth]        <= wb_child.up;
+          remaining_q[c][wb_op.depth] <= wb_prune ? '0 : wb_child.remaining;
           if (wb_descend) begin
-            path_q[c] <= wb_path;
+            path_q[c]                    <= wb_path;
+            fresh_q[c][wb_op.depth+1'b1] <= 1'b1;
           end
           if (wb_leaf_taken && wb_op.constrained) begin
             radius_q[c] <= {1'b0, wb_metric};
@@ -514,6 +545,7 @@ module spt_tse_ctx
             radius_q[c]      <= rts_tse_start_radius_i;
             depth_q[c]       <= '0;
             level_q[c]       <= con_root_level[c];
+            fresh_q[c]       <= MaxLevels'(1);
           end
         end
 
