@@ -372,7 +372,7 @@ The models leave out the following, which the flat unit runs cover or which is n
 The combinational cells of a flattened netlist lose their unit's name, so the registers and macros
 of each unit are counted here, and whole units are sized in the synthesis and layout tables.
 
-.. list-table:: Timing of ``spt_engine`` (``make synth DESIGN=spt_engine`` and ``make sta DESIGN=spt_engine``, RTL of commit 3323385)
+.. list-table:: Timing of ``spt_engine`` (``make synth DESIGN=spt_engine`` and ``make sta DESIGN=spt_engine``, RTL of commit f6aaeef)
    :header-rows: 1
    :widths: 22 20 14 11 11 11 11
 
@@ -386,42 +386,47 @@ of each unit are counted here, and whole units are sized in the synthesis and la
    * - ``spt_tse``
      - 21,505
      - 10,339
-     - +335.5 ps
-     - +79.4 ps
-     - +1528.5 ps
+     - +288.3 ps
+     - +81.1 ps
+     - +1499.4 ps
      - +14.1 ps
    * - ``spt_rts``
      - 5,816
      - 6,412
-     - +354.7 ps
+     - +283.7 ps
      - +67.2 ps
-     - +1522.0 ps
-     - +20.1 ps
+     - +1484.4 ps
+     - +20.9 ps
    * - ``spt_llr``
      - 3,073
      - 1,121
-     - +398.3 ps
+     - +334.2 ps
      - +96.7 ps
-     - +1564.3 ps
+     - +1536.1 ps
      - +46.1 ps
    * - whole engine
-     - 306,463 (all cells)
-     - 44,746 (all cells)
-     - +335.5 ps
+     - 307,312 (all cells)
+     - 44,700 (all cells)
+     - +283.7 ps
      - +67.2 ps
-     - +1522.0 ps
+     - +1484.4 ps
      - +14.1 ps
 
 The engine is held to at least a tenth of the period (260.4 ps) of setup slack at WC before layout,
-to leave room for the wires, and on commit 3323385 it has +335.5 ps. Synthesis took 15 min 33 s with
-a peak of 1.55 GB while other builds shared the machine. The worst path runs from the selected
-increment of ``spt_tse_pd_child`` (``increment_s5``) into the element count of the list
-(``u_tse.u_list.count_o``), and the a-priori products of ``spt_rts_apri`` (``product_q``) follow at
-+354.7 ps. Commit e0b9edb differs only in the form of the two partial-sum adds of stage 2, and on
-its netlist (306,540 cells) the engine had +255.3 ps, short of the margin, from the registered cross
-term (``cross_o``) through stage 4 into ``increment_s5``, with ``product_q`` at +261.9 ps. Neither
-path passes through those adds. On commit 792e4a8 the engine had +274.0 ps, and a query on that
-netlist gave these register groups:
+to leave room for the wires, and on commit f6aaeef, whose engine RTL is the one on this landing, it
+has +283.7 ps. Synthesis took 22 min 30 s with a peak of 1.49 GB while a layout and other builds
+shared the machine. The worst path runs from the a-priori bit register of the search sequencer
+(``u_rts.u_seq.apri_bit_o``) into the reach register of ``spt_rts_apri`` (``reach_o``). Commit
+f6aaeef writes the prefix adder of the partial-distance parts as masked vector operations in place
+of a loop over the bits, which Yosys shows equal to the loop form and to a plain add at every width
+used, dense and sparse. The engine had +335.5 ps on commit 3323385 with the loop form. A split of
+``spt_tse_ctx`` into two parts, shown equal to it by a Yosys equivalence check, gave +217.0 ps on
+the stage-4 energy terms of ``spt_tse_pd_terms``, whose RTL it did not touch, so the split was taken
+back. The margin moves with the mapping in this way. Commit e0b9edb differs from commit 3323385 only
+in the form of the two partial-sum adds of stage 2, and on its netlist (306,540 cells) the engine
+had +255.3 ps, from the registered cross term (``cross_o``) through stage 4 into ``increment_s5``,
+with ``product_q`` at +261.9 ps. Neither path passes through those adds. On commit 792e4a8 the
+engine had +274.0 ps, and a query on that netlist gave these register groups:
 
 .. list-table:: Worst setup path into register groups of ``spt_engine`` at WC (RTL of commit 792e4a8)
    :header-rows: 1
