@@ -1278,12 +1278,22 @@ so its second layout (commit e047a78) took the store's macro halo, clock pin and
 settings. It stopped in macro placement (``MPL-0003``): with the wider halo the 32 macros take
 24,497 of the 28,787 um^2 of a core at 40 %, and the store runs at 25 %. The part is listed after
 these two layouts. ``spt_rot_arb`` passes ``make pnr DESIGN=spt_rot_arb`` on the same commit (954
-cells, setup +883.0 ps at WC and +1109.1 ps at BC, hold +131.7 ps at WC and +59.3 ps at BC, 0 DRC,
-0 unrouted, 6.5 minutes), and ``spt_qrd_arb`` passes ``make pnr DESIGN=spt_qrd_arb`` (3,342 cells,
-setup +1189.4 ps at WC and +1602.4 ps at BC, hold +96.8 ps at WC and +43.5 ps at BC, 0 DRC,
-0 unrouted, 17.7 minutes). The first layout of
-``spt_ingress_ant_table`` was stopped by hand after 47 minutes of detailed routing, with its first
-pass at 80 % and 7,795 violations and a peak of 10.9 GB, to leave memory for a CI run.
+cells, setup +883.0 ps at WC and +1109.1 ps at BC, hold +131.7 ps at WC and +59.3 ps at BC, 0 DRC, 0
+unrouted, 6.5 minutes), and ``spt_qrd_arb`` passes ``make pnr DESIGN=spt_qrd_arb`` (3,342 cells,
+setup +1189.4 ps at WC and +1602.4 ps at BC, hold +96.8 ps at WC and +43.5 ps at BC, 0 DRC, 0
+unrouted, 17.7 minutes). Three more parts of the QR pass on commit f6aaeef, whose RTL for them is
+this landing's: ``spt_qrd_sqrt`` (10,479 cells, setup +767.4 ps at WC and +1722.0 ps at BC, hold
++95.8 ps at WC and +46.7 ps at BC, 24 minutes, 4.0 GB), ``spt_qrd_seq`` (16,693 cells, +483.0 and
++1004.7 ps, hold +82.5 and +36.0 ps, 21 minutes, 5.6 GB) and ``spt_qrd_out`` (21,770 cells, +1151.2
+and +1568.8 ps, hold +80.0 and +43.1 ps, 34 minutes, 8.1 GB), each with 0 DRC and 0 unrouted nets.
+``spt_ingress_ant_table`` was laid out twice, and both runs were stopped by hand in detailed
+routing. At 40 % utilization (commit 5ea1bd6) the repair after global routing left -28.0 ps of setup
+at WC on ``apri_accepted_o``, and the first routing pass reached 80 % with 7,795 violations at 10.9
+GB. At 25 % (commit 1fadd83) the same repair left -166.9 ps at the same port, and the first pass
+reached 80 % with 6,524 violations at 13.2 GB. The accepted a-priori count is a population count
+formed from the part's inputs within the cycle, and the stream part adds it to its element-in count
+in the same cycle, so the path takes both parts' port budgets. The part is listed after these two
+layouts, with -28.0 ps before detailed routing as its best figure.
 
 ``spt_tse_list`` passes ``make pnr DESIGN=spt_tse_list`` on the RTL of commit 65e70b0, in 1 h 49 min
 with 3 cores. Detailed routing takes 1 h 20 min of that, ends its first pass with 11,551 violations

@@ -18,7 +18,7 @@ one 384 MHz clock.
 
 Both builds contain every feature of the requirements' first release and pass their test lists, and
 no known issue corrupts data or hangs. The release criteria are not yet met, so this is not a
-release. Still missing are a passing `make pnr` for every unit or part (fourteen units and parts pass,
+release. Still missing are a passing `make pnr` for every unit or part (seventeen units and parts pass,
 the rest fail, are unfinished or were not run on the current RTL), hold at BC of the array top before
 layout (missed by 1.7 ps), and CI within half an hour on an idle machine, which has not been measured
 for this version. Known issues lists each.
@@ -137,7 +137,7 @@ ingress counters and the picks were run on the affected list lines only, which p
 | Synthesized `spt_top_reduced` at one engine, from X in Icarus, RTL of commit a188b93 (with soft-input detection) | every control output known after reset | known in all 275 cycles checked after reset, the a-priori ready outputs among them | `make netsim` (`netsim-reset`) |
 | The same netlist, `NETSIM_TEST` replayed from X | passes one top-level test against the model | passes: every output as in the RTL in 2,663 cycles, 64 of 64 beats as in the model (no flagged job in this test) | `make netsim` (`netsim-replay`) 
 | The reduced build at one engine, RTL of commit bc21711 (this landing's engine, antenna and input-stage RTL; the context part of the tree search, which a Yosys equivalence check showed equal to the RTL it replaced, came later), with a flagged test replayed (`NETSIM_TEST` with `--apri=uniform`: one tenant, 4 layers, 16-QAM, two flagged jobs of 32 elements) | passes one flagged top-level test against the model | passes: known in all 275 cycles after reset; every output as in the RTL in 2,664 cycles, 64 of 64 beats as in the model; the same on commit e71c135 | `make netsim-synth`, then `make netsim NETSIM_TEST="--test=random --apri=uniform --tenants=1 --layers=4 --qam=16 --elems=32 --group=32 --jobs=2 --list=4 --sparse=4 --snr-db=12 --seed=netsim_apri"` |
-| Layout of each unit | every net routed, no DRC violation, no negative slack at WC and BC | passes for `spt_desc`, `spt_tse_load`, `spt_sched`, `spt_llr`, `spt_ingress_jobs`, `spt_csr` (setup +954.0 ps WC, +1142.3 ps BC, hold +81.9 ps WC, +36.8 ps BC), `spt_ingress_chan` (setup +49.7 ps WC, +721.8 ps BC, hold +79.0 ps WC, +15.7 ps BC, RTL of commit 95ba67d), `spt_ingress_track` (setup +417.8 ps WC, +1175.7 ps BC, hold +78.8 ps WC, +35.7 ps BC, RTL of commit 95ba67d), `spt_rts_seq` (setup +420.4 ps WC, +880.5 ps BC, hold +82.5 ps WC, +37.2 ps BC, RTL of commit 83d61aa), `spt_rts_row` (setup +289.6 ps WC, +841.2 ps BC, hold +109.5 ps WC, +54.8 ps BC, 27,425 cells, RTL of commit e71c135), `spt_rts_apri` (setup +136.0 ps WC, +1093.4 ps BC, hold +76.4 ps WC, +37.7 ps BC, 23,392 cells, RTL of commit 5ea1bd6; both parts changed afterwards by the registered class-2 layer of the search's working row, which was not laid out) and `spt_rot_arb` (setup +883.0 ps WC, +1109.1 ps BC, hold +131.7 ps WC, +59.3 ps BC, 954 cells, RTL of commit e047a78), `spt_qrd_arb` (setup +1189.4 ps WC, +1602.4 ps BC, hold +96.8 ps WC, +43.5 ps BC, 3,342 cells, RTL of commit e047a78), `spt_tse_list` (setup +103.00 ps WC, +1066.99 ps BC, hold +29.63 ps WC, +37.87 ps BC, 0 DRC violations, 0 unrouted nets, `make pnr DESIGN=spt_tse_list` on the RTL of commit 65e70b0); the others fail or were not finished (known issue) | `make pnr DESIGN=<unit or part>`, read by `scripts/pnr_report.py` |
+| Layout of each unit | every net routed, no DRC violation, no negative slack at WC and BC | passes for `spt_desc`, `spt_tse_load`, `spt_sched`, `spt_llr`, `spt_ingress_jobs`, `spt_csr` (setup +954.0 ps WC, +1142.3 ps BC, hold +81.9 ps WC, +36.8 ps BC), `spt_ingress_chan` (setup +49.7 ps WC, +721.8 ps BC, hold +79.0 ps WC, +15.7 ps BC, RTL of commit 95ba67d), `spt_ingress_track` (setup +417.8 ps WC, +1175.7 ps BC, hold +78.8 ps WC, +35.7 ps BC, RTL of commit 95ba67d), `spt_rts_seq` (setup +420.4 ps WC, +880.5 ps BC, hold +82.5 ps WC, +37.2 ps BC, RTL of commit 83d61aa), `spt_rts_row` (setup +289.6 ps WC, +841.2 ps BC, hold +109.5 ps WC, +54.8 ps BC, 27,425 cells, RTL of commit e71c135), `spt_rts_apri` (setup +136.0 ps WC, +1093.4 ps BC, hold +76.4 ps WC, +37.7 ps BC, 23,392 cells, RTL of commit 5ea1bd6; both parts changed afterwards by the registered class-2 layer of the search's working row, which was not laid out) and `spt_rot_arb` (setup +883.0 ps WC, +1109.1 ps BC, hold +131.7 ps WC, +59.3 ps BC, 954 cells, RTL of commit e047a78), `spt_qrd_arb` (setup +1189.4 ps WC, +1602.4 ps BC, hold +96.8 ps WC, +43.5 ps BC, 3,342 cells, RTL of commit e047a78), `spt_qrd_sqrt` (setup +767.4 ps WC, +1722.0 ps BC, hold +95.8 ps WC, +46.7 ps BC, 10,479 cells), `spt_qrd_seq` (setup +483.0 ps WC, +1004.7 ps BC, hold +82.5 ps WC, +36.0 ps BC, 16,693 cells), `spt_qrd_out` (setup +1151.2 ps WC, +1568.8 ps BC, hold +80.0 ps WC, +43.1 ps BC, 21,770 cells; these three on the RTL of commit f6aaeef, which is this landing's RTL for them), `spt_tse_list` (setup +103.00 ps WC, +1066.99 ps BC, hold +29.63 ps WC, +37.87 ps BC, 0 DRC violations, 0 unrouted nets, `make pnr DESIGN=spt_tse_list` on the RTL of commit 65e70b0); the others fail or were not finished (known issue) | `make pnr DESIGN=<unit or part>`, read by `scripts/pnr_report.py` |
 
 The three rows of flagged jobs on the link were measured by the list lines and `make link` lines on
 harnesses built without coverage, not by `.ci/run`.
