@@ -95,11 +95,14 @@ reduced_lanes = $(shell sed -n 's/^PNR_PARAMS_$(1) ?= LaneCount \([0-9][0-9]*\)$
 UNIT_PARAMS_spt_rot_mac = -GReducedLanes=$(call reduced_lanes,spt_rot_mac)
 UNIT_PARAMS_spt_qrd_lanes = -GReducedLanes=$(call reduced_lanes,spt_qrd_lanes)
 UNIT_PARAMS_spt_qrd_pivot = -GReducedLanes=$(call reduced_lanes,spt_qrd_pivot)
+# GCC's precompiled header differs between two copies of the tree, so with it the compiler cache
+# missed every file of a mutant's copy. Without it a copy compiles only the files of its change.
+NO_PCH := -MAKEFLAGS VK_PCH_I_FAST= -MAKEFLAGS VK_PCH_I_SLOW=
 unit:
 	@test -n "$(UNIT)" || { echo "unit: set UNIT=<name>"; exit 1; }
 	@mkdir -p build/unit/$(UNIT)
 	verilator --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique \
-	  -j $(UNIT_JOBS) --output-groups 0 $(UNIT_OPT_$(UNIT)) $(UNIT_PARAMS_$(UNIT)) \
+	  -j $(UNIT_JOBS) --output-groups 0 $(NO_PCH) $(UNIT_OPT_$(UNIT)) $(UNIT_PARAMS_$(UNIT)) \
 	  --quiet -CFLAGS -I$(CURDIR)/dv/model --top-module tb_$(UNIT) \
 	  -f dv/unit/$(UNIT)/files.f dv/unit/$(UNIT)/tb_$(UNIT).sv \
 	  -Mdir build/unit/$(UNIT) -o tb_$(UNIT)
@@ -220,7 +223,7 @@ harness:
 	rm -f $(HARNESS_DIR_$(VARIANT))/spt_harness
 	mkdir -p $(HARNESS_DIR_$(VARIANT))
 	verilator --cc --exe --build -j $(HARNESS_JOBS) --output-groups 0 --assert -Wno-fatal \
-	  --x-assign unique --x-initial unique $(HARNESS_FLAGS) $(HARNESS_OPT) \
+	  --x-assign unique --x-initial unique $(HARNESS_FLAGS) $(HARNESS_OPT) $(NO_PCH) \
 	  -CFLAGS -I$(CURDIR)/dv/model -CFLAGS -I$(CURDIR)/dv/harness \
 	  -CFLAGS -DSPT_VARIANT_$(VARIANT) --top-module spt_top_$(VARIANT) \
 	  dv/harness/spt_harness.vlt -f $(call build_list,spt_top_$(VARIANT)) $(wildcard dv/checkers/*.sv) \
