@@ -692,10 +692,12 @@ DROPPED counts beats dropped on arrival only, not the beats of a partial unit th
 or of a unit discarded after it was taken. APRI_IN counts every a-priori beat taken, also when its
 unit is later discarded.
 
-The ingress learns of a newly submitted job within 8 cycles after the SUBMIT write is answered, and
-of the job after a closing job within 8 cycles of the close. A source must not send a job's beats
-before its SUBMIT write has been answered. A beat of the next job that arrives before the block has
-learned of that job is dropped as an unknown tag.
+Every stream of the ingress knows a newly submitted job from 8 cycles after its SUBMIT write is
+answered, whatever closes happen in the meantime. From then on the job's first beat is taken as the
+first beat of a unit in any cycle after the close of the job before it, however short the jobs are.
+A source must not send a job's beats before its SUBMIT write has been answered. A beat of the job
+that arrives within those 8 cycles is either taken or dropped and counted as an unknown tag, and
+which of the two is free.
 
 A job closes on a stream when one of these happens, and each fault is the job's first fault only:
 
@@ -834,7 +836,9 @@ regularization variance:
 - ``sc2[k] = rnd(w * c2k, 14)``, F2;
 - ``e[k] = usat36(max(0, rnd(rd[k]^2, 6) - sc2[k]))``, F2;
 - ``g[k] = usat36(sc2[k] * Ak^2)``, F2;
-- ``cs[k] = 2^24 - 1`` when e[k] = 0, else ``min(2^24 - 1, floor(rd[k] * 2^26 / e[k]))``.
+- the center scale, held as a 19-bit mantissa ``csm[k]`` and a 5-bit exponent ``csx[k]``. With
+  ``q = floor(rd[k] * 2^26 / e[k])``, ``csx[k] = min(17, max(0, bitlen(q) - 19))`` and
+  ``csm[k] = min(2^19 - 1, q >>> csx[k])``. When e[k] = 0, csm[k] = 2^19 - 1 and csx[k] = 17.
 
 The regularized R makes ||ybar - R s||^2 equal to ||y - H s||^2 + w ||s||^2 plus a constant. The
 term -sc2 s^2 + g of every level removes the bias and keeps each increment non-negative, so the tree
@@ -870,10 +874,14 @@ where v is the job's noise variance (code^2, F0). The sum is at most 512, and pe
 penalty is an integer number of LLR LSBs in metric units, and it is never negative, so partial
 distances stay monotone along a path.
 
-Child order. ``c = (b * cs[k]) >>> 24`` is the center in F8 symbol units. The first child is
+Child order. ``c = (b * csm[k]) >>> (24 - csx[k])`` is the center in F8 symbol units. The first child is
 ``s0 = 2 * (c >>> 9) + 1`` clamped to [-A, A]. The direction is dir = +1 when c >= 256 * s0 and
 dir = -1 otherwise. The children are visited in the order s0, s0 + 2 dir, s0 - 2 dir, s0 + 4 dir,
 s0 - 4 dir and so on, skipping values outside [-A, A], until all 2^(Qm/2) values are used.
+The exponent lets the center reach past the largest symbol on a weak layer, where e[k] is small
+against rd[k]^2. At the cap, any nonzero b gives |c| of at least 4,095, so s0 is then an end symbol
+and the children still come in increasing distance. Because s0 and dir depend on c only up to that
+clamp, c may be saturated at any width of 14 bits or more.
 
 Node expansion. One node expansion evaluates exactly one child: its increments, its partial
 distances and their comparisons with the radius. It is the unit of the budget and of the engine-cycle accounting.
