@@ -17,9 +17,9 @@ Clock and reset
 ---------------
 
 The block has one clock, ``clk``, at 384 MHz, and one asynchronous active-low reset, ``rst_n``. The
-release of ``rst_n`` is synchronized inside the block by two flops, so the block leaves reset on the
-second rising edge after ``rst_n`` rises. While ``rst_n`` is low and until that release, every
-TREADY, every tenant-ready bit, AWREADY, WREADY and ARREADY are low, every TVALID, BVALID and RVALID
+release of ``rst_n`` is synchronized inside the block by two flops and registered once more for each
+unit, so every unit leaves reset on the third rising edge after ``rst_n`` rises. While ``rst_n`` is
+low and until that release, every TREADY, every tenant-ready bit, AWREADY, WREADY and ARREADY are low, every TVALID, BVALID and RVALID
 is low, and ``irq`` is zero. The first cycle after the release accepts an AXI4-Lite access and a
 stream beat.
 
