@@ -144,7 +144,8 @@ element of the group. A job is ceil(N/G) group records with N vectors in total.
      - Content
    * - record header
      - [3k+2:3k], k = 0..7
-     - detection order: sorted layer k is original layer perm[k]; must be a permutation of 0..n-1
+     - detection order: sorted layer k is original layer perm[k]; must be a permutation of 0..n-1;
+       entries k >= n are ignored
    * -
      - [59:32]
      - regularization variance in code^2 units, zero for an unregularized R
@@ -405,7 +406,7 @@ The global page is at 0x0000. Tenant t's page is at 0x1000 * (t+1).
      - BUILD
      - RO
      - build
-     - [0] 1 for the reduced build, [15:8] engines (16), [23:16] contexts per engine (8)
+     - [0] 1 for the reduced build, [15:8] 16 in every build, [23:16] contexts per engine (8)
    * - 0x008
      - TENANT_EN
      - RW
@@ -613,7 +614,8 @@ The global page is at 0x0000. Tenant t's page is at 0x1000 * (t+1).
      - 0
      - a-priori beats dropped (also counted in DROPPED)
 
-``irq[t]`` is a flop holding the OR over the bits of IRQ_STATUS AND IRQ_ENABLE of tenant t. The counters
+``irq[t]`` is a flop holding the OR over the bits of IRQ_STATUS AND IRQ_ENABLE of tenant t, loaded at
+the same edge as IRQ_STATUS and IRQ_ENABLE, so it follows them in the same cycle. The counters
 are 32 bits and wrap. Writing a counter clears it. An increment in the same cycle as a clearing write
 is applied after the clear, so the counter then holds that increment. DROPPED, APRI_IN and
 APRI_DROPPED count a beat in the cycle after its arrival, on every input stream and in both builds,
@@ -753,7 +755,8 @@ the same bytes as the unflagged job.
 Completion. A job completes when its ingest is complete and all its accepted elements have left on
 the output, after every older job of the tenant has completed. Completion updates DONE_COUNT and
 LAST_DONE and sets IRQ_STATUS[0]. A job fault updates LAST_FAULT, FAULTS and the fault log and sets
-IRQ_STATUS[1] when the job closes with a fault (at submit for a malformed job). The fault log is a
+IRQ_STATUS[1] once the job has closed on every stream, when one of those closes carries a fault (at
+submit for a malformed job). The fault log is a
 16-entry FIFO shared by all tenants. A fault that finds it full is not logged there, and
 FAULT_LOG_STATUS[8] is set. A fault that arrives in the same cycle as a read that pops a full log is
 logged.
@@ -945,7 +948,7 @@ LLR. Bit b has the limit ``M = C + |a_b|`` (at most 255). When lambda_bar is mis
 magnitude is M. Otherwise ``delta = min(lambda_bar - lambda_ML, list_radius)`` and the magnitude is
 ``min(M, (delta * inv_mant + 2^(inv_shift+15)) >>> (inv_shift+16))``, so one LSB is 0.25 in natural
 log units. The posterior LD is the magnitude when the ML leaf's bit is 0 and its negation when the
-bit is 1, held as a sign and a magnitude of 8 bits. The extrinsic LLR is ``LE = LD - a_b``, formed
+bit is 1, held as a sign and a magnitude of 8 bits, and a delta below zero gives magnitude 0. The extrinsic LLR is ``LE = LD - a_b``, formed
 at 10 bits signed, and the byte is LE saturated to [-C, C], in two's complement. For an unflagged
 job a_b = 0 and LE = LD. The quotient of every metric k * v by this scaling is at least k, so the
 missing case and the clip of delta give the same magnitude as an unclipped delta would. The bits of a layer's real and imaginary symbols follow the labels of 3GPP TS
@@ -1061,7 +1064,7 @@ last beat is taken, so one whose last beat is taken in the first cycle of the re
 counted. ELEMS_IN counts an element when it is accepted, so until the reset ends it includes the
 accepted elements that the reset drops. The tenant's staging registers,
 queue, IRQ_STATUS, IRQ_ENABLE, counters,
-LAST_DONE, LAST_FAULT, WEIGHT, CTX_QUOTA, BUDGET_CAP, CLIP and RTS_THR return to their reset values,
+DONE_COUNT, LAST_DONE, LAST_FAULT, WEIGHT, CTX_QUOTA, BUDGET_CAP, CLIP and RTS_THR return to their reset values,
 its TENANT_EN bit is cleared, and NEXT_TAG keeps its value, so beats of old jobs cannot match a new
 job. A write of 1 to TENANT_RST[t] while the reset is in progress has no further effect. The first
 cycle after the reset ends accepts a write to the tenant's registers.
@@ -1122,6 +1125,11 @@ entries, 64 receive ports and sigma^2 = 10^(-SNR/10) per port are used throughou
      - 4-layer 64-QAM at -3.75 dB, budget 2^20 - 1, L = 16, K = 16, clip 64, rate-1/2 code of 512
        bits, the first pass unflagged and the second flagged with the decoder's extrinsic bytes of
        the first pass, block errors counted after each
+
+A tenant's weighted share in a window is its weight over the sum of the weights of the tenants
+backlogged in the window, times the engine cycles charged to those tenants. The isolation target
+holds every other tenant to 95 % of that share, and its latency reference is the same load with
+tenant 0 enabled and submitting no job.
 
 The consistent Gaussian model draws, for a coded bit c, ``La = mu (1 - 2c) + w`` in natural log
 units, with w Gaussian of variance 2 mu and ``mu = sigma_A^2 / 2``, ``sigma_A = 2.0435``, for which
