@@ -24,9 +24,16 @@ module spt_lvlconst
   localparam int unsigned RdSqW = 2 * RW;
   localparam int unsigned EnergyW = RdSqW - 6 + 1;
   localparam int unsigned GainW = Sc2W + AmaxSqW;
-  localparam int unsigned DivStages = CenterScaleW / 2;
+  localparam int unsigned DivStages = (CenterMantW + 1) / 2;
   localparam int unsigned DivW = MetricW + 2;
-  localparam logic [CenterScaleW-1:0] CsMax = '1;
+  localparam int unsigned QuotW = 2 * DivStages;
+  localparam int unsigned RdLenW = $clog2(RW + 1);
+  localparam int unsigned ELenW = $clog2(MetricW + 1);
+  localparam int unsigned ExpSumW = ELenW + 2;
+  localparam int unsigned ExpMax = 17;
+  localparam int unsigned ScaleShift = 26;
+  localparam int unsigned DividendShift = ScaleShift - QuotW;
+  localparam logic [CenterMantW-1:0] CsmMax = '1;
 
   typedef struct packed {
     logic               diag;
@@ -35,8 +42,19 @@ module spt_lvlconst
     logic [RW-1:0]      rd;
     logic [MetricW-1:0] e;
     logic [MetricW-1:0] g;
-    logic               sat;
+    logic [RdLenW-1:0]  rd_len;
   } carry_t;
+
+  typedef struct packed {
+    logic                  diag;
+    logic [7:0]            user;
+    spt_cplx24_t           rs;
+    logic [RW-1:0]         rd;
+    logic [MetricW-1:0]    e;
+    logic [MetricW-1:0]    g;
+    logic [CenterExpW-1:0] csx;
+    logic                  sat;
+  } div_carry_t;
 
   function automatic logic signed [RW-1:0] sat24(input logic signed [RoundedW-1:0] value);
     if (value > RoundedW'(signed'(2 ** (RW - 1) - 1))) begin
@@ -45,6 +63,13 @@ module spt_lvlconst
       sat24 = {1'b1, {(RW - 1) {1'b0}}};
     end else begin
       sat24 = value[RW-1:0];
+    end
+  endfunction
+
+  function automatic logic [ELenW-1:0] bit_length(input logic [MetricW-1:0] value);
+    bit_length = '0;
+    for (int i = 0; i < MetricW; i++) begin
+      if (value[i]) bit_length = ELenW'(i + 1);
     end
   endfunction
 
@@ -202,12 +227,12 @@ module spt_lvlconst
 
   always_ff @(posedge clk) begin
     if (valid_s3) begin
-      carry_s4.diag <= diag_s3;
-      carry_s4.user <= user_s3;
-      carry_s4.rs   <= rs_s3;
-      carry_s4.rd   <= rd_s3;
-      carry_s4.g    <= g_s3;
-      carry_s4.sat  <= 1'b0;
+      carry_s4.diag   <= diag_s3;
+      carry_s4.user   <= user_s3;
+      carry_s4.rs     <= rs_s3;
+      carry_s4.rd     <= rd_s3;
+      carry_s4.g      <= g_s3;
+      carry_s4.rd_len <= RdLenW'(bit_length(MetricW'(rd_s3)));
       if (energy_diff[EnergyW]) begin
         carry_s4.e <= '0;
       end else if (energy_diff[EnergyW-1:MetricW] != '0) begin
@@ -218,36 +243,106 @@ module spt_lvlconst
     end
   end
 
-  // s5 divider set-up
-  // The quotient rd * 2^26 / e reaches 2^24 exactly when 4 * rd >= e, so the
-  // divider only runs on partial remainders below e and needs 24 quotient bits.
-  logic [DivW-1:0] rd_times4;
-
-  assign rd_times4 = DivW'({carry_s4.rd, 2'b00});
-
-  logic                      div_valid_q[DivStages+1];
-  carry_t                    div_carry_q[DivStages+1];
-  logic   [        DivW-1:0] div_rem_q  [DivStages+1];
-  logic   [        DivW-1:0] div_e1_q   [DivStages+1];
-  logic   [        DivW-1:0] div_e3_q   [DivStages+1];
-  logic   [CenterScaleW-1:0] div_quot_q [DivStages+1];
+  // s5 leading one of e
+  logic               valid_s5;
+  carry_t             carry_s5;
+  logic   [ELenW-1:0] e_len_s5;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      div_valid_q[0] <= 1'b0;
+      valid_s5 <= 1'b0;
     end else begin
-      div_valid_q[0] <= valid_s4;
+      valid_s5 <= valid_s4;
     end
   end
 
   always_ff @(posedge clk) begin
     if (valid_s4) begin
-      div_carry_q[0]     <= carry_s4;
-      div_carry_q[0].sat <= (carry_s4.e == '0) || (rd_times4 >= DivW'(carry_s4.e));
-      div_rem_q[0]       <= rd_times4;
-      div_e1_q[0]        <= DivW'(carry_s4.e);
-      div_e3_q[0]        <= DivW'(carry_s4.e) + DivW'({carry_s4.e, 1'b0});
-      div_quot_q[0]      <= '0;
+      carry_s5 <= carry_s4;
+      e_len_s5 <= bit_length(carry_s4.e);
+    end
+  end
+
+  // s6 exponent
+  // With rd and e aligned at their leading ones, bitlen(rd * 2^26 / e) is rd_len - e_len + 26, plus
+  // one when the aligned rd is not below the aligned e.
+  logic        [MetricW-1:0] rd_aligned;
+  logic        [MetricW-1:0] e_aligned;
+  logic signed [ExpSumW-1:0] exponent;
+
+  assign rd_aligned = {carry_s5.rd, (MetricW - RW)'(0)} << (RdLenW'(RW) - carry_s5.rd_len);
+  assign e_aligned = carry_s5.e << (ELenW'(MetricW) - e_len_s5);
+  assign exponent = signed'(ExpSumW'(carry_s5.rd_len)) - signed'(ExpSumW'(e_len_s5)) +
+      signed'(ExpSumW'(ScaleShift - CenterMantW)) + signed'(ExpSumW'(rd_aligned >= e_aligned));
+
+  logic       valid_s6;
+  div_carry_t carry_s6;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s6 <= 1'b0;
+    end else begin
+      valid_s6 <= valid_s5;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s5) begin
+      carry_s6.diag <= carry_s5.diag;
+      carry_s6.user <= carry_s5.user;
+      carry_s6.rs   <= carry_s5.rs;
+      carry_s6.rd   <= carry_s5.rd;
+      carry_s6.e    <= carry_s5.e;
+      carry_s6.g    <= carry_s5.g;
+      carry_s6.sat  <= (carry_s5.e == '0) || (exponent > signed'(ExpSumW'(ExpMax)));
+      if (exponent > signed'(ExpSumW'(ExpMax))) begin
+        carry_s6.csx <= CenterExpW'(ExpMax);
+      end else if (exponent <= signed'(ExpSumW'(0)) || carry_s5.rd == '0) begin
+        carry_s6.csx <= '0;
+      end else begin
+        carry_s6.csx <= CenterExpW'(exponent);
+      end
+    end
+  end
+
+  // s7 divider set-up
+  // The mantissa is rd * 2^(6 - csx) * 2^20 / e. The shift moves onto e when it would drop
+  // bits of rd, and the dividend then stays below half the divisor unless the scale saturates.
+  logic [DivW-1:0] dividend;
+  logic [DivW-1:0] divisor;
+
+  always_comb begin
+    if (carry_s6.csx <= CenterExpW'(DividendShift)) begin
+      dividend = DivW'(carry_s6.rd) << (CenterExpW'(DividendShift) - carry_s6.csx);
+      divisor  = DivW'(carry_s6.e);
+    end else begin
+      dividend = DivW'(carry_s6.rd);
+      divisor  = DivW'(carry_s6.e) << (carry_s6.csx - CenterExpW'(DividendShift));
+    end
+  end
+
+  logic                   div_valid_q[DivStages+1];
+  div_carry_t             div_carry_q[DivStages+1];
+  logic       [ DivW-1:0] div_rem_q  [DivStages+1];
+  logic       [ DivW-1:0] div_e1_q   [DivStages+1];
+  logic       [ DivW-1:0] div_e3_q   [DivStages+1];
+  logic       [QuotW-1:0] div_quot_q [DivStages+1];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      div_valid_q[0] <= 1'b0;
+    end else begin
+      div_valid_q[0] <= valid_s6;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s6) begin
+      div_carry_q[0] <= carry_s6;
+      div_rem_q[0]   <= dividend;
+      div_e1_q[0]    <= divisor;
+      div_e3_q[0]    <= divisor + {divisor[DivW-2:0], 1'b0};
+      div_quot_q[0]  <= '0;
     end
   end
 
@@ -291,7 +386,7 @@ module spt_lvlconst
         div_rem_q[stage+1]   <= remainder;
         div_e1_q[stage+1]    <= div_e1_q[stage];
         div_e3_q[stage+1]    <= div_e3_q[stage];
-        div_quot_q[stage+1]  <= {div_quot_q[stage][CenterScaleW-3:0], digit};
+        div_quot_q[stage+1]  <= {div_quot_q[stage][QuotW-3:0], digit};
       end
     end
   end
@@ -317,7 +412,12 @@ module spt_lvlconst
         out_const_q.rd <= div_carry_q[DivStages].rd;
         out_const_q.e  <= div_carry_q[DivStages].e;
         out_const_q.g  <= div_carry_q[DivStages].g;
-        out_const_q.cs <= div_carry_q[DivStages].sat ? CsMax : div_quot_q[DivStages];
+        if (div_carry_q[DivStages].sat) begin
+          out_const_q.csm <= CsmMax;
+        end else begin
+          out_const_q.csm <= div_quot_q[DivStages][CenterMantW-1:0];
+        end
+        out_const_q.csx <= div_carry_q[DivStages].csx;
       end else begin
         out_rs_q    <= div_carry_q[DivStages].rs;
         out_const_q <= '0;

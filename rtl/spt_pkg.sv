@@ -86,7 +86,8 @@ package spt_pkg;
   localparam int unsigned VecW = 24;
   localparam int unsigned SigmaW = 20;
   localparam int unsigned MetricW = 36;
-  localparam int unsigned CenterScaleW = 24;
+  localparam int unsigned CenterMantW = 19;
+  localparam int unsigned CenterExpW = 5;
   localparam int unsigned ResidualW = 26;
   localparam int unsigned InvMantW = 17;
   localparam int unsigned InvShiftW = 5;
@@ -208,10 +209,11 @@ package spt_pkg;
 
   // per-level constants of one sorted layer
   typedef struct packed {
-    logic [RW-1:0]           rd;
-    logic [MetricW-1:0]      e;
-    logic [MetricW-1:0]      g;
-    logic [CenterScaleW-1:0] cs;
+    logic [RW-1:0]          rd;
+    logic [MetricW-1:0]     e;
+    logic [MetricW-1:0]     g;
+    logic [CenterMantW-1:0] csm;
+    logic [CenterExpW-1:0]  csx;
   } spt_layer_const_t;
 
   // job part of the load header, also beat 0 of an R slot record

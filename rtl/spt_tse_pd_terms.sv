@@ -46,6 +46,15 @@ module spt_tse_pd_terms
   localparam int unsigned TermRows = DigitRows + 1;
   localparam int unsigned NegationCountW = $clog2(DigitRows + 1);
 
+  // The low two bits of the center exponent shift the mantissa ahead of the product, and the rest
+  // picks one of five shifts of the product.
+  localparam int unsigned CenterFineW = 2;
+  localparam int unsigned CenterScaleW = CenterMantW + 2 ** CenterFineW - 1;
+  localparam int unsigned CenterGroupW = CenterExpW - CenterFineW;
+  localparam int unsigned CenterGroups = 5;
+  localparam int unsigned CenterProductW = ResidualW + CenterScaleW + 1;
+  localparam int unsigned CenterShift = 24;
+
   localparam int unsigned MagnitudeW = 4;
   localparam int unsigned ResidualFullW = InterferenceW + 2;
 
@@ -133,6 +142,7 @@ module spt_tse_pd_terms
   logic [ResidualFullW-1:0] residual_inverse_s2;
   logic signed [ResidualFullW-1:0] residual_full_s2;
   logic signed [ResidualW-1:0] residual_s2;
+  logic [CenterScaleW-1:0] center_scale_s2;
 
   // stage 3: center, square and cross term, and the penalty of each label pair on the parent
   logic valid_s3;
@@ -143,9 +153,14 @@ module spt_tse_pd_terms
   logic [PairHighW-1:0] pair_high_s3[LabelPairs];
   spt_tse_op_t op_s3;
   logic signed [ResidualW-1:0] residual_s3;
-  spt_layer_const_t lc_s3;
+  logic [RW-1:0] rd_s3;
+  logic [MetricW-1:0] e_s3;
+  logic [MetricW-1:0] g_s3;
   logic [MetricW-1:0] pd_s3;
-  logic signed [ResidualW+CenterScaleW:0] center_full_s3;
+  logic [CenterScaleW-1:0] center_scale_s3;
+  logic [CenterGroupW-1:0] center_group_s3;
+  logic signed [CenterProductW-1:0] center_product_s3;
+  logic signed [CenterW-1:0] center_option_s3[CenterGroups];
   logic signed [CenterW-1:0] center_s3;
   logic signed [SquareW-1:0] square_s3;
   logic signed [CrossW-1:0] cross_s3;
@@ -363,13 +378,19 @@ module spt_tse_pd_terms
     end
   end
 
+  assign center_scale_s2 = CenterScaleW'(lc_s2.csm) << lc_s2.csx[CenterFineW-1:0];
+
   // stage 3
   always_ff @(posedge clk) begin
     if (valid_s2) begin
-      op_s3       <= op_s2;
-      residual_s3 <= residual_s2;
-      lc_s3       <= lc_s2;
-      pd_s3       <= pd_s2;
+      op_s3           <= op_s2;
+      residual_s3     <= residual_s2;
+      rd_s3           <= lc_s2.rd;
+      e_s3            <= lc_s2.e;
+      g_s3            <= lc_s2.g;
+      pd_s3           <= pd_s2;
+      center_scale_s3 <= center_scale_s2;
+      center_group_s3 <= lc_s2.csx[CenterExpW-1:CenterFineW];
     end
   end
 
@@ -393,10 +414,33 @@ module spt_tse_pd_terms
     end
   end
 
-  assign center_full_s3 = residual_s3 * $signed({1'b0, lc_s3.cs});
-  assign center_s3 = CenterW'(center_full_s3 >>> 24);
+  // center (b csm) >>> (24 - csx), saturated for each product shift before the shift is picked
+  assign center_product_s3 = residual_s3 * $signed({1'b0, center_scale_s3});
+
+  always_comb begin
+    for (int group = 0; group < CenterGroups; group++) begin
+      logic signed [CenterProductW-1:0] shifted;
+      logic [CenterProductW-CenterW:0] high;
+      shifted = center_product_s3 >>> (CenterShift - (2 ** CenterFineW) * group);
+      high = shifted[CenterProductW-1:CenterW-1];
+      if (&high || ~|high) begin
+        center_option_s3[group] = shifted[CenterW-1:0];
+      end else begin
+        center_option_s3[group] = {
+          high[CenterProductW-CenterW], {(CenterW - 1) {~high[CenterProductW-CenterW]}}
+        };
+      end
+    end
+  end
+
+  always_comb begin
+    center_s3 = center_option_s3[CenterGroups-1];
+    for (int group = 0; group < CenterGroups - 1; group++) begin
+      if (center_group_s3 == CenterGroupW'(group)) center_s3 = center_option_s3[group];
+    end
+  end
   assign square_s3 = SquareW'(residual_s3 * residual_s3);
-  assign cross_s3 = CrossW'(residual_s3 * $signed({1'b0, lc_s3.rd})) <<< 1;
+  assign cross_s3  = CrossW'(residual_s3 * $signed({1'b0, rd_s3})) <<< 1;
 
   // e * s * s + g for each odd magnitude s, shifted copies of e in carry-save form
   always_comb begin
@@ -406,11 +450,11 @@ module spt_tse_pd_terms
       logic [EnergyTermW-1:0] carry;
       logic [EnergyTermW-1:0] addend;
       square = odd_square(m);
-      sum = EnergyTermW'(lc_s3.g);
+      sum = EnergyTermW'(g_s3);
       carry = '0;
       for (int b = 0; b < 8; b++) begin
         if (square[b]) begin
-          addend = EnergyTermW'(lc_s3.e) << b;
+          addend = EnergyTermW'(e_s3) << b;
           {sum, carry} = {
             sum ^ carry ^ addend, ((sum & carry) | (sum & addend) | (carry & addend)) << 1
           };

@@ -32,7 +32,7 @@ package spt_tse_pkg;
 
   localparam int unsigned ProductW = RW + SymValueW;
   localparam int unsigned InterferenceW = ProductW + 4;
-  localparam int unsigned CenterW = ResidualW + 1;
+  localparam int unsigned CenterW = 16;
   localparam int unsigned SquareW = 2 * ResidualW;
   localparam int unsigned CrossW = ResidualW + RW + 2;
   localparam int unsigned LinearW = CrossW + 5;

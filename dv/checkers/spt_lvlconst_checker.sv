@@ -13,7 +13,8 @@ module spt_lvlconst_checker
 );
 
   localparam int unsigned Latency = 19;
-  localparam logic [CenterScaleW-1:0] CsMax = '1;
+  localparam logic [CenterMantW-1:0] CsmMax = '1;
+  localparam logic [CenterExpW-1:0] CsxMax = CenterExpW'(17);
 
   // history is checked once it reaches back past the reset
   logic [4:0] warm_q;
@@ -44,7 +45,15 @@ module spt_lvlconst_checker
   ) |-> out_const_o == '0);
   assert property (@(posedge clk) disable iff (!rst_n) out_valid_o && $past(
       in_diag_i, Latency
-  ) && out_const_o.e == '0 |-> out_const_o.cs == CsMax);
+  ) && out_const_o.e == '0 |-> out_const_o.csm == CsmMax && out_const_o.csx == CsxMax);
+
+  // a nonzero exponent leaves a mantissa of exactly 19 bits
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid_o && $past(
+      in_diag_i, Latency
+  ) |-> out_const_o.csx <= CsxMax);
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid_o && $past(
+      in_diag_i, Latency
+  ) && out_const_o.csx != '0 |-> out_const_o.csm[CenterMantW-1]);
   assert property (@(posedge clk) disable iff (!rst_n) out_valid_o |-> !$isunknown(
       out_rs_o
   ) && !$isunknown(

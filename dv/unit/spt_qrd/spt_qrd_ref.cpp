@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <cmath>
 #include <cstdint>
 #include <cstring>
@@ -162,7 +163,7 @@ void spt_qrd_ref_group(int n, int qam, int nvar, const int* chan, const int* hdr
 
   // level constants
   struct Level {
-    u64 rd, e, g, cs;
+    u64 rd, e, g, csm, csx;
   } level[kMaxLayers] = {};
   const i64 w = i64(uint32_t(nvar));
   for (int k = 0; k < n; k++) {
@@ -172,13 +173,17 @@ void spt_qrd_ref_group(int n, int qam, int nvar, const int* chan, const int* hdr
     i64 e = rnd(rd * rd, 6) - sc2;
     e = usat(e < 0 ? 0 : e, 36);
     const i64 g = usat(sc2 * kAmax[qk] * kAmax[qk], 36);
-    u64 cs = (u64(1) << 24) - 1;
+    u64 csm = (u64(1) << 19) - 1;
+    u64 csx = 17;
     if (e != 0) {
-      const unsigned __int128 num = (unsigned __int128)u64(rd) << 26;
-      const unsigned __int128 quo = num / u64(e);
-      if (quo < cs) cs = u64(quo);
+      const unsigned __int128 quo = ((unsigned __int128)u64(rd) << 26) / u64(e);
+      int length = 0;
+      while (length < 128 && (quo >> length) != 0) length++;
+      csx = u64(std::min(17, std::max(0, length - 19)));
+      const unsigned __int128 mant = quo >> csx;
+      if (mant < csm) csm = u64(mant);
     }
-    level[k] = {u64(rd), u64(e), u64(g), cs};
+    level[k] = {u64(rd), u64(e), u64(g), csm, csx};
   }
 
   // slot record
@@ -204,7 +209,8 @@ void spt_qrd_ref_group(int n, int qam, int nvar, const int* chan, const int* hdr
   for (int k = 0; k < n; k++) {
     uint32_t* beat = reinterpret_cast<uint32_t*>(rec) + (1 + k / 2) * kBeatWords;
     Writer wr{beat, (k % 2) * 128};
-    wr.put(level[k].cs, 24);
+    wr.put(level[k].csx, 5);
+    wr.put(level[k].csm, 19);
     wr.put(level[k].g, 36);
     wr.put(level[k].e, 36);
     wr.put(level[k].rd, 24);
