@@ -275,6 +275,10 @@ module spt_lvlconst
   assign exponent = signed'(ExpSumW'(carry_s5.rd_len)) - signed'(ExpSumW'(e_len_s5)) +
       signed'(ExpSumW'(ScaleShift - CenterMantW)) + signed'(ExpSumW'(rd_aligned >= e_aligned));
 
+  logic saturate;
+
+  assign saturate = (carry_s5.e == '0) || (exponent > signed'(ExpSumW'(ExpMax)));
+
   logic       valid_s6;
   div_carry_t carry_s6;
 
@@ -294,8 +298,8 @@ module spt_lvlconst
       carry_s6.rd   <= carry_s5.rd;
       carry_s6.e    <= carry_s5.e;
       carry_s6.g    <= carry_s5.g;
-      carry_s6.sat  <= (carry_s5.e == '0) || (exponent > signed'(ExpSumW'(ExpMax)));
-      if (exponent > signed'(ExpSumW'(ExpMax))) begin
+      carry_s6.sat  <= saturate;
+      if (saturate) begin
         carry_s6.csx <= CenterExpW'(ExpMax);
       end else if (exponent <= signed'(ExpSumW'(0)) || carry_s5.rd == '0) begin
         carry_s6.csx <= '0;
