@@ -9,7 +9,10 @@
 
 namespace {
 
-enum Kind { kRayleigh = 0, kZeroVector = 1, kIdenticalColumns = 2 };
+enum Kind { kRayleigh = 0, kZeroVector = 1, kIdenticalColumns = 2, kWeakLayers = 3 };
+
+// channel gain of the weak kind, whose layers sit near -2.5 dB at 30 dB
+constexpr double kWeakGain = 0.003;
 
 // a-priori bytes of a flagged element: all zero, uniform over the byte, small, the extreme
 // values, or drawn from the sent bits like a decoder's output
@@ -113,8 +116,9 @@ spt::LoadRecord make_record(int layers, int qam_field, int kind, double snr_db, 
         h[i][j] = h[i][source];
         continue;
       }
-      h[i][j].re = code(gauss(0.5 / n));
-      h[i][j].im = code(gauss(0.5 / n));
+      const double gain = kind == kWeakLayers ? kWeakGain : 1.0;
+      h[i][j].re = code(gain * gauss(0.5 / n));
+      h[i][j].im = code(gain * gauss(0.5 / n));
     }
   }
   std::vector<double> sym_re(n), sym_im(n);

@@ -65,6 +65,7 @@ module tb_spt_engine;
   localparam int KindRayleigh = 0;
   localparam int KindZero = 1;
   localparam int KindIdentical = 2;
+  localparam int KindWeak = 3;
   localparam int BigBudget = 6000;
   localparam int ApriZero = 0;
   localparam int ApriUniform = 1;
@@ -716,6 +717,12 @@ module tb_spt_engine;
                         ));
     end
     run_pending("corners");
+
+    // weak layers, whose center lies past the largest symbol
+    for (int i = 0; i < 40; i++) begin
+      pending.push_back(make(2, random_qam_field(2, 1 + i % 2), KindWeak, 30.0, 16, 16, BigBudget));
+    end
+    run_pending("weak_layers");
 
     // budget cuts in the list phase and in constrained searches
     for (int i = 0; i < 120; i++) begin
