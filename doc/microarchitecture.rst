@@ -539,7 +539,17 @@ update, and an updated chunk can be read six cycles after its update issues.
 
 spt_lvlconst is shared with the reduced-build ingress. It takes one R entry a cycle (``in_diag_i``,
 the entry, the QAM of its column, the regularization variance and 8 user bits) and returns after a
-fixed latency either the scaled off-diagonal entry Rs or the ``spt_layer_const_t`` of a diagonal.
+fixed latency of 19 cycles either the scaled off-diagonal entry Rs or the ``spt_layer_const_t`` of a
+diagonal.
+
+The center scale takes the last 14 of those cycles. The leading ones of rd and e give the exponent
+before any division. With both aligned at their leading ones, bitlen(rd 2^26 / e) is bitlen(rd) -
+bitlen(e) + 26, plus one when the aligned rd is not below the aligned e, so csx follows from two
+leading-one detectors and one 36-bit comparison in two stages. A scale of more than 36 bits, or
+e = 0, gives csm = 2^19 - 1 and csx = 17. A radix-4 restoring divider of ten stages then forms
+floor(rd 2^(26 - csx) / e) as 20 quotient bits, of which the top one is always zero. The shift of
+the dividend lands on rd when csx is at most 6 and on e otherwise, so no bit of rd is lost and the
+partial remainders stay below 2^38.
 
 spt_rot (array build)
 ---------------------
@@ -923,6 +933,13 @@ sum, and the sums are exact because they cannot exceed the 34-bit width. The res
 as the inverse of ~ybar + low + high, which equals ybar - low - high, so it takes one row of 3:2
 compressors and one add with no carry-in. The checker of ``spt_tse_pd`` holds every issued symbol
 to the values that have a decoding.
+
+Stage 3 forms the center from a product of 26 by 23 bits. The mantissa csm is shifted left by the
+two low bits of csx in stage 2, from the registered constants and away from the residual, and the
+product is then shifted right by 24 - 4 csx[4:2], which takes one of five values. Each of the five
+shifts is saturated to 16 bits beside the others, and the high bits of csx pick one. The center
+needs no more than 16 bits, because s0 and dir depend on it only up to the clamp to the largest
+symbol.
 
 The partial sums and the residual of stage 2, the eight energy terms of stage 3, the sixteen scaled
 sums of stage 4 and the two sums of stage 5 (q and p) end in a prefix adder (``spt_tse_pd_add``),
