@@ -372,7 +372,7 @@ The models leave out the following, which the flat unit runs cover or which is n
 The combinational cells of a flattened netlist lose their unit's name, so the registers and macros
 of each unit are counted here, and whole units are sized in the synthesis and layout tables.
 
-.. list-table:: Timing of ``spt_engine`` (``make synth DESIGN=spt_engine`` and ``make sta DESIGN=spt_engine``, RTL of commit f6aaeef)
+.. list-table:: Timing of ``spt_engine`` (``make synth DESIGN=spt_engine`` and ``make sta DESIGN=spt_engine``, RTL of commit ff56248)
    :header-rows: 1
    :widths: 22 20 14 11 11 11 11
 
@@ -384,39 +384,43 @@ of each unit are counted here, and whole units are sized in the synthesis and la
      - Setup BC
      - Hold BC
    * - ``spt_tse``
-     - 21,505
-     - 10,339
-     - +288.3 ps
-     - +81.1 ps
-     - +1499.4 ps
+     - 21,487
+     - 10,333
+     - +253.3 ps
+     - +79.8 ps
+     - +1480.9 ps
      - +14.1 ps
    * - ``spt_rts``
      - 5,816
      - 6,412
-     - +283.7 ps
+     - +232.7 ps
      - +67.2 ps
-     - +1484.4 ps
-     - +20.9 ps
+     - +1464.7 ps
+     - +20.7 ps
    * - ``spt_llr``
      - 3,073
      - 1,121
-     - +334.2 ps
+     - +381.1 ps
      - +96.7 ps
-     - +1536.1 ps
+     - +1553.4 ps
      - +46.1 ps
    * - whole engine
-     - 307,312 (all cells)
-     - 44,700 (all cells)
-     - +283.7 ps
+     - 307,470 (all cells)
+     - 44,808 (all cells)
+     - +232.7 ps
      - +67.2 ps
-     - +1484.4 ps
+     - +1464.7 ps
      - +14.1 ps
 
 The engine is held to at least a tenth of the period (260.4 ps) of setup slack at WC before layout,
-to leave room for the wires, and on commit f6aaeef, whose engine RTL is the one on this landing, it
-has +283.7 ps. Synthesis took 22 min 30 s with a peak of 1.49 GB while a layout and other builds
-shared the machine. The worst path runs from the a-priori bit register of the search sequencer
-(``u_rts.u_seq.apri_bit_o``) into the reach register of ``spt_rts_apri`` (``reach_o``). Commit
+to leave room for the wires. On commit ff56248, whose engine RTL is the one on this landing, it has
++232.7 ps and misses that margin. Synthesis took 15 min 17 s with a peak of 1.48 GB while other
+builds shared the machine. The worst path runs from the a-priori bit register of the search
+sequencer (``u_rts.u_seq.apri_bit_o``) into the reach register of ``spt_rts_apri`` (``reach_o``),
+whose RTL the commit did not change. The commit gives the center scale its exponent. On the same
+netlist the center flops of stage 3 (``center_o``) have +430.1 ps, ``square_o`` +331.8 ps, the energy
+terms +336.7 ps and ``increment_s5`` +253.3 ps from the cross term. On commit f6aaeef, with the
+24-bit center scale, the engine had +283.7 ps on the same path of ``spt_rts_apri``. Commit
 f6aaeef writes the prefix adder of the partial-distance parts as masked vector operations in place
 of a loop over the bits, which Yosys shows equal to the loop form and to a plain add at every width
 used, dense and sparse. The engine had +335.5 ps on commit 3323385 with the loop form. A split of

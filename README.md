@@ -126,7 +126,7 @@ Clock figures assume 384 MHz. Figures of the test lists come from the last compl
 | Rotation interval at n layers | every 4 cycles at 4 layers, every 8 at 8 | max(4, n) cycles at every n | `make unit UNIT=spt_rot` |
 | Line and branch-arm coverage of `rtl/` over both builds' top-level tests | at least 90 %, every cover point hit | lines 99.5 %, branch arms 97.9 %, 42 of 42 cover points, and every checker cover point hit | `make coverage-merge` in `.ci/run` (commit 4174f50) |
 | Mutants (37 drawn one-line faults and four placed by hand) | every one killed, proved equivalent or waived (at most two) | 40 killed, 1 proved equivalent by eqy (m06), none waived, as `dv/mutants/mutants.tsv` records them. m36 left the table because its line moved into the shared tenant-ready module `spt_ingress_room`, and m49 is placed there on the same arriving-beat term | `make mutants` in `.ci/run` (commit 4174f50), `python3 dv/mutants/run.py` |
-| Timing of `spt_engine`, netlist without wires, RTL of commit f6aaeef (the engine's RTL on this landing) | no negative slack at 384 MHz at WC and BC, and at least 260 ps of setup slack at WC | setup +283.7 ps (WC, from the search sequencer's a-priori bit register to the reach register of `spt_rts_apri`) and +1484.4 ps (BC), hold +67.2 ps (WC) and +14.1 ps (BC), 307,312 cells; +335.5 ps (WC) on commit 3323385 with the bit-loop prefix adder, +255.3 ps on commit e0b9edb, and +217.0 ps with an equivalent split of the context part, which was taken back | `make synth DESIGN=spt_engine`, `make sta DESIGN=spt_engine` |
+| Timing of `spt_engine`, netlist without wires, RTL of commit ff56248 (the engine's RTL on this landing) | no negative slack at 384 MHz at WC and BC, and at least 260 ps of setup slack at WC | setup +232.7 ps (WC, from the search sequencer's a-priori bit register to the reach register of `spt_rts_apri`, below the 260 ps margin, known issue) and +1464.7 ps (BC), hold +67.2 ps (WC) and +14.1 ps (BC), 307,470 cells; +283.7 ps (WC) on commit f6aaeef with the 24-bit center scale, +335.5 ps (WC) on commit 3323385 with the bit-loop prefix adder, +255.3 ps on commit e0b9edb, and +217.0 ps with an equivalent split of the context part, which was taken back | `make synth DESIGN=spt_engine`, `make sta DESIGN=spt_engine` |
 | Timing of `spt_qrd` alone, RTL of commits 588427a, e590a6e and 95ba67d (the same figures on each) | the same | setup +309.7 ps (WC) and +1126.2 ps (BC), hold +80.3 ps (WC) and +28.2 ps (BC), 541,232 cells | `make synth DESIGN=spt_qrd`, `make sta DESIGN=spt_qrd` |
 | Timing of `spt_rot` alone, RTL of commits a188b93 (with the a-priori block) and 95ba67d (the same figures on both) | the same | setup +343.6 ps (WC) and +1231.9 ps (BC), hold +78.4 ps (WC) and +36.3 ps (BC), 526,813 cells; before the a-priori block +385.6 ps (WC) | `make synth DESIGN=spt_rot`, `make sta DESIGN=spt_rot` |
 | Timing of `spt_top_reduced` with 16 engine models, RTL of commit efda496 (the engine's netlist from commit e71c135; the later changes of the reduced build are inside the engine) | no negative slack at 384 MHz at WC and BC | setup +155.2 ps (WC, from `s_axis_fe_tuser` to the store's slot count) and +1095.1 ps (BC), hold +54.9 ps (WC) and +1.4 ps (BC, at the write-data pins of the store's a-priori RAM), 240,533 cells without the engines | `make synth DESIGN=spt_top_reduced SYN_KEEP_UNITS=1`, `make sta DESIGN=spt_top_reduced` |
@@ -157,7 +157,7 @@ runner reads.
 | Array top misses hold before layout | `make sta DESIGN=spt_top_array` fails with hold at BC missed by 1.7 ps (total -3,450.6 ps on commits e590a6e and 5885a9b) at the write-data pins of the Q buffer macros in `spt_rot`, which are driven straight from output flops of `spt_qrd` (48.3 ps against a hold time of 50.0 ps, ideal clocks and no wires). No logic was added in the RTL to delay these pins, and the hold repair of a layout is left to fix them. Every other check of the array top is met. |
 | Layout incomplete | `spt_rstore` now passes clock-tree synthesis with hold met (+20.0 ps at BC, setup +211.4 ps at WC) once its macros have rows and a leaf buffer each, but its hold repair still adds 7,463 buffers, because the last level of the macro clock tree fans out along the die edge and its slot write port runs straight from input pins to the macros. Its layout was not finished. `spt_egress`, with the store's macro and clock settings, ends global routing with no overflow, setup +4.05 ps at WC and hold +15.78 ps at BC, but its detailed router was killed for lack of memory (24.4 GB) at 10 % of its first pass, on its second layout. `spt_ingress_ant` is laid out by an element-table part (37,607 cells) and a stream part (19,806 cells with 32 macros). The first layout of the stream part (`make pnr DESIGN=spt_ingress_ant_stream` on commit 5ea1bd6) stopped in clock-tree synthesis: 2,971 endpoints missed hold, because its 32 macros and its input register are written straight from its pins, and the repair reached the resizer's buffer cap after 5,914 buffers. Its second layout, with the store's halo, clock pin and hold-repair settings (commit e047a78), stopped in macro placement, because with the wider halo its 32 macros take 24,497 of the 28,787 um^2 of the core at 40 % (`MPL-0003`), so it is listed after two attempts with no timing figure; a third would need the store's 25 % utilization as well. The table part was laid out twice, and both runs were stopped by hand in detailed routing. At 40 % utilization (commit 5ea1bd6) the repair after global routing left setup at -28.0 ps at WC on `apri_accepted_o`, and the first routing pass reached 80 % with 7,795 violations at 10.9 GB. At 25 % (commit 1fadd83) the same repair left -166.9 ps at the same port. The accepted a-priori count is formed from the table's inputs through a population count to that port within the cycle, and the stream part adds it to its element-in count in the same cycle, so the path spends both parts' port budgets. The part is listed after two attempts, with -28.0 ps before detailed routing as its best figure. |
 | Units past the layout size | `spt_tse` is laid out by five parts: `spt_tse_list` (43,339 cells, laid out whole in 1 h 49 min with a peak of 13.3 GB) and `spt_tse_load` pass, `spt_tse_ctx` (the context state, issue, write-back and row RAMs, 40,163 cells with 26 macros, 0.4 % over the size) and `spt_tse_apri` (29,859 cells, at 22 % utilization for its 5,222 pins) are not laid out, and `spt_tse_pd` is cut into `spt_tse_pd_terms` (38,698 cells, setup +505.7 ps at WC with the quarter-period port delays of a part, `make sta DESIGN=spt_tse_pd_terms`) and `spt_tse_pd_child` (24,259 cells), neither laid out, so `PNR_OVERSIZE` is empty but `make pnr DESIGN=spt_tse` has not been run to its end. `spt_qrd` and `spt_rot` are laid out by their parts (`PNR_PARTS_spt_qrd`, `PNR_PARTS_spt_rot`), `spt_rot_mac`, `spt_qrd_lanes` and `spt_qrd_pivot` at 4, 2 and 3 lanes (`PNR_PARAMS_<part>` in `syn/config.mk`). Every part synthesizes under the size, `spt_qrd_load` (38,699 cells) and `spt_qrd_pivot` (38,514) within 4 % of it (`make synth DESIGN=<part>`), and the Results give the layouts that ran. The own logic of `spt_rot` outside its parts (37,509 cells and 32 macros: the Q buffer RAM, the two y buffers and each tenant's buffer state) and of `spt_qrd` (6,692 cells, 24 macros) is synthesized (`make synth-glue`) but not laid out, as for every unit cut into parts. `spt_rts` (87,344 cells whole) is cut into four parts of 14,457 to 25,767 cells, and its own logic (14,796 cells, mostly the selection of the context's a-priori block and of the chosen bit's lambda) is not laid out. |
-| `spt_engine` setup margin moves with the mapping | The engine meets its 260 ps margin with +283.7 ps at WC on this landing's RTL (+335.5 ps on commit 3323385 before the prefix adder was written in vector form), but on commit e0b9edb, which differs only in the form of two adders that are on none of its worst paths, it had +255.3 ps, and a split of `spt_tse_ctx` into two parts, equal to it by a Yosys equivalence check, gave +217.0 ps on the energy terms of `spt_tse_pd_terms`, whose RTL it did not change. The products of the first partial-distance stage are now sums of decoded signed shifts in an explicit carry-save tree and the later adds use a prefix adder, because the generic mapping (`SYNTH_ARGS=-noabc`) turned `*` and plain `+` into structures whose depth changed with unrelated RTL. Paths that still use plain operators move by up to about 130 ps between netlists in which their own RTL did not change (`spt_llr` gave +358.2, +223.9 and +324.7 ps on three netlists of unchanged RTL, and the a-priori products of `spt_rts_apri` +222.5 to +362.8 ps), so a later change elsewhere can take the engine under the margin again. |
+| `spt_engine` setup margin moves with the mapping | The engine misses its 260 ps margin with +232.7 ps at WC on this landing's RTL (commit ff56248), on the path from the search sequencer's a-priori bit register into the reach register of `spt_rts_apri`, whose RTL that commit did not change. It met the margin with +283.7 ps on commit f6aaeef and +335.5 ps on commit 3323385 before the prefix adder was written in vector form, but on commit e0b9edb, which differs only in the form of two adders that are on none of its worst paths, it had +255.3 ps, and a split of `spt_tse_ctx` into two parts, equal to it by a Yosys equivalence check, gave +217.0 ps on the energy terms of `spt_tse_pd_terms`, whose RTL it did not change. The products of the first partial-distance stage are now sums of decoded signed shifts in an explicit carry-save tree and the later adds use a prefix adder, because the generic mapping (`SYNTH_ARGS=-noabc`) turned `*` and plain `+` into structures whose depth changed with unrelated RTL. Paths that still use plain operators move by up to about 130 ps between netlists in which their own RTL did not change (`spt_llr` gave +358.2, +223.9 and +324.7 ps on three netlists of unchanged RTL, and the a-priori products of `spt_rts_apri` +222.5 to +362.8 ps), so a later change elsewhere can take the engine under the margin again. |
 | Soft-input pass at a small budget | When an element exhausts its budget, a bit without a counter-hypothesis gets LD of C + abs(a) with the ML bit's sign, so LE is plus or minus C in the direction the a-priori already favoured. In the bit-exact model at 4-layer 64-QAM, 0 dB, L = 8, K = 15, a second, soft-input link pass counted 137 block errors of 768 against 44 in the first. The rule follows the specification; the soft-input targets are met at the unlimited budget. |
 | Netlist simulation is partial | The netlists simulated are those of commit 2a349d1 with the engine netlist of f6aaeef (Results), and before that of commit bc21711. The later context part of the tree search was shown equal to the RTL before it by a Yosys equivalence check that is not kept, and was not simulated as a netlist. The default `NETSIM_TEST` has no flagged job; the flagged run passes when named on the command line (Results), but `make netsim` does not run it by default. A replay of `top_reduced_apri_mixed` (40,501 cycles) was stopped after 75 minutes in Icarus without a result. The full-size reduced build is too large to simulate here, and the array build has no netlist simulation. |
 | Thin setup margins at the array top | The array top meets setup with +41.9 ps at WC before layout (`make sta DESIGN=spt_top_array`), from the rotation's antenna read beat, which the rotation's model drives unbuffered into 33 pins with a slew of 2,299.5 ps, to the ingress's a-priori block. Its tenant flush had taken the top to -115.9 ps on commit efda496: `flush_q` of `spt_csr` drives about 600 loads through one chain of buffers, and the rotation's element pop, which depends on the flush within the cycle, carried the end of that chain into the antenna buffer. The rotation now takes a flush copy of its own. The flush net itself still runs as one chain, and wires will take more than either margin. The a-priori stream now passes through an input register as the antenna and channel streams do. The reduced top's hold at BC is +1.4 ps at the store's a-priori RAM write-data pins, driven from a store flop with no logic between. |
