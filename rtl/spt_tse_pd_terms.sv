@@ -439,6 +439,7 @@ module spt_tse_pd_terms
       if (center_group_s3 == CenterGroupW'(group)) center_s3 = center_option_s3[group];
     end
   end
+
   assign square_s3 = SquareW'(residual_s3 * residual_s3);
   assign cross_s3  = CrossW'(residual_s3 * $signed({1'b0, rd_s3})) <<< 1;
 
