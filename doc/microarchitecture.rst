@@ -545,9 +545,10 @@ diagonal.
 The center scale takes the last 14 of those cycles. The leading ones of rd and e give the exponent
 before any division. With both aligned at their leading ones, bitlen(rd 2^26 / e) is bitlen(rd) -
 bitlen(e) + 26, plus one when the aligned rd is not below the aligned e, so csx follows from two
-leading-one detectors and one 36-bit comparison in two stages. A scale of more than 36 bits, or
-e = 0, gives csm = 2^19 - 1 and csx = 17. A radix-4 restoring divider of ten stages then forms
-floor(rd 2^(26 - csx) / e) as 20 quotient bits, of which the top one is always zero. The shift of
+leading-one detectors and one 36-bit comparison in two stages. A quotient of more than 36 bits,
+or e = 0, gives csm = 2^19 - 1 and csx = 17. A radix-4 restoring divider of ten stages then forms
+floor(rd 2^(26 - csx) / e) as 20 quotient bits, of which the top one is zero unless the scale
+saturates. The shift of
 the dividend lands on rd when csx is at most 6 and on e otherwise, so no bit of rd is lost and the
 partial remainders stay below 2^38.
 
