@@ -273,6 +273,18 @@ std::array<Cplx, kMaxLayers> rotate(const QrdResult& qr, const Received& y) {
 
 // level constants
 
+void center_scale(LayerConst& lc) {
+  const int64_t mantissa_max = (int64_t(1) << kCsmBits) - 1;
+  if (lc.e == 0) {
+    lc.csm = mantissa_max;
+    lc.csx = kCsxMax;
+    return;
+  }
+  const int64_t q = (lc.rd << 26) / lc.e;
+  lc.csx = std::min<int64_t>(kCsxMax, std::max(0, bitlen(static_cast<uint64_t>(q)) - kCsmBits));
+  lc.csm = std::min(mantissa_max, q >> lc.csx);
+}
+
 void level_constants(SlotRecord& slot, const std::array<std::array<Cplx, kMaxLayers>, kMaxLayers>& r,
                      uint64_t w) {
   const int n = slot.layers;
@@ -289,8 +301,7 @@ void level_constants(SlotRecord& slot, const std::array<std::array<Cplx, kMaxLay
     lc.e = usat(std::max<int64_t>(0, rnd(lc.rd * lc.rd, 6) - sc2), 36);
     const int64_t amax = qam_amax(qk);
     lc.g = usat(sc2 * amax * amax, 36);
-    const int64_t cs_max = (int64_t(1) << 24) - 1;
-    lc.cs = lc.e == 0 ? cs_max : std::min(cs_max, (lc.rd << 26) / lc.e);
+    center_scale(lc);
   }
 }
 
@@ -415,12 +426,13 @@ static Cplx get_cplx24(const Word& word, int slot_index) {
   return Cplx{get_signed(word, 48 * slot_index, 24), get_signed(word, 48 * slot_index + 24, 24)};
 }
 
-// spt_layer_const_t: rd, e, g, cs
+// spt_layer_const_t: rd, e, g, csm, csx
 static void put_const(Word& word, int base, const LayerConst& lc) {
   put(word, base + 96, 24, static_cast<uint64_t>(lc.rd));
   put(word, base + 60, 36, static_cast<uint64_t>(lc.e));
   put(word, base + 24, 36, static_cast<uint64_t>(lc.g));
-  put(word, base, 24, static_cast<uint64_t>(lc.cs));
+  put(word, base + 5, kCsmBits, static_cast<uint64_t>(lc.csm));
+  put(word, base, 5, static_cast<uint64_t>(lc.csx));
 }
 
 static LayerConst get_const(const Word& word, int base) {
@@ -428,7 +440,8 @@ static LayerConst get_const(const Word& word, int base) {
   lc.rd = static_cast<int64_t>(get(word, base + 96, 24));
   lc.e = static_cast<int64_t>(get(word, base + 60, 36));
   lc.g = static_cast<int64_t>(get(word, base + 24, 36));
-  lc.cs = static_cast<int64_t>(get(word, base, 24));
+  lc.csm = static_cast<int64_t>(get(word, base + 5, kCsmBits));
+  lc.csx = static_cast<int64_t>(get(word, base, 5));
   return lc;
 }
 
@@ -527,7 +540,7 @@ int64_t residual(const LoadRecord& record, int k, bool imag, const std::array<in
 
 std::vector<int> child_order(int64_t b, const LayerConst& lc, int qam) {
   const int amax = qam_amax(qam);
-  const int64_t c = (b * lc.cs) >> 24;
+  const int64_t c = (b * lc.csm) >> (24 - lc.csx);
   int64_t s0 = 2 * (c >> 9) + 1;
   s0 = std::min<int64_t>(amax, std::max<int64_t>(-amax, s0));
   const int dir = c >= 256 * s0 ? 1 : -1;

@@ -19,6 +19,8 @@ constexpr int kMaxElemLoadWords = kMaxLoadWords + kMaxApriWords;
 constexpr int kMaxSlotWords = 11;
 constexpr int kWordInts = 8;
 constexpr uint64_t kMetricMax = (uint64_t(1) << 36) - 1;
+constexpr int kCsmBits = 19;
+constexpr int kCsxMax = 17;
 
 enum Qam { kQpsk = 0, kQam16 = 1, kQam64 = 2, kQam256 = 3 };
 
@@ -119,8 +121,11 @@ struct LayerConst {
   int64_t rd = 0;
   int64_t e = 0;
   int64_t g = 0;
-  int64_t cs = 0;
+  int64_t csm = 0;
+  int64_t csx = 0;
 };
+
+void center_scale(LayerConst& lc);
 
 // result of the sorted regularized qr of one group
 struct QrdResult {

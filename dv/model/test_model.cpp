@@ -415,7 +415,7 @@ void test_packing() {
     rec.slot.clip = 0;
     rec.slot.layers = 3;
     rec.slot.lc[1].rd = 1 << 23;
-    rec.slot.lc[0].cs = 1;
+    rec.slot.lc[0].csx = 1;
     rec.slot.lc[2].e = int64_t(1) << 35;
     rec.slot.rs[1][2].re = 1;
     rec.slot.rs[0][2].im = -1;
@@ -459,7 +459,7 @@ void test_packing() {
     s.inv_mant = static_cast<uint64_t>(bits(17));
     s.inv_shift = static_cast<int>(bits(5));
     for (int k = 0; k < s.layers; ++k) {
-      s.lc[k] = LayerConst{bits(24), bits(36), bits(36), bits(24)};
+      s.lc[k] = LayerConst{bits(24), bits(36), bits(36), bits(19), bits(5)};
       rec.ybar[k] = Cplx{sbits(24), sbits(24)};
       for (int m = k + 1; m < s.layers; ++m) s.rs[k][m] = Cplx{sbits(24), sbits(24)};
     }
@@ -479,7 +479,8 @@ void test_packing() {
                 back.slot.inv_shift == s.inv_shift;
     for (int k = 0; k < s.layers; ++k) {
       same = same && back.slot.lc[k].rd == s.lc[k].rd && back.slot.lc[k].e == s.lc[k].e &&
-             back.slot.lc[k].g == s.lc[k].g && back.slot.lc[k].cs == s.lc[k].cs && back.ybar[k].re == rec.ybar[k].re &&
+             back.slot.lc[k].g == s.lc[k].g && back.slot.lc[k].csm == s.lc[k].csm &&
+             back.slot.lc[k].csx == s.lc[k].csx && back.ybar[k].re == rec.ybar[k].re &&
              back.ybar[k].im == rec.ybar[k].im;
       for (int m = k + 1; m < s.layers; ++m)
         same = same && back.slot.rs[k][m].re == s.rs[k][m].re && back.slot.rs[k][m].im == s.rs[k][m].im;
@@ -489,6 +490,19 @@ void test_packing() {
     const std::vector<Word> slot_words = pack_slot(s);
     for (size_t b = 1; b < slot_words.size(); ++b) g.expect(slot_words[b] == beats[b], "slot record words");
   }
+}
+
+// csm 2^csx brackets rd 2^26 / e from below, normalized to 19 bits unless the exponent caps
+bool center_scale_fits(const LayerConst& lc) {
+  const double mantissa_max = 524287.0;
+  if (lc.csm < 0 || lc.csm > mantissa_max || lc.csx < 0 || lc.csx > 17) return false;
+  if (lc.e == 0) return lc.csm == mantissa_max && lc.csx == 17;
+  const double q = std::floor(std::ldexp(double(lc.rd), 26) / double(lc.e));
+  const double low = std::ldexp(double(lc.csm), int(lc.csx));
+  const double high = std::ldexp(double(lc.csm + 1), int(lc.csx));
+  if (lc.csx == 17 && lc.csm == mantissa_max) return q >= low;
+  if (lc.csx > 0 && lc.csm < 262144.0) return false;
+  return q >= low && q < high;
 }
 
 void test_qrd() {
@@ -589,9 +603,7 @@ void test_qrd() {
       const double e = std::max(0.0, rd * rd / 64.0 - sc2);
       g.expect(std::abs(slot.lc[k].e - e) <= 2.0 + 1e-6 * e + std::abs(rd) / 16.0, "e");
       g.expect(std::abs(slot.lc[k].g - sc2 * qam_amax(qk) * qam_amax(qk)) <= qam_amax(qk) * qam_amax(qk), "g");
-      if (slot.lc[k].e > 0)
-        g.expect(std::abs(slot.lc[k].cs - std::min(16777215.0, slot.lc[k].rd * 67108864.0 / slot.lc[k].e)) <= 1.0,
-                 "cs");
+      g.expect(center_scale_fits(slot.lc[k]), "center scale");
       for (int m = k + 1; m < n; ++m) {
         const double cm = qam_scale(qam[qr.perm[m]]) / 65536.0;
         g.expect(std::abs(slot.rs[k][m].re - qr.r[k][m].re * cm) <= 0.5 + 1e-9 &&
@@ -763,9 +775,10 @@ void test_selection_order() {
 
 void test_child_order() {
   Group g("child order against hand-worked zigzags");
-  // with cs = 2^20 the center c is b / 16 exactly
+  // with csm = 2^18 and csx = 2 the center c is b / 16 exactly
   LayerConst lc;
-  lc.cs = 1 << 20;
+  lc.csm = 1 << 18;
+  lc.csx = 2;
   struct Case {
     int qam;
     int c;
@@ -793,10 +806,31 @@ void test_child_order() {
     const std::vector<int> got = child_order(16 * int64_t(test.c), lc, test.qam);
     g.expect(got == test.order, "order at c = " + std::to_string(test.c));
   }
-  lc.cs = (1 << 24) - 1;
   lc.rd = 1000;
   lc.e = 0;
+  center_scale(lc);
+  g.expect(lc.csm == (1 << 19) - 1 && lc.csx == 17, "zero e gives the largest scale");
   g.expect(child_order(-(int64_t(1) << 25), lc, kQam256).front() == -15, "saturated residual clamps to -A");
+  g.expect(child_order(1, lc, kQam256).front() == 15 && child_order(-1, lc, kQam256).front() == -15,
+           "largest scale puts any nonzero residual past the end symbol");
+  g.expect(child_order(0, lc, kQam256) == std::vector<int>{1, -1, 3, -3, 5, -5, 7, -7, 9, -9, 11, -11, 13, -13, 15, -15},
+           "largest scale at a zero residual");
+
+  // a weak layer: rd = 198, e = 214, q = 62,092,... and the center near symbol 7.4 at b = 512
+  lc.rd = 198;
+  lc.e = 214;
+  center_scale(lc);
+  const int64_t q = (int64_t(198) << 26) / 214;
+  g.expect(lc.csx == 7 && lc.csm == q / 128, "weak layer exponent and mantissa");
+  g.expect(child_order(512, lc, kQam64) == std::vector<int>{7, 5, 3, 1, -1, -3, -5, -7}, "weak layer center past 7");
+  g.expect(child_order(-512, lc, kQam64) == std::vector<int>{-7, -5, -3, -1, 1, 3, 5, 7}, "weak layer center past -7");
+  g.expect(child_order(100, lc, kQam64) == std::vector<int>{1, 3, -1, 5, -3, 7, -5, -7}, "weak layer center near 1.4");
+
+  // a strong layer keeps the full quotient without a shift
+  lc.rd = 1 << 20;
+  lc.e = int64_t(1) << 35;
+  center_scale(lc);
+  g.expect(lc.csx == 0 && lc.csm == 2048, "strong layer exponent zero");
 }
 
 void test_selection() {
