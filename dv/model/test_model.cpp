@@ -50,6 +50,7 @@ constexpr uint64_t kSeedBudget = 0x5eed0004;
 constexpr uint64_t kSeedPacking = 0x5eed0005;
 constexpr uint64_t kSeedJobs = 0x5eed0006;
 constexpr uint64_t kSeedApri = 0x5eed0007;
+constexpr uint64_t kSeedWeak = 0x5eed0008;
 
 using Rng = std::mt19937_64;
 
@@ -73,29 +74,38 @@ int amplitude_of(int qam, Rng& rng) {
   return 2 * pick(rng) - amax;
 }
 
-Stimulus stimulus(Rng& rng, int layers, const std::array<int, kMaxLayers>& qam, double snr_db, int active_rows) {
+// transmitted symbols, noise and received codes over the channel already in s
+void draw_received(Rng& rng, std::normal_distribution<double>& normal, Stimulus& s, double snr_db) {
+  const double unit = 2048.0;
+  std::array<std::complex<double>, kMaxLayers> x{};
+  for (int j = 0; j < s.layers; ++j) {
+    const double scale = qam_scale(s.qam[j]) / 65536.0;
+    x[j] = std::complex<double>(amplitude_of(s.qam[j], rng) * scale, amplitude_of(s.qam[j], rng) * scale);
+  }
+  const double sigma2 = std::pow(10.0, -snr_db / 10.0);
+  const double noise = std::sqrt(sigma2);
+  for (int i = 0; i < kPorts; ++i) {
+    std::complex<double> sum = 0.0;
+    for (int j = 0; j < s.layers; ++j) sum += std::complex<double>(double(s.h[i][j].re), double(s.h[i][j].im)) * x[j];
+    sum += std::complex<double>(normal(rng), normal(rng)) * noise * unit;
+    s.y[i] = Cplx{code(sum.real()), code(sum.imag())};
+  }
+  s.nvar = static_cast<uint32_t>(std::max(1.0, std::round(sigma2 * unit * unit)));
+}
+
+Stimulus stimulus(Rng& rng, int layers, const std::array<int, kMaxLayers>& qam, double snr_db, int active_rows,
+                  double channel_scale = 1.0) {
   Stimulus s;
   s.layers = layers;
   s.qam = qam;
   std::normal_distribution<double> normal(0.0, std::sqrt(0.5));
   const double unit = 2048.0;
   for (int i = 0; i < active_rows; ++i) {
-    for (int j = 0; j < layers; ++j) s.h[i][j] = Cplx{code(normal(rng) * unit), code(normal(rng) * unit)};
+    for (int j = 0; j < layers; ++j) {
+      s.h[i][j] = Cplx{code(normal(rng) * unit * channel_scale), code(normal(rng) * unit * channel_scale)};
+    }
   }
-  std::array<std::complex<double>, kMaxLayers> x{};
-  for (int j = 0; j < layers; ++j) {
-    const double scale = qam_scale(qam[j]) / 65536.0;
-    x[j] = std::complex<double>(amplitude_of(qam[j], rng) * scale, amplitude_of(qam[j], rng) * scale);
-  }
-  const double sigma2 = std::pow(10.0, -snr_db / 10.0);
-  const double noise = std::sqrt(sigma2);
-  for (int i = 0; i < kPorts; ++i) {
-    std::complex<double> sum = 0.0;
-    for (int j = 0; j < layers; ++j) sum += std::complex<double>(double(s.h[i][j].re), double(s.h[i][j].im)) * x[j];
-    sum += std::complex<double>(normal(rng), normal(rng)) * noise * unit;
-    s.y[i] = Cplx{code(sum.real()), code(sum.imag())};
-  }
-  s.nvar = static_cast<uint32_t>(std::max(1.0, std::round(sigma2 * unit * unit)));
+  draw_received(rng, normal, s, snr_db);
   return s;
 }
 
@@ -702,6 +712,92 @@ void test_brute_force() {
       g.expect(got.llr[b] == 0 || (got.llr[b] < 0) == (got.ml_bits[b] == 1), "sign is the ml bit");
     }
   }
+}
+
+// weak layers, where e[k] is small against rd[k]^2 and the center lies past the end symbols
+void test_weak_layers() {
+  Rng rng(kSeedWeak);
+  struct Set {
+    const char* name;
+    int count;
+  };
+  int elements = 0;
+  int flagged = 0;
+  int misses = 0;
+  auto judge = [&](Group& g, const LoadRecord& rec, const std::string& where) {
+    const ElementResult got = search_element(rec);
+    ++elements;
+    if (got.exhausted) {
+      ++flagged;
+      return;
+    }
+    const Brute ref = brute(rec, got.ml_bits);
+    const bool miss = got.ml_metric != ref.ml || (ref.ml_unique && got.ml_bits != ref.ml_bits);
+    misses += miss;
+    g.expect(!miss, "ml leaf equals the exhaustive minimum (" + where + ")");
+  };
+
+  {
+    Group g("ml leaf on a weak Rayleigh channel: 2 layers of 64-QAM at 30 dB, channel scaled by 0.003");
+    std::array<int, kMaxLayers> qam{};
+    qam[0] = qam[1] = kQam64;
+    for (int trial = 0; trial < 300; ++trial) {
+      Stimulus s = stimulus(rng, 2, qam, 30.0, 64, 0.003);
+      const JobConst job = job_constants(descriptor_of(s, 16, 16, (1u << 20) - 1), 64, 8, 0xfffff);
+      judge(g, record_of(s, job), "element " + std::to_string(trial));
+    }
+  }
+  {
+    Group g("ml leaf on channel codes in -2 to 2: 2 layers of 16- and 64-QAM at 10 to 30 dB");
+    std::uniform_int_distribution<int> small(-2, 2);
+    for (int trial = 0; trial < 300; ++trial) {
+      std::array<int, kMaxLayers> qam{};
+      qam[0] = qam[1] = trial % 2 ? kQam64 : kQam16;
+      const double snr = 10.0 + 5.0 * ((trial / 2) % 5);
+      Stimulus s;
+      s.layers = 2;
+      s.qam = qam;
+      for (int i = 0; i < kPorts; ++i) {
+        for (int j = 0; j < 2; ++j) s.h[i][j] = Cplx{small(rng), small(rng)};
+      }
+      std::normal_distribution<double> normal(0.0, std::sqrt(0.5));
+      draw_received(rng, normal, s, snr);
+      const JobConst job = job_constants(descriptor_of(s, 16, 16, (1u << 20) - 1), 64, 8, 0xfffff);
+      judge(g, record_of(s, job), "element " + std::to_string(trial) + " at " + std::to_string(int(snr)) + " dB");
+    }
+  }
+  {
+    Group g("ml leaf of one weak 64-QAM layer: R[0][0] = 80, w = 4194, vector (-32, 32)");
+    Descriptor desc;
+    desc.elems = 1;
+    desc.group = 8;
+    desc.layers = 1;
+    desc.qam[0] = kQam64;
+    desc.nvar = 4194;
+    desc.list = 16;
+    desc.sparse = 16;
+    desc.budget = (1u << 20) - 1;
+    const JobConst job = job_constants(desc, 64, 8, 0xfffff);
+    std::array<int, kMaxLayers> perm{};
+    std::array<std::array<Cplx, kMaxLayers>, kMaxLayers> r{};
+    r[0][0] = Cplx{80 * 16, 0};
+    LoadRecord rec;
+    rec.slot = slot_record(job, 0, perm, r, 4194);
+    rec.ybar[0] = Cplx{-32 * 16, 32 * 16};
+    const ElementResult got = search_element(rec);
+    const Brute ref = brute(rec, got.ml_bits);
+    int bits = 0;
+    for (size_t b = 0; b < got.ml_bits.size(); ++b) bits |= got.ml_bits[b] << b;
+    g.expect(rec.slot.lc[0].rd == 198 && rec.slot.lc[0].e == 214, "rd and e");
+    g.expect(!got.exhausted && got.ml_metric == 23914 && ref.ml == 23914, "lambda_ML is 23,914");
+    g.expect(bits == 0x3d && got.ml_bits == ref.ml_bits, "ml symbol -7 + 7j, bits 0x3d");
+    // the counter-hypothesis of b4 and b5 lies 1,200 above lambda_ML, under half an LSB
+    bool llrs = got.llr.size() == 6;
+    for (size_t b = 0; llrs && b < got.llr.size(); ++b) llrs = got.llr[b] == ref_llr(ref, got.ml_bits, b, rec.slot);
+    g.expect(llrs && got.llr[4] == 0 && got.llr[5] == 0, "bytes equal exhaustive max-log, byte 5 zero");
+  }
+  std::printf("weak layers: %d elements, %d flagged as exhausted, %d with the ml leaf missed\n", elements, flagged,
+              misses);
 }
 
 void test_budget() {
@@ -1933,6 +2029,7 @@ int main() {
   test_qrd();
   test_tree_arithmetic();
   test_brute_force();
+  test_weak_layers();
   test_budget();
   test_selection_order();
   test_child_order();
