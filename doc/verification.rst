@@ -27,9 +27,9 @@ Every top-level test in the array list has a counterpart in the reduced list wit
 ``top_channel_next_overrun`` and the three ``top_frontend_share`` runs, which need the antenna or
 channel stream and the QR and rotation of the array build.
 ``top_reduced_format``, ``top_reduced_record_last``, ``top_reduced_cut_record``,
-``top_reduced_cut_slots_full``, ``top_reduced_cut_last_credit`` and
-``top_reduced_frontend_next_overrun`` have no array counterpart, because the array build has no
-front-end stream.
+``top_reduced_cut_slots_full``, ``top_reduced_cut_last_credit``,
+``top_reduced_frontend_next_overrun`` and ``top_reduced_weak_center_directed`` have no array
+counterpart, because the array build has no front-end stream.
 
 Features
 --------
@@ -57,6 +57,10 @@ leaves exactly once, in order, and bit-exact.
    * - list sizes 1 to 16 and sparse-bit counts 0 to 16
      - Tree search
      - ``top_list_sweep``, ``top_sparse_sweep``
+   * - child order on weak layers, where the center lies past the end symbols, and the ML leaf
+       against an exhaustive minimum of the tree metric
+     - Level constants, Tree search
+     - ``top_weak_layer_center``, ``top_weak_layer_center_signs``, ``model_selftest``
    * - sorted regularized QR and rotation
      - Sorted regularized QR (array build)
      - every array test, ``unit_spt_qrd``
@@ -399,6 +403,10 @@ checker assertion ``a_share_bound`` is on in all of them, so a row that rests on
        ``top_budget_rts``
      - every test, ``top_reduced_accuracy_16qam``, ``top_reduced_accuracy_256qam``,
        ``top_reduced_budget_list``, ``top_reduced_budget_rts``
+   * - ML leaf on weak layers, LLR signs against an exhaustive minimum of the tree metric
+     - ``top_weak_layer_center``, ``top_weak_layer_center_signs``
+     - ``top_reduced_weak_layer_center``, ``top_reduced_weak_layer_center_signs``,
+       ``top_reduced_weak_center_directed``
    * - LLR sign equal to the ML bit and magnitude at most the clip
      - every test, the three ``top_accuracy_`` tests (clip), ``top_accuracy_default_budget`` (signs)
      - every test, the three ``top_reduced_accuracy_`` tests (clip),
@@ -613,6 +621,52 @@ codes. The reduced build was therefore also run at 20,000 elements for every con
 target, by hand with the list lines of ``top_reduced_accuracy_16qam`` and
 ``top_reduced_accuracy_default_budget`` at ``--elems=1000 --jobs=5`` and the condition's layers, QAM
 order, SNR and clip, and the README gives the result.
+
+Weak layers
+-----------
+
+On a weak layer e[k] is small against rd[k]^2, so the center of the child order lies past the end
+symbols. The weak-layer tests check there that the ML leaf is the minimum of the tree metric over
+every symbol vector. The reference is an exhaustive enumeration of the integer metric of the
+specification, from the element's level constants and rotated vector, written apart from the
+model's search. An element flagged as exhausted is not judged, and neither is one whose minimum is
+tied.
+
+.. list-table:: Weak-layer tests
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Test
+     - Elements
+     - Checks
+   * - ``model_selftest``
+     - 300 elements of 2-layer 64-QAM at 30 dB over a Rayleigh channel scaled by 0.003, 300 of
+       2-layer 16- and 64-QAM at 10 to 30 dB over channel codes in -2 to 2, budget 2^20 - 1,
+       L = K = 16, and the directed element below
+     - lambda_ML and the ML bits equal the exhaustive minimum and its argument
+   * - ``top_weak_layer_center``, ``top_reduced_weak_layer_center``
+     - six jobs of six elements, 2 layers, 16- and 64-QAM in turn, SNR from 10 to 30 dB in equal
+       steps, channel codes in -2 to 2, budget 2^20 - 1, L = K = 16 (the reduced build gets the
+       records that the model's QR forms from the same codes)
+     - every byte and TUSER against the model, and every nonzero byte's sign against the
+       exhaustive ML bit
+   * - ``top_weak_layer_center_signs``, ``top_reduced_weak_layer_center_signs``
+     - as above with 64-QAM only, SNR from 20 to 35 dB and channel codes in -8 to 8
+     - the same
+   * - ``top_reduced_weak_center_directed``
+     - one element of one 64-QAM layer, noise variance and regularization 4194, order 0,
+       R[0][0] = 80, vector (-32, 32), budget 2^20 - 1, L = K = 16, clip 64, threshold 8
+     - the bytes against the model, the exhaustive minimum of 23,914 at -7 + 7j (bits 0x3d), and
+       the signs against those bits
+
+At codes in -2 to 2 most LLRs of these runs are 0 or 1 LSB, so a missed ML leaf changes bytes that
+the model comparison sees but seldom a sign. With codes in -8 to 8 at 64-QAM about a quarter of the
+elements have a miss that turns a nonzero sign, so the ``_signs`` runs check the signs against the
+exhaustive minimum with the model out of the loop.
+
+In the directed element rd = 198 and e = 214, and the center at the imaginary part is 7.4 symbols.
+The model gives the bytes -4 4 -1 -1 0 0. The counter-hypotheses of b4 and b5 lie 1,200 above
+lambda_ML, under half an LSB, so bytes 4 and 5 are zero, and a zero byte carries no sign.
 
 Link front end
 --------------

@@ -1297,7 +1297,7 @@ void Bench::packet_done(Packet& packet) {
       }
       stats.bits += sent.size();
     }
-    if (!opt_.dump.empty()) job.outputs.push_back({packet.user, packet.bytes});
+    if (!opt_.dump.empty() || keep_outputs_) job.outputs.push_back({packet.user, packet.bytes});
     if (consumer_) consumer_->take(tenant, job, job.received, packet.bytes, cycle_);
     ++job.received;
     job.last_out_cycle = cycle_;

@@ -132,7 +132,7 @@ struct AxilPins {
   uint32_t rdata = 0;
 };
 
-// an element as it left the block, kept only for --dump
+// an element as it left the block, kept for --dump or when a scenario asks
 struct ElementOut {
   uint32_t user = 0;
   std::vector<uint8_t> bytes;
@@ -254,6 +254,7 @@ class Bench {
   // a beat held back from the job model, judged now against the tenant-ready bit given
   void model_beat(Stream stream, const StreamBeat& beat, bool ready);
   void set_checking(bool on) { sample_counters_ = on; }
+  void keep_outputs(bool keep) { keep_outputs_ = keep; }
   void clear_stats() { stats_.fill(TenantStats()); }
 
   // queries
@@ -472,6 +473,7 @@ class Bench {
 
   std::vector<CounterSample> samples_;
   bool sample_counters_ = false;
+  bool keep_outputs_ = false;
   bool sampling_ = false;
   uint64_t next_sample_ = 0;
   uint64_t last_progress_ = 0;

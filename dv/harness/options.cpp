@@ -71,7 +71,7 @@ std::string usage() {
          "  [--port-log=FILE] [--port-compare=FILE]\n"
          "  [--code=short|long] [--decoder-rate=X] [--decoder-iterations=N] [--require-float-bler=LOW,HIGH]\n"
          "  [--compare-budget=N] [--apri=none|gaussian|zero|uniform|large] [--ready-cases]\n"
-         "  [--ready-bits=on|off] [--verbose]\n";
+         "  [--ready-bits=on|off] [--channel-code=N] [--snr-range=LOW,HIGH] [--verbose]\n";
 }
 
 bool parse_options(int argc, char** argv, Options& options, std::string& error) {
@@ -144,6 +144,8 @@ bool parse_options(int argc, char** argv, Options& options, std::string& error) 
       else if (key == "compare-budget") options.compare_budget = uint32_t(std::stoul(value, nullptr, 0));
       else if (key == "dump") options.dump = value;
       else if (key == "apri") options.apri = value;
+      else if (key == "channel-code") options.channel_code = std::stoi(value);
+      else if (key == "snr-range") options.snr_range = real_list(value);
       else if (key == "record") options.record = value;
       else if (key == "port-log") options.port_log = value;
       else if (key == "port-compare") options.port_compare = value;
@@ -195,6 +197,10 @@ bool parse_options(int argc, char** argv, Options& options, std::string& error) 
   if (options.apri != "none" && options.apri != "gaussian" && options.apri != "zero" && options.apri != "uniform" &&
       options.apri != "large") {
     error = "--apri must be none, gaussian, zero, uniform or large";
+    return false;
+  }
+  if (options.snr_range.size() != 2 || options.channel_code < 0 || options.channel_code > 32767) {
+    error = "--snr-range takes a low and a high SNR, and --channel-code a code magnitude";
     return false;
   }
   if (options.variant != "array" && options.variant != "reduced") {

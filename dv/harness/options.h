@@ -61,6 +61,8 @@ struct Options {
   std::vector<double> require_float_bler;
   uint32_t compare_budget = 0;
   std::string apri = "none";
+  int channel_code = 2;
+  std::vector<double> snr_range{10.0, 30.0};
   std::string dump;
   std::string record;
   std::string port_log;
