@@ -125,7 +125,7 @@ module tb_spt_model_dpi;
     for (int k = 0; k < n; k++) if (job.perm[k] != 3'(perm[k]) || r[2*(8*k+k)] <= 0) errors++;
     if (word[SlotDataW-1:$bits(spt_slot_hdr_t)] != '0) errors++;
     lc = word_of(1) [$bits(spt_layer_const_t)-1:0];
-    if (lc.rd == '0 || lc.e == '0 || lc.g == '0 || lc.csm == '0) errors++;
+    if (lc.rd == '0 || lc.e == '0 || lc.g == '0 || lc.csm == '0 || lc.csx > 5'd17) errors++;
 
     spt_model_rotate(n, q, y, ybar);
 
