@@ -660,9 +660,9 @@ tied.
        the signs against those bits
 
 At codes in -2 to 2 most LLRs of these runs are 0 or 1 LSB, so a missed ML leaf changes bytes that
-the model comparison sees but seldom a sign. With codes in -8 to 8 at 64-QAM about a quarter of the
-elements have a miss that turns a nonzero sign, so the ``_signs`` runs check the signs against the
-exhaustive minimum with the model out of the loop.
+the model comparison sees but seldom a sign. With codes in -8 to 8 at 64-QAM a missed leaf turns a
+nonzero sign in about a quarter of the elements, so the ``_signs`` runs check the search
+independently of the model.
 
 In the directed element rd = 198 and e = 214, and the center at the imaginary part is 7.4 symbols.
 The model gives the bytes -4 4 -1 -1 0 0. The counter-hypotheses of b4 and b5 lie 1,200 above
