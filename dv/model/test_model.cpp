@@ -50,6 +50,7 @@ constexpr uint64_t kSeedBudget = 0x5eed0004;
 constexpr uint64_t kSeedPacking = 0x5eed0005;
 constexpr uint64_t kSeedJobs = 0x5eed0006;
 constexpr uint64_t kSeedApri = 0x5eed0007;
+constexpr uint64_t kSeedWeak = 0x5eed0008;
 
 using Rng = std::mt19937_64;
 
@@ -73,29 +74,38 @@ int amplitude_of(int qam, Rng& rng) {
   return 2 * pick(rng) - amax;
 }
 
-Stimulus stimulus(Rng& rng, int layers, const std::array<int, kMaxLayers>& qam, double snr_db, int active_rows) {
+// transmitted symbols, noise and received codes over the channel already in s
+void draw_received(Rng& rng, std::normal_distribution<double>& normal, Stimulus& s, double snr_db) {
+  const double unit = 2048.0;
+  std::array<std::complex<double>, kMaxLayers> x{};
+  for (int j = 0; j < s.layers; ++j) {
+    const double scale = qam_scale(s.qam[j]) / 65536.0;
+    x[j] = std::complex<double>(amplitude_of(s.qam[j], rng) * scale, amplitude_of(s.qam[j], rng) * scale);
+  }
+  const double sigma2 = std::pow(10.0, -snr_db / 10.0);
+  const double noise = std::sqrt(sigma2);
+  for (int i = 0; i < kPorts; ++i) {
+    std::complex<double> sum = 0.0;
+    for (int j = 0; j < s.layers; ++j) sum += std::complex<double>(double(s.h[i][j].re), double(s.h[i][j].im)) * x[j];
+    sum += std::complex<double>(normal(rng), normal(rng)) * noise * unit;
+    s.y[i] = Cplx{code(sum.real()), code(sum.imag())};
+  }
+  s.nvar = static_cast<uint32_t>(std::max(1.0, std::round(sigma2 * unit * unit)));
+}
+
+Stimulus stimulus(Rng& rng, int layers, const std::array<int, kMaxLayers>& qam, double snr_db, int active_rows,
+                  double channel_scale = 1.0) {
   Stimulus s;
   s.layers = layers;
   s.qam = qam;
   std::normal_distribution<double> normal(0.0, std::sqrt(0.5));
   const double unit = 2048.0;
   for (int i = 0; i < active_rows; ++i) {
-    for (int j = 0; j < layers; ++j) s.h[i][j] = Cplx{code(normal(rng) * unit), code(normal(rng) * unit)};
+    for (int j = 0; j < layers; ++j) {
+      s.h[i][j] = Cplx{code(normal(rng) * unit * channel_scale), code(normal(rng) * unit * channel_scale)};
+    }
   }
-  std::array<std::complex<double>, kMaxLayers> x{};
-  for (int j = 0; j < layers; ++j) {
-    const double scale = qam_scale(qam[j]) / 65536.0;
-    x[j] = std::complex<double>(amplitude_of(qam[j], rng) * scale, amplitude_of(qam[j], rng) * scale);
-  }
-  const double sigma2 = std::pow(10.0, -snr_db / 10.0);
-  const double noise = std::sqrt(sigma2);
-  for (int i = 0; i < kPorts; ++i) {
-    std::complex<double> sum = 0.0;
-    for (int j = 0; j < layers; ++j) sum += std::complex<double>(double(s.h[i][j].re), double(s.h[i][j].im)) * x[j];
-    sum += std::complex<double>(normal(rng), normal(rng)) * noise * unit;
-    s.y[i] = Cplx{code(sum.real()), code(sum.imag())};
-  }
-  s.nvar = static_cast<uint32_t>(std::max(1.0, std::round(sigma2 * unit * unit)));
+  draw_received(rng, normal, s, snr_db);
   return s;
 }
 
@@ -415,7 +425,7 @@ void test_packing() {
     rec.slot.clip = 0;
     rec.slot.layers = 3;
     rec.slot.lc[1].rd = 1 << 23;
-    rec.slot.lc[0].cs = 1;
+    rec.slot.lc[0].csx = 1;
     rec.slot.lc[2].e = int64_t(1) << 35;
     rec.slot.rs[1][2].re = 1;
     rec.slot.rs[0][2].im = -1;
@@ -459,7 +469,7 @@ void test_packing() {
     s.inv_mant = static_cast<uint64_t>(bits(17));
     s.inv_shift = static_cast<int>(bits(5));
     for (int k = 0; k < s.layers; ++k) {
-      s.lc[k] = LayerConst{bits(24), bits(36), bits(36), bits(24)};
+      s.lc[k] = LayerConst{bits(24), bits(36), bits(36), bits(19), bits(5)};
       rec.ybar[k] = Cplx{sbits(24), sbits(24)};
       for (int m = k + 1; m < s.layers; ++m) s.rs[k][m] = Cplx{sbits(24), sbits(24)};
     }
@@ -479,7 +489,8 @@ void test_packing() {
                 back.slot.inv_shift == s.inv_shift;
     for (int k = 0; k < s.layers; ++k) {
       same = same && back.slot.lc[k].rd == s.lc[k].rd && back.slot.lc[k].e == s.lc[k].e &&
-             back.slot.lc[k].g == s.lc[k].g && back.slot.lc[k].cs == s.lc[k].cs && back.ybar[k].re == rec.ybar[k].re &&
+             back.slot.lc[k].g == s.lc[k].g && back.slot.lc[k].csm == s.lc[k].csm &&
+             back.slot.lc[k].csx == s.lc[k].csx && back.ybar[k].re == rec.ybar[k].re &&
              back.ybar[k].im == rec.ybar[k].im;
       for (int m = k + 1; m < s.layers; ++m)
         same = same && back.slot.rs[k][m].re == s.rs[k][m].re && back.slot.rs[k][m].im == s.rs[k][m].im;
@@ -489,6 +500,19 @@ void test_packing() {
     const std::vector<Word> slot_words = pack_slot(s);
     for (size_t b = 1; b < slot_words.size(); ++b) g.expect(slot_words[b] == beats[b], "slot record words");
   }
+}
+
+// csm 2^csx brackets rd 2^26 / e from below, normalized to 19 bits unless the exponent caps
+bool center_scale_fits(const LayerConst& lc) {
+  const double mantissa_max = 524287.0;
+  if (lc.csm < 0 || lc.csm > mantissa_max || lc.csx < 0 || lc.csx > 17) return false;
+  if (lc.e == 0) return lc.csm == mantissa_max && lc.csx == 17;
+  const double q = std::floor(std::ldexp(double(lc.rd), 26) / double(lc.e));
+  const double low = std::ldexp(double(lc.csm), int(lc.csx));
+  const double high = std::ldexp(double(lc.csm + 1), int(lc.csx));
+  if (lc.csx == 17 && lc.csm == mantissa_max) return q >= low;
+  if (lc.csx > 0 && lc.csm < 262144.0) return false;
+  return q >= low && q < high;
 }
 
 void test_qrd() {
@@ -589,9 +613,7 @@ void test_qrd() {
       const double e = std::max(0.0, rd * rd / 64.0 - sc2);
       g.expect(std::abs(slot.lc[k].e - e) <= 2.0 + 1e-6 * e + std::abs(rd) / 16.0, "e");
       g.expect(std::abs(slot.lc[k].g - sc2 * qam_amax(qk) * qam_amax(qk)) <= qam_amax(qk) * qam_amax(qk), "g");
-      if (slot.lc[k].e > 0)
-        g.expect(std::abs(slot.lc[k].cs - std::min(16777215.0, slot.lc[k].rd * 67108864.0 / slot.lc[k].e)) <= 1.0,
-                 "cs");
+      g.expect(center_scale_fits(slot.lc[k]), "center scale");
       for (int m = k + 1; m < n; ++m) {
         const double cm = qam_scale(qam[qr.perm[m]]) / 65536.0;
         g.expect(std::abs(slot.rs[k][m].re - qr.r[k][m].re * cm) <= 0.5 + 1e-9 &&
@@ -692,6 +714,92 @@ void test_brute_force() {
   }
 }
 
+// weak layers, where e[k] is small against rd[k]^2 and the center lies past the end symbols
+void test_weak_layers() {
+  Rng rng(kSeedWeak);
+  struct Set {
+    const char* name;
+    int count;
+  };
+  int elements = 0;
+  int flagged = 0;
+  int misses = 0;
+  auto judge = [&](Group& g, const LoadRecord& rec, const std::string& where) {
+    const ElementResult got = search_element(rec);
+    ++elements;
+    if (got.exhausted) {
+      ++flagged;
+      return;
+    }
+    const Brute ref = brute(rec, got.ml_bits);
+    const bool miss = got.ml_metric != ref.ml || (ref.ml_unique && got.ml_bits != ref.ml_bits);
+    misses += miss;
+    g.expect(!miss, "ml leaf equals the exhaustive minimum (" + where + ")");
+  };
+
+  {
+    Group g("ml leaf on a weak Rayleigh channel: 2 layers of 64-QAM at 30 dB, channel scaled by 0.003");
+    std::array<int, kMaxLayers> qam{};
+    qam[0] = qam[1] = kQam64;
+    for (int trial = 0; trial < 300; ++trial) {
+      Stimulus s = stimulus(rng, 2, qam, 30.0, 64, 0.003);
+      const JobConst job = job_constants(descriptor_of(s, 16, 16, (1u << 20) - 1), 64, 8, 0xfffff);
+      judge(g, record_of(s, job), "element " + std::to_string(trial));
+    }
+  }
+  {
+    Group g("ml leaf on channel codes in -2 to 2: 2 layers of 16- and 64-QAM at 10 to 30 dB");
+    std::uniform_int_distribution<int> small(-2, 2);
+    for (int trial = 0; trial < 300; ++trial) {
+      std::array<int, kMaxLayers> qam{};
+      qam[0] = qam[1] = trial % 2 ? kQam64 : kQam16;
+      const double snr = 10.0 + 5.0 * ((trial / 2) % 5);
+      Stimulus s;
+      s.layers = 2;
+      s.qam = qam;
+      for (int i = 0; i < kPorts; ++i) {
+        for (int j = 0; j < 2; ++j) s.h[i][j] = Cplx{small(rng), small(rng)};
+      }
+      std::normal_distribution<double> normal(0.0, std::sqrt(0.5));
+      draw_received(rng, normal, s, snr);
+      const JobConst job = job_constants(descriptor_of(s, 16, 16, (1u << 20) - 1), 64, 8, 0xfffff);
+      judge(g, record_of(s, job), "element " + std::to_string(trial) + " at " + std::to_string(int(snr)) + " dB");
+    }
+  }
+  {
+    Group g("ml leaf of one weak 64-QAM layer: R[0][0] = 80, w = 4194, vector (-32, 32)");
+    Descriptor desc;
+    desc.elems = 1;
+    desc.group = 8;
+    desc.layers = 1;
+    desc.qam[0] = kQam64;
+    desc.nvar = 4194;
+    desc.list = 16;
+    desc.sparse = 16;
+    desc.budget = (1u << 20) - 1;
+    const JobConst job = job_constants(desc, 64, 8, 0xfffff);
+    std::array<int, kMaxLayers> perm{};
+    std::array<std::array<Cplx, kMaxLayers>, kMaxLayers> r{};
+    r[0][0] = Cplx{80 * 16, 0};
+    LoadRecord rec;
+    rec.slot = slot_record(job, 0, perm, r, 4194);
+    rec.ybar[0] = Cplx{-32 * 16, 32 * 16};
+    const ElementResult got = search_element(rec);
+    const Brute ref = brute(rec, got.ml_bits);
+    int bits = 0;
+    for (size_t b = 0; b < got.ml_bits.size(); ++b) bits |= got.ml_bits[b] << b;
+    g.expect(rec.slot.lc[0].rd == 198 && rec.slot.lc[0].e == 214, "rd and e");
+    g.expect(!got.exhausted && got.ml_metric == 23914 && ref.ml == 23914, "lambda_ML is 23,914");
+    g.expect(bits == 0x3d && got.ml_bits == ref.ml_bits, "ml symbol -7 + 7j, bits 0x3d");
+    // the counter-hypothesis of b4 and b5 lies 1,200 above lambda_ML, under half an LSB
+    bool llrs = got.llr.size() == 6;
+    for (size_t b = 0; llrs && b < got.llr.size(); ++b) llrs = got.llr[b] == ref_llr(ref, got.ml_bits, b, rec.slot);
+    g.expect(llrs && got.llr[4] == 0 && got.llr[5] == 0, "bytes equal exhaustive max-log, byte 5 zero");
+  }
+  std::printf("weak layers: %d elements, %d flagged as exhausted, %d with the ml leaf missed\n", elements, flagged,
+              misses);
+}
+
 void test_budget() {
   Group g("budget accounting: nodes within budget, exhausted exactly when cut");
   Rng rng(kSeedBudget);
@@ -763,9 +871,10 @@ void test_selection_order() {
 
 void test_child_order() {
   Group g("child order against hand-worked zigzags");
-  // with cs = 2^20 the center c is b / 16 exactly
+  // with csm = 2^18 and csx = 2 the center c is b / 16 exactly
   LayerConst lc;
-  lc.cs = 1 << 20;
+  lc.csm = 1 << 18;
+  lc.csx = 2;
   struct Case {
     int qam;
     int c;
@@ -793,10 +902,31 @@ void test_child_order() {
     const std::vector<int> got = child_order(16 * int64_t(test.c), lc, test.qam);
     g.expect(got == test.order, "order at c = " + std::to_string(test.c));
   }
-  lc.cs = (1 << 24) - 1;
   lc.rd = 1000;
   lc.e = 0;
+  center_scale(lc);
+  g.expect(lc.csm == (1 << 19) - 1 && lc.csx == 17, "zero e gives the largest scale");
   g.expect(child_order(-(int64_t(1) << 25), lc, kQam256).front() == -15, "saturated residual clamps to -A");
+  g.expect(child_order(1, lc, kQam256).front() == 15 && child_order(-1, lc, kQam256).front() == -15,
+           "largest scale puts any nonzero residual past the end symbol");
+  g.expect(child_order(0, lc, kQam256) == std::vector<int>{1, -1, 3, -3, 5, -5, 7, -7, 9, -9, 11, -11, 13, -13, 15, -15},
+           "largest scale at a zero residual");
+
+  // a weak layer: rd = 198, e = 214, q = 62,092,... and the center near symbol 7.4 at b = 512
+  lc.rd = 198;
+  lc.e = 214;
+  center_scale(lc);
+  const int64_t q = (int64_t(198) << 26) / 214;
+  g.expect(lc.csx == 7 && lc.csm == q / 128, "weak layer exponent and mantissa");
+  g.expect(child_order(512, lc, kQam64) == std::vector<int>{7, 5, 3, 1, -1, -3, -5, -7}, "weak layer center past 7");
+  g.expect(child_order(-512, lc, kQam64) == std::vector<int>{-7, -5, -3, -1, 1, 3, 5, 7}, "weak layer center past -7");
+  g.expect(child_order(100, lc, kQam64) == std::vector<int>{1, 3, -1, 5, -3, 7, -5, -7}, "weak layer center near 1.4");
+
+  // a strong layer keeps the full quotient without a shift
+  lc.rd = 1 << 20;
+  lc.e = int64_t(1) << 35;
+  center_scale(lc);
+  g.expect(lc.csx == 0 && lc.csm == 2048, "strong layer exponent zero");
 }
 
 void test_selection() {
@@ -1899,6 +2029,7 @@ int main() {
   test_qrd();
   test_tree_arithmetic();
   test_brute_force();
+  test_weak_layers();
   test_budget();
   test_selection_order();
   test_child_order();
