@@ -332,7 +332,9 @@ the write register. The head register holds the previous cycle's candidate, so a
 lookup is requested only when that candidate was a buffered element, never for a stale or unwritten
 table entry. The compare of the candidate's tag with the live channel job (``live_hit``) is also
 formed when the buffer is empty after the retire, from such an entry, but only a valid candidate is
-accepted or discarded.
+accepted or discarded. The result of a lookup is kept while the candidate has its tag. It is dropped
+when the buffer empties or an element of another tag becomes the candidate, so a later job with the
+same tag never finds it.
 
 The antenna ingress is built from two modules, so that each can be laid out alone, and
 ``spt_ingress_ant`` only connects them. ``spt_ingress_ant_table`` contains the element metadata, the
@@ -372,11 +374,12 @@ Job closes
 
 Each stream writes its closes, with the accepted count and the fault, into a close RAM of its own
 (``spt_ingress_jobs``), and a job is reported closed once every stream has closed it, in tag order
-per tenant. The a-priori stream is the last stream in both builds. Its tracker treats an unflagged
-job like a malformed one, and the emitter counts an unflagged job as closed on that stream. Such a
-job never gets a close record there, so the a-priori stream's closed position follows the emitter
-past it, or a long run of unflagged jobs would wrap the tag window. The accepted count is the least
-over the streams that carry the job. Each close record also holds a
+per tenant. The a-priori stream is the last stream in both builds, and the emitter counts an
+unflagged job as closed on it. A malformed job never gets a close record, and an unflagged job none
+on the a-priori stream, so the closed position of each stream follows the emitter past such a job.
+Otherwise a run of 128 of them would wrap the tag window and show a later job as closed, and the
+antenna buffer would look up a channel count before that job's record is written. The accepted
+count is the least over the streams that carry the job. Each close record also holds a
 rank, the number of other streams whose ingest position had already passed the job. A stream closes
 a job once, so ranks order the closes in time, equal ranks meaning the same cycle, and the job's
 fault is the fault of the lowest rank, the first stream on a tie.

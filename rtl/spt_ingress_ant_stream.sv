@@ -513,11 +513,13 @@ module spt_ingress_ant_stream
             next_group_q <= group_base;
           end
           head_group_q <= cand.index == '0 ? '0 : group_base;
+          // the kept count ends with the last element of its tag in the buffer, so that a later
+          // job with the same tag never sees it
           if (lookup_valid_i && lookup_tenant_i == spt_tenant_t'(t)) begin
             cov_valid_q <= 1'b1;
             cov_tag_q   <= lookup_tag_i;
             cov_count_q <= lookup_count_i;
-          end else if (cand_valid && cov_valid_q && cand.tag != cov_tag_q) begin
+          end else if (!cand_valid || cand.tag != cov_tag_q) begin
             cov_valid_q <= 1'b0;
           end
         end

@@ -188,6 +188,7 @@ module spt_ingress_jobs
   logic              [NumTenants-1:0]                          close_skip;
   logic                                                        close_found;
   spt_tenant_t                                                 close_tenant;
+  logic              [NumTenants-1:0]                          close_passed;
   logic              [NumTenants-1:0]                          close_unflagged;
 
   // close records, one write a cycle per stream
@@ -198,15 +199,15 @@ module spt_ingress_jobs
   logic              [  RecAddrW-1:0]                          rec_raddr       [Streams];
   spt_ing_rec_data_t [   Streams-1:0]                          rec_rdata;
 
-  // An unflagged or malformed job never has an a-priori close record, so the a-priori stream's
-  // closed position follows the emitter past it. Otherwise a run of 128 such jobs would wrap the
-  // tag window and show the next flagged job as closed.
+  // A job without a close record on a stream (malformed on every stream, unflagged on the
+  // a-priori stream) is passed by that stream's closed position when the emitter passes it.
+  // Otherwise a run of 128 such jobs would wrap the tag window and show the next job as closed.
   always_comb begin
     for (int unsigned t = 0; t < NumTenants; t++) begin
-      close_unflagged[t] = ((close_found && close_tenant == spt_tenant_t'(t)) || close_skip[t]) &&
+      close_passed[t] = (close_found && close_tenant == spt_tenant_t'(t)) || close_skip[t];
+      close_unflagged[t] = close_passed[t] &&
           (malformed_q[t][close_pos_q[t][QueueSlotW-1:0]] ||
-           !apri_q[t][close_pos_q[t][QueueSlotW-1:0]]) &&
-          closed_pos_q[ApriStream][t] == close_pos_q[t];
+           !apri_q[t][close_pos_q[t][QueueSlotW-1:0]]);
     end
   end
 
@@ -271,7 +272,8 @@ module spt_ingress_jobs
             if (fifo_pop[t]) begin
               fifo_rd_q[t]       <= fifo_rd_q[t] + 1'b1;
               closed_pos_q[s][t] <= fifo_q[t][fifo_rd_q[t]].tag + 1'b1;
-            end else if (s == ApriStream && close_unflagged[t]) begin
+            end else if (closed_pos_q[s][t] == close_pos_q[t] &&
+                         (s == ApriStream ? close_unflagged[t] : close_skip[t])) begin
               closed_pos_q[s][t] <= close_pos_q[t] + 1'b1;
             end
           end

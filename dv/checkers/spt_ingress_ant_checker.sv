@@ -14,6 +14,8 @@ module spt_ingress_ant_checker
     input logic [NumTenants-1:0] rot_ing_elem_pop_i,
     input logic [NumTenants-1:0] lookup_req_o,
     input logic [NumTenants-1:0] lookup_take_i,
+    input logic lookup_valid_i,
+    input spt_tenant_t lookup_tenant_i,
     input spt_tag_t [NumTenants-1:0] lookup_tag_o,
     input logic [NumTenants-1:0][AntSlotW-1:0] rd_slot_q,
     input logic write_valid_q,
@@ -163,6 +165,25 @@ module spt_ingress_ant_checker
 
     a_head_apri_valid :
     assert property (@(posedge clk) disable iff (!rst_n) apri_used |-> head_valid_q);
+
+    // the kept channel count names the element at the head, or has just arrived, so it never
+    // outlives the last buffered element of its tag
+    logic cov_valid;
+    spt_tag_t cov_tag;
+    logic head_here;
+    spt_tag_t head_meta_tag;
+
+    assign cov_valid = spt_ingress_ant_stream.gen_tenant[t].cov_valid_q;
+    assign cov_tag = spt_ingress_ant_stream.gen_tenant[t].cov_tag_q;
+    assign head_here = spt_ingress_ant_stream.gen_tenant[t].head_valid_q;
+    assign head_meta_tag = spt_ingress_ant_stream.gen_tenant[t].head_q.tag;
+
+    a_cov_at_head :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        cov_valid |-> (head_here && head_meta_tag == cov_tag) ||
+        $past(
+        lookup_valid_i && lookup_tenant_i == spt_tenant_t'(t)
+    ));
 
     // ELEMS_IN counts an element once, when it is accepted, so an element is counted before it
     // leaves for the rotation, and one counted and not yet handed on is still in the buffer

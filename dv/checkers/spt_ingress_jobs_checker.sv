@@ -28,11 +28,13 @@ module spt_ingress_jobs_checker
         desc_ing_next_tag_i[t] == next_tag_q[t] || desc_ing_next_tag_i[t] == next_tag_q[t] + 1'b1);
     assert property (@(posedge clk) disable iff (!rst_n)
         TagW'(next_tag_q[t] - close_pos_q[t]) <= TagW'(QueueDepth));
-    // the a-priori stream's closed position never falls behind the emitter, whatever the share of
+    // no stream's closed position falls behind the emitter, whatever the share of malformed and
     // unflagged jobs
-    assert property (@(posedge clk) disable iff (!rst_n || flush_i[t]) !tag_older(
-        closed_pos_q[Streams-1][t], close_pos_q[t]
-    ));
+    for (genvar s = 0; s < Streams; s++) begin : gen_closed
+      assert property (@(posedge clk) disable iff (!rst_n || flush_i[t]) !tag_older(
+          closed_pos_q[s][t], close_pos_q[t]
+      ));
+    end
   end
 
   // close records: two at most, of one tenant, second only behind a first
