@@ -369,6 +369,35 @@ slot, a free credit and no release entry waiting. Until then the record stays in
 no other record of the tenant can write because the bit is low. A cancelled record asks at once,
 since it writes nothing.
 
+Job tracking
+~~~~~~~~~~~~
+
+``spt_ingress_jobs`` reads every submitted job once through the desc read port, in tag order per
+tenant, and broadcasts it from a register to the tracker of every stream (``spt_ingress_track``). A
+malformed job is broadcast without a read. A job is therefore known on every stream at most 7 cycles
+after ``desc_ing_next_tag_i`` moves, whatever closes happen meanwhile, which meets the 8 cycles after
+the SUBMIT answer that the interface specification gives. Submits are far further apart than that,
+so one read in flight per tenant is enough.
+
+Each tracker keeps per tenant a window of the six oldest jobs that its stream carries and has not
+closed, in flops, and the later ones in a list of 64 entries per tenant in RAM. The ingest job is the
+first entry of the window and the next job the second. A close shifts the window by one, or by two
+when a beat of the next job also closes that job, so the next job is the ingest job in the cycle
+after the close. A broadcast job goes straight into the window when the tenant's list is empty and
+the window has room, and into the list otherwise. The list entries alternate between two RAM banks,
+so the list refills the window with up to two jobs a cycle, for one tenant a cycle, round-robin over
+the tenants whose window has room. The read is decided from registers only, so a close does not
+reach the RAM pins, and its jobs enter the window in the cycle after it. Two closes a cycle then
+leave at least two jobs in a window of six, so the ingest and next jobs are valid whenever two jobs
+are known and not closed on the stream.
+
+The a-priori tracker carries flagged jobs only. The front-end tracker of the reduced build keeps the
+whole queue entry, because a group record takes its constants from the ingest job. The other
+trackers keep only the fields that the classification reads (``spt_ing_job_t``). The ingest position
+is the tag of the ingest job. With the window empty it is the tag after the last close while the
+list holds jobs, and otherwise the first job not yet broadcast, so it passes malformed jobs and, on
+the a-priori stream, unflagged ones.
+
 Job closes
 ~~~~~~~~~~
 

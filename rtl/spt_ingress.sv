@@ -98,16 +98,11 @@ module spt_ingress
 
   // job bookkeeping shared by the streams
   spt_tag_t     [NumTenants-1:0]                 next_tag;
-  logic         [NumTenants-1:0][QueueDepth-1:0] malformed;
-  logic         [NumTenants-1:0][QueueDepth-1:0] flagged;
-  logic         [NumTenants-1:0][QueueDepth-1:0] apri_skip;
-  logic         [   Streams-1:0][NumTenants-1:0] fetch_req;
-  spt_tag_t     [   Streams-1:0][NumTenants-1:0] fetch_tag;
-  logic         [   Streams-1:0][NumTenants-1:0] fetch_take;
-  logic         [   Streams-1:0]                 fetch_valid;
-  spt_tenant_t                                   fetch_tenant;
-  spt_tag_t                                      fetch_ret_tag;
-  spt_job_t                                      fetch_job;
+  logic                                          learn_valid;
+  spt_tenant_t                                   learn_tenant;
+  spt_tag_t                                      learn_tag;
+  logic                                          learn_malformed;
+  spt_job_t                                      learn_job;
   logic         [   Streams-1:0][           1:0] rec_valid;
   spt_ing_rec_t [   Streams-1:0][           1:0] rec;
   // verilator lint_off UNUSEDSIGNAL
@@ -145,15 +140,11 @@ module spt_ingress
       .desc_ing_malformed_i  (desc_ing_malformed_i),
       .desc_ing_apri_i       (desc_ing_apri_i),
       .next_tag_o            (next_tag),
-      .malformed_o           (malformed),
-      .apri_o                (flagged),
-      .fetch_req_i           (fetch_req),
-      .fetch_tag_i           (fetch_tag),
-      .fetch_take_o          (fetch_take),
-      .fetch_valid_o         (fetch_valid),
-      .fetch_tenant_o        (fetch_tenant),
-      .fetch_tag_o           (fetch_ret_tag),
-      .fetch_job_o           (fetch_job),
+      .learn_valid_o         (learn_valid),
+      .learn_tenant_o        (learn_tenant),
+      .learn_tag_o           (learn_tag),
+      .learn_malformed_o     (learn_malformed),
+      .learn_job_o           (learn_job),
       .ing_desc_rd_req_o     (ing_desc_rd_req_o),
       .ing_desc_rd_tenant_o  (ing_desc_rd_tenant_o),
       .ing_desc_rd_tag_o     (ing_desc_rd_tag_o),
@@ -175,35 +166,32 @@ module spt_ingress
       .idle_o                (jobs_idle)
   );
 
-  // an unflagged job is closed on the a-priori stream at submit
-  for (genvar t = 0; t < NumTenants; t++) begin : gen_skip
-    assign apri_skip[t] = malformed[t] | ~flagged[t];
-  end
-
+  // The a-priori stream carries flagged jobs only, and the front-end stream keeps the whole job
+  // for its group records.
   for (genvar s = 0; s < Streams; s++) begin : gen_track
-    spt_ingress_track u_track (
-        .clk           (clk),
-        .rst_n         (rst_n),
-        .flush_i       (flush),
-        .next_tag_i    (next_tag),
-        .malformed_i   (s == ApriStream ? apri_skip : malformed),
-        .fetch_req_o   (fetch_req[s]),
-        .fetch_tag_o   (fetch_tag[s]),
-        .fetch_take_i  (fetch_take[s]),
-        .fetch_valid_i (fetch_valid[s]),
-        .fetch_tenant_i(fetch_tenant),
-        .fetch_tag_i   (fetch_ret_tag),
-        .fetch_job_i   (fetch_job),
-        .close_i       (close[s]),
-        .close_next_i  (close_next[s]),
-        .cur_valid_o   (cur_valid[s]),
-        .cur_tag_o     (cur_tag[s]),
-        .cur_job_o     (cur_job[s]),
-        .nxt_valid_o   (nxt_valid[s]),
-        .nxt_tag_o     (nxt_tag[s]),
-        .nxt_job_o     (nxt_job[s]),
-        .pos_o         (pos[s]),
-        .busy_o        (track_busy[s])
+    spt_ingress_track #(
+        .FlaggedOnly(s == ApriStream),
+        .FullJob    (Reduced && s == 0)
+    ) u_track (
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .flush_i          (flush),
+        .next_tag_i       (next_tag),
+        .learn_valid_i    (learn_valid),
+        .learn_tenant_i   (learn_tenant),
+        .learn_tag_i      (learn_tag),
+        .learn_malformed_i(learn_malformed),
+        .learn_job_i      (learn_job),
+        .close_i          (close[s]),
+        .close_next_i     (close_next[s]),
+        .cur_valid_o      (cur_valid[s]),
+        .cur_tag_o        (cur_tag[s]),
+        .cur_job_o        (cur_job[s]),
+        .nxt_valid_o      (nxt_valid[s]),
+        .nxt_tag_o        (nxt_tag[s]),
+        .nxt_job_o        (nxt_job[s]),
+        .pos_o            (pos[s]),
+        .busy_o           (track_busy[s])
     );
   end
 

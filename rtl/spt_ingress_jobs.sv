@@ -11,15 +11,11 @@ module spt_ingress_jobs
     input  logic         [NumTenants-1:0][QueueDepth-1:0] desc_ing_malformed_i,
     input  logic         [NumTenants-1:0][QueueDepth-1:0] desc_ing_apri_i,
     output spt_tag_t     [NumTenants-1:0]                 next_tag_o,
-    output logic         [NumTenants-1:0][QueueDepth-1:0] malformed_o,
-    output logic         [NumTenants-1:0][QueueDepth-1:0] apri_o,
-    input  logic         [   Streams-1:0][NumTenants-1:0] fetch_req_i,
-    input  spt_tag_t     [   Streams-1:0][NumTenants-1:0] fetch_tag_i,
-    output logic         [   Streams-1:0][NumTenants-1:0] fetch_take_o,
-    output logic         [   Streams-1:0]                 fetch_valid_o,
-    output spt_tenant_t                                   fetch_tenant_o,
-    output spt_tag_t                                      fetch_tag_o,
-    output spt_job_t                                      fetch_job_o,
+    output logic                                          learn_valid_o,
+    output spt_tenant_t                                   learn_tenant_o,
+    output spt_tag_t                                      learn_tag_o,
+    output logic                                          learn_malformed_o,
+    output spt_job_t                                      learn_job_o,
     output logic                                          ing_desc_rd_req_o,
     output spt_tenant_t                                   ing_desc_rd_tenant_o,
     output spt_tag_t                                      ing_desc_rd_tag_o,
@@ -41,9 +37,6 @@ module spt_ingress_jobs
     output logic         [NumTenants-1:0]                 idle_o
 );
 
-  localparam int unsigned StreamW = Streams > 1 ? $clog2(Streams) : 1;
-  localparam int unsigned RequesterW = StreamW + TenantW;
-  localparam int unsigned Requesters = 2 ** RequesterW;
   localparam int unsigned FifoW = $clog2(CloseFifoDepth);
   localparam int unsigned RecAddrW = TenantW + QueueSlotW;
   localparam int unsigned RecDataW = $bits(spt_ing_rec_data_t);
@@ -74,43 +67,40 @@ module spt_ingress_jobs
     end
   end
 
-  assign next_tag_o  = next_tag_q;
-  assign malformed_o = malformed_q;
-  assign apri_o      = apri_q;
+  assign next_tag_o = next_tag_q;
 
-  // fetch arbitration over every stream and tenant
-  // verilator lint_off UNUSEDSIGNAL
-  // each function reads one field of the requester index
-  function automatic spt_tenant_t req_tenant(logic [RequesterW-1:0] id);
-    return id[TenantW-1:0];
-  endfunction
-
-  function automatic logic [StreamW-1:0] req_stream(logic [RequesterW-1:0] id);
-    return Streams > 1 ? id[RequesterW-1:TenantW] : '0;
-  endfunction
-  // verilator lint_on UNUSEDSIGNAL
-
-  logic     [Requesters-1:0] fetch_req_flat;
-  logic                      req_q;
-  logic     [RequesterW-1:0] req_id_q;
-  spt_tag_t                  req_tag_q;
-  logic     [RequesterW-1:0] req_last_q;
-  logic                      req_load;
-  logic                      req_pick_found;
-  logic     [RequesterW-1:0] req_pick;
-  logic                      fetch_s1_q;
-  logic     [RequesterW-1:0] fetch_s1_id_q;
-  spt_tag_t                  fetch_s1_tag_q;
-  logic                      fetch_s2_q;
-  logic     [RequesterW-1:0] fetch_s2_id_q;
-  spt_tag_t                  fetch_s2_tag_q;
+  // Every submitted job is read once, in tag order per tenant, and handed to every tracker as it
+  // is learnt. A malformed job is learnt without a read.
+  spt_tag_t    [NumTenants-1:0] known_q;
+  logic        [NumTenants-1:0] learn_pend_q;
+  logic        [NumTenants-1:0] learn_new;
+  logic        [NumTenants-1:0] learn_bad;
+  logic        [NumTenants-1:0] fetch_want;
+  logic                         req_q;
+  spt_tenant_t                  req_tenant_q;
+  spt_tag_t                     req_tag_q;
+  spt_tenant_t                  req_last_q;
+  logic                         req_load;
+  logic                         req_pick_found;
+  spt_tenant_t                  req_pick;
+  logic                         fetch_s1_q;
+  spt_tenant_t                  fetch_s1_tenant_q;
+  logic                         fetch_s2_q;
+  spt_tenant_t                  fetch_s2_tenant_q;
+  logic                         ret_ok;
+  logic                         skip_found;
+  spt_tenant_t                  skip_pick;
+  logic                         learn_valid_q;
+  spt_tenant_t                  learn_tenant_q;
+  spt_tag_t                     learn_tag_q;
+  logic                         learn_malformed_q;
+  spt_job_t                     learn_job_q;
 
   always_comb begin
-    fetch_req_flat = '0;
-    for (int unsigned s = 0; s < Streams; s++) begin
-      for (int unsigned t = 0; t < NumTenants; t++) begin
-        fetch_req_flat[{StreamW'(s), TenantW'(t)}] = fetch_req_i[s][t];
-      end
+    for (int unsigned t = 0; t < NumTenants; t++) begin
+      learn_new[t]  = !flush_i[t] && known_q[t] != next_tag_q[t];
+      learn_bad[t]  = malformed_q[t][known_q[t][QueueSlotW-1:0]];
+      fetch_want[t] = learn_new[t] && !learn_bad[t] && !learn_pend_q[t];
     end
   end
 
@@ -119,38 +109,31 @@ module spt_ingress_jobs
   always_comb begin
     req_pick_found = 1'b0;
     req_pick = '0;
-    for (int unsigned k = 1; k <= Requesters; k++) begin
-      logic [RequesterW-1:0] id;
-      id = req_last_q + RequesterW'(k);
-      if (!req_pick_found && fetch_req_flat[id]) begin
+    for (int unsigned k = 1; k <= NumTenants; k++) begin
+      spt_tenant_t t;
+      t = req_last_q + TenantW'(k);
+      if (!req_pick_found && fetch_want[t]) begin
         req_pick_found = 1'b1;
-        req_pick = id;
+        req_pick = t;
       end
-    end
-  end
-
-  always_comb begin
-    fetch_take_o = '0;
-    if (req_load && req_pick_found) begin
-      fetch_take_o[req_stream(req_pick)][req_tenant(req_pick)] = 1'b1;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      req_q      <= 1'b0;
-      req_id_q   <= '0;
-      req_tag_q  <= '0;
-      req_last_q <= '0;
-      fetch_s1_q <= 1'b0;
-      fetch_s2_q <= 1'b0;
+      req_q        <= 1'b0;
+      req_tenant_q <= '0;
+      req_tag_q    <= '0;
+      req_last_q   <= '0;
+      fetch_s1_q   <= 1'b0;
+      fetch_s2_q   <= 1'b0;
     end else begin
       if (req_load) begin
         req_q <= req_pick_found;
         if (req_pick_found) begin
-          req_id_q   <= req_pick;
-          req_tag_q  <= fetch_tag_i[req_stream(req_pick)][req_tenant(req_pick)];
-          req_last_q <= req_pick;
+          req_tenant_q <= req_pick;
+          req_tag_q    <= known_q[req_pick];
+          req_last_q   <= req_pick;
         end
       end
       fetch_s1_q <= req_q && desc_ing_rd_gnt_i;
@@ -160,28 +143,75 @@ module spt_ingress_jobs
 
   always_ff @(posedge clk) begin
     if (req_q && desc_ing_rd_gnt_i) begin
-      fetch_s1_id_q  <= req_id_q;
-      fetch_s1_tag_q <= req_tag_q;
+      fetch_s1_tenant_q <= req_tenant_q;
     end
     if (fetch_s1_q) begin
-      fetch_s2_id_q  <= fetch_s1_id_q;
-      fetch_s2_tag_q <= fetch_s1_tag_q;
+      fetch_s2_tenant_q <= fetch_s1_tenant_q;
     end
   end
 
   assign ing_desc_rd_req_o    = req_q;
-  assign ing_desc_rd_tenant_o = req_tenant(req_id_q);
+  assign ing_desc_rd_tenant_o = req_tenant_q;
   assign ing_desc_rd_tag_o    = req_tag_q;
 
+  // a returned job is learnt at once, and a malformed one when no job returns
+  assign ret_ok = fetch_s2_q && desc_ing_rd_valid_i && !flush_i[fetch_s2_tenant_q];
+
   always_comb begin
-    fetch_valid_o = '0;
-    if (desc_ing_rd_valid_i && fetch_s2_q) begin
-      fetch_valid_o[req_stream(fetch_s2_id_q)] = 1'b1;
+    skip_found = 1'b0;
+    skip_pick  = '0;
+    for (int k = NumTenants - 1; k >= 0; k--) begin
+      if (learn_new[k] && learn_bad[k]) begin
+        skip_found = 1'b1;
+        skip_pick  = spt_tenant_t'(k);
+      end
     end
   end
-  assign fetch_tenant_o = req_tenant(fetch_s2_id_q);
-  assign fetch_tag_o    = fetch_s2_tag_q;
-  assign fetch_job_o    = desc_ing_rd_job_i;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      known_q       <= '0;
+      learn_pend_q  <= '0;
+      learn_valid_q <= 1'b0;
+    end else begin
+      learn_valid_q <= ret_ok || skip_found;
+      for (int unsigned t = 0; t < NumTenants; t++) begin
+        if (flush_i[t]) begin
+          known_q[t]      <= next_tag_q[t];
+          learn_pend_q[t] <= 1'b0;
+        end else begin
+          if (req_load && req_pick_found && req_pick == spt_tenant_t'(t)) begin
+            learn_pend_q[t] <= 1'b1;
+          end else if (ret_ok && fetch_s2_tenant_q == spt_tenant_t'(t)) begin
+            learn_pend_q[t] <= 1'b0;
+          end
+          if (ret_ok ? fetch_s2_tenant_q == spt_tenant_t'(t) :
+                       skip_found && skip_pick == spt_tenant_t'(t)) begin
+            known_q[t] <= known_q[t] + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ret_ok) begin
+      learn_tenant_q    <= fetch_s2_tenant_q;
+      learn_tag_q       <= known_q[fetch_s2_tenant_q];
+      learn_malformed_q <= 1'b0;
+      learn_job_q       <= desc_ing_rd_job_i;
+    end else if (skip_found) begin
+      learn_tenant_q    <= skip_pick;
+      learn_tag_q       <= known_q[skip_pick];
+      learn_malformed_q <= 1'b1;
+    end
+  end
+
+  assign learn_valid_o     = learn_valid_q;
+  assign learn_tenant_o    = learn_tenant_q;
+  assign learn_tag_o       = learn_tag_q;
+  assign learn_malformed_o = learn_malformed_q;
+  assign learn_job_o       = learn_job_q;
 
   // jobs that the close emitter passes in this cycle
   spt_tag_t          [NumTenants-1:0]                          close_pos_q;
@@ -490,9 +520,10 @@ module spt_ingress_jobs
       for (int unsigned s = 0; s < Streams; s++) begin
         busy |= fifo_busy[s][t];
       end
-      busy |= req_q && req_tenant(req_id_q) == spt_tenant_t'(t);
-      busy |= fetch_s1_q && req_tenant(fetch_s1_id_q) == spt_tenant_t'(t);
-      busy |= fetch_s2_q && req_tenant(fetch_s2_id_q) == spt_tenant_t'(t);
+      busy |= req_q && req_tenant_q == spt_tenant_t'(t);
+      busy |= fetch_s1_q && fetch_s1_tenant_q == spt_tenant_t'(t);
+      busy |= fetch_s2_q && fetch_s2_tenant_q == spt_tenant_t'(t);
+      busy |= learn_valid_q && learn_tenant_q == spt_tenant_t'(t);
       busy |= emit_s1_q && emit_s1_tenant_q == spt_tenant_t'(t);
       busy |= emit_s2_q && emit_s2_q_data.tenant == spt_tenant_t'(t);
       busy |= lookup_s1_q && lookup_s1_tenant_q == spt_tenant_t'(t);

@@ -15,7 +15,18 @@ package spt_ingress_pkg;
   localparam int unsigned ApriOccW = ApriSlotW + 1;
   localparam int unsigned ApriBeatW = $clog2(ApriW / ApriDataW);
   localparam int unsigned RankW = 2;
+  localparam int unsigned TrackWindow = 6;
+  localparam int unsigned TrackCountW = $clog2(TrackWindow + 1);
   // verilator lint_on UNUSEDPARAM
+
+  // job fields that the beat classification reads
+  typedef struct packed {
+    logic                      apri;
+    logic [ElemCountW-1:0]     elems;
+    logic [GroupCountW-1:0]    group;
+    logic [LayerCountW-1:0]    layers;
+    logic [MaxLayers-1:0][1:0] qam;
+  } spt_ing_job_t;
 
   // job closed on one stream, waiting for its record write; rank counts the other streams that
   // had closed the job before this one
