@@ -19,7 +19,8 @@ module spt_ingress_jobs_checker
     // the order check reads the tenant and tag of a close
     input spt_close_t ing_desc_close_o,
     // verilator lint_on UNUSEDSIGNAL
-    input logic [NumTenants-1:0] lookup_take_o
+    input logic [NumTenants-1:0] lookup_take_o,
+    input logic [NumTenants-1:0] close_skip
 );
 
   // a submit moves the next tag by one
@@ -49,24 +50,52 @@ module spt_ingress_jobs_checker
     end
   end
 
-  // closes leave in tag order per tenant
+  // Closes leave in tag order per tenant. A malformed job that the emitter passes counts as a
+  // close two cycles later, when a close selected with it would leave, so that the order check
+  // never compares with a tag that a run of malformed jobs has wrapped.
   for (genvar t = 0; t < NumTenants; t++) begin : gen_order
     spt_tag_t last_tag_q;
     logic     last_valid_q;
+    logic     skip_s1_q;
+    spt_tag_t skip_s1_tag_q;
+    logic     skip_s2_q;
+    spt_tag_t skip_s2_tag_q;
+    logic     close_here;
+
+    assign close_here = ing_desc_close_valid_o && ing_desc_close_o.tenant == spt_tenant_t'(t);
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         last_valid_q <= 1'b0;
         last_tag_q   <= '0;
+        skip_s1_q    <= 1'b0;
+        skip_s2_q    <= 1'b0;
       end else if (flush_i[t]) begin
         last_valid_q <= 1'b0;
-      end else if (ing_desc_close_valid_o && ing_desc_close_o.tenant == spt_tenant_t'(t)) begin
-        last_valid_q <= 1'b1;
-        last_tag_q   <= ing_desc_close_o.tag;
+        skip_s1_q    <= 1'b0;
+        skip_s2_q    <= 1'b0;
+      end else begin
+        skip_s1_q <= close_skip[t];
+        skip_s2_q <= skip_s1_q;
+        if (close_skip[t]) begin
+          skip_s1_tag_q <= close_pos_q[t];
+        end
+        if (skip_s1_q) begin
+          skip_s2_tag_q <= skip_s1_tag_q;
+        end
+        if (close_here) begin
+          last_valid_q <= 1'b1;
+          last_tag_q   <= ing_desc_close_o.tag;
+        end else if (skip_s2_q) begin
+          last_valid_q <= 1'b1;
+          last_tag_q   <= skip_s2_tag_q;
+        end
       end
     end
+
+    assert property (@(posedge clk) disable iff (!rst_n) !(close_here && skip_s2_q));
     assert property (@(posedge clk) disable iff (!rst_n)
-        ing_desc_close_valid_o && ing_desc_close_o.tenant == spt_tenant_t'(t) && last_valid_q |->
-        tag_older(
+        close_here && last_valid_q |-> tag_older(
         last_tag_q, ing_desc_close_o.tag
     ));
   end
