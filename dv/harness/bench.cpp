@@ -967,6 +967,7 @@ void Bench::beat_sent(const Beat& beat) {
     source.unit_index = 0;
     source.wrong_sent = false;
     if (!source.job->first_beat_cycle) source.job->first_beat_cycle = cycle_;
+    source.job->started_at[size_t(stream_index(source.stream))] = cycle_;
   }
   Job& job = *source.job;
   if (source.unit_left == 0) source.unit_left = unit_length(job, source.stream, source.beat);
@@ -989,9 +990,12 @@ void Bench::beat_sent(const Beat& beat) {
 }
 
 void Bench::close_on_stream(Source& source, bool gap) {
-  if (source.job) source.job->closed[size_t(stream_index(source.stream))] = true;
+  if (source.job) {
+    source.job->closed[size_t(stream_index(source.stream))] = true;
+    source.job->closed_at[size_t(stream_index(source.stream))] = cycle_;
+  }
   source.close_job();
-  if (gap) source.not_before = cycle_ + kLearnCycles;
+  if (gap) source.not_before = cycle_ + close_gap_;
   size_t t = size_t(source.tenant);
   bool idle = true;
   for (auto& stream : sources_) idle = idle && stream[t].queue.empty() && !stream[t].job;

@@ -162,6 +162,9 @@ struct Job {
   bool overran = false;
   std::array<bool, 4> closed{};
   std::array<uint32_t, 4> sent{};
+  // cycles of the job's first beat and of its close on each stream, sent by its source
+  std::array<uint64_t, 4> started_at{};
+  std::array<uint64_t, 4> closed_at{};
   std::vector<ElementOut> outputs;
 };
 
@@ -240,6 +243,8 @@ class Bench {
   void reset_tenant(int tenant, bool probe_after);
   void set_stall(int tenant, bool stalled) { stalled_[size_t(tenant)] = stalled; }
   void set_backlog(int jobs) { backlog_ = jobs; }
+  // idle cycles that a source leaves after a job's close before the next job's first beat
+  void set_close_gap(uint64_t cycles) { close_gap_ = cycles; }
   void hold_output(bool hold) { hold_output_ = hold; }
   bool output_waiting(int tenant) const { return out_hold_ && int(out_dest_) == tenant; }
   Job& add_job(int tenant, const JobSpec& spec);
@@ -469,6 +474,7 @@ class Bench {
   std::vector<JobFault> faults_expected_;
   std::vector<JobFault> faults_logged_;
   int backlog_ = 4;
+  uint64_t close_gap_ = 10;
 
   std::vector<CounterSample> samples_;
   bool sample_counters_ = false;

@@ -748,6 +748,7 @@ void add_apri_wide_tests(std::map<std::string, std::function<int(Bench&)>>& test
 void add_apri_edge_tests(std::map<std::string, std::function<int(Bench&)>>& tests);
 void add_link_tests(std::map<std::string, std::function<int(Bench&)>>& tests);
 void add_next_overrun_tests(std::map<std::string, std::function<int(Bench&)>>& tests);
+void add_close_wrap_tests(std::map<std::string, std::function<int(Bench&)>>& tests);
 int test_reset_random(Bench& bench);
 int test_reset_window(Bench& bench);
 int test_axil_overlap(Bench& bench);
@@ -826,6 +827,7 @@ int main(int argc, char** argv) {
   add_apri_edge_tests(tests);
   add_link_tests(tests);
   add_next_overrun_tests(tests);
+  add_close_wrap_tests(tests);
   const std::string& test = opt.test;
   auto found = tests.find(test);
   if (found == tests.end()) {
