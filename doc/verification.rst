@@ -451,6 +451,22 @@ checker assertion ``a_share_bound`` is on in all of them, so a row that rests on
    * - a job's beats sent 8 cycles after its SUBMIT write is answered
      - none, because the harness waits 10 cycles
      - none, for the same reason
+   * - a job's first beat in the cycle after the close of the job before it, with short jobs
+       submitted ahead
+     - ``top_short_jobs_close``, ``top_short_jobs_close_apri``, ``top_short_jobs_random``,
+       ``top_short_jobs_random_apri``
+     - ``top_reduced_short_jobs_close_apri``, ``top_reduced_short_jobs_random_apri``
+   * - a flagged job's first a-priori beat 5 cycles after the close of the job before it and 9
+       cycles after its own SUBMIT write is answered
+     - ``top_apri_close_next``
+     - ``top_reduced_apri_close_next``
+   * - a flagged job's record header 0 to 4 cycles after the front-end close of a job that ran in
+       discard mode
+     - none, because the array build has no front-end stream
+     - ``top_reduced_fe_close_next``
+   * - a tag that comes back after 255 malformed jobs
+     - ``top_tag_wrap_malformed``, ``top_tag_wrap_malformed_apri``
+     - ``top_reduced_tag_wrap_malformed``, ``top_reduced_tag_wrap_malformed_apri``
    * - submit to a full queue, a disabled tenant and a tenant in reset
      - ``top_refusals``
      - ``top_reduced_refusals``
@@ -1810,6 +1826,49 @@ and the overrun or the TLAST on a first beat.
 The three tests pass on harnesses built without coverage. Each was also run on a copy of the
 harness that expects code 11 for B in the cases with the bit low, and failed there on both of those
 cases. The coverage merge was not run with them.
+
+Jobs after a close and after a tag wrap
+---------------------------------------
+
+A job is known on every stream from 8 cycles after its SUBMIT write is answered, so its first beat
+must be taken in any later cycle after the close of the job before it, however short the jobs are.
+These tests send each job's first beat as early as that rule and the tenant-ready bits allow. Their
+sources leave no idle cycle after a close, where the other tests leave 10.
+
+.. list-table:: Close and tag-wrap tests
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Stimulus
+   * - ``top_short_jobs_close``
+     - Six unflagged jobs of tenant 0 with tags 0 to 5, each 1 layer of QPSK, G = 8, L = 2, K = 0,
+       budget 16 and N = 1, 1, 2, 1, 3, 2. Every SUBMIT is answered before any beat, and the streams
+       start 100 cycles after the last answer. The ``_apri`` runs flag every job.
+   * - ``top_short_jobs_random``
+     - 24 jobs on each of two tenants with N from 1 to 3, 1 or 2 layers, random QAM orders and
+       G = Gmin(n), submitted ahead and sent as above. The ``_apri`` runs flag every job.
+   * - ``top_apri_close_next``
+     - Flagged job A (3 layers of 64-QAM, N = 25, G = 24) and flagged job B (1 layer of QPSK,
+       N = 13, G = 8). The a-priori stream is driven directly. B's SUBMIT is answered 4 cycles
+       before A's last a-priori beat, and B's first beat follows 5 cycles after A's last.
+   * - ``top_reduced_fe_close_next``
+     - Five pairs of flagged jobs, each 1 layer of QPSK and G = 8. Job A (N = 18) closes its
+       a-priori stream with TLAST on unit 15, so its front-end stream runs in discard mode up to its
+       TLAST. A's last beat waits until the front-end bit has been high for 16 cycles and job B
+       (N = 22) has been submitted. It is then sent 8 - g cycles after B's SUBMIT answer, and B's
+       record header follows g idle cycles after it, 9 cycles after that answer, for g = 0 to 4.
+   * - ``top_tag_wrap_malformed``
+     - Job tag 0 (1 layer of QPSK, N = 1, G = 8, L = 2, K = 0, budget 8) with its streams started in
+       the same cycle, so its element is complete before its matrix. Then 255 jobs with
+       DESC_ELEMS = 0 take tags 1 to 255, and a job with N = 3 takes tag 0 again, its streams again
+       side by side. The ``_apri`` run flags the two tag-0 jobs.
+
+Every job must deliver all its elements with no fault, except job A of ``top_reduced_fe_close_next``,
+which must close with code 8 and 15 elements, and the malformed jobs, which must complete with
+code 1. The model must count no dropped beat. A test fails when none of its jobs started in the
+cycle after a close (``top_short_jobs_close`` and the random runs), when B's first a-priori beat
+missed its cycle, or when a gap of ``top_reduced_fe_close_next`` was not reached.
 
 Register port
 -------------

@@ -257,7 +257,8 @@ int test_apri_close_next(Bench& bench) {
 
 // A flagged job whose a-priori stream closes after 15 of its 18 units, so its front-end stream
 // runs in discard mode up to its TLAST, then the next flagged job's record header 0 to 4 cycles
-// after that close.
+// after that close. The next job is submitted while the first waits at its last beat, which then
+// closes it 8 - gap cycles after the SUBMIT answer, so the header comes 9 cycles after that answer.
 int test_frontend_close_next(Bench& bench) {
   const Options& opt = bench.options();
   if (!bench.reduced()) {
@@ -267,6 +268,7 @@ int test_frontend_close_next(Bench& bench) {
   enable(bench, 1u << kOwner);
   bench.set_close_gap(0);
   const uint32_t kept = 15;
+  const uint64_t header_after = 9;
   JobSpec first = short_spec(opt, 18, opt.budget, true);
   first.desc.list = uint32_t(opt.list);
   first.desc.sparse = uint32_t(opt.sparse);
@@ -279,36 +281,44 @@ int test_frontend_close_next(Bench& bench) {
   for (uint64_t gap = 0; gap <= 4; ++gap) {
     Counters before = bench.model_counters(kOwner);
     Job& job_a = bench.add_job(kOwner, first);
-    Job& job_b = bench.add_job(kOwner, second);
     Job* pointer_a = &job_a;
-    Job* pointer_b = &job_b;
+    Job* pointer_b = nullptr;
 
-    // A's last beat waits for the bit to stay high, so that B's header can follow at the gap
+    // A's last beat waits for B's SUBMIT answer and for the bit to stay high
     const uint32_t beats_a = bench.stream_beats(job_a, Stream::frontend);
-    uint64_t low_at = 0;
-    bench.hold_units(Stream::frontend, kOwner, [&, pointer_a, beats_a](const Job& held, uint32_t) {
+    uint64_t high_from = 0;
+    bool waiting = false;
+    bench.hold_units(Stream::frontend, kOwner, [&, pointer_a, beats_a, gap](const Job& held, uint32_t) {
       if (&held != pointer_a || held.sent[kFrontend] + 1 != beats_a) return true;
-      if (!held.closed[kApri]) return false;
-      if (!bit_of(bench.tenant_ready(Stream::frontend), kOwner) || !low_at) low_at = bench.now();
-      return bench.now() >= low_at + 16;
+      waiting = held.closed[kApri];
+      if (!waiting) return false;
+      if (!bit_of(bench.tenant_ready(Stream::frontend), kOwner) || !high_from) high_from = bench.now();
+      if (!pointer_b || !pointer_b->submitted) return false;
+      pointer_b->ready_cycle = pointer_b->submit_cycle + header_after;
+      return bench.now() + gap >= pointer_b->submit_cycle + header_after - 1;
     });
-    bench.hold_stream(Stream::frontend, kOwner, [&, pointer_a, pointer_b, gap](const Job& held) {
+    bench.hold_stream(Stream::frontend, kOwner, [&, pointer_a, gap](const Job& held) {
       if (&held != pointer_b) return true;
       return pointer_a->closed[kFrontend] && bench.now() >= pointer_a->closed_at[kFrontend] + 1 + gap;
     });
+    bench.run_until([&] { return waiting && high_from && bench.now() >= high_from + 16; }, opt.max_cycles,
+                    "job A at its last front-end beat");
+    Job& job_b = bench.add_job(kOwner, second);
+    pointer_b = &job_b;
     bench.run_until([&] { return bench.tenant_idle(kOwner); }, opt.max_cycles, "the two flagged jobs");
     bench.hold_units(Stream::frontend, kOwner, nullptr);
     bench.hold_stream(Stream::frontend, kOwner, nullptr);
 
-    uint64_t seen = job_b.started_at[kFrontend] - job_a.closed_at[kFrontend] - 1;
-    std::printf("gap %llu: job A closed on the front-end stream in cycle %llu, B's record header in %llu\n",
-                (unsigned long long)gap, (unsigned long long)job_a.closed_at[kFrontend],
-                (unsigned long long)job_b.started_at[kFrontend]);
-    if (job_a.closed_at[kFrontend] && job_b.started_at[kFrontend] && seen == gap) {
+    const uint64_t close = job_a.closed_at[kFrontend];
+    const uint64_t header = job_b.started_at[kFrontend];
+    std::printf("gap %llu: B's SUBMIT answered in cycle %llu, A closed on the front-end stream in %llu, B's "
+                "record header in %llu\n",
+                (unsigned long long)gap, (unsigned long long)job_b.submit_cycle, (unsigned long long)close,
+                (unsigned long long)header);
+    if (close && header == close + 1 + gap && header == job_b.submit_cycle + header_after) {
       ++reached;
     } else {
-      bench.fail("gap " + std::to_string(gap) + " not reached, B's header came " + std::to_string(seen) +
-                 " cycles after A's close");
+      bench.fail("gap " + std::to_string(gap) + " not reached");
     }
     std::string what = "gap " + std::to_string(gap);
     expect_close(bench, job_a, kEarlyLast, kept, "job A, " + what);
