@@ -465,9 +465,8 @@ checker assertion ``a_share_bound`` is on in all of them, so a row that rests on
      - none, because the array build has no front-end stream
      - ``top_reduced_fe_close_next``
    * - a tag that comes back after 255 malformed jobs
-     - ``top_tag_wrap_malformed`` (known issue), ``top_tag_wrap_malformed_apri`` (known issue)
-     - ``top_reduced_tag_wrap_malformed`` (known issue), ``top_reduced_tag_wrap_malformed_apri``
-       (known issue)
+     - ``top_tag_wrap_malformed``, ``top_tag_wrap_malformed_apri``
+     - ``top_reduced_tag_wrap_malformed``, ``top_reduced_tag_wrap_malformed_apri``
    * - submit to a full queue, a disabled tenant and a tenant in reset
      - ``top_refusals``
      - ``top_reduced_refusals``
@@ -1876,11 +1875,9 @@ failed. The close tests dropped beats, raised code 8, 11 or 12 faults and lost e
 flagged back-to-back runs hung. ``top_reduced_fe_close_next`` failed at g = 3. The array tag-wrap
 tests lost two of the three elements of the second tag-0 job, and the reduced ones failed on
 assertions of ``spt_desc_checker``. The unflagged back-to-back runs of the reduced build passed there,
-so that build lists only the flagged ones. With the window, every close test passes, and so do eight
-more seeds of the random run with three tenants, three layers and flagged jobs
-(``short_jobs_sweep_1`` to ``_4`` on each build). The four tag-wrap tests then deliver every
-element, counter and completion as the model does, but each fails on the close-order assertion of
-``spt_ingress_jobs_checker``, whose last close tag is not moved past malformed jobs (known issue).
+so that build lists only the flagged ones. With the window and the close-order check that moves
+past malformed jobs, all thirteen tests pass, and so do eight more seeds of the random run with
+three tenants, three layers and flagged jobs (``short_jobs_sweep_1`` to ``_4`` on each build).
 
 Register port
 -------------
