@@ -749,6 +749,7 @@ void add_apri_edge_tests(std::map<std::string, std::function<int(Bench&)>>& test
 void add_link_tests(std::map<std::string, std::function<int(Bench&)>>& tests);
 void add_next_overrun_tests(std::map<std::string, std::function<int(Bench&)>>& tests);
 void add_weak_layer_tests(std::map<std::string, std::function<int(Bench&)>>& tests);
+void add_close_wrap_tests(std::map<std::string, std::function<int(Bench&)>>& tests);
 int test_reset_random(Bench& bench);
 int test_reset_window(Bench& bench);
 int test_axil_overlap(Bench& bench);
@@ -828,6 +829,7 @@ int main(int argc, char** argv) {
   add_link_tests(tests);
   add_next_overrun_tests(tests);
   add_weak_layer_tests(tests);
+  add_close_wrap_tests(tests);
   const std::string& test = opt.test;
   auto found = tests.find(test);
   if (found == tests.end()) {
