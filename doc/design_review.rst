@@ -11,7 +11,9 @@ store were read for further state that a tenant reset or an early close leaves h
 that reading found no other fault. Case 23 was found by tracing a Q buffer through a top-level
 share run, and case 24 while the exact rule of the tenant-ready bits was written. Cases 25 to 29
 come from a review of the soft-input plan before any work on it, and cases 30 to 32 were found while
-its specification was written.
+its specification was written. Cases 33 to 35 are faults of the RTL and the specification found by
+working short jobs, tag wraps and weak layers through them, and case 36 by reading the constraints
+of the unit layouts.
 Each fault below is fixed in the specification or the RTL, and the last column names the test or
 run that covers it, or says that none exists yet.
 
@@ -324,3 +326,46 @@ run that covers it, or says that none exists yet.
        release's test when a = 0.
      - ``top_apri_zero``, ``top_reduced_apri_zero``, and the model's self-test of 3,000 elements
        with zero a-priori against the unflagged search
+   * - 33
+     - Six back-to-back jobs of one to three elements on one tenant. The ingress held one prefetched
+       next job per stream, and a close with that job not yet fetched started the fetch again and
+       threw away the one in flight. The first beat of the job after a short job was dropped as an
+       unknown tag, and the job closed early with code 8.
+     - high
+     - The jobs part reads every submitted job once and broadcasts it to every stream's tracker,
+       which keeps a window of six upcoming jobs in flops and a list behind it. The next job is the
+       ingest job in the cycle after a close. The specification drops the clause on the job after a
+       closing job.
+     - ``top_short_jobs_close``, ``top_short_jobs_random``, ``top_apri_close_next``,
+       ``top_reduced_fe_close_next`` and their flagged and reduced counterparts
+   * - 34
+     - Job tag 0 completes, 255 malformed jobs take tags 1 to 255, and a job of three elements takes
+       tag 0 again. The antenna and channel streams' closed positions did not move past malformed
+       jobs, and the antenna buffer kept the old job's channel count, so two of the new job's
+       elements were discarded after ELEMS_IN had counted them.
+     - high
+     - Every stream's closed position moves past malformed jobs, and the kept count is dropped when
+       the antenna buffer empties.
+     - ``top_tag_wrap_malformed``, ``top_tag_wrap_malformed_apri`` and their reduced counterparts
+   * - 35
+     - One layer of 64-QAM with R[0][0] = 80 and noise variance 4194. The center scale saturated at
+       2^24 - 1, so the center of the imaginary part fell near symbol 2 while the minimum lay at 7,
+       and the child order was not in increasing distance. Dropping the rest of the level pruned
+       the ML leaf, and bit 5 took the wrong sign.
+     - high
+     - The center scale is a 19-bit mantissa and a 5-bit exponent, capped where every nonzero
+       residual puts the center past the largest symbol.
+     - ``top_reduced_weak_center_directed``, ``top_weak_layer_center_signs``,
+       ``top_reduced_weak_layer_center_signs``, the model's weak-layer self-test against an
+       exhaustive search, and the engine bench's weak layers
+   * - 36
+     - Every unit layout had input and output delays of a quarter period, so a path between two
+       units could take three quarters in each. The synchronized reset drove every unit and the
+       ready outputs as one untimed net, with recovery and removal checks off.
+     - medium
+     - Port budgets of half a period on each side with a promised output minimum, and one
+       registered reset copy for each unit with recovery and removal timed in ``make sta`` and in
+       every layout. Feedthroughs get a budget of their own, listed in the implementation
+       document.
+     - ``make sta`` and ``scripts/pnr_report.py``, which fail without the recovery and removal
+       figures
