@@ -10,7 +10,7 @@ SEED ?= 1
 MUTANT_UNITS ?= csr desc ingress qrd rot rstore sched tse rts llr egress
 
 LINT_TOPS ?= spt_top_array spt_top_reduced
-LINT_UNITS ?= spt_rst_sync spt_ram_1r1w spt_rr_pick
+LINT_UNITS ?= spt_rst_sync spt_rst_copy spt_ram_1r1w spt_rr_pick
 LINT_PARAMS_spt_ram_1r1w := -GDepth=512 -GWidth=40
 
 SYN_WORK ?= $(CURDIR)/build/syn

@@ -5,6 +5,7 @@ module spt_backend
 ) (
     input logic     clk,
     input logic     rst_n,
+    input logic     sync_rst_n,
     input spt_cfg_t cfg_i,
 
     input  logic                                        fe_sto_slot_wr_en_i,
@@ -69,11 +70,36 @@ module spt_backend
   logic             [NumTenants-1:0]                 sch_csr_flush_done;
   logic             [NumTenants-1:0]                 egr_csr_flush_done;
   logic             [NumTenants-1:0]                 engines_flush_done;
+  logic                                              rstore_rst_n;
+  logic                                              sched_rst_n;
+  logic                                              egress_rst_n;
+
+  // reset copies
+  spt_rst_copy u_rstore_rst (
+      .clk         (clk),
+      .rst_n_i     (rst_n),
+      .sync_rst_n_i(sync_rst_n),
+      .rst_n_o     (rstore_rst_n)
+  );
+
+  spt_rst_copy u_sched_rst (
+      .clk         (clk),
+      .rst_n_i     (rst_n),
+      .sync_rst_n_i(sync_rst_n),
+      .rst_n_o     (sched_rst_n)
+  );
+
+  spt_rst_copy u_egress_rst (
+      .clk         (clk),
+      .rst_n_i     (rst_n),
+      .sync_rst_n_i(sync_rst_n),
+      .rst_n_o     (egress_rst_n)
+  );
 
   // store
   spt_rstore u_rstore (
       .clk                        (clk),
-      .rst_n                      (rst_n),
+      .rst_n                      (rstore_rst_n),
       .cfg_i                      (cfg_i),
       .fe_sto_slot_wr_en_i        (fe_sto_slot_wr_en_i),
       .fe_sto_slot_wr_tenant_i    (fe_sto_slot_wr_tenant_i),
@@ -110,7 +136,7 @@ module spt_backend
       .EngineCount(EngineCount)
   ) u_sched (
       .clk                        (clk),
-      .rst_n                      (rst_n),
+      .rst_n                      (sched_rst_n),
       .cfg_i                      (cfg_i),
       .sto_sch_head_valid_i       (sto_sch_head_valid),
       .sto_sch_head_meta_i        (sto_sch_head_meta),
@@ -150,6 +176,7 @@ module spt_backend
       spt_engine u_engine (
           .clk                     (clk),
           .rst_n                   (rst_n),
+          .sync_rst_n              (sync_rst_n),
           .cfg_i                   (cfg_i),
           .sto_eng_load_valid_i    (engine_load_valid),
           .sto_eng_load_i          (engine_load),
@@ -184,7 +211,7 @@ module spt_backend
   // egress
   spt_egress u_egress (
       .clk                   (clk),
-      .rst_n                 (rst_n),
+      .rst_n                 (egress_rst_n),
       .cfg_i                 (cfg_i),
       .eng_egr_res_valid_i   (eng_egr_res_valid),
       .eng_egr_res_i         (eng_egr_res),

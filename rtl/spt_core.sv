@@ -62,6 +62,17 @@ module spt_core
 );
 
   logic                                             core_rst_n;
+  logic                                             csr_rst_n;
+  logic                                             desc_rst_n;
+  logic                                             ingress_rst_n;
+  logic                                             csr_awready;
+  logic                                             csr_wready;
+  logic                                             csr_arready;
+  logic           [NumTenants-1:0]                  ing_ant_room;
+  logic           [NumTenants-1:0]                  ing_chan_room;
+  logic           [NumTenants-1:0]                  ing_fe_room;
+  logic           [NumTenants-1:0]                  ing_apri_room;
+  logic           [NumTenants-1:0]                  tenant_open;
   spt_cfg_t                                         cfg;
   logic           [NumTenants-1:0]                  csr_rot_flush;
 
@@ -165,29 +176,50 @@ module spt_core
   logic           [NumTenants-1:0]                  backend_csr_flush_done;
   logic           [NumTenants-1:0]                  flush_done;
 
-  // reset release
+  // reset release, then one copy for each unit
   spt_rst_sync u_rst_sync (
       .clk    (clk),
       .rst_n_i(rst_n),
       .rst_n_o(core_rst_n)
   );
 
+  spt_rst_copy u_csr_rst (
+      .clk         (clk),
+      .rst_n_i     (rst_n),
+      .sync_rst_n_i(core_rst_n),
+      .rst_n_o     (csr_rst_n)
+  );
+
+  spt_rst_copy u_desc_rst (
+      .clk         (clk),
+      .rst_n_i     (rst_n),
+      .sync_rst_n_i(core_rst_n),
+      .rst_n_o     (desc_rst_n)
+  );
+
+  spt_rst_copy u_ingress_rst (
+      .clk         (clk),
+      .rst_n_i     (rst_n),
+      .sync_rst_n_i(core_rst_n),
+      .rst_n_o     (ingress_rst_n)
+  );
+
   // control
   spt_csr u_csr (
       .clk                     (clk),
-      .rst_n                   (core_rst_n),
+      .rst_n                   (csr_rst_n),
       .s_axil_awaddr_i         (s_axil_awaddr),
       .s_axil_awvalid_i        (s_axil_awvalid),
-      .s_axil_awready_o        (s_axil_awready),
+      .s_axil_awready_o        (csr_awready),
       .s_axil_wdata_i          (s_axil_wdata),
       .s_axil_wvalid_i         (s_axil_wvalid),
-      .s_axil_wready_o         (s_axil_wready),
+      .s_axil_wready_o         (csr_wready),
       .s_axil_bresp_o          (s_axil_bresp),
       .s_axil_bvalid_o         (s_axil_bvalid),
       .s_axil_bready_i         (s_axil_bready),
       .s_axil_araddr_i         (s_axil_araddr),
       .s_axil_arvalid_i        (s_axil_arvalid),
-      .s_axil_arready_o        (s_axil_arready),
+      .s_axil_arready_o        (csr_arready),
       .s_axil_rdata_o          (s_axil_rdata),
       .s_axil_rresp_o          (s_axil_rresp),
       .s_axil_rvalid_o         (s_axil_rvalid),
@@ -224,7 +256,7 @@ module spt_core
 
   spt_desc u_desc (
       .clk                     (clk),
-      .rst_n                   (core_rst_n),
+      .rst_n                   (desc_rst_n),
       .cfg_i                   (cfg),
       .csr_desc_submit_valid_i (csr_desc_submit_valid),
       .csr_desc_submit_tenant_i(csr_desc_submit_tenant),
@@ -269,32 +301,28 @@ module spt_core
       .Reduced(Reduced)
   ) u_ingress (
       .clk                         (clk),
-      .rst_n                       (core_rst_n),
+      .rst_n                       (ingress_rst_n),
       .cfg_i                       (cfg),
       .s_axis_ant_tdata_i          (s_axis_ant_tdata),
       .s_axis_ant_tuser_i          (s_axis_ant_tuser),
       .s_axis_ant_tlast_i          (s_axis_ant_tlast),
       .s_axis_ant_tvalid_i         (s_axis_ant_tvalid),
-      .s_axis_ant_tready_o         (s_axis_ant_tready),
-      .ant_tenant_ready_o          (ant_tenant_ready),
+      .ant_room_o                  (ing_ant_room),
       .s_axis_chan_tdata_i         (s_axis_chan_tdata),
       .s_axis_chan_tuser_i         (s_axis_chan_tuser),
       .s_axis_chan_tlast_i         (s_axis_chan_tlast),
       .s_axis_chan_tvalid_i        (s_axis_chan_tvalid),
-      .s_axis_chan_tready_o        (s_axis_chan_tready),
-      .chan_tenant_ready_o         (chan_tenant_ready),
+      .chan_room_o                 (ing_chan_room),
       .s_axis_fe_tdata_i           (s_axis_fe_tdata),
       .s_axis_fe_tuser_i           (s_axis_fe_tuser),
       .s_axis_fe_tlast_i           (s_axis_fe_tlast),
       .s_axis_fe_tvalid_i          (s_axis_fe_tvalid),
-      .s_axis_fe_tready_o          (s_axis_fe_tready),
-      .fe_tenant_ready_o           (fe_tenant_ready),
+      .fe_room_o                   (ing_fe_room),
       .s_axis_apri_tdata_i         (s_axis_apri_tdata),
       .s_axis_apri_tuser_i         (s_axis_apri_tuser),
       .s_axis_apri_tlast_i         (s_axis_apri_tlast),
       .s_axis_apri_tvalid_i        (s_axis_apri_tvalid),
-      .s_axis_apri_tready_o        (s_axis_apri_tready),
-      .apri_tenant_ready_o         (apri_tenant_ready),
+      .apri_room_o                 (ing_apri_room),
       .ing_desc_rd_req_o           (ing_desc_rd_req),
       .ing_desc_rd_tenant_o        (ing_desc_rd_tenant),
       .ing_desc_rd_tag_o           (ing_desc_rd_tag),
@@ -352,8 +380,26 @@ module spt_core
       .ing_csr_flush_done_o        (ing_csr_flush_done)
   );
 
+  // Every ready output is the reset copy of the unit behind it and flops, so it rises in the cycle
+  // in which that unit leaves reset. ARREADY also falls with AWVALID or WVALID.
+  assign s_axil_awready = csr_rst_n && csr_awready;
+  assign s_axil_wready = csr_rst_n && csr_wready;
+  assign s_axil_arready = csr_rst_n && csr_arready;
+
+  assign tenant_open = cfg.tenant_en & ~cfg.tenant_flush;
+  assign s_axis_ant_tready = !Reduced && ingress_rst_n;
+  assign s_axis_chan_tready = !Reduced && ingress_rst_n;
+  assign s_axis_fe_tready = Reduced && ingress_rst_n;
+  assign s_axis_apri_tready = ingress_rst_n;
+  assign ant_tenant_ready = ing_ant_room & tenant_open;
+  assign chan_tenant_ready = ing_chan_room & tenant_open;
+  assign fe_tenant_ready = ing_fe_room & tenant_open;
+  assign apri_tenant_ready = ing_apri_room & tenant_open;
+
   // array front end
   if (!Reduced) begin : g_array
+    logic                            qrd_rst_n;
+    logic                            rot_rst_n;
     spt_cfg_t                        cfg_rot;
     logic                            qrd_rot_q_wr_en;
     spt_tenant_t                     qrd_rot_q_wr_tenant;
@@ -382,9 +428,23 @@ module spt_core
       cfg_rot.tenant_flush = csr_rot_flush;
     end
 
+    spt_rst_copy u_qrd_rst (
+        .clk         (clk),
+        .rst_n_i     (rst_n),
+        .sync_rst_n_i(core_rst_n),
+        .rst_n_o     (qrd_rst_n)
+    );
+
+    spt_rst_copy u_rot_rst (
+        .clk         (clk),
+        .rst_n_i     (rst_n),
+        .sync_rst_n_i(core_rst_n),
+        .rst_n_o     (rot_rst_n)
+    );
+
     spt_qrd u_qrd (
         .clk                         (clk),
-        .rst_n                       (core_rst_n),
+        .rst_n                       (qrd_rst_n),
         .cfg_i                       (cfg),
         .ing_qrd_matrix_valid_i      (ing_qrd_matrix_valid),
         .ing_qrd_matrix_id_i         (ing_qrd_matrix_id),
@@ -423,7 +483,7 @@ module spt_core
 
     spt_rot u_rot (
         .clk                      (clk),
-        .rst_n                    (core_rst_n),
+        .rst_n                    (rot_rst_n),
         .cfg_i                    (cfg_rot),
         .qrd_rot_q_wr_en_i        (qrd_rot_q_wr_en),
         .qrd_rot_q_wr_tenant_i    (qrd_rot_q_wr_tenant),
@@ -497,7 +557,8 @@ module spt_core
       .EngineCount(EngineCount)
   ) u_backend (
       .clk                        (clk),
-      .rst_n                      (core_rst_n),
+      .rst_n                      (rst_n),
+      .sync_rst_n                 (core_rst_n),
       .cfg_i                      (cfg),
       .fe_sto_slot_wr_en_i        (fe_sto_slot_wr_en),
       .fe_sto_slot_wr_tenant_i    (fe_sto_slot_wr_tenant),

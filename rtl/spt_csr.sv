@@ -167,7 +167,7 @@ module spt_csr
   logic         [   NumTenants-1:0]                submit_refused;
 
   // handshakes
-  assign accepting = rst_n && state_q == AxilIdle && !ar_held_q && !(aw_held_q && w_held_q);
+  assign accepting = state_q == AxilIdle && !ar_held_q && !(aw_held_q && w_held_q);
   assign s_axil_awready_o = accepting && !aw_held_q;
   assign s_axil_wready_o = accepting && !w_held_q;
   assign s_axil_arready_o = accepting && !aw_held_q && !w_held_q && !s_axil_awvalid_i &&

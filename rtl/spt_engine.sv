@@ -4,6 +4,7 @@ module spt_engine
 (
     input  logic                              clk,
     input  logic                              rst_n,
+    input  logic                              sync_rst_n,
     input  spt_cfg_t                          cfg_i,
     input  logic                              sto_eng_load_valid_i,
     input  spt_load_beat_t                    sto_eng_load_i,
@@ -59,9 +60,35 @@ module spt_engine
   logic                                    llr_done;
   logic            [    ContextW-1:0]      llr_done_ctx;
 
+  logic                                    tse_rst_n;
+  logic                                    rts_rst_n;
+  logic                                    llr_rst_n;
+
+  // reset copies
+  spt_rst_copy u_tse_rst (
+      .clk         (clk),
+      .rst_n_i     (rst_n),
+      .sync_rst_n_i(sync_rst_n),
+      .rst_n_o     (tse_rst_n)
+  );
+
+  spt_rst_copy u_rts_rst (
+      .clk         (clk),
+      .rst_n_i     (rst_n),
+      .sync_rst_n_i(sync_rst_n),
+      .rst_n_o     (rts_rst_n)
+  );
+
+  spt_rst_copy u_llr_rst (
+      .clk         (clk),
+      .rst_n_i     (rst_n),
+      .sync_rst_n_i(sync_rst_n),
+      .rst_n_o     (llr_rst_n)
+  );
+
   spt_tse u_tse (
       .clk                     (clk),
-      .rst_n                   (rst_n),
+      .rst_n                   (tse_rst_n),
       .cfg_i                   (cfg_i),
       .sto_eng_load_valid_i    (sto_eng_load_valid_i),
       .sto_eng_load_i          (sto_eng_load_i),
@@ -104,7 +131,7 @@ module spt_engine
 
   spt_rts u_rts (
       .clk                     (clk),
-      .rst_n                   (rst_n),
+      .rst_n                   (rts_rst_n),
       .tse_phase_i             (tse_phase),
       .tse_kill_i              (tse_kill),
       .tse_hdr_i               (tse_hdr),
@@ -141,7 +168,7 @@ module spt_engine
 
   spt_llr u_llr (
       .clk                (clk),
-      .rst_n              (rst_n),
+      .rst_n              (llr_rst_n),
       .tse_phase_i        (tse_phase),
       .tse_kill_i         (tse_kill),
       .tse_hdr_i          (tse_hdr),

@@ -13,26 +13,22 @@ module spt_ingress
     input  logic           [   InUserW-1:0]                 s_axis_ant_tuser_i,
     input  logic                                            s_axis_ant_tlast_i,
     input  logic                                            s_axis_ant_tvalid_i,
-    output logic                                            s_axis_ant_tready_o,
-    output logic           [NumTenants-1:0]                 ant_tenant_ready_o,
+    output logic           [NumTenants-1:0]                 ant_room_o,
     input  logic           [ ChanDataW-1:0]                 s_axis_chan_tdata_i,
     input  logic           [   InUserW-1:0]                 s_axis_chan_tuser_i,
     input  logic                                            s_axis_chan_tlast_i,
     input  logic                                            s_axis_chan_tvalid_i,
-    output logic                                            s_axis_chan_tready_o,
-    output logic           [NumTenants-1:0]                 chan_tenant_ready_o,
+    output logic           [NumTenants-1:0]                 chan_room_o,
     input  logic           [   FeDataW-1:0]                 s_axis_fe_tdata_i,
     input  logic           [   InUserW-1:0]                 s_axis_fe_tuser_i,
     input  logic                                            s_axis_fe_tlast_i,
     input  logic                                            s_axis_fe_tvalid_i,
-    output logic                                            s_axis_fe_tready_o,
-    output logic           [NumTenants-1:0]                 fe_tenant_ready_o,
+    output logic           [NumTenants-1:0]                 fe_room_o,
     input  logic           [ ApriDataW-1:0]                 s_axis_apri_tdata_i,
     input  logic           [   InUserW-1:0]                 s_axis_apri_tuser_i,
     input  logic                                            s_axis_apri_tlast_i,
     input  logic                                            s_axis_apri_tvalid_i,
-    output logic                                            s_axis_apri_tready_o,
-    output logic           [NumTenants-1:0]                 apri_tenant_ready_o,
+    output logic           [NumTenants-1:0]                 apri_room_o,
     output logic                                            ing_desc_rd_req_o,
     output spt_tenant_t                                     ing_desc_rd_tenant_o,
     output spt_tag_t                                        ing_desc_rd_tag_o,
@@ -288,8 +284,7 @@ module spt_ingress
       .idle_o              (apri_idle)
   );
 
-  assign s_axis_apri_tready_o = rst_n;
-  assign apri_tenant_ready_o  = apri_room & enabled & ~flush;
+  assign apri_room_o = apri_room;
 
   if (!Reduced) begin : gen_array
 
@@ -405,12 +400,9 @@ module spt_ingress
         .idle_o                  (chan_idle)
     );
 
-    assign s_axis_ant_tready_o  = rst_n;
-    assign s_axis_chan_tready_o = rst_n;
-    assign ant_tenant_ready_o   = ant_room & enabled & ~flush;
-    assign chan_tenant_ready_o  = chan_room & enabled & ~flush;
-    assign s_axis_fe_tready_o   = 1'b0;
-    assign fe_tenant_ready_o    = '0;
+    assign ant_room_o  = ant_room;
+    assign chan_room_o = chan_room;
+    assign fe_room_o   = '0;
 
     // Every stream judges a beat from its input register, in the cycle after its arrival, so the
     // counter events go to spt_csr without a register and a beat is counted in that cycle.
@@ -533,15 +525,12 @@ module spt_ingress
     );
 
     // the front end has no other stream, so each close is complete at once
-    assign lookup_req = '0;
-    assign lookup_tag = '0;
+    assign lookup_req           = '0;
+    assign lookup_tag           = '0;
 
-    assign s_axis_fe_tready_o   = rst_n;
-    assign fe_tenant_ready_o    = fe_room & enabled & ~flush;
-    assign s_axis_ant_tready_o  = 1'b0;
-    assign s_axis_chan_tready_o = 1'b0;
-    assign ant_tenant_ready_o   = '0;
-    assign chan_tenant_ready_o  = '0;
+    assign fe_room_o            = fe_room;
+    assign ant_room_o           = '0;
+    assign chan_room_o          = '0;
     assign ing_fe_record_done_o = record_done & ~flush;
     assign ing_ant_discard_o    = '0;
 

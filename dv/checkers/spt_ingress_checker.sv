@@ -14,14 +14,6 @@ module spt_ingress_checker
     input logic                              s_axis_fe_tvalid_i,
     input logic        [   InUserW-1:0]      s_axis_apri_tuser_i,
     input logic                              s_axis_apri_tvalid_i,
-    input logic                              s_axis_ant_tready_o,
-    input logic                              s_axis_chan_tready_o,
-    input logic                              s_axis_fe_tready_o,
-    input logic        [NumTenants-1:0]      ant_tenant_ready_o,
-    input logic        [NumTenants-1:0]      chan_tenant_ready_o,
-    input logic        [NumTenants-1:0]      fe_tenant_ready_o,
-    input logic                              s_axis_apri_tready_o,
-    input logic        [NumTenants-1:0]      apri_tenant_ready_o,
     input logic        [NumTenants-1:0]      ing_apri_release_o,
     input logic                              ing_desc_rd_req_o,
     input spt_tenant_t                       ing_desc_rd_tenant_o,
@@ -35,10 +27,11 @@ module spt_ingress_checker
     input logic        [NumTenants-1:0]      ing_csr_flush_done_o
 );
 
-  // beats of a disabled or flushed tenant, judged in their arrival cycle
-  function automatic logic shut_beat(logic valid, logic ready, logic [InUserW-1:0] user,
-                                     spt_cfg_t cfg, int unsigned tenant);
-    return valid && ready && user[InUserW-1:TagW] == spt_tenant_t'(tenant) &&
+  // beats of a disabled or flushed tenant, judged in their arrival cycle; every TREADY is high out
+  // of reset, and the other build's TVALID is tied low
+  function automatic logic shut_beat(logic valid, logic [InUserW-1:0] user, spt_cfg_t cfg,
+                                     int unsigned tenant);
+    return valid && user[InUserW-1:TagW] == spt_tenant_t'(tenant) &&
         (!cfg.tenant_en[tenant] || cfg.tenant_flush[tenant]);
   endfunction
 
@@ -47,13 +40,10 @@ module spt_ingress_checker
 
   always_comb begin
     for (int unsigned t = 0; t < NumTenants; t++) begin
-      shut_apri_drop[t] =
-          shut_beat(s_axis_apri_tvalid_i, s_axis_apri_tready_o, s_axis_apri_tuser_i, cfg_i, t);
-      shut_drop[t] =
-          3'(shut_beat(s_axis_ant_tvalid_i, s_axis_ant_tready_o, s_axis_ant_tuser_i, cfg_i, t)) +
-          3'(shut_beat(s_axis_chan_tvalid_i, s_axis_chan_tready_o, s_axis_chan_tuser_i, cfg_i, t)) +
-          3'(shut_beat(s_axis_fe_tvalid_i, s_axis_fe_tready_o, s_axis_fe_tuser_i, cfg_i, t)) +
-          3'(shut_apri_drop[t]);
+      shut_apri_drop[t] = shut_beat(s_axis_apri_tvalid_i, s_axis_apri_tuser_i, cfg_i, t);
+      shut_drop[t] = 3'(shut_beat(s_axis_ant_tvalid_i, s_axis_ant_tuser_i, cfg_i, t)) +
+          3'(shut_beat(s_axis_chan_tvalid_i, s_axis_chan_tuser_i, cfg_i, t)) +
+          3'(shut_beat(s_axis_fe_tvalid_i, s_axis_fe_tuser_i, cfg_i, t)) + 3'(shut_apri_drop[t]);
     end
   end
 
@@ -66,15 +56,8 @@ module spt_ingress_checker
       ing_desc_rd_tag_o
   ));
 
-  // the a-priori stream is never stalled out of reset
-  assert property (@(posedge clk) disable iff (!rst_n) s_axis_apri_tready_o);
-
-  // ready bits and closes stay quiet for a disabled or flushed tenant
+  // releases and flush completion of each tenant
   for (genvar t = 0; t < NumTenants; t++) begin : gen_tenant
-    assert property (@(posedge clk) disable iff (!rst_n)
-        (cfg_i.tenant_flush[t] || !cfg_i.tenant_en[t]) |->
-        !ant_tenant_ready_o[t] && !chan_tenant_ready_o[t] && !fe_tenant_ready_o[t] &&
-        !apri_tenant_ready_o[t]);
     assert property (@(posedge clk) disable iff (!rst_n)
         ing_apri_release_o[t] |-> !cfg_i.tenant_flush[t]);
     assert property (@(posedge clk) disable iff (!rst_n) ing_csr_flush_done_o[t] |-> $past(

@@ -1,15 +1,16 @@
 module spt_ingress_done_checker
   import spt_pkg::*;
 (
-    input logic                  clk,
-    input logic                  rst_n,
+    input logic                      clk,
+    input logic                      rst_n,
     // verilator lint_off UNUSEDSIGNAL
-    // only the tenant field of TUSER is read
-    input logic [   InUserW-1:0] s_axis_fe_tuser_i,
+    // only the tenant field of TUSER and the enables and flushes are read
+    input logic     [   InUserW-1:0] s_axis_fe_tuser_i,
+    input spt_cfg_t                  cfg_i,
     // verilator lint_on UNUSEDSIGNAL
-    input logic                  s_axis_fe_tvalid_i,
-    input logic [NumTenants-1:0] fe_tenant_ready_o,
-    input logic [NumTenants-1:0] ing_fe_record_done_o
+    input logic                      s_axis_fe_tvalid_i,
+    input logic     [NumTenants-1:0] fe_room_o,
+    input logic     [NumTenants-1:0] ing_fe_record_done_o
 );
 
   // the directed record test aims a close at the record-done cycle and counts its hits here
@@ -28,7 +29,7 @@ module spt_ingress_done_checker
       for (int t = 0; t < NumTenants; t++) begin
         if (ing_fe_record_done_o[t]) begin
           spt_fe_record_done(t, s_axis_fe_tvalid_i && beat_tenant == spt_tenant_t'(t),
-                             fe_tenant_ready_o[t]);
+                             fe_room_o[t] && cfg_i.tenant_en[t] && !cfg_i.tenant_flush[t]);
         end
       end
     end

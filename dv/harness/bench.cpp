@@ -246,7 +246,7 @@ void Bench::step() {
   if (rst_low_ > 0) {
     --rst_low_;
   } else if (in_reset_) {
-    if (++release_count_ == 2) {
+    if (++release_count_ == kReleaseEdges) {
       in_reset_ = false;
       first_cycle_probe_ = probe_armed_;
       probe_armed_ = false;

@@ -22,6 +22,9 @@ constexpr int kTenants = 4;
 constexpr int kEngines = 16;
 constexpr int kContextsPerEngine = 8;
 constexpr double kClockHz = 384e6;
+// rising edges after rst_n rises until every unit has left reset: two synchronizer flops and the
+// unit's reset copy
+constexpr int kReleaseEdges = 3;
 
 // register map
 namespace reg {

@@ -23,6 +23,7 @@ EXCLUDED = {
     "spt_pkg.sv",
     "spt_ram_1r1w.sv",
     "spt_rst_sync.sv",
+    "spt_rst_copy.sv",
     "spt_top_array.sv",
     "spt_top_reduced.sv",
     "spt_core.sv",

@@ -1,6 +1,7 @@
 rtl/spt_pkg.sv
 rtl/spt_ram_1r1w.sv
 rtl/spt_rr_pick.sv
+rtl/spt_rst_copy.sv
 rtl/spt_tse_pkg.sv
 rtl/spt_tse_order.sv
 rtl/spt_tse_load.sv

@@ -73,7 +73,8 @@ module tb_spt_engine;
   localparam int ApriConsistent = 4;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  // starts released and is asserted at time 0, so that the reset copies see its edge
+  logic rst_n = 1'b1;
   spt_cfg_t cfg;
   logic load_valid;
   spt_load_beat_t load_beat;
@@ -92,6 +93,7 @@ module tb_spt_engine;
   spt_engine u_dut (
       .clk                     (clk),
       .rst_n                   (rst_n),
+      .sync_rst_n              (rst_n),
       .cfg_i                   (cfg),
       .sto_eng_load_valid_i    (load_valid),
       .sto_eng_load_i          (load_beat),
@@ -514,6 +516,7 @@ module tb_spt_engine;
     int unsigned throughput_nodes;
     int throughput_list;
     int throughput_sparse;
+    rst_n = 1'b0;
     if (!$value$plusargs("seed=%d", seed)) seed = 11;
     tb_seed(seed);
     cfg        = '0;
