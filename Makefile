@@ -363,8 +363,8 @@ STA_UNITS_spt_top_reduced := rst_sync u_core.u_rst_sync.* csr u_core.u_csr.* des
   egress u_core.u_backend.u_egress.* $(STA_ENGINE_UNITS_$(STA_ENGINE))
 STA_UNITS_spt_top_array := $(STA_UNITS_spt_top_reduced) $(STA_FRONT_UNITS_$(STA_ENGINE))
 
-# output flop of the reset synchronizer, whose unbuffered tree is ideal before placement
-STA_RESET_FLOPS = $(if $(IS_TOP),*u_rst_sync.rst_n_o*)
+# output flops of the units' reset copies, whose unbuffered trees are ideal before placement
+STA_RESET_FLOPS = $(if $(filter spt_top_array spt_top_reduced spt_engine,$(DESIGN)),*u_*_rst.rst_n_o*)
 
 STA_NETLISTS = build/sta/$(DESIGN).v $(strip $(if $(filter netlist,$(STA_ENGINE)),\
   $(foreach unit,$(SYN_BLACKBOXES),$(call syn_netlist,$(UNIT_WORK_$(unit)),$(unit),base))))
@@ -400,9 +400,10 @@ STA_STRIP_PARAMETERS = $(if $(SYN_BLACKBOXES),perl -0pi -e \
   's/^(  (?:$(subst $(space),|,$(strip $(SYN_BLACKBOXES))))) \#\(\n(?:    \.[^\n]*\n)*  \) /$$1 /mg' \
   build/sta/$(DESIGN).v)
 
-# setup and hold at both corners of the stitched netlists, with no wires; each of the four checks
-# must report a slack of zero or more
-STA_CHECKS := setup WC|hold WC|setup BC|hold BC
+# setup, hold, recovery and removal at both corners of the stitched netlists, with no wires; each
+# check must report a slack of zero or more, and recovery and removal may be missing only in a design
+# without a reset port
+STA_CHECKS := setup WC|hold WC|setup BC|hold BC|recovery WC|removal WC|recovery BC|removal BC
 sta: $(if $(STA_MODELS),$(STA_MODEL_LIBS))
 	@mkdir -p build/sta
 	cp $(call syn_netlist,$(SYN_WORK),$(DESIGN),$(SYN_VARIANT)) build/sta/$(DESIGN).v
@@ -411,9 +412,12 @@ sta: $(if $(STA_MODELS),$(STA_MODEL_LIBS))
 	  SPT_RESET_FLOPS="$(STA_RESET_FLOPS)" SPT_UNITS="$(STA_UNITS_$(DESIGN))" sta -exit syn/sta_stitched.tcl 2>&1 | grep -v '^Warning' \
 	  | tee build/sta/$(DESIGN).txt; test $${PIPESTATUS[0]} -eq 0
 	@awk -v checks='$(STA_CHECKS)' 'BEGIN { count = split(checks, wanted, "|") } \
-	  /^(setup|hold) (WC|BC) worst slack / { check = $$1 " " $$2; seen[check]++; \
-	    if (NF == 8 && $$5 ~ /^-?[0-9]+\.[0-9]$$/ && $$6 == "ps" && $$7 == "at") slack[check] = $$5 } \
+	  /^no reset port$$/ { resetless = 1 } \
+	  /^(setup|hold|recovery|removal) (WC|BC) worst slack / { check = $$1 " " $$2; seen[check]++; \
+	    if (NF == 8 && $$5 ~ /^-?[0-9]+\.[0-9]$$/ && $$6 == "ps" && $$7 == "at") slack[check] = $$5; \
+	    if (NF == 5 && $$5 == "none" && $$1 ~ /^re/) unused[check] = 1 } \
 	  END { for (i = 1; i <= count; i++) { check = wanted[i]; \
+	      if (resetless && seen[check] == 1 && check in unused) continue; \
 	      if (seen[check] != 1 || !(check in slack)) { print "sta: " check " missing or unparsed"; failed = 1 } \
 	      else if (slack[check] ~ /^-/) { print "sta: " check " slack " slack[check] " ps"; failed = 1 } } \
 	    print "sta $(DESIGN): " (failed ? "FAIL" : "PASS"); exit failed }' build/sta/$(DESIGN).txt

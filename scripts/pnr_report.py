@@ -6,7 +6,8 @@ from pathlib import Path
 
 SIGNOFF_LINE = re.compile(
     r"^(?:slack (WC|BC) (max|min) (-?\d+(?:\.\d+)?|none)"
-    r"|(cells|macros|unrouted) (\d+)"
+    r"|(recovery|removal) (WC|BC) (-?\d+(?:\.\d+)?|none)"
+    r"|(cells|macros|unrouted|reset_ports) (\d+)"
     r"|(cell_area|macro_area) (\d+(?:\.\d+)?))$"
 )
 ROUTE_VIOLATIONS = re.compile(r"Number of violations = (\d+)\.$")
@@ -24,9 +25,13 @@ def read_signoff(path):
         match = SIGNOFF_LINE.match(line.strip())
         if not match:
             raise ReportError(f"{path}:{number}: cannot parse '{line}'")
-        corner, delay, slack, count_key, count, area_key, area = match.groups()
+        (corner, delay, slack, reset_check, reset_corner, reset_slack, count_key, count, area_key,
+         area) = match.groups()
         if corner:
             key, value = f"slack {corner} {delay}", None if slack == "none" else float(slack)
+        elif reset_check:
+            key = f"{reset_check} {reset_corner}"
+            value = None if reset_slack == "none" else float(reset_slack)
         elif count_key:
             key, value = count_key, int(count)
         else:
@@ -71,8 +76,9 @@ def main():
     try:
         figures = read_signoff(reports / "6_signoff.rpt")
         violations = read_route_violations(logs / "5_2_route.log", reports / "5_route_drc.rpt")
-        required = ["slack WC max", "slack BC min", "slack BC max", "slack WC min", "cells",
-                    "cell_area", "macros", "macro_area", "unrouted"]
+        required = ["slack WC max", "slack BC min", "slack BC max", "slack WC min",
+                    "recovery WC", "recovery BC", "removal WC", "removal BC", "reset_ports",
+                    "cells", "cell_area", "macros", "macro_area", "unrouted"]
         missing = [key for key in required if key not in figures]
         if missing:
             raise ReportError(f"6_signoff.rpt has no {', '.join(missing)}")
@@ -85,6 +91,12 @@ def main():
         figure = "no path" if slack is None else f"{slack:+.2f}"
         return (name, figure, slack is not None and slack >= 0)
 
+    # recovery and removal may have no path only in a design without a reset port
+    def reset_row(name, key):
+        if figures[key] is None and figures["reset_ports"] == 0:
+            return (name, "no reset port", True)
+        return slack_row(name, key)
+
     area = figures["cell_area"] + figures["macro_area"]
     rows = [
         ("unrouted nets", str(figures["unrouted"]), figures["unrouted"] == 0),
@@ -93,6 +105,10 @@ def main():
         slack_row("hold WNS at BC (ps)", "slack BC min"),
         slack_row("setup WNS at BC (ps)", "slack BC max"),
         slack_row("hold WNS at WC (ps)", "slack WC min"),
+        reset_row("recovery WNS at WC (ps)", "recovery WC"),
+        reset_row("recovery WNS at BC (ps)", "recovery BC"),
+        reset_row("removal WNS at WC (ps)", "removal WC"),
+        reset_row("removal WNS at BC (ps)", "removal BC"),
         ("standard cells", f"{figures['cells']} (+{figures['macros']} macros)",
          figures["cells"] > 0),
         ("area (um^2)", f"{area:.1f} (macros {figures['macro_area']:.1f})", area > 0),

@@ -1,4 +1,5 @@
 set signoff_file [open $::env(REPORTS_DIR)/6_signoff.rpt w]
+set sta_recovery_removal_checks_enabled 1
 
 # worst slack per corner
 foreach {corner delay} {WC max BC min WC min BC max} {
@@ -11,6 +12,20 @@ foreach {corner delay} {WC max BC min WC min BC max} {
     puts $signoff_file [format "slack %s %s %.2f" $corner $delay [sta::time_sta_ui $slack]]
   }
 }
+
+# worst recovery and removal slack per corner, from the buffered reset tree
+foreach {check corner delay} {recovery WC max recovery BC max removal WC min removal BC min} {
+  set path_ends [find_timing_paths -path_delay $delay -scenes $corner -path_group asynchronous \
+    -group_path_count 1 -sort_by_slack]
+  if { [llength $path_ends] == 0 } {
+    puts $signoff_file "$check $corner none"
+  } else {
+    set slack [[lindex $path_ends 0] slack]
+    puts $signoff_file [format "%s %s %.2f" $check $corner [sta::time_sta_ui $slack]]
+  }
+}
+
+puts $signoff_file "reset_ports [llength [get_ports -quiet rst_n]]"
 
 # cells, macros and their area
 set block [ord::get_db_block]

@@ -9,7 +9,10 @@ foreach netlist $::env(SPT_NETLISTS) {
 }
 link_design $design
 read_sdc $::env(SPT_SDC)
-set sta_recovery_removal_checks_enabled 0
+
+# the reset port is constrained like a data input, so recovery and removal enter the model as its
+# setup and hold
+set sta_recovery_removal_checks_enabled 1
 
 set model $model_dir/${design}_$corner
 write_timing_model -scene $corner -library_name ${design}_$corner -cell_name $design $model.raw

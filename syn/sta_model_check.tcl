@@ -13,6 +13,7 @@ read_liberty -corner $corner -min $model_dir/${design}_${corner}_min.lib
 read_verilog $model_dir/${design}_wrapper.v
 link_design ${design}_wrapper
 read_sdc $::env(SPT_SDC)
+set sta_recovery_removal_checks_enabled 1
 
 # a model slack above the flat slack is optimistic, and one below it by more than the
 # tolerance is needlessly pessimistic

@@ -14,12 +14,11 @@ foreach netlist $::env(SPT_NETLISTS) {
 link_design $design
 read_sdc $::env(SPT_SDC)
 
-# the reset tree is unbuffered before placement, so only data pins are timed
-set sta_recovery_removal_checks_enabled 0
-
-# The synchronized reset drives several thousand pins from one cell until the layout flow
-# buffers it, which puts hundreds of nanoseconds on the paths that it gates. Its tree is made
-# ideal here (no delay and no slew through its buffers and inverters), as the clock is.
+# Each unit's reset copy drives several thousand pins from one flop until the layout flow buffers
+# the unit's tree, which puts hundreds of nanoseconds on the paths that it gates. These trees are made
+# ideal here (no delay and no slew through their buffers and inverters), as the clock is, and the
+# net from the synchronizer to the copies is timed as it stands.
+set sta_recovery_removal_checks_enabled 1
 proc ideal_tree {driver} {
   foreach corner {WC BC} {
     set_assigned_transition -scene $corner 0 $driver
@@ -40,7 +39,7 @@ proc ideal_tree {driver} {
 foreach pattern $::env(SPT_RESET_FLOPS) {
   set flops [get_cells -quiet -hierarchical $pattern]
   if {[llength $flops] == 0} {
-    puts "no reset synchronizer flop matches $pattern"
+    puts "no reset copy flop matches $pattern"
     exit 1
   }
   foreach flop $flops {
@@ -83,6 +82,24 @@ foreach {check corner delay} $checks {
   }
   puts [format "%s %s total negative slack %.1f ps" $check $corner \
     [total_negative_slack -$delay -scene $corner]]
+}
+
+# worst recovery and removal slack of each corner, which make sta also parses
+foreach {check corner delay} {recovery WC max removal WC min recovery BC max removal BC min} {
+  set worst ""
+  foreach path [find_timing_paths -path_delay $delay -scenes $corner -path_group asynchronous \
+    -group_path_count 1] {
+    set worst [get_property $path slack]
+    set endpoint [get_full_name [get_property $path endpoint]]
+  }
+  if {$worst eq ""} {
+    puts "$check $corner worst slack none"
+  } else {
+    puts [format "%s %s worst slack %.1f ps at %s" $check $corner $worst $endpoint]
+  }
+}
+if {[llength [get_ports -quiet rst_n]] == 0} {
+  puts "no reset port"
 }
 
 # cells, liberty area and worst endpoint slack of each unit
