@@ -271,7 +271,7 @@ PNR_PARTS_spt_ingress_ant ?= spt_ingress_ant_stream spt_ingress_ant_table
 # the MAC lanes, pivot unit and rotation MAC run at the reduced lane counts of syn/config.mk
 PNR_PARTS_spt_qrd ?= spt_qrd_arb spt_qrd_load spt_qrd_seq spt_qrd_lanes spt_qrd_pivot spt_qrd_sqrt \
   spt_lvlconst spt_qrd_out
-PNR_PARTS_spt_rot ?= spt_rot_arb spt_rot_mac
+PNR_PARTS_spt_rot ?= spt_rot_arb spt_rot_mac spt_rot_qbuf
 PNR_PARTS_spt_tse_pd ?= spt_tse_pd_terms spt_tse_pd_child
 
 # units and parts past about 40,000 cells that neither a parameter nor parts bring under
@@ -351,13 +351,13 @@ STA_ENGINE_UNITS_model := engine *u_engine
 STA_ENGINE_UNITS_netlist := tse u_tse.* rts u_rts.* llr u_llr.*
 STA_FRONT_UNITS_model := qrd *u_qrd rot *u_rot
 STA_FRONT_UNITS_netlist := qrd_load u_load.* qrd_seq u_seq.* qrd_lanes u_lanes.* qrd_pivot u_pivot.* \
-  qrd_sqrt u_sqrt.* qrd_lvlconst u_lvlconst.* qrd_out u_out.* rot_mac u_mac.* rot_qbuf u_qbuf_ram.*
+  qrd_sqrt u_sqrt.* qrd_lvlconst u_lvlconst.* qrd_out u_out.* rot_mac u_mac.* rot_qbuf u_qbuf.*
 
 # endpoint patterns of each unit, for the per-unit slack of the stitched netlist
 STA_UNITS_spt_engine := $(STA_ENGINE_UNITS_netlist)
 STA_UNITS_spt_qrd := arb u_arb.* load u_load.* seq u_seq.* lanes u_lanes.* pivot u_pivot.* \
   sqrt u_sqrt.* lvlconst u_lvlconst.* out u_out.* buffers gen_buffer*
-STA_UNITS_spt_rot := arb u_arb.* mac u_mac.* qbuf u_qbuf_ram.*
+STA_UNITS_spt_rot := arb u_arb.* mac u_mac.* qbuf u_qbuf.*
 STA_UNITS_spt_top_reduced := rst_sync u_core.u_rst_sync.* csr u_core.u_csr.* desc u_core.u_desc.* \
   ingress u_core.u_ingress.* rstore u_core.u_backend.u_rstore.* sched u_core.u_backend.u_sched.* \
   egress u_core.u_backend.u_egress.* $(STA_ENGINE_UNITS_$(STA_ENGINE))

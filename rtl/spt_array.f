@@ -31,6 +31,7 @@ rtl/spt_qrd_arb.sv
 rtl/spt_qrd.sv
 rtl/spt_rot_arb.sv
 rtl/spt_rot_mac.sv
+rtl/spt_rot_qbuf.sv
 rtl/spt_rot.sv
 rtl/spt_rstore_load.sv
 rtl/spt_rstore.sv

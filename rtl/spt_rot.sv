@@ -39,7 +39,6 @@ module spt_rot
 
   // the four buffers of a tenant fill its two buffer address bits
   localparam int unsigned QAddrW = TenantW + QBufW + LayerW;
-  localparam int unsigned QDepth = 1 << QAddrW;
   localparam int unsigned QDataW = NumPorts * $bits(spt_cplx16_t);
   localparam int unsigned CreditW = VecFifoW + 1;
   localparam int unsigned TokenDepth = 4;
@@ -175,18 +174,19 @@ module spt_rot
   logic                                           apri_capture;
   logic                                           apri_pop_q;
 
-  // q buffer ram
-  spt_ram_1r1w #(
-      .Depth(QDepth),
+  // q buffer
+  spt_rot_qbuf #(
+      .AddrW(QAddrW),
       .Width(QDataW)
-  ) u_qbuf_ram (
-      .clk    (clk),
-      .wen_i  (qrd_rot_q_wr_en_i && !cfg_i.tenant_flush[qrd_rot_q_wr_tenant_i]),
-      .waddr_i({qrd_rot_q_wr_tenant_i, qrd_rot_q_wr_buf_i, qrd_rot_q_wr_col_i}),
-      .wdata_i(qrd_rot_q_wr_data_i),
-      .ren_i  (q_rd_en),
-      .raddr_i(q_rd_addr),
-      .rdata_o(q_rd_data)
+  ) u_qbuf (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .wr_en_i  (qrd_rot_q_wr_en_i && !cfg_i.tenant_flush[qrd_rot_q_wr_tenant_i]),
+      .wr_addr_i({qrd_rot_q_wr_tenant_i, qrd_rot_q_wr_buf_i, qrd_rot_q_wr_col_i}),
+      .wr_data_i(qrd_rot_q_wr_data_i),
+      .rd_en_i  (q_rd_en),
+      .rd_addr_i(q_rd_addr),
+      .rd_data_o(q_rd_data)
   );
 
   // head classification against the oldest q buffer

@@ -35,7 +35,8 @@ export GDS_ALLOW_EMPTY = fake.*
 # The antenna stream part, whose 32 macros and input register are written from its pins, missed
 # hold at 2,971 endpoints after clock-tree synthesis at the common settings, and takes them too.
 # With this halo its macros fill 85 % of a core at 40 %, and its layout stops in macro placement.
-ifneq ($(filter spt_rstore spt_egress spt_ingress_ant_stream,$(SPT_DESIGN)),)
+# The Q buffer of the rotation has the same form, 32 macros written from an input register.
+ifneq ($(filter spt_rstore spt_egress spt_ingress_ant_stream spt_rot_qbuf,$(SPT_DESIGN)),)
 export MACRO_PLACE_HALO = 6 2
 export MACRO_ROWS_HALO_X = 1
 endif
@@ -64,8 +65,9 @@ export CORE_UTILIZATION ?= 22
 endif
 # At 40 % the egress routes with overflow, the channel tracker, the register file and the antenna
 # element table end detailed routing with thousands of violations, and the store cannot place the
-# hold buffers of its input pins, so these five are spread out.
-ifneq ($(filter spt_egress spt_ingress_track spt_ingress_ant_table spt_csr spt_rstore,$(SPT_DESIGN)),)
+# hold buffers of its input pins, so these five are spread out. The Q buffer is spread out for the
+# wide macro halo above.
+ifneq ($(filter spt_egress spt_ingress_track spt_ingress_ant_table spt_csr spt_rstore spt_rot_qbuf,$(SPT_DESIGN)),)
 export CORE_UTILIZATION ?= 25
 export PLACE_DENSITY ?= 0.45
 endif
@@ -77,12 +79,12 @@ export TNS_END_PERCENT = 100
 # pin is placed at the middle of an edge and the wide input ports still need extra hold buffers.
 # The list takes the same pin, because its radius output is combinational from the last search
 # stage and had 7.9 ps of setup slack after clock-tree synthesis with the pin at a corner.
-ifneq ($(filter spt_rstore spt_tse_list spt_egress spt_ingress_ant_stream,$(SPT_DESIGN)),)
+ifneq ($(filter spt_rstore spt_tse_list spt_egress spt_ingress_ant_stream spt_rot_qbuf,$(SPT_DESIGN)),)
 export PRE_IO_PLACEMENT_TCL = $(SPT_ROOT)/syn/pnr_clock_pin.tcl
 endif
-# Every macro of the store, the egress and the antenna stream gets a leaf buffer of its own beside
-# its clock pins.
-ifneq ($(filter spt_rstore spt_egress spt_ingress_ant_stream,$(SPT_DESIGN)),)
+# Every macro of the store, the egress, the antenna stream and the Q buffer gets a leaf buffer of its
+# own beside its clock pins.
+ifneq ($(filter spt_rstore spt_egress spt_ingress_ant_stream spt_rot_qbuf,$(SPT_DESIGN)),)
 export PRE_CTS_TCL = $(SPT_ROOT)/syn/pnr_hold_buffers.tcl
 export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -macro_clustering_size 2 \
   -macro_clustering_max_diameter 5
