@@ -29,11 +29,11 @@ set_input_delay -clock clk -min $input_min {*}$reference $data_inputs
 set_output_delay -clock clk -max $output_max {*}$reference [all_outputs]
 set_output_delay -clock clk -min $output_min {*}$reference [all_outputs]
 
-# Combinational paths from an input port to an output port of a unit or part would get no time from
-# the two half-period budgets. Each is given a quarter period of its own. The period is then
-# overspent by that quarter on a path that passes through one of them, so such paths are timed whole
-# only where one netlist holds both of their ends.
-set feedthrough_max [expr {$clock_period + 0.25 * $clock_period}]
+# A combinational path from an input port to an output port of a unit or part gets no time from the
+# two half-period budgets. Each output on such a path has a maximum delay of a quarter period instead,
+# which gives the path a quarter period of its own. A path through one of them overspends the period
+# by that quarter, so it is timed whole only where one netlist holds both of its ends.
+set feedthrough_output_max [expr {0.25 * $clock_period}]
 
 proc port_bits {names} {
   set ports {}
@@ -47,12 +47,12 @@ proc port_bits {names} {
   return $ports
 }
 
+# the inputs are named for the record only, since the output delay holds for every path to the output
 proc feedthrough {inputs outputs} {
-  global feedthrough_max
-  set from [port_bits $inputs]
+  global feedthrough_output_max reference
   set to [port_bits $outputs]
-  if {[llength $from] > 0 && [llength $to] > 0} {
-    set_max_delay $feedthrough_max -from $from -to $to
+  if {[llength [port_bits $inputs]] > 0 && [llength $to] > 0} {
+    set_output_delay -clock clk -max $feedthrough_output_max {*}$reference $to
   }
 }
 
