@@ -3,15 +3,17 @@ Spinetail-MIMO implementation
 
 The block is implemented with the stock OpenROAD flow on ASAP7 from one configuration
 (``syn/config.mk``) and one constraint file (``syn/constraint.sdc``). There is one clock of 2,604 ps
-(384 MHz). Every data input has a maximum delay of a quarter period and a minimum delay of a tenth of
-a period, and every output a maximum delay of a quarter period and a minimum delay of 0. Synthesis
+(384 MHz), and the port delays split every path between two units at the port, as given under Port
+budgets. Synthesis
 reads the RTL with slang (``SYNTH_ARGS = -noabc``), and with an empty ``ADDER_MAP_FILE`` arithmetic
 maps through the generic flow rather than the platform's adder cells. With ``SPT_ASAP7_MACROS`` defined, the RAM wrapper maps every array of more than
 4,096 bits to the platform's ``fakeregfile`` and ``fakeram7`` macros, which have no simulation models
 of their own, so ``dv/netlist`` holds behavioural ones.
 
 Every figure below names the make target that measured it. A figure that is not given was not
-measured on the current RTL.
+measured on the current RTL. Figures of commits before the port budgets below were measured with a
+maximum delay of a quarter of the period at every port, a minimum input delay of a tenth of the
+period and a minimum output delay of 0.
 
 Flow targets
 ------------
@@ -29,8 +31,8 @@ Flow targets
    * - ``make synth-glue DESIGN=<unit>``
      - netlist of a unit's own logic, with its layout parts as black boxes
    * - ``make sta DESIGN=<design>``
-     - setup and hold at the slow and the fast corner of a netlist without wires, failing on a
-       missing or negative slack
+     - setup, hold, recovery and removal at the slow and the fast corner of a netlist without
+       wires, failing on a missing or negative slack
    * - ``make sta-model``
      - a setup and a hold liberty model of ``spt_engine``, ``spt_qrd`` and ``spt_rot`` at each
        corner, each checked against its flat netlist
@@ -81,6 +83,137 @@ Flow targets
    * - ``NETSIM_ENGINES``
      - 1
      - engines of the netlist-simulation build
+
+Port budgets
+------------
+
+Every unit and part is constrained by ``syn/constraint.sdc`` alone, so the budgets of a path that
+crosses a unit boundary must add up to one period. Every data input has a maximum delay of half the
+period (1,302 ps) and every output a maximum delay of half the period, so the logic ahead of a port
+and the logic behind it have one period together. Every input has a minimum delay of 30 ps, the
+clock-to-q delay of a flop at BC (29.7 ps for ``DFFHQNx1`` and 34.4 ps for ``DFFASRHQNx1`` into a
+small load), and every output a minimum delay of -30 ps. A unit thus promises that its outputs
+change no earlier than 30 ps after the clock edge, which is all that its receivers count on. An
+output driven from a flop keeps that promise without hold buffers, and a receiver's hold repair
+covers the rest.
+
+The delays are taken from the clock at the first edge-triggered flop of the design
+(``-reference_pin``), because the top balances the clock at the flops of all units and not at their
+clock ports. With ideal clocks, before clock-tree synthesis, this adds nothing. In a layout an input
+is launched at that flop's clock latency, so the hold repair of an input path covers the skew inside
+the unit and the hold time of its register, not the whole insertion delay. A first layout of
+``spt_desc`` with the delays taken at the clock port left -139.2 ps of hold at BC after the
+repair of clock-tree synthesis, at ``rd_entry_s1_q`` behind the read request inputs.
+
+A combinational path from an input port to an output port gets no time from two half-period
+budgets. Such paths of the units and parts that are laid out or timed alone were found from the RTL
+(every output's combinational fan-in, with flops and RAMs cut). Each output on one of them has a
+maximum delay of a quarter of the period instead of a half, which gives the path a quarter of the
+period, for the reason in the table below. The inputs are listed for the record, because the output
+delay holds for every path to the output. A path through one of them takes a quarter of a period
+more than the cycle by the unit budgets, so it is bounded only where one netlist holds both of its
+ends, in ``make sta`` of the unit or of the top. Every other output of these designs comes from
+flops.
+
+.. list-table:: Combinational port-to-port paths and their reasons
+   :header-rows: 1
+   :widths: 22 40 38
+
+   * - Design
+     - Outputs (from inputs)
+     - Reason
+   * - ``spt_top_array``, ``spt_top_reduced``, ``spt_csr``
+     - ARREADY (AWVALID, WVALID)
+     - a write that arrives with a read is served first
+   * - ``spt_desc``
+     - both read grants (both read requests)
+     - the two read ports share one RAM port and are granted in the cycle of the request
+   * - ``spt_egress``
+     - ``egr_eng_res_ready_o`` (``eng_egr_res_valid_i``)
+     - an engine result is taken in the cycle it is offered
+   * - ``spt_rstore``
+     - head valid, slot room, issue ready and load valid (``cfg_i``)
+     - a flushed tenant's bits fall in the cycle of the flush
+   * - ``spt_sched``
+     - issue valid, tenant and reorder entry (``cfg_i``, ``sto_sch_issue_ready_i``)
+     - the issue goes out in the cycle the store is ready, never for a flushed tenant
+   * - ``spt_ingress``
+     - stream valid, drop, release, close and a-priori room bits (``cfg_i``, ``rot_ing_elem_pop_i``)
+     - a flushed or disabled tenant's bits follow the control registers in their cycle
+   * - ``spt_ingress_ant_stream``, ``spt_ingress_chan``
+     - close, drop, record, cover, element and lookup outputs (the tracker's current and next job,
+       the channel's coverage and the flush bits), and the a-priori read and pop (the rotation's
+       read and pop)
+     - a beat is judged against the current and next job in the cycle it arrives
+   * - ``spt_ingress_ant_table``
+     - candidate, coverage and a-priori acceptance outputs (the stream's write and candidate slot)
+     - the element table answers in the cycle of the write
+   * - ``spt_ingress_jobs``, ``spt_ingress_track``
+     - lookup and fetch takes, fetched job, close valid, fetch request (requests, grants, flush)
+     - requests are taken, and descriptor reads returned, in their cycle
+   * - ``spt_qrd``, ``spt_qrd_load``
+     - channel and descriptor reads, Q and slot writes and commits, matrix pop (``cfg_i``,
+       ``sto_slot_avail_i``)
+     - a flushed tenant's requests fall in the cycle of the flush
+   * - ``spt_qrd_seq``
+     - level constant, square-root start and Q-pass outputs (dot and root results)
+     - the sequencer passes the results on in their cycle
+   * - ``spt_rot``
+     - element pop and antenna read (``cfg_i``, ``ing_rot_elem_valid_i``)
+     - an offered element is read and popped in its cycle, never for a flushed tenant
+   * - ``spt_rot_arb``
+     - grant (request, hold)
+     - a request is granted in its cycle
+   * - ``spt_tse_load``
+     - header and last-beat outputs (the store's load beat)
+     - the load header is passed on in the cycle the store offers it
+   * - ``spt_tse_ctx``
+     - list insert valid and path (the partial-distance child)
+     - a child is offered to the list in the cycle it leaves the pipeline
+   * - ``spt_rts``, ``spt_rts_seq``, ``spt_rts_lambda``, ``spt_rts_row``, ``spt_rts_apri``
+     - list read, pick, class, layer and grant outputs (the engine's phase, kill, list count and leaf,
+       the row request)
+     - the search sequencer follows the engine in its cycle, and the metric store is granted in the
+       cycle of the request
+
+``spt_llr``, ``spt_engine``, ``spt_tse``, ``spt_tse_list``, ``spt_tse_apri``, the two parts of
+``spt_tse_pd`` and the other parts of ``spt_qrd`` have none.
+
+Reset tree
+----------
+
+The release of ``rst_n`` is synchronized by two flops (``u_rst_sync`` in ``spt_core``) and then
+registered once more for each unit by ``spt_rst_copy``, which is cleared by ``rst_n`` itself and loads
+the synchronized reset at every edge. Like the synchronizer's second flop, a copy sees ``rst_n``
+rise while its input is still low, so that release needs no timing. The copies of ``spt_csr``, ``spt_desc``, ``spt_ingress``, ``spt_qrd`` and ``spt_rot``
+sit in ``spt_core``, those of ``spt_rstore``, ``spt_sched`` and ``spt_egress`` in ``spt_backend``, and
+those of ``spt_tse``, ``spt_rts`` and ``spt_llr`` in each ``spt_engine``. Each copy drives exactly one
+unit's ``rst_n`` port, so the synchronizer's net has 56 loads in the array build (54 in the reduced
+build), every unit leaves reset on the third rising edge after ``rst_n`` rises, and each unit's
+reset tree starts at a flop. ``spt_backend`` and ``spt_engine`` take both ``rst_n`` and the
+synchronized reset (``sync_rst_n``) for their copies.
+
+The ready outputs come from these copies and from flops. Every TREADY is the ingress copy's output.
+Each tenant-ready bit is the room bit of its stream in ``spt_ingress`` (a flop, or in the array
+build for the a-priori stream logic of its flops and the flush bits) and the tenant's enable and flush bits of ``spt_csr``,
+combined in ``spt_core``. AWREADY, WREADY and ARREADY are the register file's copy and its
+handshake state, also combined in ``spt_core``, and ARREADY also falls with AWVALID or WVALID as
+listed above. A ready output therefore rises in the cycle in which the logic behind it leaves reset.
+
+Recovery and removal are checked everywhere that setup and hold are:
+
+- ``make sta`` times them at both corners and prints the worst slack of each, which the target
+  parses as it does setup and hold. In a top and in ``spt_engine`` the trees from the copies are
+  ideal, because they are unbuffered before layout, and the nets from the synchronizer and from
+  ``rst_n`` to the copies are timed as they stand.
+- ``make sta-model`` writes them into the models as the setup and hold of ``rst_n``.
+- A layout takes ``rst_n`` as a port with the common budgets. The flow buffers its tree with the
+  other high-fanout nets and checks recovery and removal at every step, and ``syn/pnr_signoff.tcl``
+  writes the worst recovery and removal slack of each corner.
+
+``make sta`` and ``scripts/pnr_report.py`` fail when a recovery or removal figure is missing or
+negative, except in a design without a reset port. The copies and their nets to the units' ports are
+outside every layout and are timed only by ``make sta`` of a top.
 
 Synthesis
 ---------
@@ -338,13 +471,12 @@ Timing
 corners, the RVT SS libraries (WC) and the RVT FF libraries (BC), with the port delays of
 ``syn/constraint.sdc``. It checks setup and hold at each corner and prints, for each of the four
 checks, the worst slack and its endpoint on one line (``setup WC worst slack 248.3 ps at <pin>``).
-The target fails when any of these four lines is missing or cannot be parsed, or when any slack is
-negative. It also reports the worst endpoint slack of each unit in all four checks and the worst
-setup and hold path into it. Registers and macros that no unit pattern of the Makefile matches are
-reported together as ``other``. Before placement the
-netlist has no buffering, so recovery and removal checks are off and the tree of the synchronized
-reset (``u_rst_sync``) is ideal, as the clock is. That reset is driven by one unbuffered inverter in
-the top, and the layout flow buffers it and times it after placement.
+It prints the worst recovery and removal slack of each corner in the same form, and the setup and
+hold lines include these checks. The target fails when any of these eight lines is missing or cannot
+be parsed, or when any slack is negative, and a design without a reset port may report recovery and
+removal as ``none``. It also reports the worst endpoint slack of each unit in the four setup and hold
+checks and the worst setup and hold path into it. Registers and macros that no unit pattern of the
+Makefile matches are reported together as ``other``. The reset is timed as given under Reset tree.
 
 A top is linked against a liberty model of each black-box unit at each corner
 (``STA_ENGINE=model``), because sixteen flat engine netlists need about 16 GB in OpenSTA.
@@ -926,12 +1058,16 @@ arbiter now use the shared round-robin pick, which a Yosys equivalence check sho
 loops they had. The engine's RTL changed after commit e71c135 (see the engine's timing above), and
 its ports did not.
 
-The hold miss is at the write-data pins of the Q buffer macros in ``spt_rot``. Those pins are driven
-straight from the output flops of ``spt_qrd`` (``qrd_rot_q_wr_data_o``), whose clock-to-output
-delay at BC is 48.3 ps against a hold time of 50.0 ps in the ``fakeregfile_128x64`` model, with
-ideal clocks and no wires. Each unit alone gives these pins a minimum input delay of a tenth of the
-period, so neither ``make sta DESIGN=spt_rot`` nor ``make sta DESIGN=spt_qrd`` sees the path. No
-logic was added in the RTL to delay it, and the hold repair of a layout is left to fix it.
+The hold miss is at the write-data pins of the Q buffer macros in ``spt_rot``. On that RTL those
+pins were driven straight from the output flops of ``spt_qrd`` (``qrd_rot_q_wr_data_o``), whose
+clock-to-output delay at BC is 48.3 ps against a hold time of 50.0 ps in the ``fakeregfile_128x64``
+model, with ideal clocks and no wires, and no layout held both ends. The Q buffer is now the part
+``spt_rot_qbuf``, a register ahead of the write port of the RAM wrapper, so the flops that drive
+these pins are laid out with the macros (``make pnr DESIGN=spt_rot_qbuf``) and the hold repair of
+that layout sees the path. Before layout it is still a flop into the same pins, so ``make sta`` of
+``spt_rot`` and of the array top still shows it. A column is read at least two cycles after the
+commit of its matrix, so writing it one cycle later changes no read, and ``make unit UNIT=spt_rot``
+passes.
 
 The antenna and channel streams pass through an input register, and the antenna buffer's write
 port is registered as well, because the tenant bits of TUSER select among every per-tenant table of
@@ -946,7 +1082,8 @@ Layout
 ``make pnr DESIGN=<unit>`` takes one unit alone through the flow in ``build/pnr/<unit>``, and
 ``make pnr`` takes every unit from the array build's file list. Each run ends with
 ``scripts/pnr_report.py``, which passes the unit only with every net routed, no router DRC violation,
-and no negative setup or hold slack at WC or BC on the parasitics extracted from the routes.
+and no negative setup, hold, recovery or removal slack at WC or BC on the parasitics extracted from
+the routes.
 
 Units under about 40,000 cells after synthesis are laid out whole at 40 % utilization and a
 placement density of 0.60. ``spt_llr`` uses 18 %, because its pins need a longer perimeter than its
@@ -1481,9 +1618,10 @@ Partial-distance pipeline by parts
 ``spt_tse_pd`` synthesized whole to 61,346 cells with ``spt_tse_order`` before its stage 1 lost its
 multipliers, and it is now laid out by two parts (``PNR_PARTS_spt_tse_pd``), cut after the stage-4
 flops as described under spt_engine in the Spinetail-MIMO microarchitecture. A part is timed with
-the port delays of ``syn/constraint.sdc``, a quarter of the period at each input and output, so a
-pipeline stage whose logic starts at an input port or ends at an output port must fit in three
-quarters of the period. Stages 2 and 3 do not, and stage 4 does. Stage 1 starts at the row inputs,
+the port delays of ``syn/constraint.sdc``, so a pipeline stage whose logic starts at an input port or
+ends at an output port must fit in half of the period. The cut was chosen with the earlier delays of
+a quarter of the period, under which such a stage had three quarters. Stages 2 and 3 did not fit,
+and stage 4 did. Stage 1 starts at the row inputs,
 so it ends at the registered carry-save rows and leaves the adds of the row sums to stage 2.
 
 Two earlier cuts were synthesized. With the cut after the stage-2 logic, the part holding stages 3
@@ -1548,7 +1686,8 @@ Front end by parts
 
 ``spt_qrd`` and ``spt_rot`` are about 530,000 cells each, so ``make pnr`` lays them out by their
 parts (``PNR_PARTS_spt_qrd`` and ``PNR_PARTS_spt_rot``). Every module that the two units instantiate
-is a part, except the RAM wrapper, which stays in the unit's own logic with its macros. Nearly all of
+is a part, except the RAM wrappers of ``spt_qrd``, which stay in the unit's own logic with their
+macros. The Q buffer RAM of ``spt_rot`` is the part ``spt_rot_qbuf`` with its write register. Nearly all of
 ``spt_rot`` is ``spt_rot_mac``, whose 64 lanes form the 256 products a cycle that the rotation rate
 needs at 64 ports, and most of ``spt_qrd`` is ``spt_qrd_lanes`` and ``spt_qrd_pivot``. These three
 parts take their lane count from a module parameter (``LaneCount``) whose default is the package

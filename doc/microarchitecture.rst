@@ -20,8 +20,9 @@ the last pick in ascending order, wrapping around.
 Common signals
 --------------
 
-Every unit has ``clk``, ``rst_n`` (the synchronized block reset) and ``cfg_i`` (``spt_cfg_t`` from
-the csr). ``cfg_i.tenant_flush[t]`` is high while tenant t is in reset. Each unit drives
+Every unit has ``clk``, ``rst_n`` (its own registered copy of the synchronized block reset, as
+given in the Spinetail-MIMO implementation under Reset tree) and ``cfg_i`` (``spt_cfg_t`` from the
+csr). ``cfg_i.tenant_flush[t]`` is high while tenant t is in reset. Each unit drives
 ``<unit>_csr_flush_done_o[t]``, a flop that is high only in a cycle after it has seen
 ``tenant_flush[t]`` high and while it holds no work, data, credit or pending event of tenant t. The
 csr ends the reset in the first cycle in which flush has been high for at least two cycles and every
@@ -547,7 +548,9 @@ spt_rot (array build)
 Q^H y with 64 complex MAC lanes and an adder tree, one output layer a cycle, and four Q buffers per
 tenant. The Q buffers are one RAM of 128 rows of 2,048 bits, addressed by tenant, buffer and column
 (4 x 4 x 8), and every row is used. With ``SPT_ASAP7_MACROS`` the RAM wrapper maps it to 32
-``fakeregfile_128x64`` macros side by side, each holding 64 bits of every row. It picks an element
+``fakeregfile_128x64`` macros side by side, each holding 64 bits of every row. The write port is
+registered once ahead of the RAM (``spt_rot_qbuf``), so a column is written one cycle after the QR
+sends it, and it is first read two cycles after the commit of its matrix at the earliest. It picks an element
 by weighted deficit in rotation cycles among tenants whose next element is accepted, whose Q buffer
 for that element is complete, and who have a vector credit in the store.
 

@@ -1997,7 +1997,9 @@ three, beats with the last tag of the tenant are replayed (four on the antenna o
 and two on the channel stream). The tenant is then enabled with a new job, and it is reset again
 only after that job has completed. Halfway through the run ``rst_n`` is held low for 3 to 8 cycles, between two
 tenant resets or during one, with a register read and an input beat in the first cycle after the
-release, and every tenant then starts again with new settings.
+release, and every tenant then starts again with new settings. The harness takes the release as the
+specification gives it, at the third rising edge after ``rst_n`` rises, and from that cycle it
+requires every TREADY high and accepts the first access.
 
 The run fails on any of these:
 

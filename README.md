@@ -163,7 +163,7 @@ runner reads.
 | Thin setup margins at the array top | The array top meets setup with +41.9 ps at WC before layout (`make sta DESIGN=spt_top_array`), from the rotation's antenna read beat, which the rotation's model drives unbuffered into 33 pins with a slew of 2,299.5 ps, to the ingress's a-priori block. Its tenant flush had taken the top to -115.9 ps on commit efda496: `flush_q` of `spt_csr` drives about 600 loads through one chain of buffers, and the rotation's element pop, which depends on the flush within the cycle, carried the end of that chain into the antenna buffer. The rotation now takes a flush copy of its own. The flush net itself still runs as one chain, and wires will take more than either margin. The a-priori stream now passes through an input register as the antenna and channel streams do. The reduced top's hold at BC is +1.4 ps at the store's a-priori RAM write-data pins, driven from a store flop with no logic between. |
 | Reset ends seen through `irq` | `top_apri_reset_end` finds the cycle in which a tenant reset ends from the fall of `irq`, because no port shows it. A design that delayed both the end of the reset and the clearing of the interrupt registers by the same number of cycles would pass. While the test waits for that cycle it holds every tenant's output and the other tenants' a-priori beats for about 35 cycles. A beat of the next job that is also an overrun is tested on every input stream (`top_apri_next_overrun`, `top_antenna_next_overrun`, `top_channel_next_overrun`, `top_reduced_frontend_next_overrun`). The array tests set each case up by the count of released units that the ready model takes from the design's release probes, and the front-end stall case reaches a record header, so an overrun in the vector phase with no credit left is not tested. |
 | Flops without reset that move internal timing | A lookup of a stale tag by the antenna buffer made the cycle count of `top_chan_far_ahead` depend on the random initial values. It is fixed, and `top_chan_far_ahead` repeats its run with a second set of initial values and requires the same ports in every cycle, and so the same cycle count. In a trace of that test under three sets of initial values, `lend_ok_q` of the scheduler had no reset and is now reset. `live_hit` of the antenna buffer, `head_stale` of the rotation and the a-priori bit of the store's head entry still differ, only while their valid bits are low, and a checker assertion now fails if one of them is used then. `charge_q` of the scheduler and `head_apri_q` of the antenna buffer are loaded every cycle, also from an empty head, and checker assertions fail if an issue charges a head that was not valid or if the a-priori bit decides an offer while the head is not valid (each shown to fail on a planted copy). `head_group_q` of the antenna buffer is loaded the same way, and its uses sit behind the same valid bits, but it has no assertion of its own. Six lines of the array list and five of the reduced list compare every output port in every cycle under two sets of initial values, and all pass, but they see only ports. The data fields of the outputs differ while their VALID is low, which AXI allows, so they are compared only while VALID is high. |
-| Paths across layout parts | The parts of `spt_rts`, `spt_ingress_ant`, `spt_tse`, `spt_tse_pd`, `spt_qrd` and `spt_rot` keep every register where it was, so some paths leave a part and come back within one cycle or cross two parts (the a-priori part's layer choice into the working row and back, the antenna buffer's head read into the element table and back, the row RAM read of `spt_tse_ctx` into the first partial-distance stage). Each part alone sees a quarter of the period at its ports, so these paths are checked only when the whole unit or top is timed. The element-table part of the antenna buffer (37,607 cells) is 6 % under the size at which a unit is laid out whole. |
+| Paths across layout parts | The parts of `spt_rts`, `spt_ingress_ant`, `spt_tse`, `spt_tse_pd`, `spt_qrd` and `spt_rot` keep every register where it was, so some paths leave a part and come back within one cycle or cross two parts (the a-priori part's layer choice into the working row and back, the antenna buffer's head read into the element table and back, the row RAM read of `spt_tse_ctx` into the first partial-distance stage). Each part alone sees half of the period at each port, and each combinational path between its ports a quarter of the period of its own (the Spinetail-MIMO implementation lists them under Port budgets), so these paths are checked only when the whole unit or top is timed. The element-table part of the antenna buffer (37,607 cells) is 6 % under the size at which a unit is laid out whole. |
 | Reduced lane counts tested only per part | `unit_spt_rot_mac`, `unit_spt_qrd_lanes` and `unit_spt_qrd_pivot` run each part at its reduced and its shipped lane count against a model written from the specification's numeric rules, but `spt_qrd` and `spt_rot` as units run only at the shipped count. The pivot bench never sends a norm chunk in the cycle of a q-pass chunk, nor writes the chunk being read in that cycle, an ordering taken from the microarchitecture and not checked against `spt_qrd_seq`. The pivot part stores its input column while in reset, which is harmless in `spt_qrd` because the source of that input is reset too. |
 | Coverage is line and branch only | Toggle and expression coverage are not collected. |
 | Power-up cycle of the tenant-ready bits not compared | The model is not compared in the first simulated cycle, before the first clock edge, where the asynchronous reset has not yet acted on flops that start at random values in Verilator. |
