@@ -95,7 +95,10 @@ clock-to-q delay of a flop at BC (29.7 ps for ``DFFHQNx1`` and 34.4 ps for ``DFF
 small load), and every output a minimum delay of -30 ps. A unit thus promises that its outputs
 change no earlier than 30 ps after the clock edge, which is all that its receivers count on. An
 output driven from a flop keeps that promise without hold buffers, and a receiver's hold repair
-covers the rest.
+covers the rest. A unit's reset port has a minimum of 45 ps instead, because it is driven from the
+unit's reset copy (``DFFASRHQNx1``, 70.2 ps at WC and 34.4 ps at BC) and one minimum serves both
+corners: before layout the port drives the flops through no buffer, and the removal time of the set
+pin at WC is 42.8 ps. At BC the removal time is at most 25.8 ps, below the copy's own delay.
 
 The delays are taken from the clock at the first edge-triggered flop of the design
 (``-reference_pin``), because the top balances the clock at the flops of all units and not at their

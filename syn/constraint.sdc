@@ -13,6 +13,12 @@ set output_max [expr {0.5 * $clock_period}]
 set input_min 30
 set output_min [expr {-$input_min}]
 
+# A unit's reset port is driven from its reset copy (DFFASRHQNx1, clock-to-q 70.2 ps at WC and
+# 34.4 ps at BC), and one minimum serves both corners. It is raised to cover the removal time of the
+# flop's set pin at WC (42.8 ps) before layout, when the port drives the pins through no buffer. At
+# BC the removal time is at most 25.8 ps, below the copy's own delay.
+set reset_min 45
+
 create_clock -name clk -period $clock_period [get_ports clk]
 
 set reference {}
@@ -26,6 +32,10 @@ foreach pin [all_registers -edge_triggered -clock_pins] {
 set data_inputs [all_inputs -no_clocks]
 set_input_delay -clock clk -max $input_max {*}$reference $data_inputs
 set_input_delay -clock clk -min $input_min {*}$reference $data_inputs
+set reset_port [get_ports -quiet rst_n]
+if {[llength $reset_port] > 0} {
+  set_input_delay -clock clk -min $reset_min {*}$reference $reset_port
+}
 set_output_delay -clock clk -max $output_max {*}$reference [all_outputs]
 set_output_delay -clock clk -min $output_min {*}$reference [all_outputs]
 
