@@ -1067,8 +1067,10 @@ clock-to-output delay at BC is 48.3 ps against a hold time of 50.0 ps in the ``f
 model, with ideal clocks and no wires, and no layout held both ends. The Q buffer is now the part
 ``spt_rot_qbuf``, a register ahead of the write port of the RAM wrapper, so the flops that drive
 these pins are laid out with the macros (``make pnr DESIGN=spt_rot_qbuf``) and the hold repair of
-that layout sees the path. Before layout it is still a flop into the same pins, so ``make sta`` of
-``spt_rot`` and of the array top still shows it. A column is read at least two cycles after the
+that layout sees the path. Before layout it is still a flop into the same pins:
+``make sta DESIGN=spt_rot_qbuf`` misses hold at them at BC by 2.0 ps, and at the read-address pins,
+which come from its inputs, by 20.0 ps against the input minimum of 30 ps. ``make pnr
+DESIGN=spt_rot_qbuf`` has not been run. A column is read at least two cycles after the
 commit of its matrix, so writing it one cycle later changes no read, and ``make unit UNIT=spt_rot``
 passes.
 
@@ -1087,6 +1089,20 @@ Layout
 ``scripts/pnr_report.py``, which passes the unit only with every net routed, no router DRC violation,
 and no negative setup, hold, recovery or removal slack at WC or BC on the parasitics extracted from
 the routes.
+
+The layouts in the table below ran under the earlier port budgets. Under the current ones, with the
+RTL of commit 0111418, two units were laid out. ``spt_csr`` passes (constraint file of commit
+d5bd502, whose feedthrough exception counted the clock latency against ARREADY's path, which is
+stricter than the current form): 17,286 cells, 2,313.7 um^2, setup +246.6 ps at WC and +429.9 ps at
+BC, hold +36.1 ps at WC and +22.5 ps at BC, recovery +726.3 ps at WC and +1005.7 ps at BC, removal
++52.6 ps at WC and +51.9 ps at BC, 0 DRC and 0 unrouted nets, in 36 minutes with 2 cores. Its hold
+repair after clock-tree synthesis added one buffer. ``spt_desc`` fails. With the delays taken at its
+clock port it was stopped in clock-tree synthesis, whose hold repair ended at -139.2 ps at BC after
+393 buffers. With the delays taken at a flop, the repair met hold with 1,581 buffers, and after
+clock-tree synthesis it had setup +33.7 ps at WC (at ``desc_ing_rd_gnt_o``, under the earlier form of
+the feedthrough exception), hold +10.0 ps at BC, recovery +819.4 ps at WC and +1055.3 ps at BC, and
+removal +41.8 ps at WC and +26.9 ps at BC, with the reset tree buffered from ``rst_n``. Its global
+routing then ended with 118 overflows (``GRT-0116``), so its layout has no routed result.
 
 Units under about 40,000 cells after synthesis are laid out whole at 40 % utilization and a
 placement density of 0.60. ``spt_llr`` uses 18 %, because its pins need a longer perimeter than its
