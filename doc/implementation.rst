@@ -1070,7 +1070,12 @@ these pins are laid out with the macros (``make pnr DESIGN=spt_rot_qbuf``) and t
 that layout sees the path. Before layout it is still a flop into the same pins:
 ``make sta DESIGN=spt_rot_qbuf`` misses hold at them at BC by 2.0 ps, and at the read-address pins,
 which come from its inputs, by 20.0 ps against the input minimum of 30 ps. ``make pnr
-DESIGN=spt_rot_qbuf`` has not been run. A column is read at least two cycles after the
+DESIGN=spt_rot_qbuf`` (commit 9bbd134) met hold after clock-tree synthesis with 5,075 hold buffers,
+from -178.0 ps at the write-data pins before the repair: hold +19.9 ps at BC and +39.8 ps at WC,
+setup +391.5 ps at WC and +769.0 ps at BC, recovery +1243.2 ps at WC and +1259.0 ps at BC, removal
++47.6 ps at WC and +45.0 ps at BC. Global routing ended without overflow. The run was stopped in the
+second pass of detailed routing, after a first pass that ended with 2,940 violations at
+15.7 GB, so the part has no routed result. A column is read at least two cycles after the
 commit of its matrix, so writing it one cycle later changes no read, and ``make unit UNIT=spt_rot``
 passes.
 

@@ -155,7 +155,7 @@ runner reads.
 | `top_vector_credit` fails | With the reset quotas the 1-layer victim's vector queue never fills, so no read finds its writer out of credit. `top_vector_credit_small_quota` reaches that state and passes. |
 | `top_reduced_vector_credit_small_quota` fails | 24 of the 32 required reads find the writer out of credit, because the front-end source refills the victim's queue more slowly than the rotation. `top_reduced_vector_credit` passes with 45. |
 | `top_tenant_reconfig` and `top_reduced_tenant_reconfig` fail | The reconfigured tenant holds its whole quota of 64 contexts at a refill in every window, so by the specification it is not contending and no window can be judged. With a quota of 96, `top_tenant_reconfig_large_quota` and `top_reduced_tenant_reconfig_large_quota` judge 20 windows each and pass. `top_reduced_tenant_reconfig` passed while every window was judged. |
-| Q buffer hold met only in a layout that has not run | The Q buffer macros of `spt_rot` are now written from a register in the part `spt_rot_qbuf`, which is laid out with them, but `make pnr DESIGN=spt_rot_qbuf` has not been run. Before layout the register misses hold at the write-data pins at BC by 2.0 ps (flop clock-to-q against the macro's hold time of 50.0 ps, ideal clocks, no wires), and the read-address inputs by 20.0 ps against the 30 ps input minimum, so `make sta DESIGN=spt_rot_qbuf` fails, and so will `make sta` of `spt_rot` and of the array top. The hold repair of the part's layout is left to meet both. |
+| Q buffer hold met only in a layout that has not run | The Q buffer macros of `spt_rot` are now written from a register in the part `spt_rot_qbuf`, which is laid out with them, and its layout was stopped in the second pass of detailed routing for lack of time (2,940 violations after the first), after clock-tree synthesis met hold at these pins with +19.9 ps at BC (5,075 hold buffers) and global routing ended without overflow. Before layout the register misses hold at the write-data pins at BC by 2.0 ps (flop clock-to-q against the macro's hold time of 50.0 ps, ideal clocks, no wires), and the read-address inputs by 20.0 ps against the 30 ps input minimum, so `make sta DESIGN=spt_rot_qbuf` fails, and so will `make sta` of `spt_rot` and of the array top. A routed layout of the part is still needed to show both met. |
 | Layout incomplete | `spt_rstore` now passes clock-tree synthesis with hold met (+20.0 ps at BC, setup +211.4 ps at WC) once its macros have rows and a leaf buffer each, but its hold repair still adds 7,463 buffers, because the last level of the macro clock tree fans out along the die edge and its slot write port runs straight from input pins to the macros. Its layout was not finished. `spt_egress`, with the store's macro and clock settings, ends global routing with no overflow, setup +4.05 ps at WC and hold +15.78 ps at BC, but its detailed router was killed for lack of memory (24.4 GB) at 10 % of its first pass, on its second layout. `spt_ingress_ant` is laid out by an element-table part (37,607 cells) and a stream part (19,806 cells with 32 macros). The first layout of the stream part (`make pnr DESIGN=spt_ingress_ant_stream` on commit 5ea1bd6) stopped in clock-tree synthesis: 2,971 endpoints missed hold, because its 32 macros and its input register are written straight from its pins, and the repair reached the resizer's buffer cap after 5,914 buffers. Its second layout, with the store's halo, clock pin and hold-repair settings (commit e047a78), stopped in macro placement, because with the wider halo its 32 macros take 24,497 of the 28,787 um^2 of the core at 40 % (`MPL-0003`), so it is listed after two attempts with no timing figure; a third would need the store's 25 % utilization as well. The table part was laid out twice, and both runs were stopped by hand in detailed routing. At 40 % utilization (commit 5ea1bd6) the repair after global routing left setup at -28.0 ps at WC on `apri_accepted_o`, and the first routing pass reached 80 % with 7,795 violations at 10.9 GB. At 25 % (commit 1fadd83) the same repair left -166.9 ps at the same port. The accepted a-priori count is formed from the table's inputs through a population count to that port within the cycle, and the stream part adds it to its element-in count in the same cycle, so the path spends both parts' port budgets. The part is listed after two attempts, with -28.0 ps before detailed routing as its best figure. |
 | Units past the layout size | `spt_tse` is laid out by five parts: `spt_tse_list` (43,339 cells, laid out whole in 1 h 49 min with a peak of 13.3 GB) and `spt_tse_load` pass, `spt_tse_ctx` (the context state, issue, write-back and row RAMs, 40,163 cells with 26 macros, 0.4 % over the size) and `spt_tse_apri` (29,859 cells, at 22 % utilization for its 5,222 pins) are not laid out, and `spt_tse_pd` is cut into `spt_tse_pd_terms` (38,698 cells, setup +505.7 ps at WC with the quarter-period port delays of a part, `make sta DESIGN=spt_tse_pd_terms`) and `spt_tse_pd_child` (24,259 cells), neither laid out, so `PNR_OVERSIZE` is empty but `make pnr DESIGN=spt_tse` has not been run to its end. `spt_qrd` and `spt_rot` are laid out by their parts (`PNR_PARTS_spt_qrd`, `PNR_PARTS_spt_rot`), `spt_rot_mac`, `spt_qrd_lanes` and `spt_qrd_pivot` at 4, 2 and 3 lanes (`PNR_PARAMS_<part>` in `syn/config.mk`). Every part synthesizes under the size, `spt_qrd_load` (38,699 cells) and `spt_qrd_pivot` (38,514) within 4 % of it (`make synth DESIGN=<part>`), and the Results give the layouts that ran. The own logic of `spt_rot` outside its parts (37,509 cells and 32 macros: the Q buffer RAM, the two y buffers and each tenant's buffer state) and of `spt_qrd` (6,692 cells, 24 macros) is synthesized (`make synth-glue`) but not laid out, as for every unit cut into parts. `spt_rts` (87,344 cells whole) is cut into four parts of 14,457 to 25,767 cells, and its own logic (14,796 cells, mostly the selection of the context's a-priori block and of the chosen bit's lambda) is not laid out. |
 | `spt_engine` setup margin moves with the mapping | The engine meets its 260 ps margin with +283.7 ps at WC on this landing's RTL (+335.5 ps on commit 3323385 before the prefix adder was written in vector form), but on commit e0b9edb, which differs only in the form of two adders that are on none of its worst paths, it had +255.3 ps, and a split of `spt_tse_ctx` into two parts, equal to it by a Yosys equivalence check, gave +217.0 ps on the energy terms of `spt_tse_pd_terms`, whose RTL it did not change. The products of the first partial-distance stage are now sums of decoded signed shifts in an explicit carry-save tree and the later adds use a prefix adder, because the generic mapping (`SYNTH_ARGS=-noabc`) turned `*` and plain `+` into structures whose depth changed with unrelated RTL. Paths that still use plain operators move by up to about 130 ps between netlists in which their own RTL did not change (`spt_llr` gave +358.2, +223.9 and +324.7 ps on three netlists of unchanged RTL, and the a-priori products of `spt_rts_apri` +222.5 to +362.8 ps), so a later change elsewhere can take the engine under the margin again. |
