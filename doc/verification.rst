@@ -2244,8 +2244,10 @@ and now holds only for a kept read. ``top_apri_read_during_write`` and the 13 ru
 shown to fail on a copy in which every read is kept. Three reset-window runs (array index 25,
 reduced indices 26 and 39) reached no reset with the tenant's first beat on the port in its first
 cycle, because the windows are hit by random timing. ``top_reset_window_first_beat_missed`` and
-``top_reduced_reset_window_first_beat_missed`` keep the seeds of the first two, and both are listed
-as known issues. In three budget-mix runs (array indices 12 and 21, reduced index 14) every
+``top_reduced_reset_window_first_beat_missed`` keep the seeds of the first two. The reduced one is
+listed as a known issue. The array one reaches the window since the ingress learns every job once
+and releases the reset through a copy for each unit, which moved the timing of its run, and it
+passes. In three budget-mix runs (array indices 12 and 21, reduced index 14) every
 drawn budget stopped every search and the test failed its own check of the mix. The last job of the
 test now runs at the budget cap, and those runs pass that check. The array build's three random
 reset lines then ran with indices 1 to 34, and all 102 runs passed in 1,773 s of wall-clock time,
