@@ -21,7 +21,7 @@ no known issue corrupts data or hangs. The release criteria are not yet met, so 
 release. Still missing are a passing `make pnr` for every unit or part (seventeen units and parts passed
 under the earlier port budgets; under the current ones `spt_csr` passes, `spt_desc` fails in global
 routing, and the rest were not run), a layout of the rotation's Q buffer part,
-whose write and read pins miss hold before layout, and CI within half an hour on an idle machine (2,144 s on commit 4174f50). Known issues lists each.
+whose write and read pins miss hold before layout, and CI within half an hour (2,167 s on commit 43662bb). Known issues lists each.
 
 ## Builds
 
@@ -125,8 +125,8 @@ Clock figures assume 384 MHz. Figures of the test lists come from the last compl
 | The same through each build, 1,024 elements a condition | at least 99 % of bits | 100 % in all four runs, largest error 1 LSB; unclipped 60.4 % and 68.2 % (array), 59.0 % and 67.7 % (reduced) | `make test` (`top_accuracy_apri_16qam`, `top_accuracy_apri_256qam` and their reduced counterparts) |
 | QR from group start to last write, 64 x 4 and 64 x 8 | at most 200 and 640 cycles | 187 and 471 cycles, seeds 1 to 4 | `make unit UNIT=spt_qrd SEEDS="1 2 3 4"` |
 | Rotation interval at n layers | every 4 cycles at 4 layers, every 8 at 8 | max(4, n) cycles at every n | `make unit UNIT=spt_rot` |
-| Line and branch-arm coverage of `rtl/` over both builds' top-level tests | at least 90 %, every cover point hit | lines 99.5 %, branch arms 97.9 %, 42 of 42 cover points, and every checker cover point hit | `make coverage-merge` in `.ci/run` (commit 4174f50) |
-| Mutants (37 drawn one-line faults and four placed by hand) | every one killed, proved equivalent or waived (at most two) | 40 killed, 1 proved equivalent by eqy (m06), none waived, as `dv/mutants/mutants.tsv` records them. m36 left the table because its line moved into the shared tenant-ready module `spt_ingress_room`, and m49 is placed there on the same arriving-beat term | `make mutants` in `.ci/run` (commit 4174f50), `python3 dv/mutants/run.py` |
+| Line and branch-arm coverage of `rtl/` over both builds' top-level tests | at least 90 %, every cover point hit | lines 99.4 %, branch arms 97.9 %, 42 of 42 cover points, and every checker cover point hit | `make coverage-merge` in `.ci/run` (commit 43662bb) |
+| Mutants (36 drawn one-line faults and five placed by hand) | every one killed, proved equivalent or waived (at most two) | 39 killed, 1 proved equivalent by eqy (m06), 1 waived (m51, an enable of data flops that every reader takes only with their valid bit), as `dv/mutants/mutants.tsv` records them. m15 and m16 left the table because their lines in the ingress's job tracking are gone, and m51 and m52 were drawn from the changed files in their place; m30's line in the engine's stage 3 is gone and m50 is placed on the same cross term | `make mutants` in `.ci/run` for every row but m51 and m52, which ran alone (`python3 dv/mutants/run.py --units ingress m51 m52`) |
 | Timing of `spt_engine`, netlist without wires, RTL of commit ff56248 (the engine's RTL on this landing) | no negative slack at 384 MHz at WC and BC, and at least 260 ps of setup slack at WC | setup +232.7 ps (WC, from the search sequencer's a-priori bit register to the reach register of `spt_rts_apri`, below the 260 ps margin, known issue) and +1464.7 ps (BC), hold +67.2 ps (WC) and +14.1 ps (BC), 307,470 cells; +283.7 ps (WC) on commit f6aaeef with the 24-bit center scale, +335.5 ps (WC) on commit 3323385 with the bit-loop prefix adder, +255.3 ps on commit e0b9edb, and +217.0 ps with an equivalent split of the context part, which was taken back | `make synth DESIGN=spt_engine`, `make sta DESIGN=spt_engine` |
 | Timing of `spt_qrd` alone, RTL of commits 588427a, e590a6e and 95ba67d (the same figures on each) | the same | setup +309.7 ps (WC) and +1126.2 ps (BC), hold +80.3 ps (WC) and +28.2 ps (BC), 541,232 cells | `make synth DESIGN=spt_qrd`, `make sta DESIGN=spt_qrd` |
 | Timing of `spt_rot` alone, RTL of commits a188b93 (with the a-priori block) and 95ba67d (the same figures on both) | the same | setup +343.6 ps (WC) and +1231.9 ps (BC), hold +78.4 ps (WC) and +36.3 ps (BC), 526,813 cells; before the a-priori block +385.6 ps (WC) | `make synth DESIGN=spt_rot`, `make sta DESIGN=spt_rot` |
@@ -175,4 +175,4 @@ runner reads.
 | Power-up cycle of the tenant-ready bits not compared | The model is not compared in the first simulated cycle, before the first clock edge, where the asynchronous reset has not yet acted on flops that start at random values in Verilator. |
 | `top_reduced_record_close` catches only a full leak | It closes a front-end group in the cycle of its record's commit eight times and fails when the tenant's R slots are then gone. A fault that leaks on some of these closes but not all would pass. A close by a beat of the next job in that cycle is not tested, because the harness cannot send an overrun of a job that is not yet open on the source. |
 | Link runs in CI are short | `top_link` judges 32 blocks a build, so its margin of two blocks dominates, and the link isolation runs in `make test` judge 10,000-cycle windows. The 512-block and 100,000-cycle runs are under `make link`, outside CI. `top_link_soft` runs its soft pass at 2 layers, while `link_soft` runs the 4-layer condition, of which 48 blocks took 374 s. |
-| CI over the half-hour aim | `.ci/run` on commit 4174f50 took 2,144 s on this machine with nothing else running, against the aim of 1,800 s. Most of its 16,185 CPU seconds went to mutant harness builds that missed the compiler cache. The change that makes them hit it (commit 2a349d1) was not measured in a complete run. |
+| CI over the half-hour aim | `.ci/run` on a clean clone of commit 43662bb with an empty HOME took 2,167 s from the start of lint with 15,631 CPU seconds, against the aim of 1,800 s, with no other build running. Its lists passed (260 passed, with the listed known issues failing), and it failed only at the mutant step, because the lines of m15 and m16 were gone after the ingress's job tracking was rewritten. Their replacements m51 and m52 ran alone afterwards, and the table records them. No complete run of the final commit was made. |
