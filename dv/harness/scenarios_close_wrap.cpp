@@ -24,7 +24,6 @@ constexpr uint64_t kIdleCycles = 100;
 constexpr uint32_t kTags = 256;
 constexpr size_t kApri = size_t(Stream::apri);
 constexpr size_t kFrontend = size_t(Stream::frontend);
-constexpr uint32_t kGroupMin[] = {0, 8, 16, 24, 32, 48, 64, 80, 96};
 
 bool bit_of(uint32_t mask, int tenant) { return (mask >> tenant) & 1u; }
 
@@ -166,7 +165,7 @@ int test_short_jobs_random(Bench& bench) {
       spec.desc.layers = 1 + bench.gen().below(uint32_t(std::max(1, opt.layers)));
       spec.desc.qam = 0;
       for (uint32_t layer = 0; layer < spec.desc.layers; ++layer) spec.desc.qam |= bench.gen().below(4) << (2 * layer);
-      spec.desc.group = kGroupMin[spec.desc.layers];
+      spec.desc.group = uint32_t(spt::min_group(int(spec.desc.layers)));
       spec.desc.elems = 1 + bench.gen().below(3);
       spec.desc.budget = std::max<uint32_t>(spec.desc.budget, 2 * spec.desc.layers);
       jobs.push_back(&bench.add_job(tenant, spec));
