@@ -42,16 +42,15 @@ module spt_lvlconst
     logic [RW-1:0]      rd;
     logic [MetricW-1:0] e;
     logic [MetricW-1:0] g;
-    logic [RdLenW-1:0]  rd_len;
+  } entry_t;
+
+  typedef struct packed {
+    entry_t            entry;
+    logic [RdLenW-1:0] rd_len;
   } carry_t;
 
   typedef struct packed {
-    logic                  diag;
-    logic [7:0]            user;
-    spt_cplx24_t           rs;
-    logic [RW-1:0]         rd;
-    logic [MetricW-1:0]    e;
-    logic [MetricW-1:0]    g;
+    entry_t                entry;
     logic [CenterExpW-1:0] csx;
     logic                  sat;
   } div_carry_t;
@@ -227,18 +226,18 @@ module spt_lvlconst
 
   always_ff @(posedge clk) begin
     if (valid_s3) begin
-      carry_s4.diag   <= diag_s3;
-      carry_s4.user   <= user_s3;
-      carry_s4.rs     <= rs_s3;
-      carry_s4.rd     <= rd_s3;
-      carry_s4.g      <= g_s3;
-      carry_s4.rd_len <= RdLenW'(bit_length(MetricW'(rd_s3)));
+      carry_s4.entry.diag <= diag_s3;
+      carry_s4.entry.user <= user_s3;
+      carry_s4.entry.rs   <= rs_s3;
+      carry_s4.entry.rd   <= rd_s3;
+      carry_s4.entry.g    <= g_s3;
+      carry_s4.rd_len     <= RdLenW'(bit_length(MetricW'(rd_s3)));
       if (energy_diff[EnergyW]) begin
-        carry_s4.e <= '0;
+        carry_s4.entry.e <= '0;
       end else if (energy_diff[EnergyW-1:MetricW] != '0) begin
-        carry_s4.e <= '1;
+        carry_s4.entry.e <= '1;
       end else begin
-        carry_s4.e <= energy_diff[MetricW-1:0];
+        carry_s4.entry.e <= energy_diff[MetricW-1:0];
       end
     end
   end
@@ -259,7 +258,7 @@ module spt_lvlconst
   always_ff @(posedge clk) begin
     if (valid_s4) begin
       carry_s5 <= carry_s4;
-      e_len_s5 <= bit_length(carry_s4.e);
+      e_len_s5 <= bit_length(carry_s4.entry.e);
     end
   end
 
@@ -270,14 +269,14 @@ module spt_lvlconst
   logic        [MetricW-1:0] e_aligned;
   logic signed [ExpSumW-1:0] exponent;
 
-  assign rd_aligned = {carry_s5.rd, (MetricW - RW)'(0)} << (RdLenW'(RW) - carry_s5.rd_len);
-  assign e_aligned = carry_s5.e << (ELenW'(MetricW) - e_len_s5);
+  assign rd_aligned = {carry_s5.entry.rd, (MetricW - RW)'(0)} << (RdLenW'(RW) - carry_s5.rd_len);
+  assign e_aligned = carry_s5.entry.e << (ELenW'(MetricW) - e_len_s5);
   assign exponent = signed'(ExpSumW'(carry_s5.rd_len)) - signed'(ExpSumW'(e_len_s5)) +
       signed'(ExpSumW'(ScaleShift - CenterMantW)) + signed'(ExpSumW'(rd_aligned >= e_aligned));
 
   logic saturate;
 
-  assign saturate = (carry_s5.e == '0) || (exponent > signed'(ExpSumW'(ExpMax)));
+  assign saturate = (carry_s5.entry.e == '0) || (exponent > signed'(ExpSumW'(ExpMax)));
 
   logic       valid_s6;
   div_carry_t carry_s6;
@@ -292,16 +291,11 @@ module spt_lvlconst
 
   always_ff @(posedge clk) begin
     if (valid_s5) begin
-      carry_s6.diag <= carry_s5.diag;
-      carry_s6.user <= carry_s5.user;
-      carry_s6.rs   <= carry_s5.rs;
-      carry_s6.rd   <= carry_s5.rd;
-      carry_s6.e    <= carry_s5.e;
-      carry_s6.g    <= carry_s5.g;
-      carry_s6.sat  <= saturate;
+      carry_s6.entry <= carry_s5.entry;
+      carry_s6.sat   <= saturate;
       if (saturate) begin
         carry_s6.csx <= CenterExpW'(ExpMax);
-      end else if (exponent <= signed'(ExpSumW'(0)) || carry_s5.rd == '0) begin
+      end else if (exponent <= signed'(ExpSumW'(0)) || carry_s5.entry.rd == '0) begin
         carry_s6.csx <= '0;
       end else begin
         carry_s6.csx <= CenterExpW'(exponent);
@@ -317,11 +311,11 @@ module spt_lvlconst
 
   always_comb begin
     if (carry_s6.csx <= CenterExpW'(DividendShift)) begin
-      dividend = DivW'(carry_s6.rd) << (CenterExpW'(DividendShift) - carry_s6.csx);
-      divisor  = DivW'(carry_s6.e);
+      dividend = DivW'(carry_s6.entry.rd) << (CenterExpW'(DividendShift) - carry_s6.csx);
+      divisor  = DivW'(carry_s6.entry.e);
     end else begin
-      dividend = DivW'(carry_s6.rd);
-      divisor  = DivW'(carry_s6.e) << (carry_s6.csx - CenterExpW'(DividendShift));
+      dividend = DivW'(carry_s6.entry.rd);
+      divisor  = DivW'(carry_s6.entry.e) << (carry_s6.csx - CenterExpW'(DividendShift));
     end
   end
 
@@ -410,12 +404,12 @@ module spt_lvlconst
 
   always_ff @(posedge clk) begin
     if (div_valid_q[DivStages]) begin
-      out_user_q <= div_carry_q[DivStages].user;
-      if (div_carry_q[DivStages].diag) begin
+      out_user_q <= div_carry_q[DivStages].entry.user;
+      if (div_carry_q[DivStages].entry.diag) begin
         out_rs_q       <= '0;
-        out_const_q.rd <= div_carry_q[DivStages].rd;
-        out_const_q.e  <= div_carry_q[DivStages].e;
-        out_const_q.g  <= div_carry_q[DivStages].g;
+        out_const_q.rd <= div_carry_q[DivStages].entry.rd;
+        out_const_q.e  <= div_carry_q[DivStages].entry.e;
+        out_const_q.g  <= div_carry_q[DivStages].entry.g;
         if (div_carry_q[DivStages].sat) begin
           out_const_q.csm <= CsmMax;
         end else begin
@@ -423,7 +417,7 @@ module spt_lvlconst
         end
         out_const_q.csx <= div_carry_q[DivStages].csx;
       end else begin
-        out_rs_q    <= div_carry_q[DivStages].rs;
+        out_rs_q    <= div_carry_q[DivStages].entry.rs;
         out_const_q <= '0;
       end
     end
