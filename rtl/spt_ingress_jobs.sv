@@ -44,6 +44,23 @@ module spt_ingress_jobs
   localparam int unsigned ApriStream = Streams - 1;
   localparam int unsigned LookupStream = 1;
 
+  // The close and lookup picks are one-hot grants formed side by side rather than a search from
+  // the last pick, because their requests arrive late (the flush bits) and select the read
+  // address of eight record macros.
+  function automatic logic [NumTenants-1:0] rr_grant(logic [NumTenants-1:0] request,
+                                                     spt_tenant_t last);
+    for (int unsigned t = 0; t < NumTenants; t++) begin
+      spt_tenant_t between;
+      logic        blocked;
+      between = spt_tenant_t'(t) - last - 1'b1;
+      blocked = 1'b0;
+      for (int unsigned d = 1; d < NumTenants; d++) begin
+        blocked |= TenantW'(d) <= between && request[spt_tenant_t'(t-d)];
+      end
+      rr_grant[t] = request[t] && !blocked;
+    end
+  endfunction
+
   // submitted jobs as seen by the ingress
   spt_tag_t [NumTenants-1:0]                 next_tag_q;
   logic     [NumTenants-1:0][QueueDepth-1:0] malformed_q;
@@ -345,6 +362,7 @@ module spt_ingress_jobs
 
   // close emitter in tag order per tenant
   logic        [NumTenants-1:0] close_ready;
+  logic        [NumTenants-1:0] close_grant;
   spt_tenant_t                  close_last_q;
   logic                         emit_s1_q;
   spt_tenant_t                  emit_s1_tenant_q;
@@ -372,15 +390,11 @@ module spt_ingress_jobs
   end
 
   always_comb begin
-    close_found  = 1'b0;
+    close_grant  = rr_grant(close_ready, close_last_q);
+    close_found  = |close_ready;
     close_tenant = '0;
-    for (int unsigned k = 1; k <= NumTenants; k++) begin
-      spt_tenant_t t;
-      t = close_last_q + TenantW'(k);
-      if (!close_found && close_ready[t]) begin
-        close_found  = 1'b1;
-        close_tenant = t;
-      end
+    for (int unsigned t = 0; t < NumTenants; t++) begin
+      close_tenant |= close_grant[t] ? spt_tenant_t'(t) : '0;
     end
   end
 
@@ -403,26 +417,22 @@ module spt_ingress_jobs
   end
 
   // the lookup takes the last stream's read port when the emitter leaves it idle
-  logic        lookup_found;
-  spt_tenant_t lookup_pick;
-  spt_tenant_t lookup_last_q;
-  logic        lookup_s1_q;
-  spt_tenant_t lookup_s1_tenant_q;
-  spt_tag_t    lookup_s1_tag_q;
+  logic                         lookup_found;
+  logic        [NumTenants-1:0] lookup_grant;
+  spt_tenant_t                  lookup_pick;
+  spt_tenant_t                  lookup_last_q;
+  logic                         lookup_s1_q;
+  spt_tenant_t                  lookup_s1_tenant_q;
+  spt_tag_t                     lookup_s1_tag_q;
 
   always_comb begin
-    lookup_found = 1'b0;
+    lookup_grant = rr_grant(lookup_req_i & ~flush_i, lookup_last_q);
+    lookup_found = |(lookup_req_i & ~flush_i);
     lookup_pick  = '0;
-    for (int unsigned k = 1; k <= NumTenants; k++) begin
-      spt_tenant_t t;
-      t = lookup_last_q + TenantW'(k);
-      if (!lookup_found && lookup_req_i[t] && !flush_i[t]) begin
-        lookup_found = 1'b1;
-        lookup_pick  = t;
-      end
+    for (int unsigned t = 0; t < NumTenants; t++) begin
+      lookup_pick |= lookup_grant[t] ? spt_tenant_t'(t) : '0;
     end
-    lookup_take_o = '0;
-    lookup_take_o[lookup_pick] = lookup_found && !close_found;
+    lookup_take_o = close_found ? '0 : lookup_grant;
   end
 
   always_comb begin
