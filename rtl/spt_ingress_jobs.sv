@@ -45,8 +45,8 @@ module spt_ingress_jobs
   localparam int unsigned LookupStream = 1;
 
   // The close and lookup picks are one-hot grants formed side by side rather than a search from
-  // the last pick, because their requests arrive late (the flush bits) and select the read
-  // address of eight record macros.
+  // the last pick, and they select each tenant's fields last, because their requests arrive late
+  // (the flush bits) and the picks drive the read address of eight record macros.
   function automatic logic [NumTenants-1:0] rr_grant(logic [NumTenants-1:0] request,
                                                      spt_tenant_t last);
     for (int unsigned t = 0; t < NumTenants; t++) begin
@@ -233,8 +233,12 @@ module spt_ingress_jobs
   // jobs that the close emitter passes in this cycle
   spt_tag_t          [NumTenants-1:0]                          close_pos_q;
   logic              [NumTenants-1:0]                          close_skip;
+  logic              [NumTenants-1:0]                          close_grant;
   logic                                                        close_found;
   spt_tenant_t                                                 close_tenant;
+  spt_tag_t                                                    close_tag;
+  spt_tag_t                                                    emit_tag;
+  logic                                                        close_apri;
   logic              [NumTenants-1:0]                          close_passed;
   logic              [NumTenants-1:0]                          close_unflagged;
 
@@ -251,7 +255,7 @@ module spt_ingress_jobs
   // Otherwise a run of 128 such jobs would wrap the tag window and show the next job as closed.
   always_comb begin
     for (int unsigned t = 0; t < NumTenants; t++) begin
-      close_passed[t] = (close_found && close_tenant == spt_tenant_t'(t)) || close_skip[t];
+      close_passed[t] = close_grant[t] || close_skip[t];
       close_unflagged[t] = close_passed[t] &&
           (malformed_q[t][close_pos_q[t][QueueSlotW-1:0]] ||
            !apri_q[t][close_pos_q[t][QueueSlotW-1:0]]);
@@ -362,7 +366,6 @@ module spt_ingress_jobs
 
   // close emitter in tag order per tenant
   logic        [NumTenants-1:0] close_ready;
-  logic        [NumTenants-1:0] close_grant;
   spt_tenant_t                  close_last_q;
   logic                         emit_s1_q;
   spt_tenant_t                  emit_s1_tenant_q;
@@ -384,17 +387,29 @@ module spt_ingress_jobs
       end
       close_skip[t]  = !flush_i[t] && close_pos_q[t] != next_tag_q[t] &&
           malformed_q[t][close_pos_q[t][QueueSlotW-1:0]];
-      close_ready[t] = !flush_i[t] && close_pos_q[t] != next_tag_q[t] &&
-          !malformed_q[t][close_pos_q[t][QueueSlotW-1:0]] && all_closed;
+      close_ready[t] = close_pos_q[t] != next_tag_q[t] &&
+          !malformed_q[t][close_pos_q[t][QueueSlotW-1:0]] && all_closed && !flush_i[t];
     end
   end
 
+  // Tenant 0 stands when nothing is picked. The emit stage takes the tag through a selection of its
+  // own, because close_tag drives the read address of sixteen macros.
   always_comb begin
     close_grant  = rr_grant(close_ready, close_last_q);
     close_found  = |close_ready;
     close_tenant = '0;
+    close_tag    = close_found ? '0 : close_pos_q[0];
+    close_apri   = 1'b0;
     for (int unsigned t = 0; t < NumTenants; t++) begin
       close_tenant |= close_grant[t] ? spt_tenant_t'(t) : '0;
+      close_tag |= close_grant[t] ? close_pos_q[t] : '0;
+      close_apri |= close_grant[t] && apri_q[t][close_pos_q[t][QueueSlotW-1:0]];
+    end
+    emit_tag = close_pos_q[0];
+    for (int unsigned t = 1; t < NumTenants; t++) begin
+      if (close_grant[t]) begin
+        emit_tag = close_pos_q[t];
+      end
     end
   end
 
@@ -409,7 +424,7 @@ module spt_ingress_jobs
       for (int unsigned t = 0; t < NumTenants; t++) begin
         if (flush_i[t]) begin
           close_pos_q[t] <= next_tag_q[t];
-        end else if ((close_found && close_tenant == spt_tenant_t'(t)) || close_skip[t]) begin
+        end else if (close_grant[t] || close_skip[t]) begin
           close_pos_q[t] <= close_pos_q[t] + 1'b1;
         end
       end
@@ -420,6 +435,7 @@ module spt_ingress_jobs
   logic                         lookup_found;
   logic        [NumTenants-1:0] lookup_grant;
   spt_tenant_t                  lookup_pick;
+  spt_tag_t                     lookup_tag;
   spt_tenant_t                  lookup_last_q;
   logic                         lookup_s1_q;
   spt_tenant_t                  lookup_s1_tenant_q;
@@ -429,20 +445,30 @@ module spt_ingress_jobs
     lookup_grant = rr_grant(lookup_req_i & ~flush_i, lookup_last_q);
     lookup_found = |(lookup_req_i & ~flush_i);
     lookup_pick  = '0;
+    lookup_tag   = '0;
     for (int unsigned t = 0; t < NumTenants; t++) begin
       lookup_pick |= lookup_grant[t] ? spt_tenant_t'(t) : '0;
+      lookup_tag |= lookup_grant[t] ? lookup_tag_i[t] : '0;
     end
     lookup_take_o = close_found ? '0 : lookup_grant;
   end
 
+  // The lookup stream's address is formed per tenant, apart from the close address, because that
+  // one already drives the macros of the other two streams.
   always_comb begin
     for (int unsigned s = 0; s < Streams; s++) begin
       rec_ren[s]   = close_found;
-      rec_raddr[s] = {close_tenant, close_pos_q[close_tenant][QueueSlotW-1:0]};
+      rec_raddr[s] = {close_tenant, close_tag[QueueSlotW-1:0]};
     end
-    if (!close_found && lookup_found) begin
-      rec_ren[LookupStream]   = 1'b1;
-      rec_raddr[LookupStream] = {lookup_pick, lookup_tag_i[lookup_pick][QueueSlotW-1:0]};
+    rec_ren[LookupStream] = close_found || lookup_found;
+    rec_raddr[LookupStream] = close_found || lookup_found ? '0 :
+        {TenantW'(0), close_pos_q[0][QueueSlotW-1:0]};
+    for (int unsigned t = 0; t < NumTenants; t++) begin
+      if (close_grant[t]) begin
+        rec_raddr[LookupStream] |= {spt_tenant_t'(t), close_pos_q[t][QueueSlotW-1:0]};
+      end else if (lookup_take_o[t]) begin
+        rec_raddr[LookupStream] |= {spt_tenant_t'(t), lookup_tag_i[t][QueueSlotW-1:0]};
+      end
     end
   end
 
@@ -461,7 +487,7 @@ module spt_ingress_jobs
   always_ff @(posedge clk) begin
     if (lookup_found && !close_found) begin
       lookup_s1_tenant_q <= lookup_pick;
-      lookup_s1_tag_q    <= lookup_tag_i[lookup_pick];
+      lookup_s1_tag_q    <= lookup_tag;
     end
   end
 
@@ -506,8 +532,8 @@ module spt_ingress_jobs
   always_ff @(posedge clk) begin
     if (close_found) begin
       emit_s1_tenant_q <= close_tenant;
-      emit_s1_tag_q    <= close_pos_q[close_tenant];
-      emit_s1_apri_q   <= apri_q[close_tenant][close_pos_q[close_tenant][QueueSlotW-1:0]];
+      emit_s1_tag_q    <= emit_tag;
+      emit_s1_apri_q   <= close_apri;
     end
     if (emit_s1_q) begin
       emit_s2_q_data <= '{
