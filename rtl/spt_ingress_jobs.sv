@@ -392,13 +392,13 @@ module spt_ingress_jobs
     end
   end
 
-  // Tenant 0 stands when nothing is picked. The emit stage takes the tag through a selection of its
-  // own, because close_tag drives the read address of sixteen macros.
+  // The emit stage takes the tag through a selection of its own, because close_tag drives the read
+  // address of sixteen macros.
   always_comb begin
     close_grant  = rr_grant(close_ready, close_last_q);
     close_found  = |close_ready;
     close_tenant = '0;
-    close_tag    = close_found ? '0 : close_pos_q[0];
+    close_tag    = '0;
     close_apri   = 1'b0;
     for (int unsigned t = 0; t < NumTenants; t++) begin
       close_tenant |= close_grant[t] ? spt_tenant_t'(t) : '0;
@@ -460,9 +460,8 @@ module spt_ingress_jobs
       rec_ren[s]   = close_found;
       rec_raddr[s] = {close_tenant, close_tag[QueueSlotW-1:0]};
     end
-    rec_ren[LookupStream] = close_found || lookup_found;
-    rec_raddr[LookupStream] = close_found || lookup_found ? '0 :
-        {TenantW'(0), close_pos_q[0][QueueSlotW-1:0]};
+    rec_ren[LookupStream]   = close_found || lookup_found;
+    rec_raddr[LookupStream] = '0;
     for (int unsigned t = 0; t < NumTenants; t++) begin
       if (close_grant[t]) begin
         rec_raddr[LookupStream] |= {spt_tenant_t'(t), close_pos_q[t][QueueSlotW-1:0]};
