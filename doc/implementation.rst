@@ -433,7 +433,7 @@ RTL, as described under Setup margin of the QR unit below. The lanes and the piv
      - +1036.0 ps
      - +38.5 ps
      - ``col_acc_q`` to itself, the column sum
-   * - ``spt_lvlconst``
+   * - ``spt_lvlconst``, earlier RTL
      - +1069.4 ps
      - +38.5 ps
      - ``rd_s2`` to ``rd_sq_s3``, the squared diagonal
@@ -990,6 +990,67 @@ and their buffering is left to the layout flow.
 hold with +38.5 ps on the RTL with two Q buffers a tenant, and was not run again. OpenSTA does not
 read the parameter list of the black-box instance, so the list was removed from that netlist before
 timing, and the paths into and out of the lanes are not timed there.
+
+The job tracking of the ingress and the level constants were each synthesized and timed alone
+(``make synth DESIGN=<part>``, then ``make sta DESIGN=<part>``), with the figures in the table
+below, and each is under the layout size. On commit 14998cb the flush bits of ``spt_ingress_jobs``
+reached the read address of the record macros through the round-robin search of the close
+emitter. The close and lookup picks are now one-hot grants that select each tenant's fields last,
+and a Yosys equivalence check shows every output and register equal to the search form. The worst
+path left runs from ``flush_i`` through the close requests to ``lookup_take_o``, a port-to-port
+path with a quarter of the period, and is 18.6 ps short of the margin of 260 ps. The next is
+``ing_desc_close_valid_o`` with +386.8 ps. ``make sta DESIGN=spt_ingress_track`` fails on hold at
+the 126 write pins of its two list macros, which take the learn inputs straight from the ports, so
+the input minimum of 30 ps is 20.0 ps short of the macro's hold time of 50 ps at both corners. A
+register ahead of the write port would still miss at BC before layout, as in ``spt_rot_qbuf``, so
+these pins are left to the hold repair of the layout. Its worst setup path runs from
+``learn_tenant_i`` to the position register (``pos_q``), and that of ``spt_lvlconst`` is one
+radix-4 step of the divider (``div_e1_q`` to ``div_rem_q``).
+
+.. list-table:: Job tracking and level constants timed alone
+   :header-rows: 1
+   :widths: 22 16 9 9 9 9 13 13
+
+   * - Part (commit)
+     - Cells after synthesis
+     - Setup WC
+     - Setup BC
+     - Hold WC
+     - Hold BC
+     - Recovery WC, BC
+     - Removal WC, BC
+   * - ``spt_ingress_track`` (14998cb)
+     - 15,648 with 2 macros
+     - +671.5 ps
+     - +999.1 ps
+     - -20.0 ps
+     - -20.0 ps
+     - +1317.8 ps, +1309.2 ps
+     - +16.8 ps, +28.1 ps
+   * - ``spt_ingress_jobs`` with the search (14998cb)
+     - 19,083 with 24 macros
+     - +64.7 ps
+     - +380.7 ps
+     - +11.1 ps
+     - +10.0 ps
+     - +1317.8 ps, +1309.2 ps
+     - +16.8 ps, +28.1 ps
+   * - ``spt_ingress_jobs`` (6baed7c)
+     - 18,343 with 24 macros
+     - +241.4 ps
+     - +447.5 ps
+     - +11.1 ps
+     - +12.8 ps
+     - +1317.8 ps, +1309.2 ps
+     - +16.8 ps, +28.1 ps
+   * - ``spt_lvlconst`` (03c28a9)
+     - 31,971
+     - +938.3 ps
+     - +1214.1 ps
+     - +11.1 ps
+     - +8.5 ps
+     - +1317.8 ps, +1309.2 ps
+     - +16.8 ps, +28.1 ps
 
 .. list-table:: Timing of ``spt_top_array`` with the engine, QR and rotation models (``make sta DESIGN=spt_top_array``, RTL of commit e590a6e)
    :header-rows: 1
