@@ -1052,6 +1052,155 @@ radix-4 step of the divider (``div_e1_q`` to ``div_rem_q``).
      - +1317.8 ps, +1309.2 ps
      - +16.8 ps, +28.1 ps
 
+The units and parts below were synthesized and timed alone under the half-period budgets, one at
+a time, on the RTL of commit 5d0df28 (``make synth DESIGN=<design>``, then
+``make sta DESIGN=<design>``). Against the earlier budgets a path from an input to a flop has half
+a period in place of three quarters, and a port-to-port path a quarter in place of a half, so each
+of these paths has 651 ps less. The worst path of ``spt_qrd_seq`` is the one in the table of parts
+of ``spt_qrd`` above, which had +587.3 ps under the earlier budgets. Setup and hold are those of the
+clock paths, and the asynchronous paths from ``rst_n`` are given as recovery and removal. Every hold
+miss is a macro pin taken straight from an input port, where the input minimum of 30 ps is 20.0 ps
+short of the macro's hold time of 50 ps at both corners, as in ``spt_ingress_track``. The worst path
+is given for every failing check and for setup at WC below the margin of 260 ps.
+
+.. list-table:: Units and parts timed alone under the half-period budgets (``make synth DESIGN=<design>`` and ``make sta DESIGN=<design>``, RTL of commit 5d0df28)
+   :header-rows: 1
+   :widths: 14 10 7 7 7 7 9 9 6 24
+
+   * - Design
+     - Cells after synthesis
+     - Setup WC
+     - Setup BC
+     - Hold WC
+     - Hold BC
+     - Recovery WC, BC
+     - Removal WC, BC
+     - ``make sta``
+     - Worst path
+   * - ``spt_sched``
+     - 13,577
+     - -101.6 ps
+     - +289.7 ps
+     - +11.1 ps
+     - +8.5 ps
+     - +1314.5 ps, +1309.0 ps
+     - +2.2 ps, +19.2 ps
+     - FAIL
+     - setup WC from the flush bits (``cfg_i``) through the contending tenants and the round-robin
+       pick to ``sch_sto_issue_rob_o``, port to port, with 10 outputs negative, and +60.4 ps into
+       ``node_credit_q`` from the weight through the product with the quantum
+   * - ``spt_egress``
+     - 31,774 with 96 macros
+     - +77.0 ps
+     - +366.5 ps
+     - +11.1 ps
+     - +8.5 ps
+     - +1314.5 ps, +1309.0 ps
+     - +2.2 ps, +19.2 ps
+     - PASS
+     - setup WC from ``eng_egr_res_valid_i`` through the round-robin pick of the arbiter to
+       ``egr_eng_res_ready_o``, port to port
+   * - ``spt_rstore``
+     - 35,610 with 104 macros
+     - +351.1 ps
+     - +508.0 ps
+     - -20.0 ps
+     - -20.0 ps
+     - +1317.8 ps, +1309.2 ps
+     - +16.8 ps, +28.1 ps
+     - FAIL
+     - hold from the slot write inputs (``fe_sto_slot_wr_*``) to the write address and data pins of
+       the slot RAM macros, 1,136 pins at each corner
+   * - ``spt_ingress_chan``
+     - 7,034 with 16 macros
+     - -175.6 ps
+     - +248.9 ps
+     - -20.0 ps
+     - -20.0 ps
+     - +1317.8 ps, +1309.2 ps
+     - +16.8 ps, +28.1 ps
+     - FAIL
+     - setup WC from ``cur_tag_i`` through the beat judgement, the matrix count and the close
+       decision to the close record (``rec_o``), port to port, with 81 outputs negative, and
+       +199.2 ps into ``state_q``; hold from ``qrd_ing_chan_rd_addr_i`` to the read address pins of
+       the channel RAM macros, 96 pins
+   * - ``spt_ingress_ant_table``
+     - 37,607
+     - -512.4 ps
+     - +99.4 ps
+     - +11.1 ps
+     - +9.0 ps
+     - +1317.8 ps, +1309.2 ps
+     - +16.8 ps, +28.1 ps
+     - FAIL
+     - setup WC from ``apri_unit_meta_i`` through its compare with every buffered element, the
+       acceptance and its count to ``apri_accepted_o``, port to port, with 30 outputs negative
+   * - ``spt_ingress_ant_stream``
+     - 19,880 with 32 macros
+     - -978.3 ps
+     - -140.6 ps
+     - -20.0 ps
+     - -20.0 ps
+     - +1314.5 ps, +1309.0 ps
+     - +2.2 ps, +19.2 ps
+     - FAIL
+     - setup at both corners from ``flush_i`` through the beat judgement, the coverage of the
+       completed element and the element count to ``elem_in_o``, port to port, with 69 outputs
+       negative at WC, and +60.7 ps from ``rot_ing_ant_rd_tenant_i`` into the read address of the
+       antenna RAM macros; hold from ``rot_ing_ant_rd_beat_i`` to those pins, 64 pins
+   * - ``spt_tse_load``
+     - 30,497
+     - +355.5 ps
+     - +510.9 ps
+     - +17.2 ps
+     - +8.5 ps
+     - +1317.8 ps, +1309.2 ps
+     - +16.8 ps, +28.1 ps
+     - PASS
+     -
+   * - ``spt_llr``
+     - 32,897
+     - +508.9 ps
+     - +928.0 ps
+     - +49.7 ps
+     - +8.5 ps
+     - +1314.5 ps, +1309.0 ps
+     - +2.2 ps, +19.2 ps
+     - PASS
+     -
+   * - ``spt_rts_seq``
+     - 13,624
+     - +88.7 ps
+     - +387.0 ps
+     - +33.3 ps
+     - +8.5 ps
+     - +1314.5 ps, +1309.0 ps
+     - +2.2 ps, +19.2 ps
+     - PASS
+     - setup WC from ``tse_rts_leaf_ctx_i`` through the context's ML labels to ``leaf_differ_o``,
+       port to port
+   * - ``spt_qrd_seq``
+     - 16,577
+     - -63.7 ps
+     - +383.2 ps
+     - +11.1 ps
+     - +8.5 ps
+     - +1314.5 ps, +1309.0 ps
+     - +2.2 ps, +19.2 ps
+     - FAIL
+     - setup WC from ``dot_r_i`` through the low half of the square of a dot result to
+       ``down_re_q`` and ``down_im_q``, 18 flops
+   * - ``spt_qrd_out``
+     - 22,417
+     - +861.0 ps
+     - +1090.9 ps
+     - +44.0 ps
+     - +8.5 ps
+     - +1317.8 ps, +1309.2 ps
+     - +16.8 ps, +28.1 ps
+     - PASS
+     -
+
 .. list-table:: Timing of ``spt_top_array`` with the engine, QR and rotation models (``make sta DESIGN=spt_top_array``, RTL of commit e590a6e)
    :header-rows: 1
    :widths: 40 30 30
