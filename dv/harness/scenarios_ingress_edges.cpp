@@ -23,6 +23,8 @@ constexpr uint64_t kKnownAfter = 8;
 constexpr int kQueueDepth = 64;
 constexpr uint64_t kTrialCycles = 20000;
 constexpr uint64_t kBarrierLimit = 256;
+// one-element jobs that start each round, one a-priori beat each, as many as the a-priori buffer holds
+constexpr int kSingleJobs = 32;
 
 bool bit_of(uint32_t mask, int tenant) { return (mask >> tenant) & 1u; }
 
@@ -408,7 +410,9 @@ uint64_t shared_close_cycles(const Feeds& feeds) {
 
 // Every tenant holds a backlog of short jobs (1 to 3 elements, minimum group). The jobs are sent in
 // rounds of 64 a tenant, so that each round starts with the tenant's window and list full and ends
-// with both empty. Every job is flagged when --apri is given.
+// with both empty. A round starts with 32 jobs of one element a tenant, which the a-priori stream
+// closes in every cycle while the tenants' units fit in their buffers. Every job is flagged when
+// --apri is given.
 int test_short_jobs_four_tenants(Bench& bench) {
   const Options& opt = bench.options();
   const bool flagged = opt.apri != "none";
@@ -426,7 +430,7 @@ int test_short_jobs_four_tenants(Bench& bench) {
       uint32_t layers = 1 + bench.gen().below(uint32_t(std::clamp(opt.layers, 1, 2)));
       uint32_t qam = 0;
       for (uint32_t layer = 0; layer < layers; ++layer) qam |= bench.gen().below(2) << (2 * layer);
-      uint32_t elems = 1 + bench.gen().below(3);
+      uint32_t elems = index % kQueueDepth < kSingleJobs ? 1 : 1 + bench.gen().below(3);
       Job& job = bench.add_job(tenant, short_spec(opt, elems, layers, qam, flagged));
       add_to_feeds(feeds, job);
       jobs[size_t(tenant)].push_back(&job);
