@@ -456,14 +456,19 @@ checker assertion ``a_share_bound`` is on in all of them, so a row that rests on
    * - a beat of the next job that is itself an overrun
      - ``top_apri_next_overrun``, ``top_antenna_next_overrun``, ``top_channel_next_overrun``
      - ``top_reduced_apri_next_overrun``, ``top_reduced_frontend_next_overrun``
-   * - a job's beats sent 8 cycles after its SUBMIT write is answered
-     - none, because the harness waits 10 cycles
-     - none, for the same reason
+   * - a job's first beat 8 cycles after its SUBMIT write is answered, with no job before it and
+       after a close from 2 cycles before that answer to the cycle before the beat
+     - ``top_first_beat_at_8``
+     - ``top_reduced_first_beat_at_8``
    * - a job's first beat in the cycle after the close of the job before it, with short jobs
        submitted ahead
      - ``top_short_jobs_close``, ``top_short_jobs_close_apri``, ``top_short_jobs_random``,
        ``top_short_jobs_random_apri``
      - ``top_reduced_short_jobs_close_apri``, ``top_reduced_short_jobs_random_apri``
+   * - four tenants closing short jobs on one stream in consecutive cycles while their windows and
+       lists of upcoming jobs drain and refill
+     - ``top_short_jobs_four_tenants``, ``top_short_jobs_four_tenants_apri``
+     - ``top_reduced_short_jobs_four_tenants``, ``top_reduced_short_jobs_four_tenants_apri``
    * - a flagged job's first a-priori beat 5 cycles after the close of the job before it and 9
        cycles after its own SUBMIT write is answered
      - ``top_apri_close_next``
@@ -1917,12 +1922,37 @@ sources leave no idle cycle after a close, where the other tests leave 10.
        the same cycle, so its element is complete before its matrix. Then 255 jobs with
        DESC_ELEMS = 0 take tags 1 to 255, and a job with N = 3 takes tag 0 again, its streams again
        side by side. The ``_apri`` run flags the two tag-0 jobs.
+   * - ``top_first_beat_at_8``
+     - Flagged jobs of tenant 0, each 1 layer of QPSK, N = 1, G = 8, L = 2, K = 0, budget 16, with
+       every stream driven directly. Job B's first beat goes on the streams under trial exactly 8
+       cycles after the cycle of its SUBMIT write response handshake. B is first the tenant's first
+       job and then a job after a quiet tenant, with every stream under trial. In the other trials
+       job A waits at its last beat on the streams under trial, and that beat goes from 2 cycles
+       before B's handshake to 7 cycles after it, one trial for each offset. The streams under
+       trial are each stream alone and, in the array build, all three together. An offset of 0 or
+       less is aimed from the cycle of B's submit request and the shortest delay from request to
+       handshake seen so far, and the trial is repeated, up to 12 times, until it lands.
+   * - ``top_short_jobs_four_tenants``
+     - All four tenants, each with 256 jobs of 1 to 3 elements, 1 or 2 layers of QPSK or 16-QAM and
+       G = Gmin(n), with every stream driven directly. The jobs go in rounds of 64 a tenant, and a
+       round starts only when all its jobs have been submitted, so every tracker starts it with six
+       jobs of each tenant in the window and 58 in the list, and ends it with both empty. A job's
+       last beat waits until every tenant with a job going on the stream can send its last beat,
+       or for 256 cycles, and the waiting last beats then go one a cycle. Each round starts with 32
+       jobs of one element a tenant. The ``_apri`` runs flag every job, so the a-priori stream,
+       with one beat a unit, closes a job in every cycle at the start of a round, 128 cycles in a
+       row in the listed runs.
 
 Every job must deliver all its elements with no fault, except job A of ``top_reduced_fe_close_next``,
 which must close with code 8 and 15 elements, and the malformed jobs, which must complete with
 code 1. The model must count no dropped beat. A test fails when none of its jobs started in the
 cycle after a close (``top_short_jobs_close`` and the random runs), when B's first a-priori beat
-missed its cycle, or when a gap of ``top_reduced_fe_close_next`` was not reached.
+missed its cycle, when a gap of ``top_reduced_fe_close_next`` or an offset of
+``top_first_beat_at_8`` was not reached, or when a stream of ``top_short_jobs_four_tenants`` has
+fewer than half its closes in the cycle after a close of another tenant, no run of four such closes,
+or, with more than one stream, no cycle in which two tenants close jobs on different streams. One
+stream carries one beat a cycle, so two tenants never close jobs on the same stream in the same
+cycle.
 
 Each test was also run on the RTL without the ingress's window of upcoming jobs, where every one
 failed. The close tests dropped beats, raised code 8, 11 or 12 faults and lost elements, and the
@@ -1932,6 +1962,40 @@ assertions of ``spt_desc_checker``. The unflagged back-to-back runs of the reduc
 so that build lists only the flagged ones. With the window and the close-order check that moves
 past malformed jobs, all thirteen tests pass, and so do eight more seeds of the random run with
 three tenants, three layers and flagged jobs (``short_jobs_sweep_1`` to ``_4`` on each build).
+
+The first-beat and four-tenant tests were also run, with the checker assertions off, on a copy of
+the RTL with faults planted in ``spt_ingress_track``, in both builds.
+
+.. list-table:: Planted tracker faults
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Fault
+     - Result
+   * - every learnt job reaches the trackers 4 cycles late
+     - ``top_first_beat_at_8`` fails when job A closes 1 cycle before B's SUBMIT answer, because B's
+       first channel beat is dropped and B is closed as an overrun. ``top_reduced_first_beat_at_8``
+       fails in its first trial, the tenant's first job, whose front-end bit then differs from the
+       harness's model and which never completes.
+   * - the same, 1 to 3 cycles late
+     - Both pass, because the job is still known in time for a beat 8 cycles after the answer.
+       With the assertions on, ``a_learn_bound`` fails from 1 cycle in the array build and from 2
+       in the reduced build.
+   * - a refill is lost when another tenant closes a job on the stream in the cycle in which the
+       refill reaches the window
+     - All four ``short_jobs_four_tenants`` lines fail with tenant-ready bits that differ from the
+       harness's model, and faults or elements that the model does not predict.
+       ``top_short_jobs_random_apri`` and ``top_reduced_short_jobs_random_apri`` fail as well,
+       ``top_short_jobs_random`` and ``top_short_jobs_close_apri`` pass.
+   * - no refill in a cycle in which the stream closes a job
+     - Both flagged four-tenant lines fail, the unflagged ones pass, and so do
+       ``top_short_jobs_random_apri``, ``top_short_jobs_close_apri`` and
+       ``top_reduced_short_jobs_random_apri``.
+   * - no refill in a cycle in which another tenant closes a job on the stream
+     - The four-tenant lines pass, because a tenant can refill in the cycles of its own closes.
+   * - a refill of one job a cycle
+     - The four-tenant lines pass, because no stream of these tests closes more than one job a
+       cycle.
 
 Register port
 -------------

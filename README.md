@@ -168,7 +168,7 @@ runner reads.
 | Paths across layout parts | The parts of `spt_rts`, `spt_ingress_ant`, `spt_tse`, `spt_tse_pd`, `spt_qrd` and `spt_rot` keep every register where it was, so some paths leave a part and come back within one cycle or cross two parts (the a-priori part's layer choice into the working row and back, the antenna buffer's head read into the element table and back, the row RAM read of `spt_tse_ctx` into the first partial-distance stage). Each part alone sees half of the period at each port, and each combinational path between its ports a quarter of the period of its own (the Spinetail-MIMO implementation lists them under Port budgets), so these paths are checked only when the whole unit or top is timed. The element-table part of the antenna buffer (37,607 cells) is 6 % under the size at which a unit is laid out whole. |
 | Reduced lane counts tested only per part | `unit_spt_rot_mac`, `unit_spt_qrd_lanes` and `unit_spt_qrd_pivot` run each part at its reduced and its shipped lane count against a model written from the specification's numeric rules, but `spt_qrd` and `spt_rot` as units run only at the shipped count. The pivot bench never sends a norm chunk in the cycle of a q-pass chunk, nor writes the chunk being read in that cycle, an ordering taken from the microarchitecture and not checked against `spt_qrd_seq`. The pivot part stores its input column while in reset, which is harmless in `spt_qrd` because the source of that input is reset too. |
 | Ingress tracking and level constants not timed | The ingress now learns every job once and keeps a window of six upcoming jobs per tenant and stream in flops with a list behind it in RAM, and the level constants form the center exponent in two new stages ahead of a shorter divider. Neither `spt_ingress_track`, `spt_ingress_jobs` nor `spt_lvlconst` was synthesized, timed or laid out on this RTL. The reduced build's front-end tracker keeps whole queue entries, about 6,500 flops and two RAM banks of 128 x 271 bits by count of the RTL, against about 2,200 flops before. |
-| Window refill across tenants not aimed at | The tracker refills one tenant's window a cycle, two jobs at most, round-robin over the tenants with room. The checker asserts that the ingest and next jobs are valid whenever two jobs are known on the stream, and no run fired it, but no test aims at several tenants closing short jobs on one stream in consecutive cycles. No test sends a job's first beat exactly 8 cycles after its SUBMIT answer (the earliest is 9). |
+| Window refill at two closes a cycle not aimed at | The tracker refills one tenant's window a cycle, two jobs at most, round-robin over the tenants with room. `top_first_beat_at_8` sends a job's first beat exactly 8 cycles after its SUBMIT answer on every stream, after a close of the job before it from 2 cycles before that answer to the cycle before the beat. The `top_short_jobs_four_tenants` lines close short jobs of all four tenants in consecutive cycles of each stream, from full windows and lists, and the flagged ones close a job on the a-priori stream in every cycle for 128 cycles of each round. No fault-free stimulus closes more than one job a cycle on a stream, so these tests pass with a refill of one job a cycle. The second job of a refill serves a beat that closes two jobs (a beat of the next job that is an overrun or carries an early TLAST), and no test sends such beats for several tenants in a row. The first-beat tests also pass when every job reaches the trackers up to three cycles late, because the job is then still known in time for the beat. The checker assertion `a_learn_bound` catches a delay of two cycles or more, and of one cycle in the array build. |
 | Weak-layer tests that do not catch the old center scale | `top_reduced_weak_layer_center` passes on the RTL before the center exponent, because at channel codes of -2 to 2 the LLRs are 0 or 1 LSB. The `_signs` lines (64-QAM, codes -8 to 8) and `top_reduced_weak_center_directed` fail on that RTL. In the directed case byte 5 is 0, not negative, because the counter-hypotheses of bits 4 and 5 lie under half an LSB above lambda_ML, so the test requires the model's bytes and a byte 5 that is not positive. |
 | Port budgets across feedthroughs and the reset copies | Every combinational path between two ports of a unit or part gets a quarter period of its own, so a path through one takes a quarter period more than the cycle and is bounded only where `make sta` sees both of its ends. The reset copies and their nets to the units sit in `spt_core`, outside every layout, and are timed only by `make sta` of a top, which has no wires and was not run on this RTL. The reset port's minimum delay of 45 ps over-promises by about 10 ps at BC against the copy's own 34.4 ps. The delays are taken from the clock at the first flop the constraint file finds, so skew inside a unit is not counted. The tenant-ready bits are now formed in `spt_core` from the ingress's room flops and the enable and flush flops of `spt_csr`, and the checker assertion that tied them to enable and flush was taken out; the harness's ready model still checks every bit in every cycle of every top-level test. |
 | Coverage is line and branch only | Toggle and expression coverage are not collected. |
