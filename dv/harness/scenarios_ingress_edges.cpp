@@ -97,7 +97,6 @@ class Feed {
   void add(Job& job) { lanes_[size_t(job.tenant)].push_back(&job); }
   void set_hold(std::function<bool(const Job&, uint32_t)> hold) { hold_ = std::move(hold); }
   void set_barrier(uint64_t limit) { barrier_limit_ = limit; }
-  bool busy(int tenant) const { return !lanes_[size_t(tenant)].empty(); }
   uint32_t position(int tenant) const { return beats_[size_t(tenant)]; }
   const Job* current(int tenant) const {
     return lanes_[size_t(tenant)].empty() ? nullptr : lanes_[size_t(tenant)].front();
