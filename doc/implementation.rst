@@ -1919,22 +1919,38 @@ drives it and compares ``s_axis_apri_tready`` and ``apri_tenant_ready``. The res
 that ``s_axis_apri_tvalid`` and TUSER float at Z, the replay saw ``fe_tenant_ready`` and ``irq`` at X
 from cycle 119. Driving them was the only change to the bench before the replay passed.
 
-``make netsim-synth`` and ``make netsim`` were run on the reduced build's RTL at commit a188b93, with
-the engine netlist of ``make synth DESIGN=spt_engine``. The reset check ran 275 cycles with every
-control output known. The replay from X ran 2,663 cycles with every output as in the RTL and 64 of
-64 beats as in the model. ``NETSIM_TEST`` has no flagged job.
+The table gives the runs on the RTL of commit 14998cb, which has the windowed job tracker of the
+ingress, a reset copy in every unit and the center scale with its exponent. The engine netlist
+(306,565 cells) was synthesized with ``make synth DESIGN=spt_engine``, and the top at one engine
+around it with ``make netsim-synth SYN_KEEP_UNITS=1`` (261,716 cells, 16.8 minutes, 1.2 GB).
+``make netsim`` ran for 21.5 minutes with the default test and for 21.8 minutes with the flagged
+test, two runs at a time, and its replay took 16.2 minutes of that in Icarus at 2.2 GB. The peak of
+6.2 GB is that of the Icarus compiler.
 
-On the RTL of commit 95ba67d both netlists were synthesized again and ``make netsim`` was run with
-``NETSIM_TEST`` set to a flagged run (``--test=random --apri=uniform``, otherwise the default test,
-seed ``netsim_apri``). The reset check ran 275 cycles with every control output known, and the
-replay from X ran 2,664 cycles with every output as in the RTL and 64 of 64 beats as in the model,
-with the a-priori stream driven from the recording. A replay of ``top_reduced_apri_mixed`` (40,501
-cycles, two tenants, flagged and unflagged jobs) was stopped after 75 minutes in Icarus without a
-result.
+.. list-table:: Netlist simulation of ``spt_top_reduced`` at one engine (RTL of commit 14998cb)
+   :header-rows: 1
+   :widths: 34 22 44
 
-The same flagged run was repeated on the RTL of commits e71c135 and bc21711, the second with the
-rebuilt partial-distance stages, the shared round-robin pick, the reset lending bit and the drop
-counters of this landing. Both netlists were synthesized again each time (the engine in 17.9 and
-13.7 minutes, the top at one engine in 38.3 and 9.5 minutes, the longer runs beside a layout), and
-each run passed the reset check in 275 cycles and the replay in 2,664 cycles with 64 of 64 beats as
-in the model.
+   * - ``NETSIM_TEST``
+     - Target
+     - Result
+   * - each of the three below
+     - ``make netsim`` (``netsim-reset``)
+     - every control output known in all 275 cycles checked after reset, ID read as specified
+   * - default (one tenant, two unflagged jobs)
+     - ``make netsim`` (``netsim-replay``)
+     - every output as in the RTL in 2,664 cycles, 64 of 64 beats as in the model
+   * - ``--test=random --apri=uniform`` with the other options of the default, seed ``netsim_apri``
+     - ``make netsim`` (``netsim-replay``)
+     - every output as in the RTL in 2,665 cycles, 64 of 64 beats as in the model
+   * - ``--test=short_jobs_close --snr-db=20 --apri=gaussian``, seed
+       ``top_reduced_short_jobs_close_apri``
+     - ``make netsim`` (``netsim-replay``)
+     - every output as in the RTL in 789 cycles, 10 of 10 beats as in the model
+
+``NETSIM_TEST`` is passed unchanged to the RTL harness, and the recording holds only the ports, so
+any test of the reduced harness can be replayed. The short-job test sends six flagged jobs of 1 to 3
+elements, each first beat in the cycle after the close of the job before it on the front-end and the
+a-priori streams, and the RTL run counted five such closes on each. A replay of
+``top_reduced_apri_mixed`` (40,501 cycles) did not finish within 75 minutes in Icarus. Neither the
+array build nor the reduced build at more than one engine is simulated as a netlist.
