@@ -1934,7 +1934,7 @@ test, two runs at a time, and its replay took 16.2 minutes of that in Icarus at 
    * - ``NETSIM_TEST``
      - Target
      - Result
-   * - each of the three below
+   * - each of the four below
      - ``make netsim`` (``netsim-reset``)
      - every control output known in all 275 cycles checked after reset, ID read as specified
    * - default (one tenant, two unflagged jobs)
@@ -1947,10 +1947,15 @@ test, two runs at a time, and its replay took 16.2 minutes of that in Icarus at 
        ``top_reduced_short_jobs_close_apri``
      - ``make netsim`` (``netsim-replay``)
      - every output as in the RTL in 789 cycles, 10 of 10 beats as in the model
+   * - ``--test=tag_wrap_malformed --snr-db=20``, seed ``top_reduced_tag_wrap_malformed``
+     - ``make netsim`` (``netsim-replay``)
+     - every output as in the RTL in 10,314 cycles, 4 of 4 beats as in the model
 
 ``NETSIM_TEST`` is passed unchanged to the RTL harness, and the recording holds only the ports, so
 any test of the reduced harness can be replayed. The short-job test sends six flagged jobs of 1 to 3
 elements, each first beat in the cycle after the close of the job before it on the front-end and the
-a-priori streams, and the RTL run counted five such closes on each. A replay of
-``top_reduced_apri_mixed`` (40,501 cycles) did not finish within 75 minutes in Icarus. Neither the
-array build nor the reduced build at more than one engine is simulated as a netlist.
+a-priori streams, and the RTL run counted five such closes on each. The tag-wrap test sends a job of
+one element with tag 0, 255 jobs of no elements, and a job of three elements that takes tag 0 again.
+Its replay took 36.8 minutes and its ``make netsim`` 42.5 minutes. Longer tests are out of reach in
+Icarus, and a replay of ``top_reduced_apri_mixed`` (40,501 cycles) did not finish within 75 minutes.
+Neither the array build nor the reduced build at more than one engine is simulated as a netlist.
