@@ -11,7 +11,6 @@ namespace tb {
 
 namespace {
 
-constexpr int kMinGroup[] = {0, 8, 16, 24, 32, 48, 64, 80, 96};
 constexpr uint32_t kLayerChoices[] = {1, 4};
 constexpr int kClosedEarlyEvery = 4;
 constexpr uint64_t kStuckCycles = 1200;
@@ -77,7 +76,7 @@ int test_chan_far_ahead(Bench& bench) {
     for (int index = 0; index < opt.jobs; ++index) {
       JobSpec spec = base_spec(opt);
       uint32_t layers = kLayerChoices[bench.gen().below(2)];
-      uint32_t group = uint32_t(kMinGroup[layers]);
+      uint32_t group = uint32_t(spt::min_group(int(layers)));
       spec.desc.layers = layers;
       spec.desc.qam = qam_field(opt.qam, int(layers));
       spec.desc.group = group;

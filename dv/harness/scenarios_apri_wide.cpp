@@ -154,7 +154,6 @@ int test_apri_keep(Bench& bench) {
   enable_all(bench);
   std::mt19937_64 draw(opt.seed);
   const std::vector<std::vector<int>> shapes = {{4, 16, 64, 4}, {256, 64, 16}, {64}, {16, 4, 256, 4, 64, 16, 4, 16}};
-  const uint32_t groups[] = {0, 8, 16, 24, 32, 48, 64, 80, 96};
 
   for (size_t index = 0; index < shapes.size(); ++index) {
     const auto& orders = shapes[index];
@@ -162,7 +161,7 @@ int test_apri_keep(Bench& bench) {
     JobSpec spec = base_spec(opt);
     spec.desc.layers = uint32_t(layers);
     spec.desc.qam = qam_field(orders, layers);
-    spec.desc.group = groups[layers];
+    spec.desc.group = uint32_t(spt::min_group(layers));
     spec.desc.flags = kDescFlagApri;
     spec.apri_kind = ApriKind::uniform;
     spec.apri_direct = true;

@@ -11,7 +11,6 @@ namespace tb {
 
 namespace {
 
-constexpr int kMinGroup[] = {0, 8, 16, 24, 32, 48, 64, 80, 96};
 constexpr int kRobEntries = 256;
 constexpr int kRSlots = 8;
 constexpr int kWideLayers = 8;
@@ -111,7 +110,7 @@ int test_long_elements(Bench& bench) {
 
   JobSpec wide = base_spec(opt, 256);
   wide.desc.layers = kWideLayers;
-  wide.desc.group = uint32_t(kMinGroup[kWideLayers]);
+  wide.desc.group = uint32_t(spt::min_group(kWideLayers));
   wide.desc.qam = qam_field({256}, kWideLayers);
   for (int job = 0; job < opt.jobs; ++job) {
     for (int tenant = 0; tenant < kTenants; ++tenant) {
@@ -152,7 +151,7 @@ int test_slots_full(Bench& bench) {
 
   JobSpec small = base_spec(opt, 64);
   small.desc.elems = kSmallElements;
-  small.desc.group = uint32_t(kMinGroup[layers]);
+  small.desc.group = uint32_t(spt::min_group(layers));
   for (int job = 0; job < kSmallJobs; ++job) bench.add_job(blocked, small);
   for (int job = 0; job < opt.jobs; ++job) {
     for (int tenant = 0; tenant < kTenants; ++tenant) {

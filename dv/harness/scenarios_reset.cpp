@@ -14,7 +14,6 @@ namespace tb {
 namespace {
 
 constexpr uint32_t kAllTenants = 0xF;
-constexpr int kGroupMin[] = {0, 8, 16, 24, 32, 48, 64, 80, 96};
 constexpr uint32_t kQuotaAll = 128;
 constexpr uint64_t kResetBound = 2048;
 constexpr uint64_t kReadSlack = 16;
@@ -147,7 +146,7 @@ JobSpec ResetRun::random_spec() {
   Descriptor& desc = spec.desc;
   int largest = std::clamp(opt_.layers, 1, kMaxLayers);
   desc.layers = 1 + gen_.below(uint32_t(largest));
-  uint32_t group = uint32_t(kGroupMin[desc.layers]);
+  uint32_t group = uint32_t(spt::min_group(int(desc.layers)));
   desc.group = group + gen_.below(group + 1);
   desc.elems = 1 + gen_.below(uint32_t(std::max(opt_.elems, 1)));
   desc.qam = 0;
@@ -166,7 +165,7 @@ JobSpec ResetRun::engine_spec() {
   JobSpec spec = random_spec();
   Descriptor& desc = spec.desc;
   desc.layers = 4 + gen_.below(5);
-  desc.group = uint32_t(kGroupMin[desc.layers]);
+  desc.group = uint32_t(spt::min_group(int(desc.layers)));
   desc.elems = 4 + gen_.below(8);
   desc.qam = 0;
   for (uint32_t layer = 0; layer < desc.layers; ++layer) desc.qam |= (2 + gen_.below(2)) << (2 * layer);

@@ -19,11 +19,10 @@ namespace {
 // per-job variation for the sweeps
 JobSpec swept_spec(const Options& opt, int job) {
   JobSpec spec = base_spec(opt);
-  const int gmin[] = {0, 8, 16, 24, 32, 48, 64, 80, 96};
   for (const auto& sweep : opt.sweeps) {
     if (sweep == "layers") {
       spec.desc.layers = uint32_t(1 + job % 8);
-      spec.desc.group = uint32_t(gmin[spec.desc.layers]);
+      spec.desc.group = uint32_t(spt::min_group(int(spec.desc.layers)));
       spec.desc.elems = std::max<uint32_t>(spec.desc.group + 5, uint32_t(opt.elems));
     } else if (sweep == "list") {
       spec.desc.list = uint32_t(1 + job % 16);
@@ -299,12 +298,11 @@ int test_malformed(Bench& bench) {
   setup(bench, 1);
   JobSpec good = base_spec(opt);
   int n = int(good.desc.layers);
-  const int gmin[] = {0, 8, 16, 24, 32, 48, 64, 80, 96};
   std::vector<std::function<void(Descriptor&)>> rows = {
       [](Descriptor& d) { d.elems = 0; },
       [](Descriptor& d) { d.layers = 0; },
       [](Descriptor& d) { d.layers = 9; },
-      [&gmin, n](Descriptor& d) { d.group = uint32_t(gmin[n] - 1); },
+      [n](Descriptor& d) { d.group = uint32_t(spt::min_group(n) - 1); },
       [](Descriptor& d) { d.nvar = 0; },
       [](Descriptor& d) { d.list = 0; },
       [](Descriptor& d) { d.list = 17; },
@@ -328,8 +326,8 @@ int test_malformed(Bench& bench) {
     bench.add_job(0, bad);
     if (index % 4 == 3) bench.add_job(0, bad);
     JobSpec valid = good;
-    valid.desc.elems = uint32_t(gmin[n] + 3);
-    valid.desc.group = uint32_t(gmin[n]);
+    valid.desc.elems = uint32_t(spt::min_group(n) + 3);
+    valid.desc.group = uint32_t(spt::min_group(n));
     if (index == 8) valid.desc.budget = uint32_t(2 * n);
     bench.add_job(0, valid);
   }
