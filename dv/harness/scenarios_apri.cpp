@@ -10,11 +10,10 @@
 #include "bench.h"
 #include "options.h"
 #include "ready_model.h"
+#include "scenario_util.h"
 #include "timed_access.h"
 
 namespace tb {
-
-int finish(Bench& bench, const std::string& title);
 
 namespace {
 

@@ -8,12 +8,10 @@
 #include "bench.h"
 #include "options.h"
 #include "ready_model.h"
+#include "scenario_util.h"
 #include "timed_access.h"
 
 namespace tb {
-
-int finish(Bench& bench, const std::string& title);
-void expect_whole(Bench& bench, const Job& job, const std::string& what);
 
 // the completion that the model gives a job against the code and accepted count of the specification
 void expect_close(Bench& bench, const Job& job, int code, uint32_t accepted, const std::string& what) {

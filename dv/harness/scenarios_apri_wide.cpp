@@ -10,6 +10,7 @@
 #include "bench.h"
 #include "context_watch.h"
 #include "options.h"
+#include "scenario_util.h"
 
 namespace tb {
 
@@ -30,8 +31,6 @@ void expect_whole(Bench& bench, const Job& job, const std::string& what) {
                " elements out, " + std::to_string(done.accepted) + " accepted");
   }
 }
-
-int finish(Bench& bench, const std::string& title);
 
 namespace {
 

@@ -7,13 +7,9 @@
 
 #include "bench.h"
 #include "options.h"
+#include "scenario_util.h"
 
 namespace tb {
-
-int finish(Bench& bench, const std::string& title);
-void expect_whole(Bench& bench, const Job& job, const std::string& what);
-void expect_close(Bench& bench, const Job& job, int code, uint32_t accepted, const std::string& what);
-void expect_change(Bench& bench, uint32_t before, uint32_t after, uint32_t change, const std::string& what);
 
 namespace {
 

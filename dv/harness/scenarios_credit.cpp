@@ -5,6 +5,7 @@
 
 #include "bench.h"
 #include "options.h"
+#include "scenario_util.h"
 #include "svdpi.h"
 
 namespace tb {

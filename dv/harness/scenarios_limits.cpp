@@ -6,6 +6,7 @@
 
 #include "bench.h"
 #include "options.h"
+#include "scenario_util.h"
 
 namespace tb {
 

@@ -15,16 +15,9 @@
 #include "link_float.h"
 #include "link_source.h"
 #include "options.h"
+#include "scenario_util.h"
 
 namespace tb {
-
-int check_throughput(Bench& bench, uint32_t mask);
-std::pair<uint64_t, uint64_t> backlogged_span(Bench& bench, uint32_t mask);
-double worst_share(Bench& bench, uint32_t others, uint32_t enabled, uint64_t start, uint64_t stop);
-std::array<double, kTenants> mean_latency(Bench& bench);
-int judge_isolation(Bench& bench, double worst, uint32_t others, const std::array<double, kTenants>& idle,
-                    const std::array<double, kTenants>& busy);
-double hog_rob_full(Bench& bench, int hog, uint64_t start, uint64_t stop);
 
 namespace {
 

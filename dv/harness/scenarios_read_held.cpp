@@ -5,11 +5,9 @@
 #include "bench.h"
 #include "context_watch.h"
 #include "options.h"
+#include "scenario_util.h"
 
 namespace tb {
-
-std::array<uint64_t, 2> vector_reads(int tenant, int wait);
-void expect_whole(Bench& bench, const Job& job, const std::string& what);
 
 namespace {
 

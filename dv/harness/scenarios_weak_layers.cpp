@@ -10,12 +10,10 @@
 
 #include "bench.h"
 #include "options.h"
+#include "scenario_util.h"
 #include "spt_model.h"
 
 namespace tb {
-
-int finish(Bench& bench, const std::string& title);
-void expect_whole(Bench& bench, const Job& job, const std::string& what);
 
 namespace {
 

@@ -8,11 +8,10 @@
 
 #include "bench.h"
 #include "options.h"
+#include "scenario_util.h"
 #include "verilated.h"
 
 namespace tb {
-
-double hog_rob_full(Bench& bench, int hog, uint64_t start, uint64_t stop);
 
 namespace {
 
