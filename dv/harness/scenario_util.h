@@ -2,10 +2,13 @@
 
 #include <array>
 #include <cstdint>
+#include <cstdio>
 #include <string>
 #include <utility>
+#include <vector>
 
 #include "bench.h"
+#include "options.h"
 
 namespace tb {
 
@@ -26,5 +29,63 @@ double hog_rob_full(Bench& bench, int hog, uint64_t start, uint64_t stop);
 
 // vector reads that the store checker counts
 std::array<uint64_t, 2> vector_reads(int tenant, int wait);
+
+// An entry issued in the first decision after an 8-layer issue is read load_beats(8) cycles after its
+// issue, behind the whole 8-layer load, and a cycle later when both go to one engine. The bound adds
+// one more cycle for an 8-layer load that itself started a cycle late.
+inline int read_wait_bound() { return load_beats(kMaxLayers) + 2; }
+
+// tenant masks and setup
+inline uint32_t tenant_mask(int tenants) { return (1u << tenants) - 1; }
+
+inline bool bit_of(uint32_t mask, int tenant) { return (mask >> tenant) & 1u; }
+
+inline bool tenants_idle(Bench& bench, uint32_t mask) {
+  for (int tenant = 0; tenant < kTenants; ++tenant) {
+    if (bit_of(mask, tenant) && !bench.tenant_idle(tenant)) return false;
+  }
+  return true;
+}
+
+inline int weight_for(const Options& opt, int tenant) {
+  return tenant < int(opt.weights.size()) ? opt.weights[size_t(tenant)] : 1;
+}
+
+inline void enable(Bench& bench, uint32_t mask) {
+  const Options& opt = bench.options();
+  for (int tenant = 0; tenant < kTenants; ++tenant) {
+    if (bit_of(mask, tenant)) bench.configure(tenant, 1, 32, opt.clip, opt.threshold, 0xFFFFF);
+  }
+  bench.set_enables(mask);
+  bench.axil_settle();
+}
+
+// jobs and streams
+inline JobSpec plain_spec(const Options& opt) {
+  JobSpec spec = base_spec(opt);
+  spec.desc.flags = 0;
+  return spec;
+}
+
+inline bool is_flagged(const Job& job) { return (job.spec.desc.flags & kDescFlagApri) != 0; }
+
+inline uint32_t apri_beats(const Descriptor& desc) { return uint32_t(coded_bits(desc) + 15) / 16; }
+
+inline uint64_t element_overhead(const Descriptor& desc) {
+  return uint64_t(load_beats(int(desc.layers)) + coded_bits(desc));
+}
+
+inline Stream element_stream(const Bench& bench) { return bench.reduced() ? Stream::frontend : Stream::antenna; }
+
+inline std::vector<Stream> element_streams(const Bench& bench) {
+  if (bench.reduced()) return {Stream::frontend};
+  return {Stream::antenna, Stream::channel};
+}
+
+inline std::string hex(uint32_t value) {
+  char text[16];
+  std::snprintf(text, sizeof text, "0x%X", value);
+  return text;
+}
 
 }  // namespace tb

@@ -26,14 +26,6 @@ constexpr uint32_t kApriUnits = 32;
 constexpr int kOffsetLow = -10;
 constexpr int kOffsetHigh = 10;
 
-std::string hex(uint32_t value) {
-  char text[16];
-  std::snprintf(text, sizeof text, "0x%X", value);
-  return text;
-}
-
-uint32_t mask_of(int tenants) { return (1u << tenants) - 1; }
-
 JobSpec flagged_spec(const Options& opt, ApriKind kind = ApriKind::gaussian) {
   JobSpec spec = base_spec(opt);
   spec.desc.flags = kDescFlagApri;
@@ -41,28 +33,7 @@ JobSpec flagged_spec(const Options& opt, ApriKind kind = ApriKind::gaussian) {
   return spec;
 }
 
-JobSpec plain_spec(const Options& opt) {
-  JobSpec spec = base_spec(opt);
-  spec.desc.flags = 0;
-  return spec;
-}
-
-bool is_flagged(const Job& job) { return (job.spec.desc.flags & kDescFlagApri) != 0; }
-
-uint32_t apri_beats(const Descriptor& desc) { return uint32_t(coded_bits(desc) + 15) / 16; }
-
 uint32_t groups_of(const Descriptor& desc) { return (desc.elems + desc.group - 1) / desc.group; }
-
-void enable(Bench& bench, uint32_t mask) {
-  const Options& opt = bench.options();
-  for (int tenant = 0; tenant < kTenants; ++tenant) {
-    if ((mask >> tenant) & 1u) bench.configure(tenant, 1, 32, opt.clip, opt.threshold, 0xFFFFF);
-  }
-  bench.set_enables(mask);
-  bench.axil_settle();
-}
-
-Stream element_stream(const Bench& bench) { return bench.reduced() ? Stream::frontend : Stream::antenna; }
 
 // the model's completion of a job, against the code and the accepted count worked out by the test
 void expect_done(Bench& bench, const Job& job, int code, int64_t accepted, const std::string& what) {
@@ -157,7 +128,7 @@ class OutputLog : public OutputConsumer {
 // a flagged job with a fault on one of its streams, then good flagged jobs, on each stream in turn
 int test_apri_stream_error(Bench& bench, const std::string& kind) {
   const Options& opt = bench.options();
-  enable(bench, mask_of(opt.tenants));
+  enable(bench, tenant_mask(opt.tenants));
   const JobSpec good = flagged_spec(opt);
   const Descriptor& desc = good.desc;
   std::vector<Stream> streams = {Stream::apri};
@@ -287,7 +258,7 @@ int test_apri_stream_error(Bench& bench, const std::string& kind) {
 // job has closed on the a-priori stream, and a-priori beats carrying an unflagged job's tag.
 int test_apri_mixed(Bench& bench) {
   const Options& opt = bench.options();
-  const uint32_t mask = mask_of(opt.tenants);
+  const uint32_t mask = tenant_mask(opt.tenants);
   enable(bench, mask);
   constexpr int kLookAhead = 3;
   bench.set_backlog(2 * kLookAhead + 2);
@@ -370,7 +341,7 @@ int test_apri_mixed(Bench& bench) {
 // large a-priori bytes of both signs under clip levels from 1 to 127, every byte within the clip
 int test_apri_large(Bench& bench) {
   const Options& opt = bench.options();
-  const uint32_t mask = mask_of(opt.tenants);
+  const uint32_t mask = tenant_mask(opt.tenants);
   enable(bench, mask);
   OutputLog log;
   bench.set_consumer(&log);
@@ -429,7 +400,7 @@ int test_apri_large(Bench& bench) {
 // a flagged job with every a-priori byte zero and the same job unflagged give the same bytes
 int test_apri_zero(Bench& bench) {
   const Options& opt = bench.options();
-  const uint32_t mask = mask_of(opt.tenants);
+  const uint32_t mask = tenant_mask(opt.tenants);
   enable(bench, mask);
   OutputLog log;
   bench.set_consumer(&log);
@@ -477,7 +448,7 @@ int test_apri_zero(Bench& bench) {
 // held back; then stale a-priori beats, a new flagged job and an unflagged one.
 int test_apri_reset(Bench& bench) {
   const Options& opt = bench.options();
-  const uint32_t mask = mask_of(opt.tenants);
+  const uint32_t mask = tenant_mask(opt.tenants);
   const int victim = opt.tenants > 1 ? 1 : 0;
   constexpr uint32_t kHeld = 20;
   enable(bench, mask);

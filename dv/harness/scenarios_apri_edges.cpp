@@ -49,32 +49,11 @@ constexpr uint32_t kApriUnits = 32;
 constexpr uint64_t kNever = ~uint64_t(0);
 constexpr size_t kApri = size_t(Stream::apri);
 
-uint32_t mask_of(int tenants) { return (1u << tenants) - 1; }
-
-bool bit_of(uint32_t mask, int tenant) { return (mask >> tenant) & 1u; }
-
-uint32_t apri_beats(const Descriptor& desc) { return uint32_t(coded_bits(desc) + 15) / 16; }
-
 JobSpec flagged_spec(const Options& opt) {
   JobSpec spec = base_spec(opt);
   spec.desc.flags = kDescFlagApri;
   spec.apri_kind = ApriKind::gaussian;
   return spec;
-}
-
-JobSpec plain_spec(const Options& opt) {
-  JobSpec spec = base_spec(opt);
-  spec.desc.flags = 0;
-  return spec;
-}
-
-void enable_all(Bench& bench, uint32_t mask) {
-  const Options& opt = bench.options();
-  for (int tenant = 0; tenant < kTenants; ++tenant) {
-    if (bit_of(mask, tenant)) bench.configure(tenant, 1, 32, opt.clip, opt.threshold, 0xFFFFF);
-  }
-  bench.set_enables(mask);
-  bench.axil_settle();
 }
 
 // flagged and unflagged jobs of every tenant but one, to run beside the cases
@@ -159,12 +138,12 @@ int reset_end_beats(Bench& bench, Stream stream) {
     bench.fail("the reset test needs --tenants=2 or more");
     return bench.errors();
   }
-  const uint32_t mask = mask_of(opt.tenants);
+  const uint32_t mask = tenant_mask(opt.tenants);
   const int victim = 1;
   const uint32_t page = reg::page(victim);
 
   // global reset in mid-traffic
-  enable_all(bench, mask);
+  enable(bench, mask);
   for (int tenant = 0; tenant < opt.tenants; ++tenant) {
     bench.add_job(tenant, flagged_spec(opt));
     bench.add_job(tenant, plain_spec(opt));
@@ -194,7 +173,7 @@ int reset_end_beats(Bench& bench, Stream stream) {
   expect_one_dropped(bench, stream, page, "rst_n");
 
   // the tenant's interrupts stay masked, so the bench leaves the malformed job's status bits set
-  enable_all(bench, mask);
+  enable(bench, mask);
   bench.write(page + reg::irq_enable, 0);
   bench.axil_settle();
   std::vector<Job*> others = add_traffic(bench, victim, opt.jobs);
@@ -334,7 +313,7 @@ int test_apri_short_close(Bench& bench) {
     bench.fail("the test needs 8-layer jobs with a-priori units of two beats or more and two groups a job");
     return bench.errors();
   }
-  enable_all(bench, mask_of(opt.tenants));
+  enable(bench, tenant_mask(opt.tenants));
   std::vector<Job*> others = add_traffic(bench, owner, opt.jobs);
 
   struct Case {
@@ -444,7 +423,7 @@ int test_apri_next_overrun(Bench& bench) {
     bench.fail("the test needs jobs of more than 32 elements and a-priori units of two beats or more");
     return bench.errors();
   }
-  enable_all(bench, mask_of(opt.tenants));
+  enable(bench, tenant_mask(opt.tenants));
   std::vector<Job*> others = add_traffic(bench, owner, opt.jobs);
 
   struct Case {

@@ -25,15 +25,6 @@ constexpr uint64_t kHeldPeriod = 1000;
 
 using PassJobs = std::array<std::vector<const Job*>, kTenants>;
 
-uint32_t tenant_mask(int tenants) { return (1u << tenants) - 1; }
-
-bool tenants_idle(Bench& bench, uint32_t mask) {
-  for (int tenant = 0; tenant < kTenants; ++tenant) {
-    if (((mask >> tenant) & 1u) && !bench.tenant_idle(tenant)) return false;
-  }
-  return true;
-}
-
 PassJobs first_pass(Bench& bench, Decoders& decoders, bool with_float) {
   const Options& opt = bench.options();
   PassJobs jobs;

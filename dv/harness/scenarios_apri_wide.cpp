@@ -36,21 +36,6 @@ namespace {
 
 constexpr uint32_t kApriUnits = 32;
 
-bool is_flagged(const Job& job) { return (job.spec.desc.flags & kDescFlagApri) != 0; }
-
-uint32_t apri_beats(const Descriptor& desc) { return uint32_t(coded_bits(desc) + 15) / 16; }
-
-Stream element_stream(const Bench& bench) { return bench.reduced() ? Stream::frontend : Stream::antenna; }
-
-void enable_all(Bench& bench) {
-  const Options& opt = bench.options();
-  for (int tenant = 0; tenant < opt.tenants; ++tenant) {
-    bench.configure(tenant, 1, 32, opt.clip, opt.threshold, 0xFFFFF);
-  }
-  bench.set_enables((1u << opt.tenants) - 1);
-  bench.axil_settle();
-}
-
 
 // QAM orders of one layer each, rotated per job so that every order sits on every layer
 uint32_t mixed_qam(int layers, int shift) {
@@ -65,7 +50,7 @@ uint32_t mixed_qam(int layers, int shift) {
 // tenant's a-priori buffer exactly.
 int test_apri_wide(Bench& bench) {
   const Options& opt = bench.options();
-  enable_all(bench);
+  enable(bench, tenant_mask(opt.tenants));
   constexpr int kApriFirst = 1;
   if (opt.layers != kMaxLayers) {
     bench.fail("the wide test needs --layers=8");
@@ -111,7 +96,7 @@ int test_apri_wide(Bench& bench) {
 // the model by the bench.
 int test_apri_budget_mix(Bench& bench) {
   const Options& opt = bench.options();
-  enable_all(bench);
+  enable(bench, tenant_mask(opt.tenants));
   std::mt19937_64 draw(opt.seed);
   for (int job = 0; job < opt.jobs; ++job) {
     for (int tenant = 0; tenant < opt.tenants; ++tenant) {
@@ -150,7 +135,7 @@ int test_apri_budget_mix(Bench& bench) {
 // which the block must ignore
 int test_apri_keep(Bench& bench) {
   const Options& opt = bench.options();
-  enable_all(bench);
+  enable(bench, tenant_mask(opt.tenants));
   std::mt19937_64 draw(opt.seed);
   const std::vector<std::vector<int>> shapes = {{4, 16, 64, 4}, {256, 64, 16}, {64}, {16, 4, 256, 4, 64, 16, 4, 16}};
 

@@ -7,16 +7,11 @@
 
 #include "bench.h"
 #include "options.h"
+#include "scenario_util.h"
 
 namespace tb {
 
 namespace {
-
-std::string hex(uint32_t value) {
-  char text[16];
-  std::snprintf(text, sizeof text, "0x%X", value);
-  return text;
-}
 
 // registers as they behave with every tenant disabled and idle
 class RegisterModel {

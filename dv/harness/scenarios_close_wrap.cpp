@@ -21,24 +21,6 @@ constexpr uint32_t kTags = 256;
 constexpr size_t kApri = size_t(Stream::apri);
 constexpr size_t kFrontend = size_t(Stream::frontend);
 
-bool bit_of(uint32_t mask, int tenant) { return (mask >> tenant) & 1u; }
-
-uint32_t apri_beats(const Descriptor& desc) { return uint32_t(coded_bits(desc) + 15) / 16; }
-
-void enable(Bench& bench, uint32_t mask) {
-  const Options& opt = bench.options();
-  for (int tenant = 0; tenant < kTenants; ++tenant) {
-    if (bit_of(mask, tenant)) bench.configure(tenant, 1, 32, opt.clip, opt.threshold, 0xFFFFF);
-  }
-  bench.set_enables(mask);
-  bench.axil_settle();
-}
-
-std::vector<Stream> element_streams(const Bench& bench) {
-  if (bench.reduced()) return {Stream::frontend};
-  return {Stream::antenna, Stream::channel};
-}
-
 std::vector<Stream> all_streams(const Bench& bench) {
   std::vector<Stream> streams = element_streams(bench);
   streams.push_back(Stream::apri);

@@ -7,6 +7,7 @@
 
 #include "bench.h"
 #include "options.h"
+#include "scenario_util.h"
 #include "timed_access.h"
 
 namespace {
@@ -26,12 +27,6 @@ namespace tb {
 namespace {
 
 enum Kind { elems_out_kind = 1, dropped_kind = 5, irq_done_kind = 7, reset_end_kind = 9, fault_pop_kind = 10 };
-
-std::string hex(uint32_t value) {
-  char text[16];
-  std::snprintf(text, sizeof text, "0x%X", value);
-  return text;
-}
 
 const char* kind_name(int kind) {
   switch (kind) {
@@ -70,8 +65,6 @@ JobSpec tiny_spec(const Options& opt) {
   return spec;
 }
 
-Stream first_stream(const Bench& bench) { return bench.reduced() ? Stream::frontend : Stream::antenna; }
-
 constexpr int kOffsetLow = -10;
 constexpr int kOffsetHigh = 10;
 
@@ -90,7 +83,7 @@ void dropped_against_clear(Bench& bench) {
     uint64_t beat_at = uint64_t(int64_t(clear.not_before) + 2 + offset);
     run_access(
         bench, clear, [&] {
-          if (bench.now() == beat_at) bench.send_raw(first_stream(bench), tenant, 0x55, 1);
+          if (bench.now() == beat_at) bench.send_raw(element_stream(bench), tenant, 0x55, 1);
         },
         beat_at);
     steps(bench, 40);
@@ -208,7 +201,7 @@ void fault_against_pop(Bench& bench) {
     late.antenna.early_last = 0;
     late.frontend.early_last = 0;
     Job& job = bench.add_job(tenant, late);
-    bench.hold_stream(first_stream(bench), tenant, [&open](const Job&) { return open; });
+    bench.hold_stream(element_stream(bench), tenant, [&open](const Job&) { return open; });
     bench.run_until([&] { return job.submitted; }, 20000, "the job with an early TLAST");
     steps(bench, 40);
 

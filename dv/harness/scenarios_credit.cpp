@@ -30,10 +30,6 @@ struct Rewrites {
 
 std::array<Rewrites, kTenants> rewrites;
 
-// An entry issued in the first decision after an 8-layer issue is read load_beats(8) cycles after its
-// issue, behind the whole 8-layer load, and a cycle later when both go to one engine. The bound adds
-// one more cycle for an 8-layer load that itself started a cycle late.
-int read_wait_bound() { return load_beats(kMaxLayers) + 2; }
 int delayed_read_wait() { return load_beats(kMaxLayers); }
 
 }  // namespace

@@ -20,10 +20,6 @@ constexpr uint32_t kLendLimitReset = 512;
 constexpr int kSmallJobs = 16;
 constexpr uint32_t kSmallElements = 4;
 
-int weight_for(const Options& opt, int tenant) {
-  return tenant < int(opt.weights.size()) ? opt.weights[size_t(tenant)] : 1;
-}
-
 void start_tenants(Bench& bench, const std::array<int, kTenants>& quotas) {
   const Options& opt = bench.options();
   for (int tenant = 0; tenant < kTenants; ++tenant) {
@@ -31,12 +27,6 @@ void start_tenants(Bench& bench, const std::array<int, kTenants>& quotas) {
   }
   bench.set_enables(0xF);
   bench.axil_settle();
-}
-
-void end_run(Bench& bench, const std::string& title) {
-  bench.drain(bench.options().max_cycles);
-  bench.final_checks();
-  bench.report(title);
 }
 
 bool others_idle(Bench& bench, int tenant) {
@@ -118,7 +108,7 @@ int test_long_elements(Bench& bench) {
       bench.add_job(tenant, tenant == wide_tenant ? wide : base_spec(opt, 64));
     }
   }
-  end_run(bench, "8-layer 256-QAM tenant beside three 4-layer tenants");
+  finish(bench, "8-layer 256-QAM tenant beside three 4-layer tenants");
 
   const auto& stats = bench.stats(wide_tenant);
   std::printf("tenant %d: %llu elements, %llu of four beats, %llu of those held by TREADY after their first beat\n",
@@ -176,7 +166,7 @@ int test_slots_full(Bench& bench) {
 
   bench.write(reg::ctx_quota(blocked), kQuota);
   bench.write(reg::lend_limit, kLendLimitReset);
-  end_run(bench, "tenant 0 with its quota back");
+  finish(bench, "tenant 0 with its quota back");
   uint64_t expected = uint64_t(kSmallJobs) * kSmallElements;
   if (bench.stats(blocked).elements != expected) {
     bench.fail("tenant 0 sent " + std::to_string(bench.stats(blocked).elements) + " elements of " +

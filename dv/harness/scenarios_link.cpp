@@ -225,15 +225,6 @@ void link_setup(Bench& bench, uint32_t mask) {
 
 namespace {
 
-uint32_t tenant_mask(int tenants) { return (1u << tenants) - 1; }
-
-bool others_idle(Bench& bench, uint32_t others) {
-  for (int tenant = 0; tenant < kTenants; ++tenant) {
-    if (((others >> tenant) & 1u) && !bench.tenant_idle(tenant)) return false;
-  }
-  return true;
-}
-
 // every tenant's blocks at one budget, each job decoded as it leaves
 std::array<LinkCounts, kTenants> link_pass(Bench& bench, uint32_t budget, bool with_float, const std::string& title) {
   const Options& opt = bench.options();
@@ -362,7 +353,7 @@ int test_link_isolation(Bench& bench) {
   link_setup(bench, mask);
   bench.gen().rng().seed(opt.seed + 1000);
   add_others(quiet);
-  bench.run_until([&] { return others_idle(bench, others); }, opt.max_cycles, "the load with the hog idle");
+  bench.run_until([&] { return tenants_idle(bench, others); }, opt.max_cycles, "the load with the hog idle");
   auto idle = mean_latency(bench);
   bench.report("hog idle");
   quiet.report(bench, "hog idle");
@@ -390,7 +381,7 @@ int test_link_isolation(Bench& bench) {
     spec.desc.budget = opt.hog_budget ? opt.hog_budget : opt.budget;
     decoders.add_job(bench, hog, spec, false);
   }
-  bench.run_until([&] { return others_idle(bench, others); }, opt.max_cycles, "the load beside the hog");
+  bench.run_until([&] { return tenants_idle(bench, others); }, opt.max_cycles, "the load beside the hog");
   auto busy = mean_latency(bench);
   bench.report("hog's decoder stalled");
   decoders.report(bench, "hog's decoder stalled");

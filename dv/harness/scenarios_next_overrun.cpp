@@ -25,8 +25,6 @@ constexpr uint64_t kSettle = 1000;
 constexpr uint64_t kLearnCycles = 10;
 constexpr uint64_t kCaseLimit = 400000;
 
-bool bit_of(uint32_t mask, int tenant) { return (mask >> tenant) & 1u; }
-
 // a count that has not changed for the given cycles
 class Settled {
  public:

@@ -38,8 +38,6 @@ constexpr uint64_t kPollCycles = 32;
 constexpr uint64_t kWallLimit = 200000;
 constexpr int kBursts = 8;
 
-int read_wait_bound() { return load_beats(kMaxLayers) + 2; }
-
 uint32_t read_held(Bench& bench, int tenant) {
   uint32_t value = 0;
   bench.read(reg::page(tenant) + reg::ctx_held, [&value](uint32_t, uint32_t data) { value = data & 0xFF; });

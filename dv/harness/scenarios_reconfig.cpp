@@ -6,6 +6,7 @@
 #include "bench.h"
 #include "context_watch.h"
 #include "options.h"
+#include "scenario_util.h"
 #include "spt_model.h"
 
 namespace tb {
@@ -38,10 +39,6 @@ struct TenantConfig {
   int threshold;
   uint32_t cap;
 };
-
-uint64_t element_overhead(const Descriptor& desc) {
-  return uint64_t(load_beats(int(desc.layers)) + coded_bits(desc));
-}
 
 JobSpec at_snr(JobSpec spec, double snr_db) {
   spec.desc.nvar = noise_code(snr_db);

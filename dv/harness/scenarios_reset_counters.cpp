@@ -5,6 +5,7 @@
 
 #include "bench.h"
 #include "options.h"
+#include "scenario_util.h"
 
 namespace tb {
 
@@ -33,11 +34,6 @@ uint32_t counter_of(const Counters& counters, uint32_t offset) {
     case reg::dropped: return counters.dropped;
     default: return counters.refused;
   }
-}
-
-std::vector<Stream> input_streams(const Bench& bench) {
-  if (bench.reduced()) return {Stream::frontend};
-  return {Stream::antenna, Stream::channel};
 }
 
 }  // namespace
@@ -72,7 +68,7 @@ int reset_counters(Bench& bench, bool settle) {
   bench.add_job(kOther, spec);
   bench.drain(opt.max_cycles);
   int stale = int((bench.next_tag(kVictim) + 100) & 0xFF);
-  bench.send_raw(input_streams(bench).front(), kVictim, stale, 1);
+  bench.send_raw(element_streams(bench).front(), kVictim, stale, 1);
   bench.run_until([&bench] { return bench.tenant_idle(kVictim); }, 1000, "the stale beat");
 
   // traffic at the reset, with only the victim's elements let out
@@ -95,7 +91,9 @@ int reset_counters(Bench& bench, bool settle) {
     bench.run_until(
         [&] {
           bool sent = true;
-          for (Stream stream : input_streams(bench)) sent = sent && bench.jobs(kVictim).back()->closed[size_t(stream)];
+          for (Stream stream : element_streams(bench)) {
+            sent = sent && bench.jobs(kVictim).back()->closed[size_t(stream)];
+          }
           if (*polled && sent) {
             *polled = false;
             bench.read(page + reg::elems_in, [&bench, counted, polled](uint32_t, uint32_t value) {
@@ -120,7 +118,7 @@ int reset_counters(Bench& bench, bool settle) {
   std::map<uint64_t, uint32_t> ready_history;
   auto record_ready = [&] {
     uint32_t ready = 0;
-    for (Stream stream : input_streams(bench)) ready |= (bench.tenant_ready(stream) >> kVictim) & 1u;
+    for (Stream stream : element_streams(bench)) ready |= (bench.tenant_ready(stream) >> kVictim) & 1u;
     ready_history[bench.now()] = ready;
   };
   bench.reset_tenant(kVictim, false);
@@ -160,7 +158,7 @@ int reset_counters(Bench& bench, bool settle) {
 
   // beats sent during the reset are dropped and counted
   uint64_t reset_at = bench.reset_cycle(kVictim);
-  bench.send_raw(input_streams(bench).front(), kVictim, stale, 2);
+  bench.send_raw(element_streams(bench).front(), kVictim, stale, 2);
   for (int cycle = 0; cycle < 20; ++cycle) bench.step();
   Counters inside = bench.model_counters(kVictim);
   if (inside.dropped != before.dropped + 2) {

@@ -3,6 +3,7 @@
 
 #include "bench.h"
 #include "options.h"
+#include "timed_access.h"
 
 namespace tb {
 
@@ -46,10 +47,6 @@ void set_others_stalled(Bench& bench, bool stalled) {
   }
 }
 
-void step(Bench& bench, int cycles) {
-  for (int cycle = 0; cycle < cycles; ++cycle) bench.step();
-}
-
 }  // namespace
 
 // The output is released a few cycles before each reset, so that the reset starts close to an
@@ -72,12 +69,12 @@ int test_reset_window(Bench& bench) {
     Job& job = bench.add_job(kVictim, victim_spec(opt, mode));
     if (!bench.run_until([&] { return streamed(bench, job); }, kRoundLimit, "the reset tenant's input")) break;
     int wait = (round / 3) % 2 ? 3000 : 100 + 40 * (round % 5);
-    step(bench, mode == Mode::held ? wait + 1000 : wait);
+    steps(bench, mode == Mode::held ? wait + 1000 : wait);
 
     // release the output and write TENANT_RST a few cycles later
     if (mode == Mode::held) {
       set_others_stalled(bench, true);
-      step(bench, 16);
+      steps(bench, 16);
       bench.hold_output(true);
       bench.set_stall(kVictim, false);
       bench.run_until([&] { return bench.output_waiting(kVictim); }, 2000, "an element held by TREADY");
@@ -85,7 +82,7 @@ int test_reset_window(Bench& bench) {
       set_others_stalled(bench, mode == Mode::release);
       bench.set_stall(kVictim, false);
     }
-    step(bench, (round / 3) % 7);
+    steps(bench, (round / 3) % 7);
     int resets = bench.reset_start(kVictim).resets;
     bench.read(reg::page(kVictim) + reg::ctx_held, [&searching](uint32_t, uint32_t held) {
       searching += (held & 0xFF) != 0;
@@ -94,7 +91,7 @@ int test_reset_window(Bench& bench) {
     bench.run_until([&] { return bench.reset_start(kVictim).resets > resets; }, 5000,
                     "the first cycle of the reset");
     if (mode == Mode::held) {
-      step(bench, 4 + round % 5);
+      steps(bench, 4 + round % 5);
       bench.hold_output(false);
     }
     set_others_stalled(bench, false);

@@ -6,6 +6,7 @@
 #include "bench.h"
 #include "context_watch.h"
 #include "options.h"
+#include "scenario_util.h"
 
 namespace tb {
 
@@ -26,31 +27,15 @@ JobSpec low_snr(JobSpec spec) {
   return spec;
 }
 
-int weight_at(const Options& opt, int tenant) {
-  return tenant < int(opt.weights.size()) ? opt.weights[size_t(tenant)] : 1;
-}
-
 void enable_tenants(Bench& bench, uint32_t mask) {
   const Options& opt = bench.options();
   if (opt.quantum >= 0) bench.write(reg::quantum, uint32_t(opt.quantum));
   for (int tenant = 0; tenant < kTenants; ++tenant) {
-    if ((mask >> tenant) & 1u) bench.configure(tenant, weight_at(opt, tenant), 32, opt.clip, opt.threshold, 0xFFFFF);
+    if ((mask >> tenant) & 1u) bench.configure(tenant, weight_for(opt, tenant), 32, opt.clip, opt.threshold, 0xFFFFF);
   }
   bench.set_enables(mask);
   bench.axil_settle();
 }
-
-void close_run(Bench& bench, const std::string& title) {
-  bench.drain(bench.options().max_cycles);
-  bench.final_checks();
-  bench.report(title);
-}
-
-uint64_t element_overhead(const Descriptor& desc) {
-  return uint64_t(load_beats(int(desc.layers)) + coded_bits(desc));
-}
-
-bool in_mask(uint32_t mask, int tenant) { return (mask >> tenant) & 1u; }
 
 // front-end grants and charges reported by the share checkers of the qr and the rotation
 constexpr int kUnitQrd = 0;
@@ -84,7 +69,7 @@ struct Span {
 Span busy_span(Bench& bench, uint32_t mask) {
   Span span{0, ~uint64_t(0)};
   for (int tenant = 0; tenant < kTenants; ++tenant) {
-    if (!in_mask(mask, tenant)) continue;
+    if (!bit_of(mask, tenant)) continue;
     span.start = std::max(span.start, bench.stats(tenant).first_out + kSettleCycles);
     span.stop = std::min(span.stop, bench.sources_done_cycle(tenant));
   }
@@ -151,15 +136,15 @@ struct ShareRecord {
     double weights = 0;
     uint64_t all = 0;
     for (int tenant = 0; tenant < kTenants; ++tenant) {
-      if (!in_mask(mask, tenant)) continue;
-      weights += weight_at(opt, tenant);
+      if (!bit_of(mask, tenant)) continue;
+      weights += weight_for(opt, tenant);
       all += charged(totals, tenant);
     }
     ++windows;
     for (int tenant = 0; tenant < kTenants; ++tenant) {
-      if (!in_mask(mask, tenant)) continue;
+      if (!bit_of(mask, tenant)) continue;
       double share = all ? double(charged(totals, tenant)) / double(all) : 0.0;
-      double ratio = share / (weight_at(opt, tenant) / weights);
+      double ratio = share / (weight_for(opt, tenant) / weights);
       if (ratio < worst) {
         worst = ratio;
         worst_tenant = tenant;
@@ -206,8 +191,8 @@ int test_charge_spent(Bench& bench) {
   for (int job = 0; job < opt.jobs; ++job) {
     for (int tenant = 0; tenant < kTenants; ++tenant) bench.add_job(tenant, base_spec(opt, 64));
   }
-  close_run(bench, "four tenants, tenant 1 at budget " + std::to_string(kLargeBudget) + " then " +
-                       std::to_string(opt.budget));
+  finish(bench, "four tenants, tenant 1 at budget " + std::to_string(kLargeBudget) + " then " +
+                    std::to_string(opt.budget));
 
   // the switch is the last output of tenant 1's last large-budget job
   auto& jobs = bench.jobs(large);
@@ -298,7 +283,7 @@ int test_no_lending(Bench& bench) {
   watch.run_until([&] { return bench.tenant_idle(probe); }, opt.max_cycles, "the probe job beside tenant 0");
   double busy = mean_of(bench.stats(probe).latencies);
   uint64_t lender_left = uint64_t(kLenderElements) - bench.stats(lender).elements;
-  close_run(bench, "probe job beside tenant 0");
+  finish(bench, "probe job beside tenant 0");
 
   // peak node rate of tenant 0 while the others were enabled
   uint32_t peak = 0;
@@ -376,7 +361,7 @@ int test_lone_tenant(Bench& bench) {
       bench.fail("fewer than half of the low-SNR elements spent their budget");
     }
   }
-  close_run(bench, "tenant 0 alone");
+  finish(bench, "tenant 0 alone");
   if (opt.require_rate > 0 && phases[1].rate < opt.require_rate) {
     bench.fail("lone tenant rate " + std::to_string(phases[1].rate) + " below " + std::to_string(opt.require_rate));
   }
@@ -432,7 +417,7 @@ int test_frontend_share(Bench& bench) {
       if (job < shapes[tenant].jobs) bench.add_job(tenant, specs[tenant]);
     }
   }
-  close_run(bench, "4-layer and 8-layer tenants");
+  finish(bench, "4-layer and 8-layer tenants");
   frontend_bench = nullptr;
 
   // The rotation charges an element max(4, n) cycles and a release entry one. A tenant is ready at a
@@ -569,9 +554,9 @@ int test_frontend_share(Bench& bench) {
       }
       if (!backlogged || cycles[0] + cycles[1] <= 0) continue;
       ++counted;
-      double weights = weight_at(opt, 0) + weight_at(opt, 1);
+      double weights = weight_for(opt, 0) + weight_for(opt, 1);
       for (int tenant = 0; tenant < 2; ++tenant) {
-        double ratio = cycles[size_t(tenant)] / (cycles[0] + cycles[1]) / (weight_at(opt, tenant) / weights);
+        double ratio = cycles[size_t(tenant)] / (cycles[0] + cycles[1]) / (weight_for(opt, tenant) / weights);
         if (ratio < worst) {
           worst = ratio;
           worst_tenant = tenant;
@@ -624,7 +609,7 @@ int test_mixed_layers(Bench& bench) {
       if (job < jobs[tenant]) bench.add_job(tenant, specs[tenant]);
     }
   }
-  close_run(bench, "8-layer and 4-layer tenants");
+  finish(bench, "8-layer and 4-layer tenants");
 
   Span span = busy_span(bench, mask);
   ShareRecord record;

@@ -48,22 +48,16 @@ JobSpec hog_spec(const Options& opt) {
   return spec;
 }
 
-int weight_of(const Options& opt, int tenant) {
-  return tenant < int(opt.weights.size()) ? opt.weights[size_t(tenant)] : 1;
-}
-
 int quota_of(const Options& opt, int tenant) {
   return tenant < int(opt.quotas.size()) ? opt.quotas[size_t(tenant)] : 32;
 }
-
-uint32_t tenant_mask(int tenants) { return (1u << tenants) - 1; }
 
 void setup(Bench& bench, uint32_t mask) {
   const Options& opt = bench.options();
   if (opt.quantum >= 0) bench.write(reg::quantum, uint32_t(opt.quantum));
   for (int tenant = 0; tenant < kTenants; ++tenant) {
     if (!((mask >> tenant) & 1u)) continue;
-    bench.configure(tenant, weight_of(opt, tenant), quota_of(opt, tenant), opt.clip, opt.threshold, 0xFFFFF);
+    bench.configure(tenant, weight_for(opt, tenant), quota_of(opt, tenant), opt.clip, opt.threshold, 0xFFFFF);
   }
   bench.set_enables(mask);
   bench.axil_settle();
@@ -467,7 +461,7 @@ int test_tenant_reset(Bench& bench) {
 
   // reconfigure, replay stale beats of an old job, then new jobs
   int stale = int((bench.next_tag(victim) + 255) & 0xFF);
-  bench.configure(victim, weight_of(opt, victim), quota_of(opt, victim), opt.clip, opt.threshold, 0xFFFFF);
+  bench.configure(victim, weight_for(opt, victim), quota_of(opt, victim), opt.clip, opt.threshold, 0xFFFFF);
   bench.set_enables(mask);
   bench.axil_settle();
   bench.send_raw(bench.reduced() ? Stream::frontend : Stream::antenna, victim, stale, 4);
@@ -611,7 +605,7 @@ double worst_share(Bench& bench, uint32_t others, uint32_t enabled, uint64_t sta
   const auto& samples = bench.samples();
   double total_weight = 0;
   for (int tenant = 0; tenant < kTenants; ++tenant) {
-    if ((enabled >> tenant) & 1u) total_weight += weight_of(opt, tenant);
+    if ((enabled >> tenant) & 1u) total_weight += weight_for(opt, tenant);
   }
   double worst = 1e9;
   size_t windows = 0;
@@ -630,7 +624,7 @@ double worst_share(Bench& bench, uint32_t others, uint32_t enabled, uint64_t sta
       if (!((others >> tenant) & 1u)) continue;
       double share = double(uint32_t(samples[last].nodes[size_t(tenant)] - samples[first].nodes[size_t(tenant)])) /
                      double(all);
-      worst = std::min(worst, share / (weight_of(opt, tenant) / total_weight));
+      worst = std::min(worst, share / (weight_for(opt, tenant) / total_weight));
     }
   }
   std::printf("share windows of %llu cycles: %zu, worst share against the weighted share %.3f\n",
