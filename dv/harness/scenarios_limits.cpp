@@ -6,12 +6,12 @@
 
 #include "bench.h"
 #include "options.h"
+#include "scenario_util.h"
 
 namespace tb {
 
 namespace {
 
-constexpr int kMinGroup[] = {0, 8, 16, 24, 32, 48, 64, 80, 96};
 constexpr int kRobEntries = 256;
 constexpr int kRSlots = 8;
 constexpr int kWideLayers = 8;
@@ -20,10 +20,6 @@ constexpr uint32_t kLendLimitReset = 512;
 constexpr int kSmallJobs = 16;
 constexpr uint32_t kSmallElements = 4;
 
-int weight_for(const Options& opt, int tenant) {
-  return tenant < int(opt.weights.size()) ? opt.weights[size_t(tenant)] : 1;
-}
-
 void start_tenants(Bench& bench, const std::array<int, kTenants>& quotas) {
   const Options& opt = bench.options();
   for (int tenant = 0; tenant < kTenants; ++tenant) {
@@ -31,12 +27,6 @@ void start_tenants(Bench& bench, const std::array<int, kTenants>& quotas) {
   }
   bench.set_enables(0xF);
   bench.axil_settle();
-}
-
-void end_run(Bench& bench, const std::string& title) {
-  bench.drain(bench.options().max_cycles);
-  bench.final_checks();
-  bench.report(title);
 }
 
 bool others_idle(Bench& bench, int tenant) {
@@ -111,14 +101,14 @@ int test_long_elements(Bench& bench) {
 
   JobSpec wide = base_spec(opt, 256);
   wide.desc.layers = kWideLayers;
-  wide.desc.group = uint32_t(kMinGroup[kWideLayers]);
+  wide.desc.group = uint32_t(spt::min_group(kWideLayers));
   wide.desc.qam = qam_field({256}, kWideLayers);
   for (int job = 0; job < opt.jobs; ++job) {
     for (int tenant = 0; tenant < kTenants; ++tenant) {
       bench.add_job(tenant, tenant == wide_tenant ? wide : base_spec(opt, 64));
     }
   }
-  end_run(bench, "8-layer 256-QAM tenant beside three 4-layer tenants");
+  finish(bench, "8-layer 256-QAM tenant beside three 4-layer tenants");
 
   const auto& stats = bench.stats(wide_tenant);
   std::printf("tenant %d: %llu elements, %llu of four beats, %llu of those held by TREADY after their first beat\n",
@@ -152,7 +142,7 @@ int test_slots_full(Bench& bench) {
 
   JobSpec small = base_spec(opt, 64);
   small.desc.elems = kSmallElements;
-  small.desc.group = uint32_t(kMinGroup[layers]);
+  small.desc.group = uint32_t(spt::min_group(layers));
   for (int job = 0; job < kSmallJobs; ++job) bench.add_job(blocked, small);
   for (int job = 0; job < opt.jobs; ++job) {
     for (int tenant = 0; tenant < kTenants; ++tenant) {
@@ -176,7 +166,7 @@ int test_slots_full(Bench& bench) {
 
   bench.write(reg::ctx_quota(blocked), kQuota);
   bench.write(reg::lend_limit, kLendLimitReset);
-  end_run(bench, "tenant 0 with its quota back");
+  finish(bench, "tenant 0 with its quota back");
   uint64_t expected = uint64_t(kSmallJobs) * kSmallElements;
   if (bench.stats(blocked).elements != expected) {
     bench.fail("tenant 0 sent " + std::to_string(bench.stats(blocked).elements) + " elements of " +

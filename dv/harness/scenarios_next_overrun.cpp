@@ -8,13 +8,9 @@
 #include "bench.h"
 #include "options.h"
 #include "ready_model.h"
+#include "scenario_util.h"
 
 namespace tb {
-
-int finish(Bench& bench, const std::string& title);
-void expect_whole(Bench& bench, const Job& job, const std::string& what);
-void expect_close(Bench& bench, const Job& job, int code, uint32_t accepted, const std::string& what);
-void expect_change(Bench& bench, uint32_t before, uint32_t after, uint32_t change, const std::string& what);
 
 namespace {
 
@@ -28,8 +24,6 @@ constexpr uint32_t kChannelMatrices = 2;
 constexpr uint64_t kSettle = 1000;
 constexpr uint64_t kLearnCycles = 10;
 constexpr uint64_t kCaseLimit = 400000;
-
-bool bit_of(uint32_t mask, int tenant) { return (mask >> tenant) & 1u; }
 
 // a count that has not changed for the given cycles
 class Settled {

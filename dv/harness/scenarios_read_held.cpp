@@ -5,11 +5,9 @@
 #include "bench.h"
 #include "context_watch.h"
 #include "options.h"
+#include "scenario_util.h"
 
 namespace tb {
-
-std::array<uint64_t, 2> vector_reads(int tenant, int wait);
-void expect_whole(Bench& bench, const Job& job, const std::string& what);
 
 namespace {
 
@@ -39,8 +37,6 @@ constexpr uint64_t kWatchPeriod = 64;
 constexpr uint64_t kPollCycles = 32;
 constexpr uint64_t kWallLimit = 200000;
 constexpr int kBursts = 8;
-
-int read_wait_bound() { return load_beats(kMaxLayers) + 2; }
 
 uint32_t read_held(Bench& bench, int tenant) {
   uint32_t value = 0;
