@@ -9,12 +9,9 @@
 
 #include "bench.h"
 #include "options.h"
+#include "scenario_util.h"
 
 namespace tb {
-
-int finish(Bench& bench, const std::string& title);
-void expect_whole(Bench& bench, const Job& job, const std::string& what);
-void expect_change(Bench& bench, uint32_t before, uint32_t after, uint32_t change, const std::string& what);
 
 namespace {
 
@@ -26,12 +23,6 @@ constexpr uint64_t kBarrierLimit = 256;
 // one-element jobs that start each round, one a-priori beat each, as many as the a-priori buffer holds
 constexpr int kSingleJobs = 32;
 
-bool bit_of(uint32_t mask, int tenant) { return (mask >> tenant) & 1u; }
-
-bool is_flagged(const Job& job) { return job.spec.desc.flags & kDescFlagApri; }
-
-uint32_t apri_unit_beats(const Descriptor& desc) { return uint32_t(coded_bits(desc) + 15) / 16; }
-
 const char* label(Stream stream) {
   switch (stream) {
     case Stream::antenna: return "antenna";
@@ -42,24 +33,9 @@ const char* label(Stream stream) {
 }
 
 std::vector<Stream> input_streams(const Bench& bench, bool flagged) {
-  std::vector<Stream> streams;
-  if (bench.reduced()) {
-    streams.push_back(Stream::frontend);
-  } else {
-    streams.push_back(Stream::antenna);
-    streams.push_back(Stream::channel);
-  }
+  std::vector<Stream> streams = element_streams(bench);
   if (flagged) streams.push_back(Stream::apri);
   return streams;
-}
-
-void enable(Bench& bench, uint32_t mask) {
-  const Options& opt = bench.options();
-  for (int tenant = 0; tenant < kTenants; ++tenant) {
-    if (bit_of(mask, tenant)) bench.configure(tenant, 1, 32, opt.clip, opt.threshold, 0xFFFFF);
-  }
-  bench.set_enables(mask);
-  bench.axil_settle();
 }
 
 // short job at the minimum group of its layer count, L = 2, K = 0
@@ -109,7 +85,7 @@ class Feed {
     switch (stream_) {
       case Stream::antenna: return beat % 4 == 0;
       case Stream::channel: return beat % (8 * job.spec.desc.layers) == 0;
-      case Stream::apri: return beat % apri_unit_beats(job.spec.desc) == 0;
+      case Stream::apri: return beat % apri_beats(job.spec.desc) == 0;
       default: return job.frontend_unit_start[beat] != 0;
     }
   }
