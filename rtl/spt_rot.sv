@@ -99,7 +99,9 @@ module spt_rot
   logic           [NumTenants-1:0]                head_match;
   logic           [NumTenants-1:0]                want_release;
   logic           [NumTenants-1:0]                want_load;
-  logic           [NumTenants-1:0][  ChargeW-1:0] charge;
+  logic           [NumTenants-1:0][  ChargeW-1:0] layer_charge;
+  logic           [NumTenants-1:0]                charge_one;
+  rot_token_t     [NumTenants-1:0]                tenant_token;
   logic                                           gnt_valid;
   spt_tenant_t                                    gnt_tenant;
   logic                                           decide;
@@ -220,13 +222,10 @@ module spt_rot
           credit_q[t] != '0 && !cfg_i.tenant_flush[t] && idle_tenant && token_space;
       want_load[t] = ing_rot_elem_valid_i[t] && head_match[t] && credit_q[t] != '0 &&
           !cfg_i.tenant_flush[t] && idle_tenant && load_bus_free && ybuf_free && token_space;
-      if (head_stale[t] || head_done[t]) begin
-        charge[t] = ChargeW'(1);
-      end else if (head_meta[t].layers < MinCharge) begin
-        charge[t] = MinCharge;
-      end else begin
-        charge[t] = head_meta[t].layers;
-      end
+
+      // a release costs one, a load its layers but at least the antenna beats
+      charge_one[t] = head_stale[t] || head_done[t];
+      layer_charge[t] = head_meta[t].layers < MinCharge ? MinCharge : head_meta[t].layers;
     end
   end
 
@@ -234,36 +233,42 @@ module spt_rot
       .Quantum(RotQuantum),
       .ChargeW(ChargeW)
   ) u_arb (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .flush_i     (cfg_i.tenant_flush),
-      .weight_i    (cfg_i.weight),
-      .req_i       (want_release | want_load),
-      .hold_i      (load_hold),
-      .charge_i    (charge),
-      .gnt_valid_o (gnt_valid),
-      .gnt_tenant_o(gnt_tenant)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .flush_i       (cfg_i.tenant_flush),
+      .weight_i      (cfg_i.weight),
+      .req_i         (want_release | want_load),
+      .hold_i        (load_hold),
+      .layer_charge_i(layer_charge),
+      .charge_one_i  (charge_one),
+      .gnt_valid_o   (gnt_valid),
+      .gnt_tenant_o  (gnt_tenant)
   );
 
-  // token of the granted tenant
+  // token of each tenant, then of the granted one
+  always_comb begin
+    for (int unsigned t = 0; t < NumTenants; t++) begin
+      tenant_token[t].kind = want_load[t] ? VecKindVector : VecKindRelease;
+      tenant_token[t].tenant = spt_tenant_t'(t);
+      tenant_token[t].qbuf = qbuf_dptr_q[t];
+      tenant_token[t].ybuf = ybuf_alloc_q;
+      tenant_token[t].layers = head_meta[t].layers;
+      tenant_token[t].slot = head_meta[t].slot;
+      tenant_token[t].free_qbuf = !want_load[t] || ing_rot_elem_i[t].last_of_group;
+
+      // a load needs head_match, so the element tag equals the head tag in both kinds
+      tenant_token[t].elem.tag = head_meta[t].tag;
+      tenant_token[t].elem.index = want_load[t] ? ing_rot_elem_i[t].elem.index : '0;
+      tenant_token[t].elem.last_of_job = want_load[t] && ing_rot_elem_i[t].elem.last_of_job;
+    end
+  end
+
   always_comb begin
     decide = gnt_valid;
     decide_load = gnt_valid && want_load[gnt_tenant];
     decide_onehot = '0;
     decide_onehot[gnt_tenant] = gnt_valid;
-    decide_token.kind = decide_load ? VecKindVector : VecKindRelease;
-    decide_token.tenant = gnt_tenant;
-    decide_token.qbuf = qbuf_dptr_q[gnt_tenant];
-    decide_token.ybuf = ybuf_alloc_q;
-    decide_token.layers = head_meta[gnt_tenant].layers;
-    decide_token.slot = head_meta[gnt_tenant].slot;
-    decide_token.free_qbuf = !decide_load || ing_rot_elem_i[gnt_tenant].last_of_group;
-    decide_token.elem = ing_rot_elem_i[gnt_tenant].elem;
-    if (!decide_load) begin
-      decide_token.elem.tag = head_meta[gnt_tenant].tag;
-      decide_token.elem.index = '0;
-      decide_token.elem.last_of_job = 1'b0;
-    end
+    decide_token = tenant_token[gnt_tenant];
     consume_qbuf = decide_token.free_qbuf ? decide_onehot : '0;
   end
 

@@ -10,7 +10,8 @@ module spt_rot_arb
     input  logic        [NumTenants-1:0][WeightW-1:0] weight_i,
     input  logic        [NumTenants-1:0]              req_i,
     input  logic        [NumTenants-1:0]              hold_i,
-    input  logic        [NumTenants-1:0][ChargeW-1:0] charge_i,
+    input  logic        [NumTenants-1:0][ChargeW-1:0] layer_charge_i,
+    input  logic        [NumTenants-1:0]              charge_one_i,
     output logic                                      gnt_valid_o,
     output spt_tenant_t                               gnt_tenant_o
 );
@@ -55,8 +56,8 @@ module spt_rot_arb
   assign gnt_valid_o  = gnt_valid;
   assign gnt_tenant_o = gnt_tenant;
 
-  // deficit update. both charged values are formed ahead of the grant, so that the grant only
-  // selects among them.
+  // deficit update. the layer charge comes from flops, while charge_one_i rests on the input
+  // element, so every charged value is formed ahead and charge_one_i and the grant only select.
   always_comb begin
     for (int unsigned t = 0; t < NumTenants; t++) begin
       deficit_t top;
@@ -68,8 +69,10 @@ module spt_rot_arb
       top = deficit_t'(weight_i[t]) * deficit_t'(Quantum);
       refilled = deficit_q[t] + top;
       capped = refilled < top ? refilled : top;
-      kept_charged = deficit_q[t] - deficit_t'(charge_i[t]);
-      capped_charged = capped - deficit_t'(charge_i[t]);
+      kept_charged = charge_one_i[t] ? deficit_q[t] - deficit_t'(1) :
+          deficit_q[t] - deficit_t'(layer_charge_i[t]);
+      capped_charged = charge_one_i[t] ? capped - deficit_t'(1) :
+          capped - deficit_t'(layer_charge_i[t]);
       granted = gnt_valid && gnt_tenant == spt_tenant_t'(t);
       if (flush_i[t]) begin
         deficit_d[t] = '0;
