@@ -639,8 +639,10 @@ is shown only in the following cycle. Two tenants that take turns therefore also
 reads back to back.
 
 The element's last column step and the release of its y buffer are registered one step ahead, so the
-decision reads them from flops, and the arbiter forms each tenant's charged deficit, with and
-without a refill, before the grant selects one of them. A tenant whose load is reading cannot be
+decision reads them from flops. The arbiter forms each tenant's charged deficits without the
+ingress element, with and without a refill and for a charge of one and of the head's layers, so
+that the head classification of the element and the grant only select one of them. Each tenant's token is
+likewise formed before the grant selects it. A tenant whose load is reading cannot be
 granted, but it still blocks the refill while its deficit is positive, as it would if it were
 requesting. Otherwise a tenant with no deficit left could be refilled in the cycle of another
 tenant's pop, and the shares would drift from the weights.
