@@ -954,6 +954,12 @@ margin of 260 ps, and 42.0 ps less than before the a-priori block, with no chang
 The arbiter's worst path starts at the element tag input (``ing_rot_elem_i``) and runs through the
 head classification and the grant to a deficit.
 
+Under the half-period port budgets, ``make sta DESIGN=spt_rot`` on the RTL of commit 8c6a6af misses
+setup at WC by 31.9 ps at one deficit register (``u_arb.deficit_q[46]``), on that path through the
+tag difference, the request and the round-robin pick, and hold at BC by 1.9 ps at the Q buffer
+write-data pins. Setup at BC (+581.2 ps), hold at WC (+2.2 ps), recovery (+1314.5 ps at WC,
++1309.0 ps at BC) and removal (+2.2 ps at WC, +19.2 ps at BC) are met.
+
 The output ports and the nets of the Q buffer macros below were measured on the netlist of commit
 fc875be and have not been measured again.
 
