@@ -1295,9 +1295,34 @@ from -178.0 ps at the write-data pins before the repair: hold +19.9 ps at BC and
 setup +391.5 ps at WC and +769.0 ps at BC, recovery +1243.2 ps at WC and +1259.0 ps at BC, removal
 +47.6 ps at WC and +45.0 ps at BC. Global routing ended without overflow. The run was stopped in the
 second pass of detailed routing, after a first pass that ended with 2,940 violations at
-15.7 GB, so the part has no routed result. A column is read at least two cycles after the
-commit of its matrix, so writing it one cycle later changes no read, and ``make unit UNIT=spt_rot``
-passes.
+15.7 GB, so the part has no routed result. The second layout (commit 14998cb, 3 cores) repeated
+clock-tree synthesis exactly and ended global routing without overflow, with setup +380.7 ps at WC
+and hold +19.9 ps at BC and +39.9 ps at WC after 782 more hold buffers at 474 endpoints. Its
+detailed router was killed by the kernel for lack of memory at 15.3 GB, halfway through its first
+pass, while two syntheses and the helpers' builds ran beside it. The part is listed after these two
+attempts. A column is read at least two cycles after the commit of its matrix, so writing it one
+cycle later changes no read, and ``make unit UNIT=spt_rot`` passes.
+
+On the RTL of this landing the units' netlists were made again and the tops timed against their
+models. ``make sta DESIGN=spt_engine`` passes on commit 14998cb with setup +302.2 ps at WC (into the
+product register of ``spt_rts_apri``) and +946.9 ps at BC, hold +11.1 ps at WC and +8.1 ps at BC,
+and 306,565 cells. ``make sta DESIGN=spt_qrd`` passes on the same commit with setup +165.7 ps at WC,
+from the weight bits of ``cfg_i`` at half a period to the quantum credit of the QR's arbiter, and
+hold +2.2 ps at WC and +8.5 ps at BC (545,549 cells). The models of the three units pass
+``make sta-model``. ``make sta DESIGN=spt_top_reduced`` (top of commit 5d0df28, 272,312 cells with
+the engines as black boxes) fails setup at WC by 446.4 ps, from ``s_axis_fe_tuser`` at half a period
+to the store's slot count, because the front-end stream enters without an input register, and hold
+by 20.0 ps at both corners at the write-address pins of the front end's row RAM, which take the input
+ports straight. ``make sta DESIGN=spt_top_array`` (283,342 cells with the three units as black boxes) fails setup at WC by
+49.0 ps at the ``apri_tenant_ready`` outputs, which are formed within the cycle from the a-priori
+tracker's current-job fields through the room count of the a-priori buffer, with setup +600.9 ps at
+BC, hold +11.1 ps at WC and +1.4 ps at BC at the write-data pins of the store's a-priori RAM, and
+recovery and removal met in both tops (removal +16.8 ps at WC). Every unit's worst path ending
+inside the array top meets setup, the tightest the ingress with +35.2 ps, with the rotation's model made from its netlist of commit 8c6a6af (the same top figures with that of 14998cb). An OpenSTA query on the
+same netlists (not kept in the tree) found the paths from a flop to a flop of each top's own logic
+met, with setup +230.5 ps (reduced) and +35.4 ps (array) at WC and hold +1.4 ps at BC in both, so
+both misses sit at the block's own ports. The constraint file gives those ports the same half
+period as a unit's, and the specification states no budget for them.
 
 The antenna and channel streams pass through an input register, and the antenna buffer's write
 port is registered as well, because the tenant bits of TUSER select among every per-tenant table of
@@ -1328,6 +1353,11 @@ clock-tree synthesis it had setup +33.7 ps at WC (at ``desc_ing_rd_gnt_o``, unde
 the feedthrough exception), hold +10.0 ps at BC, recovery +819.4 ps at WC and +1055.3 ps at BC, and
 removal +41.8 ps at WC and +26.9 ps at BC, with the reset tree buffered from ``rst_n``. Its global
 routing then ended with 118 overflows (``GRT-0116``), so its layout has no routed result.
+``spt_ingress_track`` passes on the RTL of commit 14998cb (``make pnr DESIGN=spt_ingress_track``,
+3 cores, 1 h 5 min, 7.3 GB peak): 15,286 cells and 2 macros, 2,416.7 um^2, setup +275.8 ps at WC
+and +786.0 ps at BC, hold +41.4 ps at WC and +9.7 ps at BC, recovery +957.5 ps at WC and
++1127.7 ps at BC, removal +41.4 ps at WC and +40.4 ps at BC, 0 DRC and 0 unrouted nets. Its hold
+repair met the list macros' write pins, which ``make sta`` before layout fails by 20.0 ps.
 
 Units under about 40,000 cells after synthesis are laid out whole at 40 % utilization and a
 placement density of 0.60. ``spt_llr`` uses 18 %, because its pins need a longer perimeter than its

@@ -127,16 +127,12 @@ Clock figures assume 384 MHz. Figures of the test lists come from the last compl
 | Rotation interval at n layers | every 4 cycles at 4 layers, every 8 at 8 | max(4, n) cycles at every n | `make unit UNIT=spt_rot` |
 | Line and branch-arm coverage of `rtl/` over both builds' top-level tests | at least 90 %, every cover point hit | lines 99.4 %, branch arms 97.9 %, 42 of 42 cover points, and every checker cover point hit | `make coverage-merge` in `.ci/run` (commit 43662bb) |
 | Mutants (36 drawn one-line faults and five placed by hand) | every one killed, proved equivalent or waived (at most two) | 39 killed, 1 proved equivalent by eqy (m06), 1 waived (m51, an enable of data flops that every reader takes only with their valid bit), as `dv/mutants/mutants.tsv` records them. m15 and m16 left the table because their lines in the ingress's job tracking are gone, and m51 and m52 were drawn from the changed files in their place; m30's line in the engine's stage 3 is gone and m50 is placed on the same cross term | `make mutants` in `.ci/run` for every row but m51 and m52, which ran alone (`python3 dv/mutants/run.py --units ingress m51 m52`) |
-| Timing of `spt_engine`, netlist without wires, RTL of commit ff56248 (the engine's RTL on this landing) | no negative slack at 384 MHz at WC and BC, and at least 260 ps of setup slack at WC | setup +232.7 ps (WC, from the search sequencer's a-priori bit register to the reach register of `spt_rts_apri`, below the 260 ps margin, known issue) and +1464.7 ps (BC), hold +67.2 ps (WC) and +14.1 ps (BC), 307,470 cells; +283.7 ps (WC) on commit f6aaeef with the 24-bit center scale, +335.5 ps (WC) on commit 3323385 with the bit-loop prefix adder, +255.3 ps on commit e0b9edb, and +217.0 ps with an equivalent split of the context part, which was taken back | `make synth DESIGN=spt_engine`, `make sta DESIGN=spt_engine` |
-| Timing of `spt_qrd` alone, RTL of commits 588427a, e590a6e and 95ba67d (the same figures on each) | the same | setup +309.7 ps (WC) and +1126.2 ps (BC), hold +80.3 ps (WC) and +28.2 ps (BC), 541,232 cells | `make synth DESIGN=spt_qrd`, `make sta DESIGN=spt_qrd` |
-| Timing of `spt_rot` alone, RTL of commits a188b93 (with the a-priori block) and 95ba67d (the same figures on both) | the same | setup +343.6 ps (WC) and +1231.9 ps (BC), hold +78.4 ps (WC) and +36.3 ps (BC), 526,813 cells; before the a-priori block +385.6 ps (WC) | `make synth DESIGN=spt_rot`, `make sta DESIGN=spt_rot` |
-| Timing of `spt_top_reduced` with 16 engine models, RTL of commit efda496 (the engine's netlist from commit e71c135; the later changes of the reduced build are inside the engine) | no negative slack at 384 MHz at WC and BC | setup +155.2 ps (WC, from `s_axis_fe_tuser` to the store's slot count) and +1095.1 ps (BC), hold +54.9 ps (WC) and +1.4 ps (BC, at the write-data pins of the store's a-priori RAM), 240,533 cells without the engines | `make synth DESIGN=spt_top_reduced SYN_KEEP_UNITS=1`, `make sta DESIGN=spt_top_reduced` |
-| Timing of `spt_top_array` with the engine, QR and rotation models, RTL of commit dba8f54 (the QR and rotation netlists of commit 95ba67d, the engine netlist of commit e71c135) | no negative slack at 384 MHz at WC and BC | setup +41.9 ps (WC, from the rotation's antenna read beat, unbuffered into 33 pins, to the ingress's a-priori block) and +1240.5 ps (BC), hold +48.2 ps (WC) and -1.7 ps (BC) at the Q buffer write pins of `spt_rot` (known issue), 284,042 cells without the three units; on commit efda496, before the rotation had its own flush copy, setup -115.9 ps (WC) | `make synth DESIGN=spt_top_array SYN_KEEP_UNITS=1`, `make sta DESIGN=spt_top_array` |
-| Synthesized `spt_top_reduced` at one engine, from X in Icarus, RTL of commit a188b93 (with soft-input detection) | every control output known after reset | known in all 275 cycles checked after reset, the a-priori ready outputs among them | `make netsim` (`netsim-reset`) |
-| The same netlist, `NETSIM_TEST` replayed from X | passes one top-level test against the model | passes: every output as in the RTL in 2,663 cycles, 64 of 64 beats as in the model (no flagged job in this test) | `make netsim` (`netsim-replay`) 
-| The reduced build at one engine, RTL of commit bc21711 (this landing's engine, antenna and input-stage RTL; the context part of the tree search, which a Yosys equivalence check showed equal to the RTL it replaced, came later), with a flagged test replayed (`NETSIM_TEST` with `--apri=uniform`: one tenant, 4 layers, 16-QAM, two flagged jobs of 32 elements) | passes one flagged top-level test against the model | passes: known in all 275 cycles after reset; every output as in the RTL in 2,664 cycles, 64 of 64 beats as in the model; the same on commit e71c135 | `make netsim-synth`, then `make netsim NETSIM_TEST="--test=random --apri=uniform --tenants=1 --layers=4 --qam=16 --elems=32 --group=32 --jobs=2 --list=4 --sparse=4 --snr-db=12 --seed=netsim_apri"` |
-| The reduced build at one engine, RTL of commit 2a349d1 (engine netlist of commit f6aaeef, whose engine RTL is the same), flagged `NETSIM_TEST` (`--apri=uniform`) | leaves reset with every control output known, and the replay matches the RTL | passes: reset from X 275 cycles, replay 2,664 cycles with every output as in the RTL and 64 beats as in the model | `make netsim-synth SYN_KEEP_UNITS=1`, `make netsim` |
-| Timing of `spt_rot`, netlist without wires, RTL of commit 2a349d1 | at least 260 ps of setup slack at WC, hold met at BC | setup +350.2 ps (WC), +1217.0 ps (BC), hold +78.8 ps (WC), +36.5 ps (BC), 525,186 cells | `make synth DESIGN=spt_rot`, `make sta DESIGN=spt_rot` |
+| Timing of `spt_engine`, netlist without wires, RTL of commit 14998cb (the engine's RTL on this landing) | no negative slack at 384 MHz at WC and BC, and at least 260 ps of setup slack at WC | setup +302.2 ps (WC, into the product register of `spt_rts_apri`) and +946.9 ps (BC, from an input port), hold +11.1 ps (WC) and +8.1 ps (BC), recovery +1317.8 ps (WC) and +1309.2 ps (BC), removal +16.8 ps (WC) and +8.1 ps (BC), 306,565 cells; +232.7 ps (WC) on commit ff56248, +283.7 ps on commit f6aaeef and +335.5 ps on commit 3323385 | `make synth DESIGN=spt_engine`, `make sta DESIGN=spt_engine` |
+| Timing of `spt_qrd` alone, RTL of commit 14998cb (the level constants changed after it only in the form of a struct) | the same | setup +165.7 ps (WC, from the weight bits of `cfg_i` to the quantum credit of the QR's arbiter, below the 260 ps margin, known issue) and +497.5 ps (BC), hold +2.2 ps (WC) and +8.5 ps (BC), recovery +1314.5 ps (WC) and +1309.0 ps (BC), removal +2.2 ps (WC) and +19.2 ps (BC), 545,549 cells; +309.7 ps (WC) on commit 95ba67d under the quarter-period port budgets | `make synth DESIGN=spt_qrd`, `make sta DESIGN=spt_qrd` |
+| Timing of `spt_rot` alone, RTL of commit 8c6a6af (the rotation's RTL on this landing) | at least 260 ps of setup slack at WC, hold met at BC | fails: setup -31.9 ps (WC, one endpoint, from the tag of `ing_rot_elem_i` through the head classification, the request and the round-robin pick into a deficit of the arbiter, known issue) and +581.2 ps (BC), hold +2.2 ps (WC) and -1.9 ps (BC, at the Q buffer write-data pins, known issue), recovery +1314.5 ps (WC) and +1309.0 ps (BC), removal +2.2 ps (WC) and +19.2 ps (BC), 535,998 cells; -53.1 ps (WC) with -1,049.5 ps in all on commit 14998cb, before the arbiter formed its charged deficits ahead of the late charge bit, and +343.6 ps (WC) on commit 95ba67d under the quarter-period port budgets | `make synth DESIGN=spt_rot`, `make sta DESIGN=spt_rot` |
+| Timing of `spt_top_reduced` with 16 engine models, RTL of commit 5d0df28 (the engine netlist of commit 14998cb, whose engine RTL is the same) | no negative slack at 384 MHz at WC and BC | fails: setup -446.4 ps (WC, from `s_axis_fe_tuser` to the store's slot count, with the block's own inputs at half a period, known issue) and +481.7 ps (BC), hold -20.0 ps (WC and BC, at the write-address pins of the front end's row RAM, straight from the input ports), recovery +1317.8 ps (WC) and +1309.2 ps (BC), removal +16.8 ps (WC) and +8.1 ps (BC), 272,312 cells with the engines as black boxes. The paths from a flop to a flop of the top's own netlist meet both checks, with +230.5 ps of setup at WC and +1.4 ps of hold at BC, by an OpenSTA query on the same netlist and constraints that is not kept in the tree | `make synth DESIGN=spt_top_reduced SYN_KEEP_UNITS=1`, `make sta DESIGN=spt_top_reduced` |
+| Timing of `spt_top_array` with the engine, QR and rotation models, RTL of commit 5d0df28 (engine and QR netlists of commit 14998cb, rotation netlist of commit 8c6a6af, and the same figures with the rotation of 14998cb) | no negative slack at 384 MHz at WC and BC | fails: setup -49.0 ps (WC, from the current-job fields of the a-priori tracker to the output `apri_tenant_ready`, five endpoints with -155.0 ps in all, known issue) and +600.9 ps (BC), hold +11.1 ps (WC) and +1.4 ps (BC, at the write-data pins of the store's a-priori RAM), recovery +1317.8 ps (WC) and +1309.2 ps (BC), removal +16.8 ps (WC) and +19.1 ps (BC), 283,342 cells with the three units as black boxes. The paths from a flop to a flop of the top's own netlist meet setup with +35.4 ps at WC (into the ingress's a-priori block) and hold with +1.4 ps at BC, by an OpenSTA query with the rotation of 14998cb that is not kept in the tree. The hold miss at the Q buffer write pins lies inside the rotation's model and is not seen here | `make synth DESIGN=spt_top_array SYN_KEEP_UNITS=1`, `make sta DESIGN=spt_top_array` |
+| The reduced build at one engine, synthesized, from X in Icarus, RTL and engine netlist of commit 14998cb | leaves reset with every control output known, and replays top-level tests as the RTL ran them | passes: every control output known in all 275 cycles after reset, and every output as in the RTL and every beat as in the model in four replays: the default `NETSIM_TEST` (2,664 cycles, 64 beats), the flagged test (`--apri=uniform`, 2,665 cycles, 64 beats), `--test=short_jobs_close --apri=gaussian` (789 cycles, 10 beats, five closes followed at once by the next job on each of the front-end and a-priori streams) and `--test=tag_wrap_malformed` (10,314 cycles, 4 beats). The one-hot picks of the job tracking (commit 6baed7c) came later and were not simulated as a netlist | `make netsim-synth SYN_KEEP_UNITS=1`, then `make netsim` with each `NETSIM_TEST` (`doc/implementation.rst`) |
 | Layout of `spt_csr` under the half-period port budgets, with recovery and removal, RTL of this landing | every net routed, no DRC violation, no negative slack at WC and BC | passes: setup +246.59 ps (WC), +429.93 ps (BC), hold +36.09 ps (WC), +22.47 ps (BC), recovery +726.25 ps (WC), +1005.69 ps (BC), removal +52.58 ps (WC), +51.92 ps (BC), 17,286 cells, 0 DRC violations, 0 unrouted nets; `spt_desc` failed global routing with 118 overflows on its second attempt, and `spt_rot_qbuf` was stopped in detailed routing (known issues) | `make pnr DESIGN=spt_csr`, read by `scripts/pnr_report.py` |
 | Layout of each unit, under the earlier quarter-period port budgets and on earlier RTL | every net routed, no DRC violation, no negative slack at WC and BC | passes for `spt_desc`, `spt_tse_load`, `spt_sched`, `spt_llr`, `spt_ingress_jobs`, `spt_csr` (setup +954.0 ps WC, +1142.3 ps BC, hold +81.9 ps WC, +36.8 ps BC), `spt_ingress_chan` (setup +49.7 ps WC, +721.8 ps BC, hold +79.0 ps WC, +15.7 ps BC, RTL of commit 95ba67d), `spt_ingress_track` (setup +417.8 ps WC, +1175.7 ps BC, hold +78.8 ps WC, +35.7 ps BC, RTL of commit 95ba67d), `spt_rts_seq` (setup +420.4 ps WC, +880.5 ps BC, hold +82.5 ps WC, +37.2 ps BC, RTL of commit 83d61aa), `spt_rts_row` (setup +289.6 ps WC, +841.2 ps BC, hold +109.5 ps WC, +54.8 ps BC, 27,425 cells, RTL of commit e71c135), `spt_rts_apri` (setup +136.0 ps WC, +1093.4 ps BC, hold +76.4 ps WC, +37.7 ps BC, 23,392 cells, RTL of commit 5ea1bd6; both parts changed afterwards by the registered class-2 layer of the search's working row, which was not laid out) and `spt_rot_arb` (setup +883.0 ps WC, +1109.1 ps BC, hold +131.7 ps WC, +59.3 ps BC, 954 cells, RTL of commit e047a78), `spt_qrd_arb` (setup +1189.4 ps WC, +1602.4 ps BC, hold +96.8 ps WC, +43.5 ps BC, 3,342 cells, RTL of commit e047a78), `spt_qrd_sqrt` (setup +767.4 ps WC, +1722.0 ps BC, hold +95.8 ps WC, +46.7 ps BC, 10,479 cells), `spt_qrd_seq` (setup +483.0 ps WC, +1004.7 ps BC, hold +82.5 ps WC, +36.0 ps BC, 16,693 cells), `spt_qrd_out` (setup +1151.2 ps WC, +1568.8 ps BC, hold +80.0 ps WC, +43.1 ps BC, 21,770 cells; these three on the RTL of commit f6aaeef, which is this landing's RTL for them), `spt_tse_list` (setup +103.00 ps WC, +1066.99 ps BC, hold +29.63 ps WC, +37.87 ps BC, 0 DRC violations, 0 unrouted nets, `make pnr DESIGN=spt_tse_list` on the RTL of commit 65e70b0); the others fail or were not finished (known issue) | `make pnr DESIGN=<unit or part>`, read by `scripts/pnr_report.py` |
 
@@ -156,21 +152,21 @@ runner reads.
 | `top_vector_credit` fails | With the reset quotas the 1-layer victim's vector queue never fills, so no read finds its writer out of credit. `top_vector_credit_small_quota` reaches that state and passes. |
 | `top_reduced_vector_credit_small_quota` fails | 24 of the 32 required reads find the writer out of credit, because the front-end source refills the victim's queue more slowly than the rotation. `top_reduced_vector_credit` passes with 45. |
 | `top_tenant_reconfig` and `top_reduced_tenant_reconfig` fail | The reconfigured tenant holds its whole quota of 64 contexts at a refill in every window, so by the specification it is not contending and no window can be judged. With a quota of 96, `top_tenant_reconfig_large_quota` and `top_reduced_tenant_reconfig_large_quota` judge 20 windows each and pass. `top_reduced_tenant_reconfig` passed while every window was judged. |
-| Q buffer hold met only in a layout that has not run | The Q buffer macros of `spt_rot` are now written from a register in the part `spt_rot_qbuf`, which is laid out with them, and its layout was stopped in the second pass of detailed routing for lack of time (2,940 violations after the first), after clock-tree synthesis met hold at these pins with +19.9 ps at BC (5,075 hold buffers) and global routing ended without overflow. Before layout the register misses hold at the write-data pins at BC by 2.0 ps (flop clock-to-q against the macro's hold time of 50.0 ps, ideal clocks, no wires), and the read-address inputs by 20.0 ps against the 30 ps input minimum, so `make sta DESIGN=spt_rot_qbuf` fails, and so will `make sta` of `spt_rot` and of the array top. A routed layout of the part is still needed to show both met. |
+| Q buffer hold not shown by a routed layout | The Q buffer macros of `spt_rot` are written from a register in the part `spt_rot_qbuf`, which is laid out with them. Before layout the register misses hold at the write-data pins at BC by 1.9 ps (`make sta DESIGN=spt_rot`), and the read-address inputs by 20.0 ps against the 30 ps input minimum, so `make sta` of `spt_rot` and `spt_rot_qbuf` fails. Two layouts of the part met hold after clock-tree synthesis (+19.9 ps at BC, 5,075 hold buffers at 1,084 endpoints) and after global routing (+19.9 ps at BC and +39.9 ps at WC, setup +380.7 ps at WC, no overflow, 782 more hold buffers), but neither has a routed result: the first was stopped in the second pass of detailed routing for lack of time, and the second (`make pnr DESIGN=spt_rot_qbuf` on commit 14998cb) was killed by the kernel for lack of memory at 15.3 GB in its first pass. The part is listed after these two attempts. |
 | Layout incomplete | `spt_rstore` now passes clock-tree synthesis with hold met (+20.0 ps at BC, setup +211.4 ps at WC) once its macros have rows and a leaf buffer each, but its hold repair still adds 7,463 buffers, because the last level of the macro clock tree fans out along the die edge and its slot write port runs straight from input pins to the macros. Its layout was not finished. `spt_egress`, with the store's macro and clock settings, ends global routing with no overflow, setup +4.05 ps at WC and hold +15.78 ps at BC, but its detailed router was killed for lack of memory (24.4 GB) at 10 % of its first pass, on its second layout. `spt_ingress_ant` is laid out by an element-table part (37,607 cells) and a stream part (19,806 cells with 32 macros). The first layout of the stream part (`make pnr DESIGN=spt_ingress_ant_stream` on commit 5ea1bd6) stopped in clock-tree synthesis: 2,971 endpoints missed hold, because its 32 macros and its input register are written straight from its pins, and the repair reached the resizer's buffer cap after 5,914 buffers. Its second layout, with the store's halo, clock pin and hold-repair settings (commit e047a78), stopped in macro placement, because with the wider halo its 32 macros take 24,497 of the 28,787 um^2 of the core at 40 % (`MPL-0003`), so it is listed after two attempts with no timing figure; a third would need the store's 25 % utilization as well. The table part was laid out twice, and both runs were stopped by hand in detailed routing. At 40 % utilization (commit 5ea1bd6) the repair after global routing left setup at -28.0 ps at WC on `apri_accepted_o`, and the first routing pass reached 80 % with 7,795 violations at 10.9 GB. At 25 % (commit 1fadd83) the same repair left -166.9 ps at the same port. The accepted a-priori count is formed from the table's inputs through a population count to that port within the cycle, and the stream part adds it to its element-in count in the same cycle, so the path spends both parts' port budgets. The part is listed after two attempts, with -28.0 ps before detailed routing as its best figure. |
 | Units past the layout size | `spt_tse` is laid out by five parts: `spt_tse_list` (43,339 cells, laid out whole in 1 h 49 min with a peak of 13.3 GB) and `spt_tse_load` pass, `spt_tse_ctx` (the context state, issue, write-back and row RAMs, 40,163 cells with 26 macros, 0.4 % over the size) and `spt_tse_apri` (29,859 cells, at 22 % utilization for its 5,222 pins) are not laid out, and `spt_tse_pd` is cut into `spt_tse_pd_terms` (38,698 cells, setup +505.7 ps at WC with the quarter-period port delays of a part, `make sta DESIGN=spt_tse_pd_terms`) and `spt_tse_pd_child` (24,259 cells), neither laid out, so `PNR_OVERSIZE` is empty but `make pnr DESIGN=spt_tse` has not been run to its end. `spt_qrd` and `spt_rot` are laid out by their parts (`PNR_PARTS_spt_qrd`, `PNR_PARTS_spt_rot`), `spt_rot_mac`, `spt_qrd_lanes` and `spt_qrd_pivot` at 4, 2 and 3 lanes (`PNR_PARAMS_<part>` in `syn/config.mk`). Every part synthesizes under the size, `spt_qrd_load` (38,699 cells) and `spt_qrd_pivot` (38,514) within 4 % of it (`make synth DESIGN=<part>`), and the Results give the layouts that ran. The own logic of `spt_rot` outside its parts (37,509 cells and 32 macros: the Q buffer RAM, the two y buffers and each tenant's buffer state) and of `spt_qrd` (6,692 cells, 24 macros) is synthesized (`make synth-glue`) but not laid out, as for every unit cut into parts. `spt_rts` (87,344 cells whole) is cut into four parts of 14,457 to 25,767 cells, and its own logic (14,796 cells, mostly the selection of the context's a-priori block and of the chosen bit's lambda) is not laid out. |
-| `spt_engine` setup margin moves with the mapping | The engine misses its 260 ps margin with +232.7 ps at WC on this landing's RTL (commit ff56248), on the path from the search sequencer's a-priori bit register into the reach register of `spt_rts_apri`, whose RTL that commit did not change. It met the margin with +283.7 ps on commit f6aaeef and +335.5 ps on commit 3323385 before the prefix adder was written in vector form, but on commit e0b9edb, which differs only in the form of two adders that are on none of its worst paths, it had +255.3 ps, and a split of `spt_tse_ctx` into two parts, equal to it by a Yosys equivalence check, gave +217.0 ps on the energy terms of `spt_tse_pd_terms`, whose RTL it did not change. The products of the first partial-distance stage are now sums of decoded signed shifts in an explicit carry-save tree and the later adds use a prefix adder, because the generic mapping (`SYNTH_ARGS=-noabc`) turned `*` and plain `+` into structures whose depth changed with unrelated RTL. Paths that still use plain operators move by up to about 130 ps between netlists in which their own RTL did not change (`spt_llr` gave +358.2, +223.9 and +324.7 ps on three netlists of unchanged RTL, and the a-priori products of `spt_rts_apri` +222.5 to +362.8 ps), so a later change elsewhere can take the engine under the margin again. |
+| `spt_engine` setup margin moves with the mapping | The engine meets its 260 ps margin with +302.2 ps at WC on this landing's RTL (commit 14998cb), but missed it with +232.7 ps on commit ff56248, which differs only in the reset copies of its units, on the path from the search sequencer's a-priori bit register into the reach register of `spt_rts_apri`. It met the margin with +283.7 ps on commit f6aaeef and +335.5 ps on commit 3323385 before the prefix adder was written in vector form, but on commit e0b9edb, which differs only in the form of two adders that are on none of its worst paths, it had +255.3 ps, and a split of `spt_tse_ctx` into two parts, equal to it by a Yosys equivalence check, gave +217.0 ps on the energy terms of `spt_tse_pd_terms`, whose RTL it did not change. The products of the first partial-distance stage are now sums of decoded signed shifts in an explicit carry-save tree and the later adds use a prefix adder, because the generic mapping (`SYNTH_ARGS=-noabc`) turned `*` and plain `+` into structures whose depth changed with unrelated RTL. Paths that still use plain operators move by up to about 130 ps between netlists in which their own RTL did not change (`spt_llr` gave +358.2, +223.9 and +324.7 ps on three netlists of unchanged RTL, and the a-priori products of `spt_rts_apri` +222.5 to +362.8 ps), so a later change elsewhere can take the engine under the margin again. |
 | Soft-input pass at a small budget | When an element exhausts its budget, a bit without a counter-hypothesis gets LD of C + abs(a) with the ML bit's sign, so LE is plus or minus C in the direction the a-priori already favoured. In the bit-exact model at 4-layer 64-QAM, 0 dB, L = 8, K = 15, a second, soft-input link pass counted 137 block errors of 768 against 44 in the first. The rule follows the specification; the soft-input targets are met at the unlimited budget. |
-| Netlist simulation is partial | The netlists simulated are those of commit 2a349d1 with the engine netlist of f6aaeef (Results), and before that of commit bc21711. The later context part of the tree search was shown equal to the RTL before it by a Yosys equivalence check that is not kept, and was not simulated as a netlist. The default `NETSIM_TEST` has no flagged job; the flagged run passes when named on the command line (Results), but `make netsim` does not run it by default. A replay of `top_reduced_apri_mixed` (40,501 cycles) was stopped after 75 minutes in Icarus without a result. The full-size reduced build is too large to simulate here, and the array build has no netlist simulation. |
-| Thin setup margins at the array top | The array top meets setup with +41.9 ps at WC before layout (`make sta DESIGN=spt_top_array`), from the rotation's antenna read beat, which the rotation's model drives unbuffered into 33 pins with a slew of 2,299.5 ps, to the ingress's a-priori block. Its tenant flush had taken the top to -115.9 ps on commit efda496: `flush_q` of `spt_csr` drives about 600 loads through one chain of buffers, and the rotation's element pop, which depends on the flush within the cycle, carried the end of that chain into the antenna buffer. The rotation now takes a flush copy of its own. The flush net itself still runs as one chain, and wires will take more than either margin. The a-priori stream now passes through an input register as the antenna and channel streams do. The reduced top's hold at BC is +1.4 ps at the store's a-priori RAM write-data pins, driven from a store flop with no logic between. |
+| Netlist simulation is partial | The netlist simulated is the reduced build at one engine on commit 14998cb (Results). The job tracking's one-hot picks came later and were shown equal to the search they replaced by a Yosys equivalence check that is not kept, but were not simulated as a netlist. The default `NETSIM_TEST` has no flagged job, and the flagged, short-job and tag-wrap replays are named on the command line. Icarus replays about 3 to 5 cycles a second, so a test much past 10,000 cycles is out of reach (a replay of `top_reduced_apri_mixed`, 40,501 cycles, was stopped after 75 minutes). The replays show the netlist equal to the RTL on tests that the RTL passes. The full-size reduced build is too large to simulate here, and the array build, the Q buffer part among it, has no netlist simulation. |
+| The array top misses setup at its a-priori ready outputs | `make sta DESIGN=spt_top_array` misses setup at WC by 49.0 ps at `apri_tenant_ready`, whose bits are formed within the cycle from the a-priori tracker's current-job fields through the room count of the a-priori buffer, against an output budget of half a period. A register on these bits would move them a cycle, which the specification's ready rule does not allow as written. `flush_q` of `spt_csr` still drives about 600 loads through one chain of buffers (about 600 ps before layout), and wires will add to every path through it. The hold at BC is +1.4 ps at the store's a-priori RAM write-data pins, driven from a store flop with no logic between. |
 | Reset ends seen through `irq` | `top_apri_reset_end` finds the cycle in which a tenant reset ends from the fall of `irq`, because no port shows it. A design that delayed both the end of the reset and the clearing of the interrupt registers by the same number of cycles would pass. While the test waits for that cycle it holds every tenant's output and the other tenants' a-priori beats for about 35 cycles. A beat of the next job that is also an overrun is tested on every input stream (`top_apri_next_overrun`, `top_antenna_next_overrun`, `top_channel_next_overrun`, `top_reduced_frontend_next_overrun`). The array tests set each case up by the count of released units that the ready model takes from the design's release probes, and the front-end stall case reaches a record header, so an overrun in the vector phase with no credit left is not tested. |
 | Flops without reset that move internal timing | A lookup of a stale tag by the antenna buffer made the cycle count of `top_chan_far_ahead` depend on the random initial values. It is fixed, and `top_chan_far_ahead` repeats its run with a second set of initial values and requires the same ports in every cycle, and so the same cycle count. In a trace of that test under three sets of initial values, `lend_ok_q` of the scheduler had no reset and is now reset. `live_hit` of the antenna buffer, `head_stale` of the rotation and the a-priori bit of the store's head entry still differ, only while their valid bits are low, and a checker assertion now fails if one of them is used then. `charge_q` of the scheduler and `head_apri_q` of the antenna buffer are loaded every cycle, also from an empty head, and checker assertions fail if an issue charges a head that was not valid or if the a-priori bit decides an offer while the head is not valid (each shown to fail on a planted copy). `head_group_q` of the antenna buffer is loaded the same way, and its uses sit behind the same valid bits, but it has no assertion of its own. Six lines of the array list and five of the reduced list compare every output port in every cycle under two sets of initial values, and all pass, but they see only ports. The data fields of the outputs differ while their VALID is low, which AXI allows, so they are compared only while VALID is high. |
 | Paths across layout parts | The parts of `spt_rts`, `spt_ingress_ant`, `spt_tse`, `spt_tse_pd`, `spt_qrd` and `spt_rot` keep every register where it was, so some paths leave a part and come back within one cycle or cross two parts (the a-priori part's layer choice into the working row and back, the antenna buffer's head read into the element table and back, the row RAM read of `spt_tse_ctx` into the first partial-distance stage). Each part alone sees half of the period at each port, and each combinational path between its ports a quarter of the period of its own (the Spinetail-MIMO implementation lists them under Port budgets), so these paths are checked only when the whole unit or top is timed. The element-table part of the antenna buffer (37,607 cells) is 6 % under the size at which a unit is laid out whole. |
 | Reduced lane counts tested only per part | `unit_spt_rot_mac`, `unit_spt_qrd_lanes` and `unit_spt_qrd_pivot` run each part at its reduced and its shipped lane count against a model written from the specification's numeric rules, but `spt_qrd` and `spt_rot` as units run only at the shipped count. The pivot bench never sends a norm chunk in the cycle of a q-pass chunk, nor writes the chunk being read in that cycle, an ordering taken from the microarchitecture and not checked against `spt_qrd_seq`. The pivot part stores its input column while in reset, which is harmless in `spt_qrd` because the source of that input is reset too. |
-| Ingress tracking and level constants not timed | The ingress now learns every job once and keeps a window of six upcoming jobs per tenant and stream in flops with a list behind it in RAM, and the level constants form the center exponent in two new stages ahead of a shorter divider. Neither `spt_ingress_track`, `spt_ingress_jobs` nor `spt_lvlconst` was synthesized, timed or laid out on this RTL. The reduced build's front-end tracker keeps whole queue entries, about 6,500 flops and two RAM banks of 128 x 271 bits by count of the RTL, against about 2,200 flops before. |
+| Job tracking and level constants under the margin or before layout | `make sta` of `spt_ingress_jobs` gives +241.4 ps at WC (commit 6baed7c), 18.6 ps under the margin, on the quarter-period path from `flush_i` through the close requests to `lookup_take_o`; in the tops `flush_i` comes from a flop of `spt_csr`. `make sta DESIGN=spt_ingress_track` fails hold before layout at the 126 write pins of its list macros, which take the learn inputs straight from the ports (-20.0 ps against the 30 ps input minimum and the macro's 50 ps hold time); its layout meets hold there (Results). The reduced build's front-end tracker keeps whole queue entries, about 6,500 flops and two RAM banks of 128 x 271 bits by count of the RTL, and is neither synthesized alone nor laid out, because layouts take the array build's file list. |
 | Window refill at two closes a cycle not aimed at | The tracker refills one tenant's window a cycle, two jobs at most, round-robin over the tenants with room. `top_first_beat_at_8` sends a job's first beat exactly 8 cycles after its SUBMIT answer on every stream, after a close of the job before it from 2 cycles before that answer to the cycle before the beat. The `top_short_jobs_four_tenants` lines close short jobs of all four tenants in consecutive cycles of each stream, from full windows and lists, and the flagged ones close a job on the a-priori stream in every cycle for 128 cycles of each round. No fault-free stimulus closes more than one job a cycle on a stream, so these tests pass with a refill of one job a cycle. The second job of a refill serves a beat that closes two jobs (a beat of the next job that is an overrun or carries an early TLAST), and no test sends such beats for several tenants in a row. The first-beat tests also pass when every job reaches the trackers up to three cycles late, because the job is then still known in time for the beat. The checker assertion `a_learn_bound` catches a delay of two cycles or more, and of one cycle in the array build. |
 | Weak-layer tests that do not catch the old center scale | `top_reduced_weak_layer_center` passes on the RTL before the center exponent, because at channel codes of -2 to 2 the LLRs are 0 or 1 LSB. The `_signs` lines (64-QAM, codes -8 to 8) and `top_reduced_weak_center_directed` fail on that RTL. In the directed case byte 5 is 0, not negative, because the counter-hypotheses of bits 4 and 5 lie under half an LSB above lambda_ML, so the test requires the model's bytes and a byte 5 that is not positive. |
-| Port budgets across feedthroughs and the reset copies | Every combinational path between two ports of a unit or part gets a quarter period of its own, so a path through one takes a quarter period more than the cycle and is bounded only where `make sta` sees both of its ends. The reset copies and their nets to the units sit in `spt_core`, outside every layout, and are timed only by `make sta` of a top, which has no wires and was not run on this RTL. The reset port's minimum delay of 45 ps over-promises by about 10 ps at BC against the copy's own 34.4 ps. The delays are taken from the clock at the first flop the constraint file finds, so skew inside a unit is not counted. The tenant-ready bits are now formed in `spt_core` from the ingress's room flops and the enable and flush flops of `spt_csr`, and the checker assertion that tied them to enable and flush was taken out; the harness's ready model still checks every bit in every cycle of every top-level test. |
+| Units that miss the half-period port budgets | Every unit and part now gets half a period at each port and a quarter period on each path between two ports, and many paths that met the earlier quarter-period budgets no longer do. `make sta` fails for `spt_sched` (-101.6 ps at WC, a flush bit through the round-robin pick to the issue outputs, port to port), `spt_ingress_chan` (-175.6 ps, a beat judged against the tracker's current job to the close record, port to port), `spt_ingress_ant_table` (-512.4 ps, the a-priori unit's match over every buffered element to `apri_accepted_o`), `spt_ingress_ant_stream` (-978.3 ps at WC and -140.6 ps at BC, the flush through the beat judgement and coverage to `elem_in_o`), `spt_qrd_seq` (-63.7 ps, a dot result into its square) and `spt_rot` (-31.9 ps, the input element's tag through the head classification and the grant into the arbiter's deficit), and before layout for hold at RAM pins driven straight from input ports (`spt_rstore`, `spt_ingress_chan`, `spt_ingress_ant_stream`, `spt_ingress_track`, -20.0 ps). `spt_qrd` passes with +165.7 ps at WC and `spt_egress` with +77.0 ps, under the 260 ps margin. Most of these inputs come from flops of the driving unit, and the tops, which time the same paths whole, meet them (Results), so a budget by port, with small delays on registered ports, would bound them, and is not written. The block's own ports take the same half period, which the specification does not state, and both tops fail at their ports: the reduced build's front-end stream enters without an input register. Each path between two ports of a unit takes a quarter period beyond the cycle and is bounded only where `make sta` sees both of its ends. The reset copies and their nets sit in `spt_core` and are timed by `make sta` of the tops without wires (removal +16.8 ps at WC). The reset port's minimum delay of 45 ps over-promises by about 10 ps at BC against the copy's own 34.4 ps. The delays are taken from the clock at the first flop the constraint file finds, so skew inside a unit is not counted. The figures are in `doc/implementation.rst`. |
 | Coverage is line and branch only | Toggle and expression coverage are not collected. |
 | Power-up cycle of the tenant-ready bits not compared | The model is not compared in the first simulated cycle, before the first clock edge, where the asynchronous reset has not yet acted on flops that start at random values in Verilator. |
 | `top_reduced_record_close` catches only a full leak | It closes a front-end group in the cycle of its record's commit eight times and fails when the tenant's R slots are then gone. A fault that leaks on some of these closes but not all would pass. A close by a beat of the next job in that cycle is not tested, because the harness cannot send an overrun of a job that is not yet open on the source. |
