@@ -1308,21 +1308,22 @@ models. ``make sta DESIGN=spt_engine`` passes on commit 14998cb with setup +302.
 product register of ``spt_rts_apri``) and +946.9 ps at BC, hold +11.1 ps at WC and +8.1 ps at BC,
 and 306,565 cells. ``make sta DESIGN=spt_qrd`` passes on the same commit with setup +165.7 ps at WC,
 from the weight bits of ``cfg_i`` at half a period to the quantum credit of the QR's arbiter, and
-hold +2.2 ps at WC and +8.5 ps at BC (545,549 cells). The models of the three units pass
-``make sta-model``. ``make sta DESIGN=spt_top_reduced`` (top of commit 5d0df28, 272,312 cells with
-the engines as black boxes) fails setup at WC by 446.4 ps, from ``s_axis_fe_tuser`` at half a period
-to the store's slot count, because the front-end stream enters without an input register, and hold
-by 20.0 ps at both corners at the write-address pins of the front end's row RAM, which take the input
-ports straight. ``make sta DESIGN=spt_top_array`` (283,342 cells with the three units as black boxes) fails setup at WC by
-49.0 ps at the ``apri_tenant_ready`` outputs, which are formed within the cycle from the a-priori
-tracker's current-job fields through the room count of the a-priori buffer, with setup +600.9 ps at
-BC, hold +11.1 ps at WC and +1.4 ps at BC at the write-data pins of the store's a-priori RAM, and
-recovery and removal met in both tops (removal +16.8 ps at WC). Every unit's worst path ending
-inside the array top meets setup, the tightest the ingress with +35.2 ps, with the rotation's model made from its netlist of commit 8c6a6af (the same top figures with that of 14998cb). An OpenSTA query on the
-same netlists (not kept in the tree) found the paths from a flop to a flop of each top's own logic
-met, with setup +230.5 ps (reduced) and +35.4 ps (array) at WC and hold +1.4 ps at BC in both, so
-both misses sit at the block's own ports. The constraint file gives those ports the same half
-period as a unit's, and the specification states no budget for them.
+hold +2.2 ps at WC and +8.5 ps at BC (545,549 cells). The models of the three units pass ``make
+sta-model``. ``make sta DESIGN=spt_top_reduced`` (top of commit 5d0df28, 272,312 cells with the
+engines as black boxes) fails setup at WC by 446.4 ps, from ``s_axis_fe_tuser`` at half a period to
+the store's slot count, because the front-end stream enters without an input register, and hold by
+20.0 ps at both corners at the write-address pins of the front end's row RAM, which take the input
+ports straight. ``make sta DESIGN=spt_top_array`` (283,342 cells with the three units as black
+boxes) fails setup at WC by 49.0 ps at the ``apri_tenant_ready`` outputs, which are formed within
+the cycle from the a-priori tracker's current-job fields through the room count of the a-priori
+buffer, with setup +600.9 ps at BC, hold +11.1 ps at WC and +1.4 ps at BC at the write-data pins of
+the store's a-priori RAM, and recovery and removal met in both tops (removal +16.8 ps at WC). Every
+unit's worst path ending inside the array top meets setup, the tightest the ingress with +35.2 ps,
+with the rotation's model made from its netlist of commit 8c6a6af (the same top figures with that of
+14998cb). An OpenSTA query on the same netlists (not kept in the tree) found the paths from a flop
+to a flop of each top's own logic met, with setup +230.5 ps (reduced) and +35.4 ps (array) at WC and
+hold +1.4 ps at BC in both, so both misses sit at the block's own ports. The constraint file gives
+those ports the same half period as a unit's, and the specification states no budget for them.
 
 The antenna and channel streams pass through an input register, and the antenna buffer's write
 port is registered as well, because the tenant bits of TUSER select among every per-tenant table of

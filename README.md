@@ -158,7 +158,7 @@ runner reads.
 | `spt_engine` setup margin moves with the mapping | The engine meets its 260 ps margin with +302.2 ps at WC on this landing's RTL (commit 14998cb), but missed it with +232.7 ps on commit ff56248, which differs only in the reset copies of its units, on the path from the search sequencer's a-priori bit register into the reach register of `spt_rts_apri`. It met the margin with +283.7 ps on commit f6aaeef and +335.5 ps on commit 3323385 before the prefix adder was written in vector form, but on commit e0b9edb, which differs only in the form of two adders that are on none of its worst paths, it had +255.3 ps, and a split of `spt_tse_ctx` into two parts, equal to it by a Yosys equivalence check, gave +217.0 ps on the energy terms of `spt_tse_pd_terms`, whose RTL it did not change. The products of the first partial-distance stage are now sums of decoded signed shifts in an explicit carry-save tree and the later adds use a prefix adder, because the generic mapping (`SYNTH_ARGS=-noabc`) turned `*` and plain `+` into structures whose depth changed with unrelated RTL. Paths that still use plain operators move by up to about 130 ps between netlists in which their own RTL did not change (`spt_llr` gave +358.2, +223.9 and +324.7 ps on three netlists of unchanged RTL, and the a-priori products of `spt_rts_apri` +222.5 to +362.8 ps), so a later change elsewhere can take the engine under the margin again. |
 | Soft-input pass at a small budget | When an element exhausts its budget, a bit without a counter-hypothesis gets LD of C + abs(a) with the ML bit's sign, so LE is plus or minus C in the direction the a-priori already favoured. In the bit-exact model at 4-layer 64-QAM, 0 dB, L = 8, K = 15, a second, soft-input link pass counted 137 block errors of 768 against 44 in the first. The rule follows the specification; the soft-input targets are met at the unlimited budget. |
 | Netlist simulation is partial | The netlist simulated is the reduced build at one engine on commit 14998cb (Results). The job tracking's one-hot picks came later and were shown equal to the search they replaced by a Yosys equivalence check that is not kept, but were not simulated as a netlist. The default `NETSIM_TEST` has no flagged job, and the flagged, short-job and tag-wrap replays are named on the command line. Icarus replays about 3 to 5 cycles a second, so a test much past 10,000 cycles is out of reach (a replay of `top_reduced_apri_mixed`, 40,501 cycles, was stopped after 75 minutes). The replays show the netlist equal to the RTL on tests that the RTL passes. The full-size reduced build is too large to simulate here, and the array build, the Q buffer part among it, has no netlist simulation. |
-| The array top misses setup at its a-priori ready outputs | `make sta DESIGN=spt_top_array` misses setup at WC by 49.0 ps at `apri_tenant_ready`, whose bits are formed within the cycle from the a-priori tracker's current-job fields through the room count of the a-priori buffer, against an output budget of half a period. A register on these bits would move them a cycle, which the specification's ready rule does not allow as written. `flush_q` of `spt_csr` still drives about 600 loads through one chain of buffers (about 600 ps before layout), and wires will add to every path through it. The hold at BC is +1.4 ps at the store's a-priori RAM write-data pins, driven from a store flop with no logic between. |
+| The array top misses setup at its a-priori ready outputs | `make sta DESIGN=spt_top_array` misses setup at WC by 49.0 ps at `apri_tenant_ready`, whose bits are formed within the cycle from the a-priori tracker's current-job fields through the room count of the a-priori buffer, against an output budget of half a period. No mend was tried. `flush_q` of `spt_csr` still drives about 600 loads through one chain of buffers (about 600 ps before layout), and wires will add to every path through it. The hold at BC is +1.4 ps at the store's a-priori RAM write-data pins, driven from a store flop with no logic between. |
 | Reset ends seen through `irq` | `top_apri_reset_end` finds the cycle in which a tenant reset ends from the fall of `irq`, because no port shows it. A design that delayed both the end of the reset and the clearing of the interrupt registers by the same number of cycles would pass. While the test waits for that cycle it holds every tenant's output and the other tenants' a-priori beats for about 35 cycles. A beat of the next job that is also an overrun is tested on every input stream (`top_apri_next_overrun`, `top_antenna_next_overrun`, `top_channel_next_overrun`, `top_reduced_frontend_next_overrun`). The array tests set each case up by the count of released units that the ready model takes from the design's release probes, and the front-end stall case reaches a record header, so an overrun in the vector phase with no credit left is not tested. |
 | Flops without reset that move internal timing | A lookup of a stale tag by the antenna buffer made the cycle count of `top_chan_far_ahead` depend on the random initial values. It is fixed, and `top_chan_far_ahead` repeats its run with a second set of initial values and requires the same ports in every cycle, and so the same cycle count. In a trace of that test under three sets of initial values, `lend_ok_q` of the scheduler had no reset and is now reset. `live_hit` of the antenna buffer, `head_stale` of the rotation and the a-priori bit of the store's head entry still differ, only while their valid bits are low, and a checker assertion now fails if one of them is used then. `charge_q` of the scheduler and `head_apri_q` of the antenna buffer are loaded every cycle, also from an empty head, and checker assertions fail if an issue charges a head that was not valid or if the a-priori bit decides an offer while the head is not valid (each shown to fail on a planted copy). `head_group_q` of the antenna buffer is loaded the same way, and its uses sit behind the same valid bits, but it has no assertion of its own. Six lines of the array list and five of the reduced list compare every output port in every cycle under two sets of initial values, and all pass, but they see only ports. The data fields of the outputs differ while their VALID is low, which AXI allows, so they are compared only while VALID is high. |
 | Paths across layout parts | The parts of `spt_rts`, `spt_ingress_ant`, `spt_tse`, `spt_tse_pd`, `spt_qrd` and `spt_rot` keep every register where it was, so some paths leave a part and come back within one cycle or cross two parts (the a-priori part's layer choice into the working row and back, the antenna buffer's head read into the element table and back, the row RAM read of `spt_tse_ctx` into the first partial-distance stage). Each part alone sees half of the period at each port, and each combinational path between its ports a quarter of the period of its own (the Spinetail-MIMO implementation lists them under Port budgets), so these paths are checked only when the whole unit or top is timed. The element-table part of the antenna buffer (37,607 cells) is 6 % under the size at which a unit is laid out whole. |
