@@ -1359,6 +1359,13 @@ routing then ended with 118 overflows (``GRT-0116``), so its layout has no route
 and +786.0 ps at BC, hold +41.4 ps at WC and +9.7 ps at BC, recovery +957.5 ps at WC and
 +1127.7 ps at BC, removal +41.4 ps at WC and +40.4 ps at BC, 0 DRC and 0 unrouted nets. Its hold
 repair met the list macros' write pins, which ``make sta`` before layout fails by 20.0 ps.
+``spt_ingress_jobs`` passes on the RTL of commit 5d0df28 (2 cores, 1 h 20 min, 8.2 GB peak): 21,903
+cells and 24 macros, 5,308.9 um^2, setup +51.1 ps at WC and +389.8 ps at BC, hold +18.2 ps at WC
+and +18.1 ps at BC, recovery +804.4 ps at WC and +1029.1 ps at BC, removal +31.5 ps at WC and
++43.0 ps at BC, 0 DRC and 0 unrouted nets. ``spt_lvlconst`` passes on the same RTL (3 cores,
+45 min, 9.6 GB peak): 30,958 cells, 4,444.4 um^2, setup +676.9 ps at WC and +1121.3 ps at BC, hold
++42.7 ps at WC and +30.1 ps at BC, recovery +1045.3 ps at WC and +1154.9 ps at BC, removal +42.7 ps
+at WC and +34.4 ps at BC, 0 DRC and 0 unrouted nets.
 
 Units under about 40,000 cells after synthesis are laid out whole at 40 % utilization and a
 placement density of 0.60. ``spt_llr`` uses 18 %, because its pins need a longer perimeter than its

@@ -126,14 +126,14 @@ Clock figures assume 384 MHz. Figures of the test lists come from the last compl
 | QR from group start to last write, 64 x 4 and 64 x 8 | at most 200 and 640 cycles | 187 and 471 cycles, seeds 1 to 4 | `make unit UNIT=spt_qrd SEEDS="1 2 3 4"` |
 | Rotation interval at n layers | every 4 cycles at 4 layers, every 8 at 8 | max(4, n) cycles at every n | `make unit UNIT=spt_rot` |
 | Line and branch-arm coverage of `rtl/` over both builds' top-level tests | at least 90 %, every cover point hit | lines 99.4 %, branch arms 97.9 %, 42 of 42 cover points, and every checker cover point hit | `make coverage-merge` in `.ci/run` (commit 43662bb) |
-| Mutants (36 drawn one-line faults and five placed by hand) | every one killed, proved equivalent or waived (at most two) | 39 killed, 1 proved equivalent by eqy (m06), 1 waived (m51, an enable of data flops that every reader takes only with their valid bit), as `dv/mutants/mutants.tsv` records them. m15 and m16 left the table because their lines in the ingress's job tracking are gone, and m51 and m52 were drawn from the changed files in their place; m30's line in the engine's stage 3 is gone and m50 is placed on the same cross term | `make mutants` in `.ci/run` for every row but m51 and m52, which ran alone (`python3 dv/mutants/run.py --units ingress m51 m52`) |
+| Mutants (35 drawn one-line faults and six placed by hand) | every one killed, proved equivalent or waived (at most two) | 39 killed, 1 proved equivalent by eqy (m06), 1 waived (m51, an enable of data flops that every reader takes only with their valid bit), as `dv/mutants/mutants.tsv` records them. m46's line on the rotation's granted token is gone since each tenant's token is formed ahead of the grant, and m53 is placed on the same bit of the per-tenant token; m53 and m51 ran alone on this RTL before the CI run | `make mutants` in `.ci/run`; `python3 dv/mutants/run.py --units "rot ingress" m53 m51` |
 | Timing of `spt_engine`, netlist without wires, RTL of commit 14998cb (the engine's RTL on this landing) | no negative slack at 384 MHz at WC and BC, and at least 260 ps of setup slack at WC | setup +302.2 ps (WC, into the product register of `spt_rts_apri`) and +946.9 ps (BC, from an input port), hold +11.1 ps (WC) and +8.1 ps (BC), recovery +1317.8 ps (WC) and +1309.2 ps (BC), removal +16.8 ps (WC) and +8.1 ps (BC), 306,565 cells; +232.7 ps (WC) on commit ff56248, +283.7 ps on commit f6aaeef and +335.5 ps on commit 3323385 | `make synth DESIGN=spt_engine`, `make sta DESIGN=spt_engine` |
 | Timing of `spt_qrd` alone, RTL of commit 14998cb (the level constants changed after it only in the form of a struct) | the same | setup +165.7 ps (WC, from the weight bits of `cfg_i` to the quantum credit of the QR's arbiter, below the 260 ps margin, known issue) and +497.5 ps (BC), hold +2.2 ps (WC) and +8.5 ps (BC), recovery +1314.5 ps (WC) and +1309.0 ps (BC), removal +2.2 ps (WC) and +19.2 ps (BC), 545,549 cells; +309.7 ps (WC) on commit 95ba67d under the quarter-period port budgets | `make synth DESIGN=spt_qrd`, `make sta DESIGN=spt_qrd` |
 | Timing of `spt_rot` alone, RTL of commit 8c6a6af (the rotation's RTL on this landing) | at least 260 ps of setup slack at WC, hold met at BC | fails: setup -31.9 ps (WC, one endpoint, from the tag of `ing_rot_elem_i` through the head classification, the request and the round-robin pick into a deficit of the arbiter, known issue) and +581.2 ps (BC), hold +2.2 ps (WC) and -1.9 ps (BC, at the Q buffer write-data pins, known issue), recovery +1314.5 ps (WC) and +1309.0 ps (BC), removal +2.2 ps (WC) and +19.2 ps (BC), 535,998 cells; -53.1 ps (WC) with -1,049.5 ps in all on commit 14998cb, before the arbiter formed its charged deficits ahead of the late charge bit, and +343.6 ps (WC) on commit 95ba67d under the quarter-period port budgets | `make synth DESIGN=spt_rot`, `make sta DESIGN=spt_rot` |
 | Timing of `spt_top_reduced` with 16 engine models, RTL of commit 5d0df28 (the engine netlist of commit 14998cb, whose engine RTL is the same) | no negative slack at 384 MHz at WC and BC | fails: setup -446.4 ps (WC, from `s_axis_fe_tuser` to the store's slot count, with the block's own inputs at half a period, known issue) and +481.7 ps (BC), hold -20.0 ps (WC and BC, at the write-address pins of the front end's row RAM, straight from the input ports), recovery +1317.8 ps (WC) and +1309.2 ps (BC), removal +16.8 ps (WC) and +8.1 ps (BC), 272,312 cells with the engines as black boxes. The paths from a flop to a flop of the top's own netlist meet both checks, with +230.5 ps of setup at WC and +1.4 ps of hold at BC, by an OpenSTA query on the same netlist and constraints that is not kept in the tree | `make synth DESIGN=spt_top_reduced SYN_KEEP_UNITS=1`, `make sta DESIGN=spt_top_reduced` |
 | Timing of `spt_top_array` with the engine, QR and rotation models, RTL of commit 5d0df28 (engine and QR netlists of commit 14998cb, rotation netlist of commit 8c6a6af, and the same figures with the rotation of 14998cb) | no negative slack at 384 MHz at WC and BC | fails: setup -49.0 ps (WC, from the current-job fields of the a-priori tracker to the output `apri_tenant_ready`, five endpoints with -155.0 ps in all, known issue) and +600.9 ps (BC), hold +11.1 ps (WC) and +1.4 ps (BC, at the write-data pins of the store's a-priori RAM), recovery +1317.8 ps (WC) and +1309.2 ps (BC), removal +16.8 ps (WC) and +19.1 ps (BC), 283,342 cells with the three units as black boxes. The paths from a flop to a flop of the top's own netlist meet setup with +35.4 ps at WC (into the ingress's a-priori block) and hold with +1.4 ps at BC, by an OpenSTA query with the rotation of 14998cb that is not kept in the tree. The hold miss at the Q buffer write pins lies inside the rotation's model and is not seen here | `make synth DESIGN=spt_top_array SYN_KEEP_UNITS=1`, `make sta DESIGN=spt_top_array` |
 | The reduced build at one engine, synthesized, from X in Icarus, RTL and engine netlist of commit 14998cb | leaves reset with every control output known, and replays top-level tests as the RTL ran them | passes: every control output known in all 275 cycles after reset, and every output as in the RTL and every beat as in the model in four replays: the default `NETSIM_TEST` (2,664 cycles, 64 beats), the flagged test (`--apri=uniform`, 2,665 cycles, 64 beats), `--test=short_jobs_close --apri=gaussian` (789 cycles, 10 beats, five closes followed at once by the next job on each of the front-end and a-priori streams) and `--test=tag_wrap_malformed` (10,314 cycles, 4 beats). The one-hot picks of the job tracking (commit 6baed7c) came later and were not simulated as a netlist | `make netsim-synth SYN_KEEP_UNITS=1`, then `make netsim` with each `NETSIM_TEST` (`doc/implementation.rst`) |
-| Layout of `spt_csr` under the half-period port budgets, with recovery and removal, RTL of this landing | every net routed, no DRC violation, no negative slack at WC and BC | passes: setup +246.59 ps (WC), +429.93 ps (BC), hold +36.09 ps (WC), +22.47 ps (BC), recovery +726.25 ps (WC), +1005.69 ps (BC), removal +52.58 ps (WC), +51.92 ps (BC), 17,286 cells, 0 DRC violations, 0 unrouted nets; `spt_desc` failed global routing with 118 overflows on its second attempt, and `spt_rot_qbuf` was stopped in detailed routing (known issues) | `make pnr DESIGN=spt_csr`, read by `scripts/pnr_report.py` |
+| Layout under the half-period port budgets, with recovery and removal | every net routed, no DRC violation, no negative slack at WC and BC | passes for `spt_csr` (RTL of commit 0111418: setup +246.59 ps WC, +429.93 ps BC, hold +36.09 ps WC, +22.47 ps BC, recovery +726.25 ps WC, +1005.69 ps BC, removal +52.58 ps WC, +51.92 ps BC, 17,286 cells), `spt_ingress_track` (commit 14998cb: setup +275.84 ps WC, +786.00 ps BC, hold +41.42 ps WC, +9.74 ps BC, recovery +957.54 ps WC, +1127.69 ps BC, removal +41.42 ps WC, +40.38 ps BC, 15,286 cells and 2 macros), `spt_ingress_jobs` (commit 5d0df28: setup +51.09 ps WC, +389.80 ps BC, hold +18.22 ps WC, +18.06 ps BC, recovery +804.43 ps WC, +1029.13 ps BC, removal +31.50 ps WC, +43.04 ps BC, 21,903 cells and 24 macros) and `spt_lvlconst` (commit 5d0df28: setup +676.85 ps WC, +1121.27 ps BC, hold +42.65 ps WC, +30.10 ps BC, recovery +1045.32 ps WC, +1154.87 ps BC, removal +42.65 ps WC, +34.38 ps BC, 30,958 cells), each with 0 DRC violations and 0 unrouted nets. `spt_desc` failed global routing with 118 overflows on its second attempt, and neither layout of `spt_rot_qbuf` finished detailed routing (known issues). No other unit or part was laid out under these budgets | `make pnr DESIGN=<unit or part>`, read by `scripts/pnr_report.py` |
 | Layout of each unit, under the earlier quarter-period port budgets and on earlier RTL | every net routed, no DRC violation, no negative slack at WC and BC | passes for `spt_desc`, `spt_tse_load`, `spt_sched`, `spt_llr`, `spt_ingress_jobs`, `spt_csr` (setup +954.0 ps WC, +1142.3 ps BC, hold +81.9 ps WC, +36.8 ps BC), `spt_ingress_chan` (setup +49.7 ps WC, +721.8 ps BC, hold +79.0 ps WC, +15.7 ps BC, RTL of commit 95ba67d), `spt_ingress_track` (setup +417.8 ps WC, +1175.7 ps BC, hold +78.8 ps WC, +35.7 ps BC, RTL of commit 95ba67d), `spt_rts_seq` (setup +420.4 ps WC, +880.5 ps BC, hold +82.5 ps WC, +37.2 ps BC, RTL of commit 83d61aa), `spt_rts_row` (setup +289.6 ps WC, +841.2 ps BC, hold +109.5 ps WC, +54.8 ps BC, 27,425 cells, RTL of commit e71c135), `spt_rts_apri` (setup +136.0 ps WC, +1093.4 ps BC, hold +76.4 ps WC, +37.7 ps BC, 23,392 cells, RTL of commit 5ea1bd6; both parts changed afterwards by the registered class-2 layer of the search's working row, which was not laid out) and `spt_rot_arb` (setup +883.0 ps WC, +1109.1 ps BC, hold +131.7 ps WC, +59.3 ps BC, 954 cells, RTL of commit e047a78), `spt_qrd_arb` (setup +1189.4 ps WC, +1602.4 ps BC, hold +96.8 ps WC, +43.5 ps BC, 3,342 cells, RTL of commit e047a78), `spt_qrd_sqrt` (setup +767.4 ps WC, +1722.0 ps BC, hold +95.8 ps WC, +46.7 ps BC, 10,479 cells), `spt_qrd_seq` (setup +483.0 ps WC, +1004.7 ps BC, hold +82.5 ps WC, +36.0 ps BC, 16,693 cells), `spt_qrd_out` (setup +1151.2 ps WC, +1568.8 ps BC, hold +80.0 ps WC, +43.1 ps BC, 21,770 cells; these three on the RTL of commit f6aaeef, which is this landing's RTL for them), `spt_tse_list` (setup +103.00 ps WC, +1066.99 ps BC, hold +29.63 ps WC, +37.87 ps BC, 0 DRC violations, 0 unrouted nets, `make pnr DESIGN=spt_tse_list` on the RTL of commit 65e70b0); the others fail or were not finished (known issue) | `make pnr DESIGN=<unit or part>`, read by `scripts/pnr_report.py` |
 
 The three rows of flagged jobs on the link were measured by the list lines and `make link` lines on
