@@ -6,6 +6,7 @@
 #include <utility>
 
 #include "ready_model.h"
+#include "scenario_util.h"
 #include "verilated.h"
 
 #if VM_COVERAGE
@@ -68,28 +69,11 @@ constexpr uint64_t kLearnCycles = 10;
 
 int stream_index(Stream stream) { return int(stream); }
 
-const char* stream_name(Stream stream) {
-  switch (stream) {
-    case Stream::antenna: return "antenna";
-    case Stream::channel: return "channel";
-    case Stream::apri: return "a-priori";
-    default: return "front-end";
-  }
-}
-
-// beats of one a-priori unit, the output's packing of the element's coded bits
-uint32_t apri_beats(const Descriptor& desc) { return uint32_t(coded_bits(desc) + 15) / 16; }
 
 bool flagged(const Descriptor& desc) { return (desc.flags & kDescFlagApri) != 0; }
 
 uint32_t pack(const Cplx16& value) {
   return uint32_t(uint16_t(value[0])) | (uint32_t(uint16_t(value[1])) << 16);
-}
-
-std::string hex(uint32_t value) {
-  char text[16];
-  std::snprintf(text, sizeof text, "0x%X", value);
-  return text;
 }
 
 }  // namespace

@@ -82,6 +82,15 @@ inline std::vector<Stream> element_streams(const Bench& bench) {
   return {Stream::antenna, Stream::channel};
 }
 
+inline const char* stream_name(Stream stream) {
+  switch (stream) {
+    case Stream::antenna: return "antenna";
+    case Stream::channel: return "channel";
+    case Stream::frontend: return "front-end";
+    default: return "a-priori";
+  }
+}
+
 inline std::string hex(uint32_t value) {
   char text[16];
   std::snprintf(text, sizeof text, "0x%X", value);

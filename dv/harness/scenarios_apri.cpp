@@ -101,15 +101,6 @@ uint32_t stream_unit(const Descriptor& desc, Stream stream) {
   }
 }
 
-const char* stream_label(Stream stream) {
-  switch (stream) {
-    case Stream::apri: return "a-priori";
-    case Stream::antenna: return "antenna";
-    case Stream::channel: return "channel";
-    default: return "front-end";
-  }
-}
-
 // the bytes of every element as they left the block, by job
 class OutputLog : public OutputConsumer {
  public:
@@ -217,7 +208,7 @@ int test_apri_stream_error(Bench& bench, const std::string& kind) {
     followers.push_back(&bench.add_job(0, good));
     if (kind == "overrun") {
       bench.run_until([&] { return pointer->overran || pointer->refused; }, opt.max_cycles / 2,
-                      std::string("the ") + stream_label(stream) + " ready bit to fall for an overrun");
+                      std::string("the ") + stream_name(stream) + " ready bit to fall for an overrun");
       bench.set_stall(0, false);
     }
     bench.run_until([&] { return bench.tenant_idle(0); }, opt.max_cycles, "the jobs around the fault");
@@ -226,8 +217,8 @@ int test_apri_stream_error(Bench& bench, const std::string& kind) {
 
   expect_done(bench, lead, 0, desc.elems, "flagged job ahead of the faults");
   for (const Case& item : cases) {
-    expect_done(bench, *item.job, item.code, item.accepted, kind + " on the " + stream_label(item.stream) + " stream");
-    if (kind == "overrun" && !item.job->overran) bench.fail(std::string("no overrun on the ") + stream_label(item.stream) + " stream");
+    expect_done(bench, *item.job, item.code, item.accepted, kind + " on the " + stream_name(item.stream) + " stream");
+    if (kind == "overrun" && !item.job->overran) bench.fail(std::string("no overrun on the ") + stream_name(item.stream) + " stream");
   }
   for (const Job* job : followers) expect_done(bench, *job, 0, desc.elems, "good flagged job after the fault");
   if (kind == "wrong_tag") {

@@ -89,18 +89,6 @@ void random_words(Bench& bench, StreamBeat& beat) {
   for (auto& word : beat.words) word = uint32_t(bench.gen().rng()());
 }
 
-const char* input_name(Stream stream) {
-  switch (stream) {
-    case Stream::antenna:
-      return "antenna";
-    case Stream::channel:
-      return "channel";
-    case Stream::frontend:
-      return "front-end";
-    default:
-      return "a-priori";
-  }
-}
 
 bool stream_in_build(Bench& bench, Stream stream) {
   if (stream == Stream::apri) return true;
@@ -129,7 +117,7 @@ void expect_one_dropped(Bench& bench, Stream stream, uint32_t page, const std::s
 // stream is checked by the bench in every cycle out of reset.
 int reset_end_beats(Bench& bench, Stream stream) {
   const Options& opt = bench.options();
-  const std::string name = input_name(stream);
+  const std::string name = stream_name(stream);
   if (!stream_in_build(bench, stream)) {
     bench.fail("the " + name + " stream is not a port of this build");
     return bench.errors();

@@ -68,8 +68,7 @@ uint32_t count_back_to_back(Bench& bench, int tenant, Stream stream) {
   }
   std::string line;
   for (const auto& entry : gaps) line += " " + std::to_string(entry.first) + ":" + std::to_string(entry.second);
-  const char* names[] = {"antenna", "channel", "front-end", "a-priori"};
-  std::printf("tenant %d %s stream, idle cycles after a close:%s\n", tenant, names[size_t(stream)],
+  std::printf("tenant %d %s stream, idle cycles after a close:%s\n", tenant, stream_name(stream),
               line.empty() ? " none" : line.c_str());
   return gaps[0];
 }

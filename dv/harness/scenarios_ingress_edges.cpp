@@ -23,15 +23,6 @@ constexpr uint64_t kBarrierLimit = 256;
 // one-element jobs that start each round, one a-priori beat each, as many as the a-priori buffer holds
 constexpr int kSingleJobs = 32;
 
-const char* label(Stream stream) {
-  switch (stream) {
-    case Stream::antenna: return "antenna";
-    case Stream::channel: return "channel";
-    case Stream::frontend: return "front-end";
-    default: return "a-priori";
-  }
-}
-
 std::vector<Stream> input_streams(const Bench& bench, bool flagged) {
   std::vector<Stream> streams = element_streams(bench);
   if (flagged) streams.push_back(Stream::apri);
@@ -211,7 +202,7 @@ std::string stream_set(const Feeds& feeds, uint32_t streams) {
   std::string text;
   for (size_t index = 0; index < feeds.size(); ++index) {
     if (!bit_of(streams, int(index))) continue;
-    text += (text.empty() ? "" : " and ") + std::string(label(feeds[index]->stream()));
+    text += (text.empty() ? "" : " and ") + std::string(stream_name(feeds[index]->stream()));
   }
   return text;
 }
@@ -278,7 +269,7 @@ bool run_edge_trial(Bench& bench, const Feeds& feeds, const EdgeTrial& trial, co
     const Feed& feed = *feeds[index];
     uint64_t first = feed.started(*next);
     bool held = bit_of(trial.streams, int(index));
-    line += std::string(" ") + label(feed.stream()) + " first beat " +
+    line += std::string(" ") + stream_name(feed.stream()) + " first beat " +
             (first ? "at +" + std::to_string(int64_t(first - answer)) : std::string("never"));
     if (held && first != answer + kKnownAfter) reached = false;
     if (!previous) continue;
@@ -452,10 +443,10 @@ int test_short_jobs_four_tenants(Bench& bench) {
   for (const auto& feed : feeds) {
     CloseRuns runs = close_runs(feed->closes());
     std::printf("%s stream: %zu closes, %llu in the cycle after a close of another tenant, longest run %llu\n",
-                label(feed->stream()), feed->closes().size(), (unsigned long long)runs.pairs,
+                stream_name(feed->stream()), feed->closes().size(), (unsigned long long)runs.pairs,
                 (unsigned long long)runs.longest);
     if (2 * runs.pairs < feed->closes().size() || runs.longest < uint64_t(kTenants)) {
-      bench.fail(std::string(label(feed->stream())) +
+      bench.fail(std::string(stream_name(feed->stream())) +
                  " stream: too few closes of different tenants in consecutive cycles");
     }
   }
