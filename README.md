@@ -171,4 +171,4 @@ runner reads.
 | Power-up cycle of the tenant-ready bits not compared | The model is not compared in the first simulated cycle, before the first clock edge, where the asynchronous reset has not yet acted on flops that start at random values in Verilator. |
 | `top_reduced_record_close` catches only a full leak | It closes a front-end group in the cycle of its record's commit eight times and fails when the tenant's R slots are then gone. A fault that leaks on some of these closes but not all would pass. A close by a beat of the next job in that cycle is not tested, because the harness cannot send an overrun of a job that is not yet open on the source. |
 | Link runs in CI are short | `top_link` judges 32 blocks a build, so its margin of two blocks dominates, and the link isolation runs in `make test` judge 10,000-cycle windows. The 512-block and 100,000-cycle runs are under `make link`, outside CI. `top_link_soft` runs its soft pass at 2 layers, while `link_soft` runs the 4-layer condition, of which 48 blocks took 374 s. |
-| CI over the half-hour aim | `.ci/run` on a clean clone of commit 60bb150 with an empty HOME took 2,519 s from the start of lint with 19,103 CPU seconds, against the aim of 1,800 s, with no other build running, and ended with `265 passed, 0 failed` (lists 259 passed with the listed known issues failing, 41 mutants as the table records them, coverage 99.4 % of lines and 97.9 % of branch arms, 42 of 42 cover points). The commits after it change the README and the closing documents only. |
+| CI over the half-hour aim | `.ci/run` on a clean clone of commit 60bb150 with an empty HOME took 2,519 s from the start of lint with 19,103 CPU seconds, against the aim of 1,800 s, with no other build running, and ended with `265 passed, 0 failed` (lists 259 passed with the listed known issues failing, 41 mutants as the table records them, coverage 99.4 % of lines and 97.9 % of branch arms, 42 of 42 cover points). After it the README was updated, and the stream names, hex and a-priori beat count of the harness were moved into one shared header, after which both harnesses build, lint passes and the 44 list lines that use them pass; the whole run was not repeated. |
