@@ -404,7 +404,12 @@ Job closes
 
 Each stream writes its closes, with the accepted count and the fault, into a close RAM of its own
 (``spt_ingress_jobs``), and a job is reported closed once every stream has closed it, in tag order
-per tenant. The a-priori stream is the last stream in both builds, and the emitter counts an
+per tenant. A beat that cuts the ingest job and closes its own job gives two records in one cycle,
+and this can repeat in every cycle for as long as jobs are queued, so the RAM has two banks of
+128 entries and both records are written in the cycle after they arrive. A tenant's records take
+the banks in turn, and a flop per job and stream remembers the bank. Slots 2i and 2i+1 share an
+address, and two jobs there that both have records on the stream are consecutive records, so they
+never share a bank. A tenant reset starts the tenant's turn at bank 0. The a-priori stream is the last stream in both builds, and the emitter counts an
 unflagged job as closed on it. A malformed job never gets a close record, and an unflagged job none
 on the a-priori stream, so the closed position of each stream follows the emitter past such a job.
 Otherwise a run of 128 of them would wrap the tag window and show a later job as closed, and the
@@ -421,7 +426,7 @@ A-priori intake
 In the array build the beat passes the input stage above and is classified in the cycle after it
 arrives, like the antenna and channel beats, so the tenant bits of TUSER select among the per-tenant
 tables from flops. Classified in its arrival cycle, the beat would have the input delay, the
-classification and the write of the stream's close FIFO in ``spt_ingress_jobs`` in one cycle, which
+classification and the close record register of ``spt_ingress_jobs`` in one cycle, which
 leaves too little setup margin for wires. In the reduced build a beat is classified in its arrival
 cycle, because the front-end bit and the pairing of a vector with its unit count the units whose
 last beat arrived in the previous cycle. The earlier beats of a unit wait in a staging register per

@@ -37,8 +37,10 @@ module spt_ingress_jobs
     output logic         [NumTenants-1:0]                 idle_o
 );
 
-  localparam int unsigned FifoW = $clog2(CloseFifoDepth);
-  localparam int unsigned RecAddrW = TenantW + QueueSlotW;
+  localparam int unsigned BankAddrW = TenantW + QueueSlotW - 1;
+  // the two banks of a stream hold as many bits as one macro-built RAM of every slot, so they are
+  // kept in macros too
+  localparam int unsigned RecBankFlopLimit = 2048;
   localparam int unsigned RecDataW = $bits(spt_ing_rec_data_t);
   // the a-priori stream is the last, and the channel lookup uses the channel stream's records
   localparam int unsigned ApriStream = Streams - 1;
@@ -231,24 +233,28 @@ module spt_ingress_jobs
   assign learn_job_o       = learn_job_q;
 
   // jobs that the close emitter passes in this cycle
-  spt_tag_t          [NumTenants-1:0]                          close_pos_q;
-  logic              [NumTenants-1:0]                          close_skip;
-  logic              [NumTenants-1:0]                          close_grant;
-  logic                                                        close_found;
-  spt_tenant_t                                                 close_tenant;
-  spt_tag_t                                                    close_tag;
-  spt_tag_t                                                    emit_tag;
-  logic                                                        close_apri;
-  logic              [NumTenants-1:0]                          close_passed;
-  logic              [NumTenants-1:0]                          close_unflagged;
+  spt_tag_t          [NumTenants-1:0]                                 close_pos_q;
+  logic              [NumTenants-1:0]                                 close_skip;
+  logic              [NumTenants-1:0]                                 close_grant;
+  logic                                                               close_found;
+  spt_tenant_t                                                        close_tenant;
+  spt_tag_t                                                           close_tag;
+  spt_tag_t                                                           emit_tag;
+  logic                                                               close_apri;
+  logic              [NumTenants-1:0]                                 close_passed;
+  logic              [NumTenants-1:0]                                 close_unflagged;
 
-  // close records, one write a cycle per stream
-  spt_tag_t          [   Streams-1:0][NumTenants-1:0]          closed_pos_q;
-  logic              [   Streams-1:0][NumTenants-1:0]          fifo_busy;
-  logic              [   Streams-1:0][NumTenants-1:0][FifoW:0] fifo_count_q;
-  logic              [   Streams-1:0]                          rec_ren;
-  logic              [  RecAddrW-1:0]                          rec_raddr       [Streams];
-  spt_ing_rec_data_t [   Streams-1:0]                          rec_rdata;
+  // close records, written in the cycle after they arrive
+  spt_tag_t          [   Streams-1:0][NumTenants-1:0]                 closed_pos_q;
+  logic              [   Streams-1:0][           1:0]                 rec_valid_q;
+  spt_ing_rec_t      [   Streams-1:0][           1:0]                 rec_q;
+  logic              [   Streams-1:0][NumTenants-1:0]                 bank_next_q;
+  logic              [   Streams-1:0][NumTenants-1:0][QueueDepth-1:0] bank_q;
+  logic              [   Streams-1:0]                                 rec_ren;
+  logic              [ BankAddrW-1:0]                                 rec_raddr       [Streams];
+  logic              [   Streams-1:0]                                 rec_rbank;
+  logic              [   Streams-1:0]                                 rec_rbank_q;
+  spt_ing_rec_data_t [   Streams-1:0]                                 rec_rdata;
 
   // A job without a close record on a stream (malformed on every stream, unflagged on the
   // a-priori stream) is passed by that stream's closed position when the emitter passes it.
@@ -262,103 +268,107 @@ module spt_ingress_jobs
     end
   end
 
+  // A beat can close two jobs, so each stream has two record banks and a tenant's records take
+  // them in turn. Two jobs that share a bank address are then consecutive records of the tenant
+  // and sit in different banks, and both records of a cycle are written at once.
   for (genvar s = 0; s < Streams; s++) begin : gen_stream
 
-    spt_ing_rec_t [NumTenants-1:0][CloseFifoDepth-1:0] fifo_q;
-    logic [NumTenants-1:0][FifoW-1:0] fifo_rd_q;
-    logic [NumTenants-1:0][FifoW-1:0] fifo_wr_q;
-    logic [NumTenants-1:0] fifo_nonempty;
-    logic [NumTenants-1:0] fifo_pop;
-    logic write_found;
-    spt_tenant_t write_tenant;
-    spt_tenant_t write_last_q;
-    spt_ing_rec_t write_rec;
-    logic [RecDataW-1:0] rdata_raw;
+    logic [1:0] keep;
+    logic [1:0] rec_bank;
+    spt_tenant_t rec_tenant;
+    logic [1:0] bank_wen;
+    logic [1:0][BankAddrW-1:0] bank_waddr;
+    logic [1:0][RecDataW-1:0] bank_wdata;
+    logic [1:0][RecDataW-1:0] bank_rdata;
 
-    for (genvar t = 0; t < NumTenants; t++) begin : gen_nonempty
-      assign fifo_nonempty[t] = fifo_count_q[s][t] != '0;
-      assign fifo_busy[s][t]  = fifo_nonempty[t];
-    end
-
-    always_comb begin
-      write_found  = 1'b0;
-      write_tenant = '0;
-      for (int unsigned k = 1; k <= NumTenants; k++) begin
-        spt_tenant_t t;
-        t = write_last_q + TenantW'(k);
-        if (!write_found && fifo_nonempty[t] && !flush_i[t]) begin
-          write_found  = 1'b1;
-          write_tenant = t;
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        rec_valid_q[s] <= '0;
+      end else begin
+        for (int unsigned r = 0; r < 2; r++) begin
+          rec_valid_q[s][r] <= rec_valid_i[s][r] && !flush_i[rec_i[s][r].tenant];
         end
       end
-      write_rec = fifo_q[write_tenant][fifo_rd_q[write_tenant]];
-      fifo_pop = '0;
-      fifo_pop[write_tenant] = write_found;
+    end
+
+    always_ff @(posedge clk) begin
+      for (int unsigned r = 0; r < 2; r++) begin
+        if (rec_valid_i[s][r]) begin
+          rec_q[s][r] <= rec_i[s][r];
+        end
+      end
+    end
+
+    // a second record comes only behind a first of the same tenant
+    assign rec_tenant = rec_q[s][0].tenant;
+
+    always_comb begin
+      for (int unsigned r = 0; r < 2; r++) begin
+        keep[r] = rec_valid_q[s][r] && !flush_i[rec_tenant];
+      end
+      rec_bank[0] = bank_next_q[s][rec_tenant];
+      rec_bank[1] = !bank_next_q[s][rec_tenant];
+
+      for (int unsigned b = 0; b < 2; b++) begin
+        spt_ing_rec_t rec;
+        rec = rec_bank[0] == 1'(b) ? rec_q[s][0] : rec_q[s][1];
+        bank_wen[b] = rec_bank[0] == 1'(b) ? keep[0] : keep[1];
+        bank_waddr[b] = {rec.tenant, rec.tag[QueueSlotW-1:1]};
+        bank_wdata[b] = {rec.fault, rec.rank, rec.count};
+      end
     end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        fifo_rd_q    <= '0;
-        fifo_wr_q    <= '0;
-        fifo_count_q[s] <= '0;
-        write_last_q <= '0;
+        bank_next_q[s]  <= '0;
         closed_pos_q[s] <= '0;
       end else begin
-        if (write_found) begin
-          write_last_q <= write_tenant;
-        end
         for (int unsigned t = 0; t < NumTenants; t++) begin
-          logic [1:0] pushes;
-          pushes = 2'(rec_valid_i[s][0] && rec_i[s][0].tenant == spt_tenant_t'(t)) +
-              2'(rec_valid_i[s][1] && rec_i[s][1].tenant == spt_tenant_t'(t));
           if (flush_i[t]) begin
-            fifo_rd_q[t]       <= '0;
-            fifo_wr_q[t]       <= '0;
-            fifo_count_q[s][t] <= '0;
+            bank_next_q[s][t]  <= 1'b0;
             closed_pos_q[s][t] <= next_tag_q[t];
-          end else begin
-            fifo_wr_q[t] <= fifo_wr_q[t] + FifoW'(pushes);
-            fifo_count_q[s][t] <= fifo_count_q[s][t] + (FifoW + 1)'(pushes) -
-                (FifoW + 1)'(fifo_pop[t]);
-            if (fifo_pop[t]) begin
-              fifo_rd_q[t]       <= fifo_rd_q[t] + 1'b1;
-              closed_pos_q[s][t] <= fifo_q[t][fifo_rd_q[t]].tag + 1'b1;
-            end else if (closed_pos_q[s][t] == close_pos_q[t] &&
-                         (s == ApriStream ? close_unflagged[t] : close_skip[t])) begin
-              closed_pos_q[s][t] <= close_pos_q[t] + 1'b1;
-            end
+          end else if (keep[0] && rec_tenant == spt_tenant_t'(t)) begin
+            bank_next_q[s][t]  <= bank_next_q[s][t] ^ !keep[1];
+            closed_pos_q[s][t] <= (keep[1] ? rec_q[s][1].tag : rec_q[s][0].tag) + 1'b1;
+          end else if (closed_pos_q[s][t] == close_pos_q[t] &&
+                       (s == ApriStream ? close_unflagged[t] : close_skip[t])) begin
+            closed_pos_q[s][t] <= close_pos_q[t] + 1'b1;
           end
         end
       end
     end
 
     always_ff @(posedge clk) begin
-      for (int unsigned t = 0; t < NumTenants; t++) begin
-        if (rec_valid_i[s][0] && rec_i[s][0].tenant == spt_tenant_t'(t)) begin
-          fifo_q[t][fifo_wr_q[t]] <= rec_i[s][0];
-          if (rec_valid_i[s][1]) begin
-            fifo_q[t][fifo_wr_q[t]+1'b1] <= rec_i[s][1];
-          end
-        end else if (rec_valid_i[s][1] && rec_i[s][1].tenant == spt_tenant_t'(t)) begin
-          fifo_q[t][fifo_wr_q[t]] <= rec_i[s][1];
+      for (int unsigned r = 0; r < 2; r++) begin
+        if (keep[r]) begin
+          bank_q[s][rec_tenant][rec_q[s][r].tag[QueueSlotW-1:0]] <= rec_bank[r];
         end
       end
     end
 
-    spt_ram_1r1w #(
-        .Depth(NumTenants * QueueDepth),
-        .Width(RecDataW)
-    ) u_rec_ram (
-        .clk    (clk),
-        .wen_i  (write_found),
-        .waddr_i({write_rec.tenant, write_rec.tag[QueueSlotW-1:0]}),
-        .wdata_i({write_rec.fault, write_rec.rank, write_rec.count}),
-        .ren_i  (rec_ren[s]),
-        .raddr_i(rec_raddr[s]),
-        .rdata_o(rdata_raw)
-    );
+    for (genvar b = 0; b < 2; b++) begin : gen_bank
+      spt_ram_1r1w #(
+          .Depth        (NumTenants * QueueDepth / 2),
+          .Width        (RecDataW),
+          .FlopLimitBits(RecBankFlopLimit)
+      ) u_rec_ram (
+          .clk    (clk),
+          .wen_i  (bank_wen[b]),
+          .waddr_i(bank_waddr[b]),
+          .wdata_i(bank_wdata[b]),
+          .ren_i  (rec_ren[s]),
+          .raddr_i(rec_raddr[s]),
+          .rdata_o(bank_rdata[b])
+      );
+    end
 
-    assign rec_rdata[s] = spt_ing_rec_data_t'(rdata_raw);
+    always_ff @(posedge clk) begin
+      if (rec_ren[s]) begin
+        rec_rbank_q[s] <= rec_rbank[s];
+      end
+    end
+
+    assign rec_rdata[s] = spt_ing_rec_data_t'(bank_rdata[rec_rbank_q[s]]);
 
   end
 
@@ -454,19 +464,27 @@ module spt_ingress_jobs
   end
 
   // The lookup stream's address is formed per tenant, apart from the close address, because that
-  // one already drives the macros of the other two streams.
+  // one already drives the macros of the other streams. Each tenant's bank bits are selected from
+  // flops before the grant picks one.
   always_comb begin
     for (int unsigned s = 0; s < Streams; s++) begin
       rec_ren[s]   = close_found;
-      rec_raddr[s] = {close_tenant, close_tag[QueueSlotW-1:0]};
+      rec_raddr[s] = {close_tenant, close_tag[QueueSlotW-1:1]};
+      rec_rbank[s] = 1'b0;
+      for (int unsigned t = 0; t < NumTenants; t++) begin
+        rec_rbank[s] |= close_grant[t] && bank_q[s][t][close_pos_q[t][QueueSlotW-1:0]];
+      end
     end
     rec_ren[LookupStream]   = close_found || lookup_found;
     rec_raddr[LookupStream] = '0;
+    rec_rbank[LookupStream] = 1'b0;
     for (int unsigned t = 0; t < NumTenants; t++) begin
       if (close_grant[t]) begin
-        rec_raddr[LookupStream] |= {spt_tenant_t'(t), close_pos_q[t][QueueSlotW-1:0]};
+        rec_raddr[LookupStream] |= {spt_tenant_t'(t), close_pos_q[t][QueueSlotW-1:1]};
+        rec_rbank[LookupStream] |= bank_q[LookupStream][t][close_pos_q[t][QueueSlotW-1:0]];
       end else if (lookup_take_o[t]) begin
-        rec_raddr[LookupStream] |= {spt_tenant_t'(t), lookup_tag_i[t][QueueSlotW-1:0]};
+        rec_raddr[LookupStream] |= {spt_tenant_t'(t), lookup_tag_i[t][QueueSlotW-1:1]};
+        rec_rbank[LookupStream] |= bank_q[LookupStream][t][lookup_tag_i[t][QueueSlotW-1:0]];
       end
     end
   end
@@ -553,7 +571,7 @@ module spt_ingress_jobs
       logic busy;
       busy = 1'b0;
       for (int unsigned s = 0; s < Streams; s++) begin
-        busy |= fifo_busy[s][t];
+        busy |= rec_valid_q[s][0] && rec_q[s][0].tenant == spt_tenant_t'(t);
       end
       busy |= req_q && req_tenant_q == spt_tenant_t'(t);
       busy |= fetch_s1_q && fetch_s1_tenant_q == spt_tenant_t'(t);

@@ -8,7 +8,6 @@ package spt_ingress_pkg;
   localparam int unsigned AntOccW = AntSlotW + 1;
   localparam int unsigned ChanBeatW = 6;
   localparam int unsigned CountW = ElemCountW + 1;
-  localparam int unsigned CloseFifoDepth = 4;
   localparam int unsigned CreditW = VecFifoW + 1;
   localparam int unsigned ClosedCoverDepth = 8;
   localparam int unsigned ApriSlotW = $clog2(ApriBufElems);

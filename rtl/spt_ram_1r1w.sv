@@ -1,6 +1,7 @@
 module spt_ram_1r1w #(
     parameter int unsigned Depth,
-    parameter int unsigned Width
+    parameter int unsigned Width,
+    parameter int unsigned FlopLimitBits = 4096
 ) (
     input  logic                     clk,
     input  logic                     wen_i,
@@ -12,8 +13,13 @@ module spt_ram_1r1w #(
 );
 
 `ifdef SPT_ASAP7_MACROS
-  localparam int unsigned FlopLimitBits = 4096;
-  localparam bit UseMacros = Depth * Width > FlopLimitBits;
+  localparam bit HasMacros = 1'b1;
+`else
+  localparam bit HasMacros = 1'b0;
+`endif
+  localparam bit UseMacros = HasMacros && Depth * Width > FlopLimitBits;
+
+`ifdef SPT_ASAP7_MACROS
 
   // register-file macros of the platform
   localparam int unsigned MacroCount = 3;
@@ -143,8 +149,6 @@ module spt_ram_1r1w #(
     end
 
   end
-`else
-  localparam bit UseMacros = 1'b0;
 `endif
 
   if (!UseMacros) begin : gen_flops

@@ -11,7 +11,9 @@ module spt_ingress_jobs_checker
     input spt_tag_t [NumTenants-1:0] next_tag_q,
     input logic [Streams-1:0][1:0] rec_valid_i,
     input spt_ing_rec_t [Streams-1:0][1:0] rec_i,
-    input logic [Streams-1:0][NumTenants-1:0][$clog2(CloseFifoDepth):0] fifo_count_q,
+    input logic [Streams-1:0][1:0] rec_valid_q,
+    input spt_ing_rec_t [Streams-1:0][1:0] rec_q,
+    input logic [Streams-1:0][NumTenants-1:0][QueueDepth-1:0] bank_q,
     input spt_tag_t [NumTenants-1:0] close_pos_q,
     input spt_tag_t [Streams-1:0][NumTenants-1:0] closed_pos_q,
     input logic ing_desc_close_valid_o,
@@ -20,7 +22,8 @@ module spt_ingress_jobs_checker
     input spt_close_t ing_desc_close_o,
     // verilator lint_on UNUSEDSIGNAL
     input logic [NumTenants-1:0] lookup_take_o,
-    input logic [NumTenants-1:0] close_skip
+    input logic [NumTenants-1:0] close_skip,
+    input logic [NumTenants-1:0] close_grant
 );
 
   // a submit moves the next tag by one
@@ -43,10 +46,62 @@ module spt_ingress_jobs_checker
     assert property (@(posedge clk) disable iff (!rst_n)
         rec_valid_i[s][1] |-> rec_valid_i[s][0] && rec_i[s][1].tenant == rec_i[s][0].tenant &&
         rec_i[s][1].tag != rec_i[s][0].tag);
-    for (genvar t = 0; t < NumTenants; t++) begin : gen_fifo
-      assert property (@(posedge clk) disable iff (!rst_n) fifo_count_q[s][t] <= ($clog2(
-          CloseFifoDepth
-      ) + 1)'(CloseFifoDepth));
+
+    // A record is live from its write until the emitter passes its job. A write never lands on a
+    // live record, nor beside the live record of the neighbouring slot in the same bank.
+    logic [NumTenants-1:0][QueueDepth-1:0] live_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        live_q <= '0;
+      end else begin
+        for (int unsigned t = 0; t < NumTenants; t++) begin
+          if (close_grant[t] || close_skip[t]) begin
+            live_q[t][close_pos_q[t][QueueSlotW-1:0]] <= 1'b0;
+          end
+          if (flush_i[t]) begin
+            live_q[t] <= '0;
+          end
+        end
+        for (int unsigned r = 0; r < 2; r++) begin
+          if (rec_valid_q[s][r] && !flush_i[rec_q[s][r].tenant]) begin
+            live_q[rec_q[s][r].tenant][rec_q[s][r].tag[QueueSlotW-1:0]] <= 1'b1;
+          end
+        end
+      end
+    end
+
+    for (genvar r = 0; r < 2; r++) begin : gen_write
+      logic                         write;
+      spt_tenant_t                  tenant;
+      logic        [QueueSlotW-1:0] slot;
+      logic                         written_q;
+      spt_tenant_t                  tenant_q;
+      logic        [QueueSlotW-1:0] slot_q;
+      logic        [QueueSlotW-1:0] pair_q;
+
+      assign write  = rec_valid_q[s][r] && !flush_i[rec_q[s][r].tenant];
+      assign tenant = rec_q[s][r].tenant;
+      assign slot   = rec_q[s][r].tag[QueueSlotW-1:0];
+      assign pair_q = slot_q ^ QueueSlotW'(1);
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          written_q <= 1'b0;
+        end else begin
+          written_q <= write;
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        tenant_q <= tenant;
+        slot_q   <= slot;
+      end
+
+      assert property (@(posedge clk) disable iff (!rst_n) write |-> !live_q[tenant][slot]);
+      assert property (@(posedge clk) disable iff (!rst_n || flush_i[tenant_q])
+          written_q |-> !(live_q[tenant_q][pair_q] &&
+          bank_q[s][tenant_q][pair_q] == bank_q[s][tenant_q][slot_q]));
     end
   end
 
@@ -94,8 +149,7 @@ module spt_ingress_jobs_checker
     end
 
     assert property (@(posedge clk) disable iff (!rst_n) !(close_here && skip_s2_q));
-    assert property (@(posedge clk) disable iff (!rst_n)
-        close_here && last_valid_q |-> tag_older(
+    assert property (@(posedge clk) disable iff (!rst_n) close_here && last_valid_q |-> tag_older(
         last_tag_q, ing_desc_close_o.tag
     ));
   end
