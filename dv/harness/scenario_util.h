@@ -71,6 +71,15 @@ inline bool is_flagged(const Job& job) { return (job.spec.desc.flags & kDescFlag
 
 inline uint32_t apri_beats(const Descriptor& desc) { return uint32_t(coded_bits(desc) + 15) / 16; }
 
+inline bool unit_start(const Job& job, Stream stream, uint32_t beat) {
+  switch (stream) {
+    case Stream::antenna: return beat % 4 == 0;
+    case Stream::channel: return beat % (8 * job.spec.desc.layers) == 0;
+    case Stream::apri: return beat % apri_beats(job.spec.desc) == 0;
+    default: return job.frontend_unit_start[beat] != 0;
+  }
+}
+
 inline uint64_t element_overhead(const Descriptor& desc) {
   return uint64_t(load_beats(int(desc.layers)) + coded_bits(desc));
 }

@@ -742,6 +742,7 @@ void add_next_overrun_tests(std::map<std::string, std::function<int(Bench&)>>& t
 void add_weak_layer_tests(std::map<std::string, std::function<int(Bench&)>>& tests);
 void add_close_wrap_tests(std::map<std::string, std::function<int(Bench&)>>& tests);
 void add_ingress_edge_tests(std::map<std::string, std::function<int(Bench&)>>& tests);
+void add_double_close_tests(std::map<std::string, std::function<int(Bench&)>>& tests);
 int test_reset_random(Bench& bench);
 int test_reset_window(Bench& bench);
 int test_axil_overlap(Bench& bench);
@@ -823,6 +824,7 @@ int main(int argc, char** argv) {
   add_weak_layer_tests(tests);
   add_close_wrap_tests(tests);
   add_ingress_edge_tests(tests);
+  add_double_close_tests(tests);
   const std::string& test = opt.test;
   auto found = tests.find(test);
   if (found == tests.end()) {
