@@ -744,6 +744,7 @@ void add_close_wrap_tests(std::map<std::string, std::function<int(Bench&)>>& tes
 void add_ingress_edge_tests(std::map<std::string, std::function<int(Bench&)>>& tests);
 void add_record_commit_close_tests(std::map<std::string, std::function<int(Bench&)>>& tests);
 void add_double_close_load_tests(std::map<std::string, std::function<int(Bench&)>>& tests);
+void add_double_close_tests(std::map<std::string, std::function<int(Bench&)>>& tests);
 int test_reset_random(Bench& bench);
 int test_reset_window(Bench& bench);
 int test_axil_overlap(Bench& bench);
@@ -827,6 +828,7 @@ int main(int argc, char** argv) {
   add_ingress_edge_tests(tests);
   add_record_commit_close_tests(tests);
   add_double_close_load_tests(tests);
+  add_double_close_tests(tests);
   const std::string& test = opt.test;
   auto found = tests.find(test);
   if (found == tests.end()) {
