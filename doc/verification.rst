@@ -456,6 +456,12 @@ checker assertion ``a_share_bound`` is on in all of them, so a row that rests on
    * - a beat of the next job that is itself an overrun
      - ``top_apri_next_overrun``, ``top_antenna_next_overrun``, ``top_channel_next_overrun``
      - ``top_reduced_apri_next_overrun``, ``top_reduced_frontend_next_overrun``
+   * - beats that each close two jobs (a cut and an early TLAST or overrun) in consecutive cycles,
+       5 and 32 in a row for one tenant, and four tenants doing it at once under load
+     - ``top_double_close_apri``, ``top_double_close_antenna``, ``top_double_close_channel``, each
+       with a ``_64`` run, ``top_double_close_load``, ``top_double_close_load_apri``
+     - ``top_reduced_double_close_fe``, ``top_reduced_double_close_apri``, each with a ``_64`` run,
+       ``top_reduced_double_close_load``, ``top_reduced_double_close_load_apri``
    * - a job's first beat 8 cycles after its SUBMIT write is answered, with no job before it and
        after a close from 2 cycles before that answer to the cycle before the beat
      - ``top_first_beat_at_8``
@@ -1829,6 +1835,15 @@ header never finds the bit high and the watchdog fails the run. A beat of the ne
 record-done cycle would itself be an overrun, which the harness cannot send, so that close is not
 tested.
 
+``top_reduced_record_commit_close`` closes the group one cycle earlier, while its record is still
+pending. Each job of one group (4 layers, G = N = 32) holds its first vector until one cycle before
+the record-done event, taken as the last cycle in which the harness's ready model counts the record
+as pending, so the vector is an overrun and closes the job with code 10. A close is a hit when it
+lands in that cycle and the ready model counts a cancelled record. The specification cancels the
+record there, so its R slot must come back and the bit must rise within 2,000 cycles. The test needs
+10 hits, each with no element delivered and code 10 as the model gives it, and then a job of 10
+groups equal to the model. It fails on the current RTL after 8 hits (known issue).
+
 Next job's beat on the element streams
 --------------------------------------
 
@@ -1996,6 +2011,27 @@ the RTL with faults planted in ``spt_ingress_track``, in both builds.
    * - a refill of one job a cycle
      - The four-tenant lines pass, because no stream of these tests closes more than one job a
        cycle.
+
+The double-close tests send beats that each close two jobs. In the directed ones (``top_double_close_*``
+and ``top_reduced_double_close_*`` without ``load``) one tenant submits 10 jobs, or 64 in the ``_64``
+runs, each 1 layer of QPSK, N = 1, G = 8, L = 2, K = 0, budget 32, and every SUBMIT is answered
+before any beat. On the stream under test each even job sends nothing and each odd job sends its
+first beat with TLAST, one a cycle, so each beat cuts the even job (code 11) and closes its own with
+an early TLAST (code 8), or on the a-priori stream completes its one-beat unit. The other streams
+send every job whole 60 cycles later. Each job must close with its own code and accepted count and
+complete in order, FAULTS, ELEMS_IN, DROPPED and the a-priori counters must change as the model
+predicts, LAST_DONE and LAST_FAULT must name the last job, and with 16 faults or fewer the fault log
+must hold exactly the predicted entries. The test fails when the beats did not go in consecutive
+cycles. The ``load`` runs give each of four tenants 128 jobs of 1 layer of QPSK, N = 1 or 2, and
+plan each stream of each tenant mostly as pairs of a job that sends nothing and a job whose first
+beat carries TLAST, sometimes as an overrun. One tenant first runs its pairs alone and then all four
+run theirs at once, with the first 64 jobs of each tenant submitted before any beat. They fail
+unless one tenant closes two jobs in 8 consecutive cycles and a run of 16 such cycles includes all
+four tenants (11 to 14 and 30 to 61 were reached), and every job must complete in order with the
+model's faults, counts and elements. Their fault logs overflow, so a wrong code there is caught by
+LAST_DONE, LAST_FAULT, FAULTS or a logged entry only. On the RTL with a close-record FIFO of four
+entries a stream and tenant, every one of these lines failed, with faults no beat carried, wrong
+accepted counts or jobs that never completed, and the close-record checker fired.
 
 Register port
 -------------
