@@ -1,5 +1,6 @@
 #pragma once
 
+#include <algorithm>
 #include <array>
 #include <cstdint>
 #include <cstdio>
@@ -9,6 +10,7 @@
 
 #include "bench.h"
 #include "options.h"
+#include "spt_model.h"
 
 namespace tb {
 
@@ -64,6 +66,22 @@ inline void enable(Bench& bench, uint32_t mask) {
 inline JobSpec plain_spec(const Options& opt) {
   JobSpec spec = base_spec(opt);
   spec.desc.flags = 0;
+  return spec;
+}
+
+// short job at the minimum group of its layer count, L = 2, K = 0
+inline JobSpec short_spec(const Options& opt, uint32_t elems, uint32_t layers, uint32_t qam, bool flagged) {
+  JobSpec spec = base_spec(opt);
+  spec.desc.elems = elems;
+  spec.desc.layers = layers;
+  spec.desc.group = uint32_t(spt::min_group(int(layers)));
+  spec.desc.qam = qam;
+  spec.desc.list = 2;
+  spec.desc.sparse = 0;
+  spec.desc.budget = std::max<uint32_t>(16, 2 * layers);
+  spec.desc.flags = flagged ? kDescFlagApri : 0;
+  spec.apri_kind = ApriKind::gaussian;
+  spec.scenario_driven = true;
   return spec;
 }
 

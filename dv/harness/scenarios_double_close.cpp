@@ -93,17 +93,8 @@ int run_double_close(Bench& bench, Stream stream) {
   enable(bench, 1u << kOwner);
   bench.set_backlog(kQueueDepth);
 
-  JobSpec spec = base_spec(opt);
-  spec.desc.elems = 1;
-  spec.desc.group = 8;
-  spec.desc.layers = 1;
-  spec.desc.qam = 0;
-  spec.desc.list = 2;
-  spec.desc.sparse = 0;
+  JobSpec spec = short_spec(opt, 1, 1, 0, flagged);
   spec.desc.budget = 32;
-  spec.desc.flags = flagged ? kDescFlagApri : 0;
-  spec.apri_kind = ApriKind::gaussian;
-  spec.scenario_driven = true;
 
   Counters before = bench.model_counters(kOwner);
   std::vector<Job*> jobs;

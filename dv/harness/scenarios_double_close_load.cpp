@@ -39,22 +39,6 @@ struct Close {
   int jobs;
 };
 
-// 1 layer of QPSK, G = 8, L = 2, K = 0
-JobSpec short_spec(const Options& opt, uint32_t elems, bool flagged) {
-  JobSpec spec = base_spec(opt);
-  spec.desc.elems = elems;
-  spec.desc.layers = 1;
-  spec.desc.group = uint32_t(spt::min_group(1));
-  spec.desc.qam = 0;
-  spec.desc.list = 2;
-  spec.desc.sparse = 0;
-  spec.desc.budget = 16;
-  spec.desc.flags = flagged ? kDescFlagApri : 0;
-  spec.apri_kind = ApriKind::gaussian;
-  spec.scenario_driven = true;
-  return spec;
-}
-
 // One input stream driven by the scenario, each tenant's steps in submission order. A job's first
 // beat goes from 8 cycles after its SUBMIT answer, and a unit starts only while the tenant's bit is
 // high, except a first beat with TLAST that may overrun. Among the tenants that can send, one whose
@@ -85,7 +69,7 @@ class CloseFeed {
       if (!step.job->submitted || now < step.job->submit_cycle + kKnownAfter) continue;
       if (hold_ && hold_(tenant, step)) continue;
       bool first_last = !step.whole;
-      if (unit_start(*step.job, sent) && !bit_of(ready, tenant) && !(first_last && step.may_overrun)) continue;
+      if (unit_start(*step.job, stream_, sent) && !bit_of(ready, tenant) && !(first_last && step.may_overrun)) continue;
       if (chosen < 0 || (first_last && !chosen_first_last)) {
         chosen = tenant;
         chosen_first_last = first_last;
@@ -114,15 +98,6 @@ class CloseFeed {
   }
 
  private:
-  bool unit_start(const Job& job, uint32_t beat) const {
-    switch (stream_) {
-      case Stream::antenna: return beat % 4 == 0;
-      case Stream::channel: return beat % (8 * job.spec.desc.layers) == 0;
-      case Stream::apri: return beat % apri_beats(job.spec.desc) == 0;
-      default: return job.frontend_unit_start[beat] != 0;
-    }
-  }
-
   Bench& bench_;
   Stream stream_;
   std::array<std::vector<Step>, kTenants> lanes_;
@@ -244,7 +219,7 @@ int test_double_close_load(Bench& bench) {
     for (int tenant = 0; tenant < kTenants; ++tenant) {
       const uint32_t elems = 1 + bench.gen().below(2);
       const bool flagged = flagged_run && bench.gen().below(8) != 0;
-      jobs[size_t(tenant)].push_back(&bench.add_job(tenant, short_spec(opt, elems, flagged)));
+      jobs[size_t(tenant)].push_back(&bench.add_job(tenant, short_spec(opt, elems, 1, 0, flagged)));
     }
   }
 

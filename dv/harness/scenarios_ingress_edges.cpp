@@ -29,22 +29,6 @@ std::vector<Stream> input_streams(const Bench& bench, bool flagged) {
   return streams;
 }
 
-// short job at the minimum group of its layer count, L = 2, K = 0
-JobSpec short_spec(const Options& opt, uint32_t elems, uint32_t layers, uint32_t qam, bool flagged) {
-  JobSpec spec = base_spec(opt);
-  spec.desc.elems = elems;
-  spec.desc.layers = layers;
-  spec.desc.group = uint32_t(spt::min_group(int(layers)));
-  spec.desc.qam = qam;
-  spec.desc.list = 2;
-  spec.desc.sparse = 0;
-  spec.desc.budget = std::max<uint32_t>(16, 2 * layers);
-  spec.desc.flags = flagged ? kDescFlagApri : 0;
-  spec.apri_kind = ApriKind::gaussian;
-  spec.scenario_driven = true;
-  return spec;
-}
-
 // One input stream driven by the scenario. Each tenant's jobs are sent in submission order, a job's
 // first beat from 8 cycles after its SUBMIT answer and from the cycle after the close of the job
 // before it, and a unit only while the tenant's bit is high. Among the tenants with a beat to send,
@@ -72,15 +56,6 @@ class Feed {
   uint64_t closed(const Job& job) const { return lookup(closed_, job); }
   const std::vector<Close>& closes() const { return closes_; }
 
-  bool unit_start(const Job& job, uint32_t beat) const {
-    switch (stream_) {
-      case Stream::antenna: return beat % 4 == 0;
-      case Stream::channel: return beat % (8 * job.spec.desc.layers) == 0;
-      case Stream::apri: return beat % apri_beats(job.spec.desc) == 0;
-      default: return job.frontend_unit_start[beat] != 0;
-    }
-  }
-
   void drive(StreamBeat& beat) {
     const uint64_t now = bench_.now();
     const uint32_t ready = bench_.tenant_ready(stream_);
@@ -97,7 +72,7 @@ class Feed {
       if (sent == 0 && (!job.submitted || now < job.submit_cycle + kKnownAfter)) continue;
       if (hold_ && hold_(job, sent)) continue;
       going |= 1u << tenant;
-      if (unit_start(job, sent) && !bit_of(ready, tenant)) continue;
+      if (unit_start(job, stream_, sent) && !bit_of(ready, tenant)) continue;
       can_send |= 1u << tenant;
       if (sent + 1 == bench_.stream_beats(job, stream_)) at_last |= 1u << tenant;
     }
