@@ -1004,8 +1004,9 @@ reached the read address of the record macros through the round-robin search of 
 emitter. The close and lookup picks are now one-hot grants that select each tenant's fields last,
 and a Yosys equivalence check shows every output and register equal to the search form. The worst
 path left runs from ``flush_i`` through the close requests to ``lookup_take_o``, a port-to-port
-path with a quarter of the period, and is 18.6 ps short of the margin of 260 ps. The next is
-``ing_desc_close_valid_o`` with +386.8 ps. ``make sta DESIGN=spt_ingress_track`` fails on hold at
+path with a quarter of the period, and is 20.3 ps short of the margin of 260 ps. The next is
+``ing_desc_close_valid_o`` with +528.9 ps. The close records now pass a register and two banks a
+stream (see the microarchitecture), which left the macro count at 24. ``make sta DESIGN=spt_ingress_track`` fails on hold at
 the 126 write pins of its two list macros, which take the learn inputs straight from the ports, so
 the input minimum of 30 ps is 20.0 ps short of the macro's hold time of 50 ps at both corners. A
 register ahead of the write port would still miss at BC before layout, as in ``spt_rot_qbuf``, so
@@ -1041,10 +1042,10 @@ radix-4 step of the divider (``div_e1_q`` to ``div_rem_q``).
      - +10.0 ps
      - +1317.8 ps, +1309.2 ps
      - +16.8 ps, +28.1 ps
-   * - ``spt_ingress_jobs`` (6baed7c)
-     - 18,343 with 24 macros
-     - +241.4 ps
-     - +447.5 ps
+   * - ``spt_ingress_jobs`` (5e1ed3e)
+     - 18,600 with 24 macros
+     - +239.7 ps
+     - +450.1 ps
      - +11.1 ps
      - +12.8 ps
      - +1317.8 ps, +1309.2 ps
@@ -1359,10 +1360,11 @@ routing then ended with 118 overflows (``GRT-0116``), so its layout has no route
 and +786.0 ps at BC, hold +41.4 ps at WC and +9.7 ps at BC, recovery +957.5 ps at WC and
 +1127.7 ps at BC, removal +41.4 ps at WC and +40.4 ps at BC, 0 DRC and 0 unrouted nets. Its hold
 repair met the list macros' write pins, which ``make sta`` before layout fails by 20.0 ps.
-``spt_ingress_jobs`` passes on the RTL of commit 5d0df28 (2 cores, 1 h 20 min, 8.2 GB peak): 21,903
-cells and 24 macros, 5,308.9 um^2, setup +51.1 ps at WC and +389.8 ps at BC, hold +18.2 ps at WC
-and +18.1 ps at BC, recovery +804.4 ps at WC and +1029.1 ps at BC, removal +31.5 ps at WC and
-+43.0 ps at BC, 0 DRC and 0 unrouted nets. ``spt_lvlconst`` passes on the same RTL (3 cores,
+``spt_ingress_jobs`` passes on the RTL of commit 5e1ed3e, with the two record banks a stream
+(3 cores beside other builds, 2 h 54 min, 7.9 GB peak): 22,173 cells and 24 macros, 5,024.7 um^2,
+setup +68.3 ps at WC and +362.4 ps at BC, hold +39.7 ps at WC and +6.7 ps at BC, recovery +831.8 ps
+at WC and +1047.2 ps at BC, removal +39.7 ps at WC and +43.1 ps at BC, 0 DRC and 0 unrouted nets.
+``spt_lvlconst`` passes on the RTL of commit 5d0df28 (3 cores,
 45 min, 9.6 GB peak): 30,958 cells, 4,444.4 um^2, setup +676.9 ps at WC and +1121.3 ps at BC, hold
 +42.7 ps at WC and +30.1 ps at BC, recovery +1045.3 ps at WC and +1154.9 ps at BC, removal +42.7 ps
 at WC and +34.4 ps at BC, 0 DRC and 0 unrouted nets.

@@ -133,7 +133,7 @@ Clock figures assume 384 MHz. Figures of the test lists come from the last compl
 | Timing of `spt_top_reduced` with 16 engine models, RTL of commit 5d0df28 (the engine netlist of commit 14998cb, whose engine RTL is the same) | no negative slack at 384 MHz at WC and BC | fails: setup -446.4 ps (WC, from `s_axis_fe_tuser` to the store's slot count, with the block's own inputs at half a period, known issue) and +481.7 ps (BC), hold -20.0 ps (WC and BC, at the write-address pins of the front end's row RAM, straight from the input ports), recovery +1317.8 ps (WC) and +1309.2 ps (BC), removal +16.8 ps (WC) and +8.1 ps (BC), 272,312 cells with the engines as black boxes. The paths from a flop to a flop of the top's own netlist meet both checks, with +230.5 ps of setup at WC and +1.4 ps of hold at BC, by an OpenSTA query on the same netlist and constraints that is not kept in the tree | `make synth DESIGN=spt_top_reduced SYN_KEEP_UNITS=1`, `make sta DESIGN=spt_top_reduced` |
 | Timing of `spt_top_array` with the engine, QR and rotation models, RTL of commit 5d0df28 (engine and QR netlists of commit 14998cb, rotation netlist of commit 8c6a6af, and the same figures with the rotation of 14998cb) | no negative slack at 384 MHz at WC and BC | fails: setup -49.0 ps (WC, from the current-job fields of the a-priori tracker to the output `apri_tenant_ready`, five endpoints with -155.0 ps in all, known issue) and +600.9 ps (BC), hold +11.1 ps (WC) and +1.4 ps (BC, at the write-data pins of the store's a-priori RAM), recovery +1317.8 ps (WC) and +1309.2 ps (BC), removal +16.8 ps (WC) and +19.1 ps (BC), 283,342 cells with the three units as black boxes. The paths from a flop to a flop of the top's own netlist meet setup with +35.4 ps at WC (into the ingress's a-priori block) and hold with +1.4 ps at BC, by an OpenSTA query with the rotation of 14998cb that is not kept in the tree. The hold miss at the Q buffer write pins lies inside the rotation's model and is not seen here | `make synth DESIGN=spt_top_array SYN_KEEP_UNITS=1`, `make sta DESIGN=spt_top_array` |
 | The reduced build at one engine, synthesized, from X in Icarus, RTL and engine netlist of commit 14998cb | leaves reset with every control output known, and replays top-level tests as the RTL ran them | passes: every control output known in all 275 cycles after reset, and every output as in the RTL and every beat as in the model in four replays: the default `NETSIM_TEST` (2,664 cycles, 64 beats), the flagged test (`--apri=uniform`, 2,665 cycles, 64 beats), `--test=short_jobs_close --apri=gaussian` (789 cycles, 10 beats, five closes followed at once by the next job on each of the front-end and a-priori streams) and `--test=tag_wrap_malformed` (10,314 cycles, 4 beats). The one-hot picks of the job tracking (commit 6baed7c) came later and were not simulated as a netlist | `make netsim-synth SYN_KEEP_UNITS=1`, then `make netsim` with each `NETSIM_TEST` (`doc/implementation.rst`) |
-| Layout under the half-period port budgets, with recovery and removal | every net routed, no DRC violation, no negative slack at WC and BC | passes for `spt_csr` (RTL of commit 0111418: setup +246.59 ps WC, +429.93 ps BC, hold +36.09 ps WC, +22.47 ps BC, recovery +726.25 ps WC, +1005.69 ps BC, removal +52.58 ps WC, +51.92 ps BC, 17,286 cells), `spt_ingress_track` (commit 14998cb: setup +275.84 ps WC, +786.00 ps BC, hold +41.42 ps WC, +9.74 ps BC, recovery +957.54 ps WC, +1127.69 ps BC, removal +41.42 ps WC, +40.38 ps BC, 15,286 cells and 2 macros), `spt_ingress_jobs` (commit 5d0df28: setup +51.09 ps WC, +389.80 ps BC, hold +18.22 ps WC, +18.06 ps BC, recovery +804.43 ps WC, +1029.13 ps BC, removal +31.50 ps WC, +43.04 ps BC, 21,903 cells and 24 macros) and `spt_lvlconst` (commit 5d0df28: setup +676.85 ps WC, +1121.27 ps BC, hold +42.65 ps WC, +30.10 ps BC, recovery +1045.32 ps WC, +1154.87 ps BC, removal +42.65 ps WC, +34.38 ps BC, 30,958 cells), each with 0 DRC violations and 0 unrouted nets. `spt_desc` failed global routing with 118 overflows on its second attempt, and neither layout of `spt_rot_qbuf` finished detailed routing (known issues). No other unit or part was laid out under these budgets | `make pnr DESIGN=<unit or part>`, read by `scripts/pnr_report.py` |
+| Layout under the half-period port budgets, with recovery and removal | every net routed, no DRC violation, no negative slack at WC and BC | passes for `spt_csr` (RTL of commit 0111418: setup +246.59 ps WC, +429.93 ps BC, hold +36.09 ps WC, +22.47 ps BC, recovery +726.25 ps WC, +1005.69 ps BC, removal +52.58 ps WC, +51.92 ps BC, 17,286 cells), `spt_ingress_track` (commit 14998cb: setup +275.84 ps WC, +786.00 ps BC, hold +41.42 ps WC, +9.74 ps BC, recovery +957.54 ps WC, +1127.69 ps BC, removal +41.42 ps WC, +40.38 ps BC, 15,286 cells and 2 macros), `spt_ingress_jobs` (commit 5e1ed3e: setup +68.26 ps WC, +362.42 ps BC, hold +39.72 ps WC, +6.66 ps BC, recovery +831.81 ps WC, +1047.15 ps BC, removal +39.72 ps WC, +43.11 ps BC, 22,173 cells and 24 macros) and `spt_lvlconst` (commit 5d0df28: setup +676.85 ps WC, +1121.27 ps BC, hold +42.65 ps WC, +30.10 ps BC, recovery +1045.32 ps WC, +1154.87 ps BC, removal +42.65 ps WC, +34.38 ps BC, 30,958 cells), each with 0 DRC violations and 0 unrouted nets. `spt_desc` failed global routing with 118 overflows on its second attempt, and neither layout of `spt_rot_qbuf` finished detailed routing (known issues). No other unit or part was laid out under these budgets | `make pnr DESIGN=<unit or part>`, read by `scripts/pnr_report.py` |
 | Layout of each unit, under the earlier quarter-period port budgets and on earlier RTL | every net routed, no DRC violation, no negative slack at WC and BC | passes for `spt_desc`, `spt_tse_load`, `spt_sched`, `spt_llr`, `spt_ingress_jobs`, `spt_csr` (setup +954.0 ps WC, +1142.3 ps BC, hold +81.9 ps WC, +36.8 ps BC), `spt_ingress_chan` (setup +49.7 ps WC, +721.8 ps BC, hold +79.0 ps WC, +15.7 ps BC, RTL of commit 95ba67d), `spt_ingress_track` (setup +417.8 ps WC, +1175.7 ps BC, hold +78.8 ps WC, +35.7 ps BC, RTL of commit 95ba67d), `spt_rts_seq` (setup +420.4 ps WC, +880.5 ps BC, hold +82.5 ps WC, +37.2 ps BC, RTL of commit 83d61aa), `spt_rts_row` (setup +289.6 ps WC, +841.2 ps BC, hold +109.5 ps WC, +54.8 ps BC, 27,425 cells, RTL of commit e71c135), `spt_rts_apri` (setup +136.0 ps WC, +1093.4 ps BC, hold +76.4 ps WC, +37.7 ps BC, 23,392 cells, RTL of commit 5ea1bd6; both parts changed afterwards by the registered class-2 layer of the search's working row, which was not laid out) and `spt_rot_arb` (setup +883.0 ps WC, +1109.1 ps BC, hold +131.7 ps WC, +59.3 ps BC, 954 cells, RTL of commit e047a78), `spt_qrd_arb` (setup +1189.4 ps WC, +1602.4 ps BC, hold +96.8 ps WC, +43.5 ps BC, 3,342 cells, RTL of commit e047a78), `spt_qrd_sqrt` (setup +767.4 ps WC, +1722.0 ps BC, hold +95.8 ps WC, +46.7 ps BC, 10,479 cells), `spt_qrd_seq` (setup +483.0 ps WC, +1004.7 ps BC, hold +82.5 ps WC, +36.0 ps BC, 16,693 cells), `spt_qrd_out` (setup +1151.2 ps WC, +1568.8 ps BC, hold +80.0 ps WC, +43.1 ps BC, 21,770 cells; these three on the RTL of commit f6aaeef, which is this landing's RTL for them), `spt_tse_list` (setup +103.00 ps WC, +1066.99 ps BC, hold +29.63 ps WC, +37.87 ps BC, 0 DRC violations, 0 unrouted nets, `make pnr DESIGN=spt_tse_list` on the RTL of commit 65e70b0); the others fail or were not finished (known issue) | `make pnr DESIGN=<unit or part>`, read by `scripts/pnr_report.py` |
 
 The three rows of flagged jobs on the link were measured by the list lines and `make link` lines on
@@ -163,7 +163,7 @@ runner reads.
 | Flops without reset that move internal timing | A lookup of a stale tag by the antenna buffer made the cycle count of `top_chan_far_ahead` depend on the random initial values. It is fixed, and `top_chan_far_ahead` repeats its run with a second set of initial values and requires the same ports in every cycle, and so the same cycle count. In a trace of that test under three sets of initial values, `lend_ok_q` of the scheduler had no reset and is now reset. `live_hit` of the antenna buffer, `head_stale` of the rotation and the a-priori bit of the store's head entry still differ, only while their valid bits are low, and a checker assertion now fails if one of them is used then. `charge_q` of the scheduler and `head_apri_q` of the antenna buffer are loaded every cycle, also from an empty head, and checker assertions fail if an issue charges a head that was not valid or if the a-priori bit decides an offer while the head is not valid (each shown to fail on a planted copy). `head_group_q` of the antenna buffer is loaded the same way, and its uses sit behind the same valid bits, but it has no assertion of its own. Six lines of the array list and five of the reduced list compare every output port in every cycle under two sets of initial values, and all pass, but they see only ports. The data fields of the outputs differ while their VALID is low, which AXI allows, so they are compared only while VALID is high. |
 | Paths across layout parts | The parts of `spt_rts`, `spt_ingress_ant`, `spt_tse`, `spt_tse_pd`, `spt_qrd` and `spt_rot` keep every register where it was, so some paths leave a part and come back within one cycle or cross two parts (the a-priori part's layer choice into the working row and back, the antenna buffer's head read into the element table and back, the row RAM read of `spt_tse_ctx` into the first partial-distance stage). Each part alone sees half of the period at each port, and each combinational path between its ports a quarter of the period of its own (the Spinetail-MIMO implementation lists them under Port budgets), so these paths are checked only when the whole unit or top is timed. The element-table part of the antenna buffer (37,607 cells) is 6 % under the size at which a unit is laid out whole. |
 | Reduced lane counts tested only per part | `unit_spt_rot_mac`, `unit_spt_qrd_lanes` and `unit_spt_qrd_pivot` run each part at its reduced and its shipped lane count against a model written from the specification's numeric rules, but `spt_qrd` and `spt_rot` as units run only at the shipped count. The pivot bench never sends a norm chunk in the cycle of a q-pass chunk, nor writes the chunk being read in that cycle, an ordering taken from the microarchitecture and not checked against `spt_qrd_seq`. The pivot part stores its input column while in reset, which is harmless in `spt_qrd` because the source of that input is reset too. |
-| Job tracking and level constants under the margin or before layout | `make sta` of `spt_ingress_jobs` gives +241.4 ps at WC (commit 6baed7c), 18.6 ps under the margin, on the quarter-period path from `flush_i` through the close requests to `lookup_take_o`; in the tops `flush_i` comes from a flop of `spt_csr`. `make sta DESIGN=spt_ingress_track` fails hold before layout at the 126 write pins of its list macros, which take the learn inputs straight from the ports (-20.0 ps against the 30 ps input minimum and the macro's 50 ps hold time); its layout meets hold there (Results). The reduced build's front-end tracker keeps whole queue entries, about 6,500 flops and two RAM banks of 128 x 271 bits by count of the RTL, and is neither synthesized alone nor laid out, because layouts take the array build's file list. |
+| Job tracking and level constants under the margin or before layout | `make sta` of `spt_ingress_jobs` gives +239.7 ps at WC (commit 5e1ed3e), 20.3 ps under the margin, on the quarter-period path from `flush_i` through the close requests to `lookup_take_o`; in the tops `flush_i` comes from a flop of `spt_csr`. `make sta DESIGN=spt_ingress_track` fails hold before layout at the 126 write pins of its list macros, which take the learn inputs straight from the ports (-20.0 ps against the 30 ps input minimum and the macro's 50 ps hold time); its layout meets hold there (Results). The reduced build's front-end tracker keeps whole queue entries, about 6,500 flops and two RAM banks of 128 x 271 bits by count of the RTL, and is neither synthesized alone nor laid out, because layouts take the array build's file list. |
 | Window refill at two closes a cycle not aimed at | The tracker refills one tenant's window a cycle, two jobs at most, round-robin over the tenants with room. `top_first_beat_at_8` sends a job's first beat exactly 8 cycles after its SUBMIT answer on every stream, after a close of the job before it from 2 cycles before that answer to the cycle before the beat. The `top_short_jobs_four_tenants` lines close short jobs of all four tenants in consecutive cycles of each stream, from full windows and lists, and the flagged ones close a job on the a-priori stream in every cycle for 128 cycles of each round. No fault-free stimulus closes more than one job a cycle on a stream, so these tests pass with a refill of one job a cycle. The second job of a refill serves a beat that closes two jobs (a beat of the next job that is an overrun or carries an early TLAST), and no test sends such beats for several tenants in a row. The first-beat tests also pass when every job reaches the trackers up to three cycles late, because the job is then still known in time for the beat. The checker assertion `a_learn_bound` catches a delay of two cycles or more, and of one cycle in the array build. |
 | Weak-layer tests that do not catch the old center scale | `top_reduced_weak_layer_center` passes on the RTL before the center exponent, because at channel codes of -2 to 2 the LLRs are 0 or 1 LSB. The `_signs` lines (64-QAM, codes -8 to 8) and `top_reduced_weak_center_directed` fail on that RTL. In the directed case byte 5 is 0, not negative, because the counter-hypotheses of bits 4 and 5 lie under half an LSB above lambda_ML, so the test requires the model's bytes and a byte 5 that is not positive. |
 | Units that miss the half-period port budgets | Every unit and part now gets half a period at each port and a quarter period on each path between two ports, and many paths that met the earlier quarter-period budgets no longer do. `make sta` fails for `spt_sched` (-101.6 ps at WC, a flush bit through the round-robin pick to the issue outputs, port to port), `spt_ingress_chan` (-175.6 ps, a beat judged against the tracker's current job to the close record, port to port), `spt_ingress_ant_table` (-512.4 ps, the a-priori unit's match over every buffered element to `apri_accepted_o`), `spt_ingress_ant_stream` (-978.3 ps at WC and -140.6 ps at BC, the flush through the beat judgement and coverage to `elem_in_o`), `spt_qrd_seq` (-63.7 ps, a dot result into its square) and `spt_rot` (-31.9 ps, the input element's tag through the head classification and the grant into the arbiter's deficit), and before layout for hold at RAM pins driven straight from input ports (`spt_rstore`, `spt_ingress_chan`, `spt_ingress_ant_stream`, `spt_ingress_track`, -20.0 ps). `spt_qrd` passes with +165.7 ps at WC and `spt_egress` with +77.0 ps, under the 260 ps margin. Most of these inputs come from flops of the driving unit, and the tops, which time the same paths whole, meet them (Results), so a budget by port, with small delays on registered ports, would bound them, and is not written. The block's own ports take the same half period, which the specification does not state, and both tops fail at their ports: the reduced build's front-end stream enters without an input register. Each path between two ports of a unit takes a quarter period beyond the cycle and is bounded only where `make sta` sees both of its ends. The reset copies and their nets sit in `spt_core` and are timed by `make sta` of the tops without wires (removal +16.8 ps at WC). The reset port's minimum delay of 45 ps over-promises by about 10 ps at BC against the copy's own 34.4 ps. The delays are taken from the clock at the first flop the constraint file finds, so skew inside a unit is not counted. The figures are in `doc/implementation.rst`. |
