@@ -97,7 +97,10 @@ UNIT_PARAMS_spt_qrd_lanes = -GReducedLanes=$(call reduced_lanes,spt_qrd_lanes)
 UNIT_PARAMS_spt_qrd_pivot = -GReducedLanes=$(call reduced_lanes,spt_qrd_pivot)
 # GCC's precompiled header differs between two copies of the tree, so with it the compiler cache
 # missed every file of a mutant's copy. Without it a copy compiles only the files of its change.
-NO_PCH := -MAKEFLAGS VK_PCH_I_FAST= -MAKEFLAGS VK_PCH_I_SLOW=
+# Verilator's makefile still builds the two headers that nothing includes, so they are only
+# preprocessed.
+PCH_MAKE := VK_PCH_I_FAST= VK_PCH_I_SLOW= CFG_CXXFLAGS_PCH=-E
+NO_PCH := $(foreach flag,$(PCH_MAKE),-MAKEFLAGS $(flag))
 unit:
 	@test -n "$(UNIT)" || { echo "unit: set UNIT=<name>"; exit 1; }
 	@mkdir -p build/unit/$(UNIT)
@@ -214,15 +217,26 @@ formal:
 # array harness in obj_dir, reduced harness in obj_dir_reduced
 # every generated file compiles on its own, so a rebuild after a one-line change misses the
 # compiler cache only in the files that the change touched
-# The evaluation code is compiled with -O2, and the code that runs once (constructors, initial
-# blocks, coverage setup) without optimization, Verilator's default, because at -O2 it takes much
-# of the compile time and none of the run time.
-HARNESS_OPT := -MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_GLOBAL=-O2 -MAKEFLAGS OPT_SLOW=-O0
+# The evaluation code and the harness are compiled with -Os, Verilator's default, which builds and
+# runs faster than -O2 here (top_isolation_budget ran in 448 CPU seconds against 636), and the code
+# that runs once (constructors, initial blocks, coverage setup) without optimization, because with
+# it that code takes much of the compile time and none of the run time.
+HARNESS_FAST ?= -Os
+HARNESS_MAKE = OPT_FAST=$(HARNESS_FAST) OPT_GLOBAL=-O2 OPT_SLOW=-O0
+HARNESS_OPT = $(foreach flag,$(HARNESS_MAKE),-MAKEFLAGS $(flag))
+# HARNESS_STEP=verilate stops before the compile and HARNESS_STEP=compile runs only the compile, so
+# that the mutants can choose the optimization from what the verilator output shows
+HARNESS_STEP ?=
+harness_make_jobs = $(if $(filter 0,$(HARNESS_JOBS)),$(shell nproc),$(HARNESS_JOBS))
 harness:
 	@test -n "$(HARNESS_DIR_$(VARIANT))" || { echo "harness: VARIANT must be array or reduced"; exit 1; }
 	rm -f $(HARNESS_DIR_$(VARIANT))/spt_harness
+ifeq ($(HARNESS_STEP),compile)
+	$(MAKE) -C $(HARNESS_DIR_$(VARIANT)) -f Vspt_top_$(VARIANT).mk -j $(harness_make_jobs) \
+	  $(HARNESS_MAKE) $(PCH_MAKE)
+else
 	mkdir -p $(HARNESS_DIR_$(VARIANT))
-	verilator --cc --exe --build -j $(HARNESS_JOBS) --output-groups 0 --assert -Wno-fatal \
+	verilator --cc --exe $(if $(HARNESS_STEP),,--build) -j $(HARNESS_JOBS) --output-groups 0 --assert -Wno-fatal \
 	  --x-assign unique --x-initial unique $(HARNESS_FLAGS) $(HARNESS_OPT) $(NO_PCH) \
 	  -CFLAGS -I$(CURDIR)/dv/model -CFLAGS -I$(CURDIR)/dv/harness \
 	  -CFLAGS -DSPT_VARIANT_$(VARIANT) --top-module spt_top_$(VARIANT) \
@@ -230,6 +244,7 @@ harness:
 	  $(wildcard dv/harness/*.sv) \
 	  $(HARNESS_SOURCES) \
 	  --Mdir $(HARNESS_DIR_$(VARIANT)) -o spt_harness
+endif
 
 # line, branch-arm and cover-point counts of every top-level test, on harnesses of their own
 COV := build/cov

@@ -184,7 +184,20 @@ def run_test(folder, test, limits, log):
             return "nobuild"
     else:
         variant = "reduced" if "obj_dir_reduced/" in command else "array"
-        status = shell(folder, f"make -s harness VARIANT={variant}", build_limit, log)
+        status = shell(folder, f"make -s harness VARIANT={variant} HARNESS_STEP=verilate", build_limit, log)
+        if status is None:
+            return "timeout"
+        if status != 0:
+            return "nobuild"
+        # Every generated file includes the model's root header, so a change that reaches it misses
+        # the compiler cache everywhere. Such a copy is compiled without optimization, in less than
+        # half the CPU time of -Os, and its one test runs a few times slower.
+        header = Path("obj_dir_reduced" if variant == "reduced" else "obj_dir") / f"Vspt_top_{variant}___024root.h"
+        cached = ((ROOT / header).exists() and (folder / header).exists()
+                  and (ROOT / header).read_bytes() == (folder / header).read_bytes())
+        optimization = "" if cached else " HARNESS_FAST=-O0"
+        status = shell(folder, f"make -s harness VARIANT={variant} HARNESS_STEP=compile{optimization}",
+                       build_limit, log)
         if status is None:
             return "timeout"
         if status != 0:
