@@ -83,8 +83,10 @@ make harness VARIANT=array
 the coverage merge side by side. The two lists run as one `make test VARIANT="array reduced"` in five
 of the eight slots, longest tests first, and the mutants take the other three. A mutant starts as
 soon as the list line that builds its unit or harness has ended, so that its own build hits the
-compiler cache, and its baseline is that list's result. When the lists or the mutants end, the
-other step takes over their slots. The run on a clean clone of commit 4174f50 with an empty HOME,
+compiler cache, and its baseline is that list's result. Every generated file includes the model's
+root header, so a mutant that changes it misses the cache in every file, and its copy is then
+compiled without optimization. When the lists or the mutants end, the other step takes over their
+slots. The run on a clean clone of commit 4174f50 with an empty HOME,
 with nothing else running, took 2,144 s from the start of lint with 16,185 CPU seconds (lists 2,139 s
 and 7,109 CPU seconds, mutants 2,102 s and 8,748) and ended with `240 passed, 0 failed`, over the
 half-hour aim. Its mutant builds had missed the compiler cache on every file, because GCC's
