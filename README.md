@@ -16,8 +16,9 @@ one 384 MHz clock.
  s_axil -> spt_csr <-> spt_desc                               spt_sched (DRR, reorder entries, engine choice)
 ```
 
-Both builds contain every feature of the requirements' first release and pass their test lists, and
-no known issue corrupts data or hangs. The release criteria are not yet met, so this is not a
+Both builds contain every feature of the requirements' first release and pass their test lists except
+the listed known issues. One of them hangs a tenant of the reduced build: a front-end job closed in
+the cycle before its group record is done keeps the record's R slot. The release criteria are not yet met, so this is not a
 release. Still missing are a passing `make pnr` for every unit or part (seventeen units and parts passed
 under the earlier port budgets; under the current ones `spt_csr` passes, `spt_desc` fails in global
 routing, and the rest were not run), a layout of the rotation's Q buffer part,
@@ -128,7 +129,7 @@ Clock figures assume 384 MHz. Figures of the test lists come from the last compl
 | QR from group start to last write, 64 x 4 and 64 x 8 | at most 200 and 640 cycles | 187 and 471 cycles, seeds 1 to 4 | `make unit UNIT=spt_qrd SEEDS="1 2 3 4"` |
 | Rotation interval at n layers | every 4 cycles at 4 layers, every 8 at 8 | max(4, n) cycles at every n | `make unit UNIT=spt_rot` |
 | Line and branch-arm coverage of `rtl/` over both builds' top-level tests | at least 90 %, every cover point hit | lines 99.4 %, branch arms 97.9 %, 42 of 42 cover points, and every checker cover point hit | `make coverage-merge` in `.ci/run` (commit 60bb150) |
-| Mutants (35 drawn one-line faults and six placed by hand) | every one killed, proved equivalent or waived (at most two) | 39 killed, 1 proved equivalent by eqy (m06), 1 waived (m51, an enable of data flops that every reader takes only with their valid bit), as `dv/mutants/mutants.tsv` records them. m46's line on the rotation's granted token is gone since each tenant's token is formed ahead of the grant, and m53 is placed on the same bit of the per-tenant token; m53 and m51 ran alone on this RTL before the CI run | `make mutants` in `.ci/run`; `python3 dv/mutants/run.py --units "rot ingress" m53 m51` |
+| Mutants (35 drawn one-line faults and seven placed by hand) | every one killed, proved equivalent or waived (at most two) | 40 killed, 1 proved equivalent by eqy (m06), 1 waived (m51, an enable of data flops that every reader takes only with their valid bit), as `dv/mutants/mutants.tsv` records them. m54 is placed on the bank of a cycle's second close record and is killed by `top_reduced_double_close_fe` | `make mutants` in `.ci/run`; `python3 dv/mutants/run.py --units ingress m54 m51` |
 | Timing of `spt_engine`, netlist without wires, RTL of commit 14998cb (the engine's RTL on this landing) | no negative slack at 384 MHz at WC and BC, and at least 260 ps of setup slack at WC | setup +302.2 ps (WC, into the product register of `spt_rts_apri`) and +946.9 ps (BC, from an input port), hold +11.1 ps (WC) and +8.1 ps (BC), recovery +1317.8 ps (WC) and +1309.2 ps (BC), removal +16.8 ps (WC) and +8.1 ps (BC), 306,565 cells; +232.7 ps (WC) on commit ff56248, +283.7 ps on commit f6aaeef and +335.5 ps on commit 3323385 | `make synth DESIGN=spt_engine`, `make sta DESIGN=spt_engine` |
 | Timing of `spt_qrd` alone, RTL of commit 14998cb (the level constants changed after it only in the form of a struct) | the same | setup +165.7 ps (WC, from the weight bits of `cfg_i` to the quantum credit of the QR's arbiter, below the 260 ps margin, known issue) and +497.5 ps (BC), hold +2.2 ps (WC) and +8.5 ps (BC), recovery +1314.5 ps (WC) and +1309.0 ps (BC), removal +2.2 ps (WC) and +19.2 ps (BC), 545,549 cells; +309.7 ps (WC) on commit 95ba67d under the quarter-period port budgets | `make synth DESIGN=spt_qrd`, `make sta DESIGN=spt_qrd` |
 | Timing of `spt_rot` alone, RTL of commit 8c6a6af (the rotation's RTL on this landing) | at least 260 ps of setup slack at WC, hold met at BC | fails: setup -31.9 ps (WC, one endpoint, from the tag of `ing_rot_elem_i` through the head classification, the request and the round-robin pick into a deficit of the arbiter, known issue) and +581.2 ps (BC), hold +2.2 ps (WC) and -1.9 ps (BC, at the Q buffer write-data pins, known issue), recovery +1314.5 ps (WC) and +1309.0 ps (BC), removal +2.2 ps (WC) and +19.2 ps (BC), 535,998 cells; -53.1 ps (WC) with -1,049.5 ps in all on commit 14998cb, before the arbiter formed its charged deficits ahead of the late charge bit, and +343.6 ps (WC) on commit 95ba67d under the quarter-period port budgets | `make synth DESIGN=spt_rot`, `make sta DESIGN=spt_rot` |
@@ -151,6 +152,7 @@ runner reads.
 | Item | Reason |
 | --- | --- |
 | `top_frontend_share` fails | Judged per unit at each unit's refills, as the specification states the share, no 100,000-cycle window is backlogged at either unit, because its 4-layer tenant (G = 32) is limited by the QR and its 8-layer tenant by the rotation. `top_frontend_share_qr` judges the QR (worst 0.990 of the weighted share) and `top_frontend_share_rotation` the rotation (1.000), and both pass. |
+| `top_reduced_record_commit_close` fails, and a tenant of the reduced build can hang | A close of a front-end job in the cycle before its group record's record-done event, for example by an overrun first vector, cancels the record without giving its R slot back. After 8 such closes the tenant has no R slot, its front-end bit stays low and its later jobs wait until a tenant reset. The specification cancels the record there and its slot must come back. The test shows it after 8 closes. Not mended. |
 | `top_vector_credit` fails | With the reset quotas the 1-layer victim's vector queue never fills, so no read finds its writer out of credit. `top_vector_credit_small_quota` reaches that state and passes. |
 | `top_reduced_vector_credit_small_quota` fails | 24 of the 32 required reads find the writer out of credit, because the front-end source refills the victim's queue more slowly than the rotation. `top_reduced_vector_credit` passes with 45. |
 | `top_tenant_reconfig` and `top_reduced_tenant_reconfig` fail | The reconfigured tenant holds its whole quota of 64 contexts at a refill in every window, so by the specification it is not contending and no window can be judged. With a quota of 96, `top_tenant_reconfig_large_quota` and `top_reduced_tenant_reconfig_large_quota` judge 20 windows each and pass. `top_reduced_tenant_reconfig` passed while every window was judged. |
@@ -159,14 +161,14 @@ runner reads.
 | Units past the layout size | `spt_tse` is laid out by five parts: `spt_tse_list` (43,339 cells, laid out whole in 1 h 49 min with a peak of 13.3 GB) and `spt_tse_load` pass, `spt_tse_ctx` (the context state, issue, write-back and row RAMs, 40,163 cells with 26 macros, 0.4 % over the size) and `spt_tse_apri` (29,859 cells, at 22 % utilization for its 5,222 pins) are not laid out, and `spt_tse_pd` is cut into `spt_tse_pd_terms` (38,698 cells, setup +505.7 ps at WC with the quarter-period port delays of a part, `make sta DESIGN=spt_tse_pd_terms`) and `spt_tse_pd_child` (24,259 cells), neither laid out, so `PNR_OVERSIZE` is empty but `make pnr DESIGN=spt_tse` has not been run to its end. `spt_qrd` and `spt_rot` are laid out by their parts (`PNR_PARTS_spt_qrd`, `PNR_PARTS_spt_rot`), `spt_rot_mac`, `spt_qrd_lanes` and `spt_qrd_pivot` at 4, 2 and 3 lanes (`PNR_PARAMS_<part>` in `syn/config.mk`). Every part synthesizes under the size, `spt_qrd_load` (38,699 cells) and `spt_qrd_pivot` (38,514) within 4 % of it (`make synth DESIGN=<part>`), and the Results give the layouts that ran. The own logic of `spt_rot` outside its parts (37,509 cells and 32 macros: the Q buffer RAM, the two y buffers and each tenant's buffer state) and of `spt_qrd` (6,692 cells, 24 macros) is synthesized (`make synth-glue`) but not laid out, as for every unit cut into parts. `spt_rts` (87,344 cells whole) is cut into four parts of 14,457 to 25,767 cells, and its own logic (14,796 cells, mostly the selection of the context's a-priori block and of the chosen bit's lambda) is not laid out. |
 | `spt_engine` setup margin moves with the mapping | The engine meets its 260 ps margin with +302.2 ps at WC on this landing's RTL (commit 14998cb), but missed it with +232.7 ps on commit ff56248, which differs only in the reset copies of its units, on the path from the search sequencer's a-priori bit register into the reach register of `spt_rts_apri`. It met the margin with +283.7 ps on commit f6aaeef and +335.5 ps on commit 3323385 before the prefix adder was written in vector form, but on commit e0b9edb, which differs only in the form of two adders that are on none of its worst paths, it had +255.3 ps, and a split of `spt_tse_ctx` into two parts, equal to it by a Yosys equivalence check, gave +217.0 ps on the energy terms of `spt_tse_pd_terms`, whose RTL it did not change. The products of the first partial-distance stage are now sums of decoded signed shifts in an explicit carry-save tree and the later adds use a prefix adder, because the generic mapping (`SYNTH_ARGS=-noabc`) turned `*` and plain `+` into structures whose depth changed with unrelated RTL. Paths that still use plain operators move by up to about 130 ps between netlists in which their own RTL did not change (`spt_llr` gave +358.2, +223.9 and +324.7 ps on three netlists of unchanged RTL, and the a-priori products of `spt_rts_apri` +222.5 to +362.8 ps), so a later change elsewhere can take the engine under the margin again. |
 | Soft-input pass at a small budget | When an element exhausts its budget, a bit without a counter-hypothesis gets LD of C + abs(a) with the ML bit's sign, so LE is plus or minus C in the direction the a-priori already favoured. In the bit-exact model at 4-layer 64-QAM, 0 dB, L = 8, K = 15, a second, soft-input link pass counted 137 block errors of 768 against 44 in the first. The rule follows the specification; the soft-input targets are met at the unlimited budget. |
-| Netlist simulation is partial | The netlist simulated is the reduced build at one engine on commit 14998cb (Results). The job tracking's one-hot picks came later and were shown equal to the search they replaced by a Yosys equivalence check that is not kept, but were not simulated as a netlist. The default `NETSIM_TEST` has no flagged job, and the flagged, short-job and tag-wrap replays are named on the command line. Icarus replays about 3 to 5 cycles a second, so a test much past 10,000 cycles is out of reach (a replay of `top_reduced_apri_mixed`, 40,501 cycles, was stopped after 75 minutes). The replays show the netlist equal to the RTL on tests that the RTL passes. The full-size reduced build is too large to simulate here, and the array build, the Q buffer part among it, has no netlist simulation. |
+| Netlist simulation is partial | The netlist simulated is the reduced build at one engine on commit 14998cb (Results). The job tracking's one-hot picks and its two close-record banks a stream came later and were not simulated as a netlist (the picks were shown equal to the search they replaced by a Yosys equivalence check that is not kept). The default `NETSIM_TEST` has no flagged job, and the flagged, short-job and tag-wrap replays are named on the command line. Icarus replays about 3 to 5 cycles a second, so a test much past 10,000 cycles is out of reach (a replay of `top_reduced_apri_mixed`, 40,501 cycles, was stopped after 75 minutes). The replays show the netlist equal to the RTL on tests that the RTL passes. The full-size reduced build is too large to simulate here, and the array build, the Q buffer part among it, has no netlist simulation. |
 | The array top misses setup at its a-priori ready outputs | `make sta DESIGN=spt_top_array` misses setup at WC by 49.0 ps at `apri_tenant_ready`, whose bits are formed within the cycle from the a-priori tracker's current-job fields through the room count of the a-priori buffer, against an output budget of half a period. No mend was tried. `flush_q` of `spt_csr` still drives about 600 loads through one chain of buffers (about 600 ps before layout), and wires will add to every path through it. The hold at BC is +1.4 ps at the store's a-priori RAM write-data pins, driven from a store flop with no logic between. |
 | Reset ends seen through `irq` | `top_apri_reset_end` finds the cycle in which a tenant reset ends from the fall of `irq`, because no port shows it. A design that delayed both the end of the reset and the clearing of the interrupt registers by the same number of cycles would pass. While the test waits for that cycle it holds every tenant's output and the other tenants' a-priori beats for about 35 cycles. A beat of the next job that is also an overrun is tested on every input stream (`top_apri_next_overrun`, `top_antenna_next_overrun`, `top_channel_next_overrun`, `top_reduced_frontend_next_overrun`). The array tests set each case up by the count of released units that the ready model takes from the design's release probes, and the front-end stall case reaches a record header, so an overrun in the vector phase with no credit left is not tested. |
 | Flops without reset that move internal timing | A lookup of a stale tag by the antenna buffer made the cycle count of `top_chan_far_ahead` depend on the random initial values. It is fixed, and `top_chan_far_ahead` repeats its run with a second set of initial values and requires the same ports in every cycle, and so the same cycle count. In a trace of that test under three sets of initial values, `lend_ok_q` of the scheduler had no reset and is now reset. `live_hit` of the antenna buffer, `head_stale` of the rotation and the a-priori bit of the store's head entry still differ, only while their valid bits are low, and a checker assertion now fails if one of them is used then. `charge_q` of the scheduler and `head_apri_q` of the antenna buffer are loaded every cycle, also from an empty head, and checker assertions fail if an issue charges a head that was not valid or if the a-priori bit decides an offer while the head is not valid (each shown to fail on a planted copy). `head_group_q` of the antenna buffer is loaded the same way, and its uses sit behind the same valid bits, but it has no assertion of its own. Six lines of the array list and five of the reduced list compare every output port in every cycle under two sets of initial values, and all pass, but they see only ports. The data fields of the outputs differ while their VALID is low, which AXI allows, so they are compared only while VALID is high. |
 | Paths across layout parts | The parts of `spt_rts`, `spt_ingress_ant`, `spt_tse`, `spt_tse_pd`, `spt_qrd` and `spt_rot` keep every register where it was, so some paths leave a part and come back within one cycle or cross two parts (the a-priori part's layer choice into the working row and back, the antenna buffer's head read into the element table and back, the row RAM read of `spt_tse_ctx` into the first partial-distance stage). Each part alone sees half of the period at each port, and each combinational path between its ports a quarter of the period of its own (the Spinetail-MIMO implementation lists them under Port budgets), so these paths are checked only when the whole unit or top is timed. The element-table part of the antenna buffer (37,607 cells) is 6 % under the size at which a unit is laid out whole. |
 | Reduced lane counts tested only per part | `unit_spt_rot_mac`, `unit_spt_qrd_lanes` and `unit_spt_qrd_pivot` run each part at its reduced and its shipped lane count against a model written from the specification's numeric rules, but `spt_qrd` and `spt_rot` as units run only at the shipped count. The pivot bench never sends a norm chunk in the cycle of a q-pass chunk, nor writes the chunk being read in that cycle, an ordering taken from the microarchitecture and not checked against `spt_qrd_seq`. The pivot part stores its input column while in reset, which is harmless in `spt_qrd` because the source of that input is reset too. |
 | Job tracking and level constants under the margin or before layout | `make sta` of `spt_ingress_jobs` gives +239.7 ps at WC (commit 5e1ed3e), 20.3 ps under the margin, on the quarter-period path from `flush_i` through the close requests to `lookup_take_o`; in the tops `flush_i` comes from a flop of `spt_csr`. `make sta DESIGN=spt_ingress_track` fails hold before layout at the 126 write pins of its list macros, which take the learn inputs straight from the ports (-20.0 ps against the 30 ps input minimum and the macro's 50 ps hold time); its layout meets hold there (Results). The reduced build's front-end tracker keeps whole queue entries, about 6,500 flops and two RAM banks of 128 x 271 bits by count of the RTL, and is neither synthesized alone nor laid out, because layouts take the array build's file list. |
-| Window refill at two closes a cycle not aimed at | The tracker refills one tenant's window a cycle, two jobs at most, round-robin over the tenants with room. `top_first_beat_at_8` sends a job's first beat exactly 8 cycles after its SUBMIT answer on every stream, after a close of the job before it from 2 cycles before that answer to the cycle before the beat. The `top_short_jobs_four_tenants` lines close short jobs of all four tenants in consecutive cycles of each stream, from full windows and lists, and the flagged ones close a job on the a-priori stream in every cycle for 128 cycles of each round. No fault-free stimulus closes more than one job a cycle on a stream, so these tests pass with a refill of one job a cycle. The second job of a refill serves a beat that closes two jobs (a beat of the next job that is an overrun or carries an early TLAST), and no test sends such beats for several tenants in a row. The first-beat tests also pass when every job reaches the trackers up to three cycles late, because the job is then still known in time for the beat. The checker assertion `a_learn_bound` catches a delay of two cycles or more, and of one cycle in the array build. |
+| Window refill at two closes a cycle not aimed at | The tracker refills one tenant's window a cycle, two jobs at most, round-robin over the tenants with room. `top_first_beat_at_8` sends a job's first beat exactly 8 cycles after its SUBMIT answer on every stream, after a close of the job before it from 2 cycles before that answer to the cycle before the beat. The `top_short_jobs_four_tenants` lines close short jobs of all four tenants in consecutive cycles of each stream, from full windows and lists, and the flagged ones close a job on the a-priori stream in every cycle for 128 cycles of each round. No fault-free stimulus closes more than one job a cycle on a stream, so these tests pass with a refill of one job a cycle. The second job of a refill serves a beat that closes two jobs (a beat of the next job that is an overrun or carries an early TLAST). The double-close tests send such beats 32 cycles in a row for one tenant and for four tenants in turn, but were not run against a refill of one job a cycle, so whether they catch it is not known. The first-beat tests also pass when every job reaches the trackers up to three cycles late, because the job is then still known in time for the beat. The checker assertion `a_learn_bound` catches a delay of two cycles or more, and of one cycle in the array build. |
 | Weak-layer tests that do not catch the old center scale | `top_reduced_weak_layer_center` passes on the RTL before the center exponent, because at channel codes of -2 to 2 the LLRs are 0 or 1 LSB. The `_signs` lines (64-QAM, codes -8 to 8) and `top_reduced_weak_center_directed` fail on that RTL. In the directed case byte 5 is 0, not negative, because the counter-hypotheses of bits 4 and 5 lie under half an LSB above lambda_ML, so the test requires the model's bytes and a byte 5 that is not positive. |
 | Units that miss the half-period port budgets | Every unit and part now gets half a period at each port and a quarter period on each path between two ports, and many paths that met the earlier quarter-period budgets no longer do. `make sta` fails for `spt_sched` (-101.6 ps at WC, a flush bit through the round-robin pick to the issue outputs, port to port), `spt_ingress_chan` (-175.6 ps, a beat judged against the tracker's current job to the close record, port to port), `spt_ingress_ant_table` (-512.4 ps, the a-priori unit's match over every buffered element to `apri_accepted_o`), `spt_ingress_ant_stream` (-978.3 ps at WC and -140.6 ps at BC, the flush through the beat judgement and coverage to `elem_in_o`), `spt_qrd_seq` (-63.7 ps, a dot result into its square) and `spt_rot` (-31.9 ps, the input element's tag through the head classification and the grant into the arbiter's deficit), and before layout for hold at RAM pins driven straight from input ports (`spt_rstore`, `spt_ingress_chan`, `spt_ingress_ant_stream`, `spt_ingress_track`, -20.0 ps). `spt_qrd` passes with +165.7 ps at WC and `spt_egress` with +77.0 ps, under the 260 ps margin. Most of these inputs come from flops of the driving unit, and the tops, which time the same paths whole, meet them (Results), so a budget by port, with small delays on registered ports, would bound them, and is not written. The block's own ports take the same half period, which the specification does not state, and both tops fail at their ports: the reduced build's front-end stream enters without an input register. Each path between two ports of a unit takes a quarter period beyond the cycle and is bounded only where `make sta` sees both of its ends. The reset copies and their nets sit in `spt_core` and are timed by `make sta` of the tops without wires (removal +16.8 ps at WC). The reset port's minimum delay of 45 ps over-promises by about 10 ps at BC against the copy's own 34.4 ps. The delays are taken from the clock at the first flop the constraint file finds, so skew inside a unit is not counted. The figures are in `doc/implementation.rst`. |
 | Coverage is line and branch only | Toggle and expression coverage are not collected. |
