@@ -133,10 +133,13 @@ endif
 MUTANT_JOBS ?= 2
 MUTANT_LISTS ?=
 MUTANT_MORE_JOBS ?= 0
+# MUTANT_IDLE is written once every mutant has ended, before the baselines wait for the lists
+MUTANT_IDLE ?=
 .PHONY: mutants
 mutants:
 	python3 dv/mutants/run.py --units "$(MUTANT_UNITS)" --jobs $(MUTANT_JOBS) \
-	  $(if $(strip $(MUTANT_LISTS)),--lists-status $(MUTANT_LISTS) --more-jobs $(MUTANT_MORE_JOBS))
+	  $(if $(strip $(MUTANT_LISTS)),--lists-status $(MUTANT_LISTS) --more-jobs $(MUTANT_MORE_JOBS)) \
+	  $(if $(strip $(MUTANT_IDLE)),--idle-file $(MUTANT_IDLE))
 
 # bit-exact model self-tests
 model:

@@ -228,6 +228,8 @@ def main():
     parser.add_argument("--lists-status", metavar="FILE",
                         help="the test lists run beside and write FILE when they end")
     parser.add_argument("--more-jobs", type=int, default=0, help="jobs added once the lists end")
+    parser.add_argument("--idle-file", metavar="FILE",
+                        help="written once every mutant has ended, so the lists can take its jobs")
     parser.add_argument("ids", nargs="*")
     args = parser.parse_args()
 
@@ -320,6 +322,9 @@ def main():
             for future in done:
                 row, outcome = future.result()
                 outcomes[row["id"]] = outcome
+        # the baselines below only wait for list lines, so the lists may take the jobs now
+        if args.idle_file:
+            Path(args.idle_file).touch()
         if args.lists_status:
             baselines = dict(pool.map(listed_baseline, tests))
 
