@@ -220,10 +220,10 @@ formal:
 # array harness in obj_dir, reduced harness in obj_dir_reduced
 # every generated file compiles on its own, so a rebuild after a one-line change misses the
 # compiler cache only in the files that the change touched
-# The evaluation code and the harness are compiled with -Os, Verilator's default, which builds and
-# runs faster than -O2 here (top_isolation_budget ran in 448 CPU seconds against 636), and the code
-# that runs once (constructors, initial blocks, coverage setup) without optimization, because with
-# it that code takes much of the compile time and none of the run time.
+# The evaluation code and the harness are compiled with -Os, Verilator's default (top_throughput on
+# a coverage harness ran in 44.9 s against 46.0 s at -O2, side by side on a quiet machine), and the
+# code that runs once (constructors, initial blocks, coverage setup) without optimization, because
+# with it that code takes much of the compile time and none of the run time.
 HARNESS_FAST ?= -Os
 HARNESS_MAKE = OPT_FAST=$(HARNESS_FAST) OPT_GLOBAL=-O2 OPT_SLOW=-O0
 HARNESS_OPT = $(foreach flag,$(HARNESS_MAKE),-MAKEFLAGS $(flag))

@@ -22,7 +22,7 @@ the cycle before its group record is done keeps the record's R slot. The release
 release. Still missing are a passing `make pnr` for every unit or part (seventeen units and parts passed
 under the earlier port budgets; under the current ones `spt_csr` passes, `spt_desc` fails in global
 routing, and the rest were not run), a layout of the rotation's Q buffer part,
-whose write and read pins miss hold before layout, and CI within half an hour (2,167 s on commit 43662bb). Known issues lists each.
+whose write and read pins miss hold before layout, and CI within half an hour. Known issues lists each.
 
 ## Builds
 
@@ -86,19 +86,13 @@ of the eight slots, longest tests first, and the mutants take the other three. A
 soon as the list line that builds its unit or harness has ended, so that its own build hits the
 compiler cache, and its baseline is that list's result. Every generated file includes the model's
 root header, so a mutant that changes it misses the cache in every file, and its copy is then
-compiled without optimization. When the lists or the mutants end, the other step takes over their
-slots. The run on a clean clone of commit 4174f50 with an empty HOME,
-with nothing else running, took 2,144 s from the start of lint with 16,185 CPU seconds (lists 2,139 s
-and 7,109 CPU seconds, mutants 2,102 s and 8,748) and ended with `240 passed, 0 failed`, over the
-half-hour aim. Its mutant builds had missed the compiler cache on every file, because GCC's
-precompiled header differs between copies of the tree, so the harness and unit builds no longer use
-one (a mutant's harness then built in 52 CPU seconds against 790). A run with that change (commit
-2a349d1) was not complete when this was written, so its time is not known.
+compiled without optimization. When the last mutant ends the lists take its slots, and when the
+lists end the mutants take theirs. The CI time is under Known issues.
 
 ## Results
 
 Clock figures assume 384 MHz. Figures of the test lists come from the last complete `.ci/run`
-(commit 4174f50), on harnesses built with coverage.
+(commit 2642bef), on harnesses built with coverage.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
@@ -128,7 +122,7 @@ Clock figures assume 384 MHz. Figures of the test lists come from the last compl
 | The same through each build, 1,024 elements a condition | at least 99 % of bits | 100 % in all four runs, largest error 1 LSB; unclipped 60.4 % and 68.2 % (array), 59.0 % and 67.7 % (reduced) | `make test` (`top_accuracy_apri_16qam`, `top_accuracy_apri_256qam` and their reduced counterparts) |
 | QR from group start to last write, 64 x 4 and 64 x 8 | at most 200 and 640 cycles | 187 and 471 cycles, seeds 1 to 4 | `make unit UNIT=spt_qrd SEEDS="1 2 3 4"` |
 | Rotation interval at n layers | every 4 cycles at 4 layers, every 8 at 8 | max(4, n) cycles at every n | `make unit UNIT=spt_rot` |
-| Line and branch-arm coverage of `rtl/` over both builds' top-level tests | at least 90 %, every cover point hit | lines 99.4 %, branch arms 97.9 %, 42 of 42 cover points, and every checker cover point hit | `make coverage-merge` in `.ci/run` (commit 60bb150) |
+| Line and branch-arm coverage of `rtl/` over both builds' top-level tests | at least 90 %, every cover point hit | lines 99.5 %, branch arms 98.0 %, 42 of 42 cover points, and every checker cover point hit | `make coverage-merge` in `.ci/run` (commit 2642bef) |
 | Mutants (35 drawn one-line faults and seven placed by hand) | every one killed, proved equivalent or waived (at most two) | 40 killed, 1 proved equivalent by eqy (m06), 1 waived (m51, an enable of data flops that every reader takes only with their valid bit), as `dv/mutants/mutants.tsv` records them. m54 is placed on the bank of a cycle's second close record and is killed by `top_reduced_double_close_fe` | `make mutants` in `.ci/run`; `python3 dv/mutants/run.py --units ingress m54 m51` |
 | Timing of `spt_engine`, netlist without wires, RTL of commit 14998cb (the engine's RTL on this landing) | no negative slack at 384 MHz at WC and BC, and at least 260 ps of setup slack at WC | setup +302.2 ps (WC, into the product register of `spt_rts_apri`) and +946.9 ps (BC, from an input port), hold +11.1 ps (WC) and +8.1 ps (BC), recovery +1317.8 ps (WC) and +1309.2 ps (BC), removal +16.8 ps (WC) and +8.1 ps (BC), 306,565 cells; +232.7 ps (WC) on commit ff56248, +283.7 ps on commit f6aaeef and +335.5 ps on commit 3323385 | `make synth DESIGN=spt_engine`, `make sta DESIGN=spt_engine` |
 | Timing of `spt_qrd` alone, RTL of commit 14998cb (the level constants changed after it only in the form of a struct) | the same | setup +165.7 ps (WC, from the weight bits of `cfg_i` to the quantum credit of the QR's arbiter, below the 260 ps margin, known issue) and +497.5 ps (BC), hold +2.2 ps (WC) and +8.5 ps (BC), recovery +1314.5 ps (WC) and +1309.0 ps (BC), removal +2.2 ps (WC) and +19.2 ps (BC), 545,549 cells; +309.7 ps (WC) on commit 95ba67d under the quarter-period port budgets | `make synth DESIGN=spt_qrd`, `make sta DESIGN=spt_qrd` |
@@ -175,4 +169,4 @@ runner reads.
 | Power-up cycle of the tenant-ready bits not compared | The model is not compared in the first simulated cycle, before the first clock edge, where the asynchronous reset has not yet acted on flops that start at random values in Verilator. |
 | `top_reduced_record_close` catches only a full leak | It closes a front-end group in the cycle of its record's commit eight times and fails when the tenant's R slots are then gone. A fault that leaks on some of these closes but not all would pass. A close by a beat of the next job in that cycle is not tested, because the harness cannot send an overrun of a job that is not yet open on the source. |
 | Link runs in CI are short | `top_link` judges 32 blocks a build, so its margin of two blocks dominates, and the link isolation runs in `make test` judge 10,000-cycle windows. The 512-block and 100,000-cycle runs are under `make link`, outside CI. `top_link_soft` runs its soft pass at 2 layers, while `link_soft` runs the 4-layer condition, of which 48 blocks took 374 s. |
-| CI over the half-hour aim | `.ci/run` on a clean clone of commit 60bb150 with an empty HOME took 2,519 s from the start of lint with 19,103 CPU seconds, against the aim of 1,800 s, with no other build running, and ended with `265 passed, 0 failed` (lists 259 passed with the listed known issues failing, 41 mutants as the table records them, coverage 99.4 % of lines and 97.9 % of branch arms, 42 of 42 cover points). After it the README was updated, and the stream names, hex and a-priori beat count of the harness were moved into one shared header, after which both harnesses build, lint passes and the 44 list lines that use them pass; the whole run was not repeated. |
+| CI over the half-hour aim | `.ci/run` on a clean clone of commit 2642bef with an empty HOME, with nothing else running, took 3,593 s from the start of lint with 27,618 CPU seconds, against the aim of 1,800 s and the 2,144 s of an earlier commit, and ended with `279 passed, 0 failed` (lists 273 passed with the seven listed known issues failing, the mutants as the table records them, coverage as in Results). Two changes aimed at the 2,144 s were measured: the build changes (harness at -Os, which a paired run on a quiet machine showed neither faster nor slower than -O2 in simulation, unused precompiled headers only preprocessed, and mutant copies that miss the cache compiled without optimization) gave 4,611 s and 29,693 CPU seconds on commit a69b6e3, and handing the mutants' slots to the lists when the last mutant ends gave this run. The lists alone took 18,723 CPU seconds here, against 7,109 on commit 4174f50; the cause of that rise was not found, and the 2,144 s is missed |
