@@ -190,8 +190,8 @@ def run_test(folder, test, limits, log):
         if status != 0:
             return "nobuild"
         # Every generated file includes the model's root header, so a change that reaches it misses
-        # the compiler cache everywhere. Such a copy is compiled without optimization, in less than
-        # half the CPU time of -Os, and its one test runs a few times slower.
+        # the compiler cache everywhere. Such a copy is compiled without optimization, which builds
+        # faster, and its one test runs a few times slower.
         header = Path("obj_dir_reduced" if variant == "reduced" else "obj_dir") / f"Vspt_top_{variant}___024root.h"
         cached = ((ROOT / header).exists() and (folder / header).exists()
                   and (ROOT / header).read_bytes() == (folder / header).read_bytes())
