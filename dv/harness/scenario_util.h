@@ -20,6 +20,26 @@ void expect_whole(Bench& bench, const Job& job, const std::string& what);
 void expect_close(Bench& bench, const Job& job, int code, uint32_t accepted, const std::string& what);
 void expect_change(Bench& bench, uint32_t before, uint32_t after, uint32_t change, const std::string& what);
 
+// LAST_DONE and LAST_FAULT of the job's tenant against the model's completions of the two jobs
+inline void expect_last_reports(Bench& bench, const Job& completed, const Job* faulted) {
+  const uint32_t page = reg::page(completed.tenant);
+  const uint32_t mask = 0x80000FFFu;
+  auto report = [&](const Job& job, uint32_t offset, const std::string& name) {
+    JobDone done;
+    if (!job.submitted || !bench.completion(job.tenant, job.outcome.tag, done)) {
+      bench.fail(name + ": tag " + std::to_string(job.outcome.tag) + " has no completion in the model");
+      return;
+    }
+    if (offset == reg::last_fault && !done.fault) {
+      bench.fail(name + ": the model completes tag " + std::to_string(job.outcome.tag) + " without a fault");
+    }
+    bench.expect_read(page + offset, (1u << 31) | (uint32_t(done.fault) << 8) | uint32_t(done.tag), name, mask);
+  };
+  report(completed, reg::last_done, "LAST_DONE");
+  if (faulted) report(*faulted, reg::last_fault, "LAST_FAULT");
+  bench.axil_settle();
+}
+
 // throughput and isolation
 int check_throughput(Bench& bench, uint32_t mask);
 std::pair<uint64_t, uint64_t> backlogged_span(Bench& bench, uint32_t mask);
