@@ -462,6 +462,11 @@ checker assertion ``a_share_bound`` is on in all of them, so a row that rests on
        with a ``_64`` run, ``top_double_close_load``, ``top_double_close_load_apri``
      - ``top_reduced_double_close_fe``, ``top_reduced_double_close_apri``, each with a ``_64`` run,
        ``top_reduced_double_close_load``, ``top_reduced_double_close_load_apri``
+   * - one job held open on some streams while the others close the 63 jobs after it, so that the
+       youngest takes the other queue slot of the held job's pair
+     - ``top_wrap_record_antenna_*``, ``top_wrap_record_channel_*``,
+       ``top_wrap_record_antenna_channel_*``, ``top_wrap_record_apri_*``
+     - ``top_reduced_wrap_record_fe_*``, ``top_reduced_wrap_record_apri_*``
    * - a job's first beat 8 cycles after its SUBMIT write is answered, with no job before it and
        after a close from 2 cycles before that answer to the cycle before the beat
      - ``top_first_beat_at_8``
@@ -2032,6 +2037,32 @@ model's faults, counts and elements. Their fault logs overflow, so a wrong code 
 LAST_DONE, LAST_FAULT, FAULTS or a logged entry only. On the RTL with a close-record FIFO of four
 entries a stream and tenant, every one of these lines failed, with faults no beat carried, wrong
 accepted counts or jobs that never completed, and the close-record checker fired.
+
+The wrap-record tests (``top_wrap_record_*`` and ``top_reduced_wrap_record_*``) fill the queue of
+tenant 0 so that the close records of two jobs 63 tags apart meet in one slot pair. Job tag 0
+completes alone, and tags 1 to 64 are then submitted, so tag 64 takes slot 0 while tag 1 in slot 1
+is still open. Every job has N = 1, G = Gmin(n), L = 2 and K = 0, with 1 layer of QPSK, or 3 layers
+of 64-QAM when the a-priori stream leads, so that a TLAST on the first beat of an a-priori unit is
+early. Tag 1 is flagged. The leading streams are named in the test (``fe``, ``antenna``,
+``channel``, ``antenna_channel`` or ``apri``). On them every job from tag 2 to 63 closes with TLAST on
+its first beat (code 8), and of tags 1 and 64 the one named in the test (``older`` or ``younger``)
+does the same while the other is sent whole. The other streams hold tag 1 until tag 64 has closed on
+the leading streams. QUEUE must then read 0x140, as the model's open jobs give, and 100 cycles later
+the held streams send tags 1 and 64 whole and every other job with TLAST on its first beat. Among
+tags 2 to 63, the ``one`` and ``three`` runs make one or three jobs malformed (N = 0) and the
+``even`` runs two. When the a-priori stream leads, every job is flagged except two more unflagged
+jobs in the ``one`` and ``three`` runs and one in the ``even`` runs. The jobs that leave no close
+record on the leading stream are thus odd in number except in the ``even`` runs, which puts the two
+records of the slot pair in either order. The front-end stream leads in the ``older`` runs only,
+because a flagged job's vector waits for its a-priori unit.
+
+Every job must complete in order with the code and accepted count that the model gives, so tag 1
+either closes with code 8 and no element or delivers its element with the model's LLRs and no fault.
+FAULTS must rise by 63, LAST_DONE must name tag 64, and LAST_FAULT must name the youngest faulted job
+that is not malformed, because faults are reported in tag order. The tenant's interrupt is disabled
+at the hold, so nothing reads the fault log during the release. The log must then hold exactly the
+first 16 faults in tag order, FAULT_LOG_STATUS must show the entries lost, and IRQ_STATUS must have
+both bits set. Before the release the log may hold only the faults of malformed jobs.
 
 Register port
 -------------

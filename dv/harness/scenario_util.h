@@ -85,6 +85,15 @@ inline JobSpec short_spec(const Options& opt, uint32_t elems, uint32_t layers, u
   return spec;
 }
 
+inline Injection& stream_injection(JobSpec& spec, Stream stream) {
+  switch (stream) {
+    case Stream::antenna: return spec.antenna;
+    case Stream::channel: return spec.chan;
+    case Stream::apri: return spec.apri;
+    default: return spec.frontend;
+  }
+}
+
 inline bool is_flagged(const Job& job) { return (job.spec.desc.flags & kDescFlagApri) != 0; }
 
 inline uint32_t apri_beats(const Descriptor& desc) { return uint32_t(coded_bits(desc) + 15) / 16; }

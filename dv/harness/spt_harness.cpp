@@ -745,6 +745,7 @@ void add_ingress_edge_tests(std::map<std::string, std::function<int(Bench&)>>& t
 void add_record_commit_close_tests(std::map<std::string, std::function<int(Bench&)>>& tests);
 void add_double_close_load_tests(std::map<std::string, std::function<int(Bench&)>>& tests);
 void add_double_close_tests(std::map<std::string, std::function<int(Bench&)>>& tests);
+void add_wrap_record_tests(std::map<std::string, std::function<int(Bench&)>>& tests);
 int test_reset_random(Bench& bench);
 int test_reset_window(Bench& bench);
 int test_axil_overlap(Bench& bench);
@@ -829,6 +830,7 @@ int main(int argc, char** argv) {
   add_record_commit_close_tests(tests);
   add_double_close_load_tests(tests);
   add_double_close_tests(tests);
+  add_wrap_record_tests(tests);
   const std::string& test = opt.test;
   auto found = tests.find(test);
   if (found == tests.end()) {
