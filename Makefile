@@ -101,26 +101,30 @@ UNIT_PARAMS_spt_qrd_pivot = -GReducedLanes=$(call reduced_lanes,spt_qrd_pivot)
 # preprocessed.
 PCH_MAKE := VK_PCH_I_FAST= VK_PCH_I_SLOW= CFG_CXXFLAGS_PCH=-E
 NO_PCH := $(foreach flag,$(PCH_MAKE),-MAKEFLAGS $(flag))
+# UNIT_MACROS=1 builds the RAM wrappers from the register-file macros, with the netlist models
+UNIT_MACROS ?=
+unit_dir = build/unit/$(UNIT)$(if $(UNIT_MACROS),_macros)
+unit_macro_sources = $(if $(UNIT_MACROS),+define+SPT_ASAP7_MACROS $(wildcard dv/netlist/fakeregfile_*.v))
 unit:
 	@test -n "$(UNIT)" || { echo "unit: set UNIT=<name>"; exit 1; }
-	@mkdir -p build/unit/$(UNIT)
+	@mkdir -p $(unit_dir)
 	verilator --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique \
 	  -j $(UNIT_JOBS) --output-groups 0 $(NO_PCH) $(UNIT_OPT_$(UNIT)) $(UNIT_PARAMS_$(UNIT)) \
-	  --quiet -CFLAGS -I$(CURDIR)/dv/model --top-module tb_$(UNIT) \
+	  --quiet -CFLAGS -I$(CURDIR)/dv/model --top-module tb_$(UNIT) $(unit_macro_sources) \
 	  -f dv/unit/$(UNIT)/files.f dv/unit/$(UNIT)/tb_$(UNIT).sv \
-	  -Mdir build/unit/$(UNIT) -o tb_$(UNIT)
+	  -Mdir $(unit_dir) -o tb_$(UNIT)
 ifeq ($(strip $(SEEDS)),)
-	build/unit/$(UNIT)/tb_$(UNIT) +verilator+rand+reset+2 +verilator+seed+$(SEED) \
-	  | tee build/unit/$(UNIT)/run.log; test $${PIPESTATUS[0]} -eq 0
-	@grep -q '^PASS' build/unit/$(UNIT)/run.log && ! grep -q '^FAIL' build/unit/$(UNIT)/run.log \
+	$(unit_dir)/tb_$(UNIT) +verilator+rand+reset+2 +verilator+seed+$(SEED) \
+	  | tee $(unit_dir)/run.log; test $${PIPESTATUS[0]} -eq 0
+	@grep -q '^PASS' $(unit_dir)/run.log && ! grep -q '^FAIL' $(unit_dir)/run.log \
 	  || { echo "unit $(UNIT): no PASS line"; exit 1; }
 else
-	rm -f build/unit/$(UNIT)/seed_*.log
-	printf '%s\n' $(SEEDS) | xargs -P $(SEED_JOBS) -I '{}' sh -c 'build/unit/$(UNIT)/tb_$(UNIT) \
-	  +verilator+rand+reset+2 +verilator+seed+{} +seed={} > build/unit/$(UNIT)/seed_{}.log 2>&1 \
-	  || echo "exit status $$?" >> build/unit/$(UNIT)/seed_{}.log'
+	rm -f $(unit_dir)/seed_*.log
+	printf '%s\n' $(SEEDS) | xargs -P $(SEED_JOBS) -I '{}' sh -c '$(unit_dir)/tb_$(UNIT) \
+	  +verilator+rand+reset+2 +verilator+seed+{} +seed={} > $(unit_dir)/seed_{}.log 2>&1 \
+	  || echo "exit status $$?" >> $(unit_dir)/seed_{}.log'
 	@failed=; for seed in $(SEEDS); do \
-	  log=build/unit/$(UNIT)/seed_$$seed.log; \
+	  log=$(unit_dir)/seed_$$seed.log; \
 	  grep -q '^PASS' $$log && ! grep -q '^FAIL\|^exit status' $$log || failed="$$failed $$seed"; \
 	done; \
 	test -z "$$failed" || { echo "unit $(UNIT): seeds failed:$$failed"; exit 1; }; \

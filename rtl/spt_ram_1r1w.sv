@@ -1,12 +1,13 @@
 module spt_ram_1r1w #(
     parameter int unsigned Depth,
-    parameter int unsigned Width,
-    parameter int unsigned FlopLimitBits = 4096
+    parameter int unsigned Width
 ) (
     input  logic                     clk,
     input  logic                     wen_i,
     input  logic [$clog2(Depth)-1:0] waddr_i,
     input  logic [        Width-1:0] wdata_i,
+    // bits written, all unless a user splits a word
+    input  logic [        Width-1:0] wmask_i = '1,
     input  logic                     ren_i,
     input  logic [$clog2(Depth)-1:0] raddr_i,
     output logic [        Width-1:0] rdata_o
@@ -17,6 +18,7 @@ module spt_ram_1r1w #(
 `else
   localparam bit HasMacros = 1'b0;
 `endif
+  localparam int unsigned FlopLimitBits = 4096;
   localparam bit UseMacros = HasMacros && Depth * Width > FlopLimitBits;
 
 `ifdef SPT_ASAP7_MACROS
@@ -65,11 +67,13 @@ module spt_ram_1r1w #(
     logic [     RowWidth-1:0] raddr_row;
     logic [     RowWidth-1:0] row_q;
     logic [  PaddedWidth-1:0] padded_wdata;
+    logic [  PaddedWidth-1:0] padded_wmask;
     logic [  PaddedWidth-1:0] row_rdata    [Rows];
 
     assign tile_waddr   = TileAddrWidth'(waddr_i);
     assign tile_raddr   = TileAddrWidth'(raddr_i);
     assign padded_wdata = PaddedWidth'(wdata_i);
+    assign padded_wmask = ~PaddedWidth'(~wmask_i);
 
     if (Rows > 1) begin : gen_row_decode
       assign waddr_row = waddr_i[AddrWidth-1:TileAddrWidth];
@@ -97,9 +101,11 @@ module spt_ram_1r1w #(
 
       for (genvar column = 0; column < Columns; column++) begin : gen_column
         logic [TileWidth-1:0] tile_wdata;
+        logic [TileWidth-1:0] tile_wmask;
         logic [TileWidth-1:0] tile_rdata;
 
         assign tile_wdata = padded_wdata[column*TileWidth+:TileWidth];
+        assign tile_wmask = padded_wmask[column*TileWidth+:TileWidth];
         assign row_rdata[row][column*TileWidth+:TileWidth] = tile_rdata;
 
         // a read that meets a write to its address relies on the macro returning the old word
@@ -114,7 +120,7 @@ module spt_ram_1r1w #(
                 .wen_in   (row_wen),
                 .waddr_in (tile_waddr),
                 .wdata_in (tile_wdata),
-                .wmask_in ('1)
+                .wmask_in (tile_wmask)
             );
           end
           1: begin : gen_64x64
@@ -127,7 +133,7 @@ module spt_ram_1r1w #(
                 .wen_in   (row_wen),
                 .waddr_in (tile_waddr),
                 .wdata_in (tile_wdata),
-                .wmask_in ('1)
+                .wmask_in (tile_wmask)
             );
           end
           default:
@@ -141,7 +147,7 @@ module spt_ram_1r1w #(
                 .wen_in   (row_wen),
                 .waddr_in (tile_waddr),
                 .wdata_in (tile_wdata),
-                .wmask_in ('1)
+                .wmask_in (tile_wmask)
             );
           end
         endcase
@@ -157,7 +163,7 @@ module spt_ram_1r1w #(
 
     always_ff @(posedge clk) begin
       if (wen_i) begin
-        mem_q[waddr_i] <= wdata_i;
+        mem_q[waddr_i] <= (mem_q[waddr_i] & ~wmask_i) | (wdata_i & wmask_i);
       end
     end
 

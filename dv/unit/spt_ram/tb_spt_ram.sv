@@ -29,14 +29,22 @@ module tb_spt_ram;
     logic                 dual_wen;
     logic [AddrWidth-1:0] dual_waddr;
     logic [    Width-1:0] dual_wdata;
+    logic [    Width-1:0] dual_wmask;
     logic                 dual_ren;
     logic [AddrWidth-1:0] dual_raddr;
     logic [    Width-1:0] dual_rdata;
 
     logic [    Width-1:0] dual_model          [Depth];
-    bit                   dual_written        [Depth];
+    logic [    Width-1:0] dual_known          [Depth];
     bit                   dual_pending = 1'b0;
     logic [    Width-1:0] dual_expected;
+    logic [    Width-1:0] dual_expected_known;
+
+    initial begin
+      for (int unsigned address = 0; address < Depth; address++) begin
+        dual_known[address] = '0;
+      end
+    end
 
     spt_ram_1r1w #(
         .Depth(Depth),
@@ -46,6 +54,7 @@ module tb_spt_ram;
         .wen_i  (dual_wen),
         .waddr_i(dual_waddr),
         .wdata_i(dual_wdata),
+        .wmask_i(dual_wmask),
         .ren_i  (dual_ren),
         .raddr_i(dual_raddr),
         .rdata_o(dual_rdata)
@@ -61,6 +70,8 @@ module tb_spt_ram;
         dual_waddr = AddrWidth'(pick_address(Depth));
         dual_raddr = $urandom_range(3) == 0 ? dual_waddr : AddrWidth'(pick_address(Depth));
         dual_wdata = Width'({$urandom(), $urandom(), $urandom()});
+        // half of the writes change only some bits
+        dual_wmask = $urandom_range(1) == 0 ? '1 : Width'({$urandom(), $urandom(), $urandom()});
       end
       @(negedge clk);
       {dual_wen, dual_ren} = '0;
@@ -72,19 +83,20 @@ module tb_spt_ram;
     always @(posedge clk) begin
       if (dual_pending) begin
         checks[size]++;
-        if (dual_rdata !== dual_expected) begin
+        if (((dual_rdata ^ dual_expected) & dual_expected_known) != '0) begin
           errors++;
           $display("1r1w depth %0d: read %h, expected %h", Depth, dual_rdata, dual_expected);
         end
       end
       dual_pending = 1'b0;
       if (dual_ren) begin
-        dual_pending  = dual_written[dual_raddr];
-        dual_expected = dual_model[dual_raddr];
+        dual_pending        = dual_known[dual_raddr] != '0;
+        dual_expected       = dual_model[dual_raddr];
+        dual_expected_known = dual_known[dual_raddr];
       end
       if (dual_wen) begin
-        dual_model[dual_waddr]   = dual_wdata;
-        dual_written[dual_waddr] = 1'b1;
+        dual_model[dual_waddr] = (dual_model[dual_waddr] & ~dual_wmask) | (dual_wdata & dual_wmask);
+        dual_known[dual_waddr] |= dual_wmask;
       end
     end
   end
