@@ -38,9 +38,6 @@ module spt_ingress_jobs
 );
 
   localparam int unsigned BankAddrW = TenantW + QueueSlotW - 1;
-  // the two banks of a stream hold as many bits as one macro-built RAM of every slot, so they are
-  // kept in macros too
-  localparam int unsigned RecBankFlopLimit = 2048;
   localparam int unsigned RecDataW = $bits(spt_ing_rec_data_t);
   // the a-priori stream is the last, and the channel lookup uses the channel stream's records
   localparam int unsigned ApriStream = Streams - 1;
@@ -254,6 +251,8 @@ module spt_ingress_jobs
   logic              [ BankAddrW-1:0]                                 rec_raddr       [Streams];
   logic              [   Streams-1:0]                                 rec_rbank;
   logic              [   Streams-1:0]                                 rec_rbank_q;
+  logic              [   Streams-1:0]                                 rec_rhalf;
+  logic              [   Streams-1:0]                                 rec_rhalf_q;
   spt_ing_rec_data_t [   Streams-1:0]                                 rec_rdata;
 
   // A job without a close record on a stream (malformed on every stream, unflagged on the
@@ -269,8 +268,9 @@ module spt_ingress_jobs
   end
 
   // A beat can close two jobs, so each stream has two record banks and a tenant's records take
-  // them in turn. Two jobs that share a bank address are then consecutive records of the tenant
-  // and sit in different banks, and both records of a cycle are written at once.
+  // them in turn, and both records of a cycle are written at once. A bank word holds the records
+  // of a slot pair in its two halves, written by mask, because both slots of a pair can be live in
+  // one bank at the wrap of the tags.
   for (genvar s = 0; s < Streams; s++) begin : gen_stream
 
     logic [1:0] keep;
@@ -278,8 +278,10 @@ module spt_ingress_jobs
     spt_tenant_t rec_tenant;
     logic [1:0] bank_wen;
     logic [1:0][BankAddrW-1:0] bank_waddr;
-    logic [1:0][RecDataW-1:0] bank_wdata;
-    logic [1:0][RecDataW-1:0] bank_rdata;
+    logic [1:0][2*RecDataW-1:0] bank_wdata;
+    logic [1:0][2*RecDataW-1:0] bank_wmask;
+    logic [1:0][2*RecDataW-1:0] bank_rdata;
+    logic [2*RecDataW-1:0] half_rdata;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -314,7 +316,9 @@ module spt_ingress_jobs
         rec = rec_bank[0] == 1'(b) ? rec_q[s][0] : rec_q[s][1];
         bank_wen[b] = rec_bank[0] == 1'(b) ? keep[0] : keep[1];
         bank_waddr[b] = {rec.tenant, rec.tag[QueueSlotW-1:1]};
-        bank_wdata[b] = {rec.fault, rec.rank, rec.count};
+        bank_wdata[b] = {2{rec.fault, rec.rank, rec.count}};
+        bank_wmask[b] = rec.tag[0] ? {{RecDataW{1'b1}}, {RecDataW{1'b0}}} :
+            {{RecDataW{1'b0}}, {RecDataW{1'b1}}};
       end
     end
 
@@ -348,14 +352,14 @@ module spt_ingress_jobs
 
     for (genvar b = 0; b < 2; b++) begin : gen_bank
       spt_ram_1r1w #(
-          .Depth        (NumTenants * QueueDepth / 2),
-          .Width        (RecDataW),
-          .FlopLimitBits(RecBankFlopLimit)
+          .Depth(NumTenants * QueueDepth / 2),
+          .Width(2 * RecDataW)
       ) u_rec_ram (
           .clk    (clk),
           .wen_i  (bank_wen[b]),
           .waddr_i(bank_waddr[b]),
           .wdata_i(bank_wdata[b]),
+          .wmask_i(bank_wmask[b]),
           .ren_i  (rec_ren[s]),
           .raddr_i(rec_raddr[s]),
           .rdata_o(bank_rdata[b])
@@ -365,10 +369,12 @@ module spt_ingress_jobs
     always_ff @(posedge clk) begin
       if (rec_ren[s]) begin
         rec_rbank_q[s] <= rec_rbank[s];
+        rec_rhalf_q[s] <= rec_rhalf[s];
       end
     end
 
-    assign rec_rdata[s] = spt_ing_rec_data_t'(bank_rdata[rec_rbank_q[s]]);
+    assign half_rdata   = bank_rdata[rec_rbank_q[s]];
+    assign rec_rdata[s] = spt_ing_rec_data_t'(half_rdata[rec_rhalf_q[s]*RecDataW+:RecDataW]);
 
   end
 
@@ -470,6 +476,7 @@ module spt_ingress_jobs
     for (int unsigned s = 0; s < Streams; s++) begin
       rec_ren[s]   = close_found;
       rec_raddr[s] = {close_tenant, close_tag[QueueSlotW-1:1]};
+      rec_rhalf[s] = close_tag[0];
       rec_rbank[s] = 1'b0;
       for (int unsigned t = 0; t < NumTenants; t++) begin
         rec_rbank[s] |= close_grant[t] && bank_q[s][t][close_pos_q[t][QueueSlotW-1:0]];
@@ -477,13 +484,16 @@ module spt_ingress_jobs
     end
     rec_ren[LookupStream]   = close_found || lookup_found;
     rec_raddr[LookupStream] = '0;
+    rec_rhalf[LookupStream] = 1'b0;
     rec_rbank[LookupStream] = 1'b0;
     for (int unsigned t = 0; t < NumTenants; t++) begin
       if (close_grant[t]) begin
         rec_raddr[LookupStream] |= {spt_tenant_t'(t), close_pos_q[t][QueueSlotW-1:1]};
+        rec_rhalf[LookupStream] |= close_pos_q[t][0];
         rec_rbank[LookupStream] |= bank_q[LookupStream][t][close_pos_q[t][QueueSlotW-1:0]];
       end else if (lookup_take_o[t]) begin
         rec_raddr[LookupStream] |= {spt_tenant_t'(t), lookup_tag_i[t][QueueSlotW-1:1]};
+        rec_rhalf[LookupStream] |= lookup_tag_i[t][0];
         rec_rbank[LookupStream] |= bank_q[LookupStream][t][lookup_tag_i[t][QueueSlotW-1:0]];
       end
     end

@@ -13,7 +13,6 @@ module spt_ingress_jobs_checker
     input spt_ing_rec_t [Streams-1:0][1:0] rec_i,
     input logic [Streams-1:0][1:0] rec_valid_q,
     input spt_ing_rec_t [Streams-1:0][1:0] rec_q,
-    input logic [Streams-1:0][NumTenants-1:0][QueueDepth-1:0] bank_q,
     input spt_tag_t [NumTenants-1:0] close_pos_q,
     input spt_tag_t [Streams-1:0][NumTenants-1:0] closed_pos_q,
     input logic ing_desc_close_valid_o,
@@ -23,7 +22,11 @@ module spt_ingress_jobs_checker
     // verilator lint_on UNUSEDSIGNAL
     input logic [NumTenants-1:0] lookup_take_o,
     input logic [NumTenants-1:0] close_skip,
-    input logic [NumTenants-1:0] close_grant
+    input logic [NumTenants-1:0] close_grant,
+    input logic close_found,
+    input spt_tenant_t close_tenant,
+    input spt_tag_t close_tag,
+    input spt_ing_rec_data_t [Streams-1:0] rec_rdata
 );
 
   // a submit moves the next tag by one
@@ -48,8 +51,12 @@ module spt_ingress_jobs_checker
         rec_i[s][1].tag != rec_i[s][0].tag);
 
     // A record is live from its write until the emitter passes its job. A write never lands on a
-    // live record, nor beside the live record of the neighbouring slot in the same bank.
-    logic [NumTenants-1:0][QueueDepth-1:0] live_q;
+    // live record, and the emitter reads back what was written for the job.
+    logic              [NumTenants-1:0][QueueDepth-1:0] live_q;
+    spt_ing_rec_data_t [NumTenants-1:0][QueueDepth-1:0] stored_q;
+    logic                                               read_q;
+    spt_tenant_t                                        read_tenant_q;
+    spt_ing_rec_data_t                                  read_expect_q;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -71,37 +78,44 @@ module spt_ingress_jobs_checker
       end
     end
 
+    always_ff @(posedge clk) begin
+      for (int unsigned r = 0; r < 2; r++) begin
+        if (rec_valid_q[s][r]) begin
+          stored_q[rec_q[s][r].tenant][rec_q[s][r].tag[QueueSlotW-1:0]] <= '{
+              fault: rec_q[s][r].fault,
+              rank: rec_q[s][r].rank,
+              count: rec_q[s][r].count
+          };
+        end
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        read_q <= 1'b0;
+      end else begin
+        read_q <= close_found && live_q[close_tenant][close_tag[QueueSlotW-1:0]];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      read_tenant_q <= close_tenant;
+      read_expect_q <= stored_q[close_tenant][close_tag[QueueSlotW-1:0]];
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n || flush_i[read_tenant_q])
+        read_q |-> rec_rdata[s] == read_expect_q);
+
     for (genvar r = 0; r < 2; r++) begin : gen_write
       logic                         write;
       spt_tenant_t                  tenant;
       logic        [QueueSlotW-1:0] slot;
-      logic                         written_q;
-      spt_tenant_t                  tenant_q;
-      logic        [QueueSlotW-1:0] slot_q;
-      logic        [QueueSlotW-1:0] pair_q;
 
       assign write  = rec_valid_q[s][r] && !flush_i[rec_q[s][r].tenant];
       assign tenant = rec_q[s][r].tenant;
       assign slot   = rec_q[s][r].tag[QueueSlotW-1:0];
-      assign pair_q = slot_q ^ QueueSlotW'(1);
-
-      always_ff @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          written_q <= 1'b0;
-        end else begin
-          written_q <= write;
-        end
-      end
-
-      always_ff @(posedge clk) begin
-        tenant_q <= tenant;
-        slot_q   <= slot;
-      end
 
       assert property (@(posedge clk) disable iff (!rst_n) write |-> !live_q[tenant][slot]);
-      assert property (@(posedge clk) disable iff (!rst_n || flush_i[tenant_q])
-          written_q |-> !(live_q[tenant_q][pair_q] &&
-          bank_q[s][tenant_q][pair_q] == bank_q[s][tenant_q][slot_q]));
     end
   end
 
