@@ -31,12 +31,15 @@ module spt_ingress_rec
   localparam int unsigned RsW = $bits(spt_cplx24_t);
   localparam int unsigned RsPerBeat = 5;
 
+  // The commit comes in the cycle before record-done, so that a cancel in any earlier cycle stops
+  // it. The front end counts a close from record-done on as a release of a committed slot.
   typedef enum logic [2:0] {
     RecIdle   = 3'd0,
     RecIssue  = 3'd1,
     RecDrain  = 3'd2,
-    RecCommit = 3'd3,
-    RecHold   = 3'd4
+    RecWait   = 3'd3,
+    RecCommit = 3'd4,
+    RecDone   = 3'd5
   } rec_state_e;
 
   // upper-triangle entries of n layers
@@ -67,7 +70,6 @@ module spt_ingress_rec
   logic                                      cancel_q;
   logic        [     LayerW-1:0]             row_q;
   logic        [     LayerW-1:0]             col_q;
-  logic                                      hold_q;
   logic        [LayerCountW-1:0]             layers;
   logic        [     LayerW-1:0]             last_layer;
 
@@ -128,7 +130,6 @@ module spt_ingress_rec
       row_q    <= '0;
       col_q    <= '0;
       cancel_q <= 1'b0;
-      hold_q   <= 1'b0;
     end else begin
       if (state_q != RecIdle && record_cancel_i[tenant_q]) begin
         cancel_q <= 1'b1;
@@ -158,18 +159,17 @@ module spt_ingress_rec
         end
         RecDrain: begin
           if (out_last) begin
-            state_q <= RecCommit;
+            state_q <= RecWait;
           end
+        end
+        RecWait: begin
+          state_q <= RecCommit;
         end
         RecCommit: begin
-          state_q <= RecHold;
-          hold_q  <= 1'b0;
+          state_q <= RecDone;
         end
         default: begin
-          hold_q <= 1'b1;
-          if (hold_q) begin
-            state_q <= RecIdle;
-          end
+          state_q <= RecIdle;
         end
       endcase
     end
@@ -349,7 +349,7 @@ module spt_ingress_rec
 
   always_comb begin
     record_done_o = '0;
-    record_done_o[tenant_q] = state_q == RecHold && hold_q;
+    record_done_o[tenant_q] = state_q == RecDone;
   end
   assign record_slot_o = slot_q;
 
