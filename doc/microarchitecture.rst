@@ -352,8 +352,10 @@ when the buffer is empty. It lags the buffer by one cycle and never moves back b
 
 In the reduced build the ingress keeps the R rows of a group record in a row RAM per tenant and turns
 them into a store record through the level-constant unit, one R entry a cycle. The record takes the
-tenant's next free slot and is committed before the first vector of its group is offered. Each vector
-beat becomes one store entry, written in the cycle after the beat.
+tenant's next free slot and is committed in the cycle before its record-done event, so before the
+first vector of its group is offered. A cancel in any earlier cycle stops the commit, and a close
+from the record-done cycle on gives the slot back through a release entry. Each vector beat becomes
+one store entry, written in the cycle after the beat.
 
 The ingress holds 64 vector credits per tenant and counts a credit back in the cycle after the
 ``sto_vec_pop`` pulse. The store gives the credit when its place can be written again, which is after
@@ -406,11 +408,13 @@ Each stream writes its closes, with the accepted count and the fault, into a clo
 (``spt_ingress_jobs``), and a job is reported closed once every stream has closed it, in tag order
 per tenant. A beat that cuts the ingest job and closes its own job gives two records in one cycle,
 and this can repeat in every cycle for as long as jobs are queued, so the RAM has two banks of
-128 entries and both records are written in the cycle after they arrive. A tenant's records take
-the banks in turn, and a flop per job and stream remembers the bank. Slots 2i and 2i+1 share an
-address, and two jobs there that both have records on the stream are consecutive records, so they
-never share a bank. A tenant reset starts the tenant's turn at bank 0. The a-priori stream is the last stream in both builds, and the emitter counts an
-unflagged job as closed on it. A malformed job never gets a close record, and an unflagged job none
+128 words and both records are written in the cycle after they arrive. A tenant's records take
+the banks in turn, and a flop per job and stream remembers the bank. A word holds the records of
+slots 2i and 2i+1 in its two halves and is written with a bit mask, so every slot has a place of
+its own in each bank. Both slots of a pair can be live in one bank at the wrap of the tags, when
+one stream runs ahead of another past jobs that leave it no record. A tenant reset starts the
+tenant's turn at bank 0. The a-priori stream is the last stream in both builds, and the emitter
+counts an unflagged job as closed on it. A malformed job never gets a close record, and an unflagged job none
 on the a-priori stream, so the closed position of each stream follows the emitter past such a job.
 Otherwise a run of 128 of them would wrap the tag window and show a later job as closed, and the
 antenna buffer would look up a channel count before that job's record is written. The accepted
