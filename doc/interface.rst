@@ -755,9 +755,9 @@ the same bytes as the unflagged job.
 Completion. A job completes when its ingest is complete and all its accepted elements have left on
 the output, after every older job of the tenant has completed. Completion updates DONE_COUNT and
 LAST_DONE and sets IRQ_STATUS[0]. A job fault updates LAST_FAULT, FAULTS and the fault log and sets
-IRQ_STATUS[1] once the job has closed on every stream, when one of those closes carries a fault (at
-submit for a malformed job). The fault log is a
-16-entry FIFO shared by all tenants. A fault that finds it full is not logged there, and
+IRQ_STATUS[1] once the job and every older job of its tenant have closed on every stream, when one
+of the job's closes carries a fault (at submit for a malformed job). The fault log is a 16-entry
+FIFO shared by all tenants. A fault that finds it full is not logged there, and
 FAULT_LOG_STATUS[8] is set. A fault that arrives in the same cycle as a read that pops a full log is
 logged.
 
