@@ -337,6 +337,8 @@ module spt_ingress_rec
   assign ing_sto_slot_wr_slot_o = slot_q;
   assign ing_sto_slot_wr_beat_o = wr_beat;
   assign ing_sto_slot_wr_data_o = wr_data;
+  // The live cancel must stay on the commit. The front end counts a close in this cycle as a
+  // cancel, so a registered one would commit a record that the front end never releases.
   assign ing_sto_slot_commit_o = state_q == RecCommit && !cancel_q && !record_cancel_i[tenant_q];
   assign ing_sto_slot_commit_tenant_o = tenant_q;
   assign ing_sto_slot_commit_meta_o = '{
