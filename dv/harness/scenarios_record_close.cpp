@@ -48,6 +48,19 @@ const RecordDone* done_from(uint64_t cycle) {
 
 }  // namespace
 
+// Another scenario logs the record-done events of one tenant here. A null bench ends the log.
+void watch_record_done(const Bench* bench, int tenant) {
+  record_bench = bench;
+  record_tenant = tenant;
+  record_events.clear();
+}
+
+// the cycle of the tenant's first logged record-done event in or after a cycle, 0 while none
+uint64_t record_done_cycle(uint64_t cycle) {
+  const RecordDone* event = done_from(cycle);
+  return event ? event->cycle : 0;
+}
+
 int test_record_close(Bench& bench) {
   const Options& opt = bench.options();
   const uint32_t page = reg::page(kTenant);
@@ -55,9 +68,7 @@ int test_record_close(Bench& bench) {
     bench.fail("the record close test needs the front-end stream of the reduced build");
     return bench.errors();
   }
-  record_bench = &bench;
-  record_tenant = kTenant;
-  record_events.clear();
+  watch_record_done(&bench, kTenant);
 
   bench.configure(kTenant, 1, 32, opt.clip, opt.threshold, 0xFFFFF);
   bench.set_enables(1u << kTenant);
@@ -90,7 +101,7 @@ int test_record_close(Bench& bench) {
   if (!first || probe.received != one_group.desc.elems) {
     bench.fail("no record-done event or not every element out for the clean job");
     bench.hold_units(Stream::frontend, kTenant, nullptr);
-    record_bench = nullptr;
+    watch_record_done(nullptr, -1);
     return bench.errors();
   }
   latency = first->cycle - offered;
@@ -153,7 +164,7 @@ int test_record_close(Bench& bench) {
   bench.drain(opt.max_cycles);
   bench.final_checks();
   bench.report("groups closed in the cycle their record is done");
-  record_bench = nullptr;
+  watch_record_done(nullptr, -1);
   return bench.errors();
 }
 
