@@ -1832,8 +1832,8 @@ job must deliver no element and leave LAST_FAULT at code 10 with its tag. A job 
 then complete with every element equal to the model, and FAULTS and DROPPED must read one for each
 close. A slot lost at every close leaves the tenant no R slot for that job, so its first record
 header never finds the bit high and the watchdog fails the run. A beat of the next job in the
-record-done cycle would itself be an overrun, which the harness cannot send, so that close is not
-tested.
+record-done cycle is itself an overrun, which a job's source cannot send, so
+``top_reduced_record_commit_sweep_cut`` drives that beat directly (below).
 
 ``top_reduced_record_commit_close`` closes the group one cycle earlier, while its record is still
 pending. Each job of one group (4 layers, G = N = 32) holds its first vector until one cycle before
@@ -1842,7 +1842,76 @@ as pending, so the vector is an overrun and closes the job with code 10. A close
 lands in that cycle and the ready model counts a cancelled record. The specification cancels the
 record there, so its R slot must come back and the bit must rise within 2,000 cycles. The test needs
 10 hits, each with no element delivered and code 10 as the model gives it, and then a job of 10
-groups equal to the model. It fails on the current RTL after 8 hits (known issue).
+groups equal to the model.
+
+The other record commit tests use jobs of one group with 1 layer of QPSK (G = N = 8). The tenant's
+source sends each group record, and the harness then drives one beat straight onto the front-end
+port a set number of cycles after the last R row, whatever the bit. The other sources send nothing
+while the harness drives the port. The beat is either the job's first vector or the record header of a next job that
+is submitted with it and sends nothing else. The record-done events come from the checker used by
+``top_reduced_record_close``. When the bit is low the beat is an overrun. A first vector then closes
+its job with code 10, and a record header closes the open job with code 11 and the next job with
+code 10. When the bit is high the beat is taken, and the job that took it is sent whole, its later
+units only while the bit is high. After every beat the test checks the following:
+
+- the code and the elements of each job, as the model gives them (no element for a closed job);
+- the change of the model's FAULTS and DROPPED, as the rule of the close gives it;
+- LAST_DONE and LAST_FAULT against the model's last completed and last faulted job of the tenant;
+- a cancelled record in the ready model when the close came before the record-done event, and a
+  group left open when it came in that cycle or later;
+- the tenant's front-end bit high again within 2,000 cycles after the record-done event.
+
+Each test then sends a job of 10 groups, more than the 8 R slots of a tenant, which must complete
+equal to the model, and FAULTS and DROPPED must read as the model counts them. An R slot kept at a
+close never comes back, so 8 such closes leave the tenant with no R slot, its bit stays low and the
+run fails.
+
+.. list-table:: Record commit tests
+   :header-rows: 1
+   :widths: 30 18 22 30
+
+   * - Test
+     - Beat
+     - Tenants
+     - Cycles of the beat
+   * - ``top_reduced_record_commit_cut``
+     - next record header
+     - 0
+     - one before the record-done event, 10 hits in at most 20 beats
+   * - ``top_reduced_record_commit_close_tenant2``
+     - first vector
+     - 2, with tenant 0 running jobs of 64 elements, two at a time
+     - one before the record-done event, 10 hits in at most 200 beats
+   * - ``top_reduced_record_commit_cut_tenant2``
+     - next record header
+     - 2, as above
+     - one before the record-done event, 10 hits in at most 200 beats
+   * - ``top_reduced_record_commit_sweep``
+     - first vector
+     - 0, 1 and 2 in turn
+     - 1 to 25 after the last R row, 10 beats at each
+   * - ``top_reduced_record_commit_sweep_cut``
+     - next record header
+     - 0, 1 and 2 in turn
+     - 1 to 25 after the last R row, 10 beats at each
+
+A hit is an overrun in the cycle before the record-done event that the ready model counts as a
+cancelled record. A clean job first gives the number of cycles from its last R row to its
+record-done event, 24 with no other traffic. Beside tenant 0's jobs that number varies, so each
+beat is aimed by the number seen most often so far. Over the two listed runs on tenant 2 and 16
+more with other seeds, the record-done event came 24 to 82 cycles after the last R row, and 180 of
+657 beats were hits.
+
+The sweeps cover every cycle against the record's commit and its record-done event. Offsets 1 to
+23 are overruns while the record is pending, so the record is cancelled. Offset 24 is an overrun in
+the record-done cycle, which leaves the group open with a release entry. At offset 25 the bit is
+high, so the first vector is taken and its job completes, or the next job's record header cuts the
+open group, which is left open, and the next job is sent whole. A beat counts at its offset only
+when its record-done event comes as many cycles after the last R row as in the clean job. Because
+the beat is driven directly, the record header of the next job is sent at every offset, including
+the record-done cycle, where it is an overrun. Tags are 8 bits and the harness finds a job's
+completion by its tag, so tenant 0 takes offsets 1 to 9, tenant 1 offsets 10 to 18 and tenant 2
+offsets 19 to 25, each after a clean job of its own and each followed by its own job of 10 groups.
 
 Next job's beat on the element streams
 --------------------------------------

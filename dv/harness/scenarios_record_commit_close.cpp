@@ -284,7 +284,8 @@ struct Landing {
 // meanwhile, topped up to kTrafficJobs each.
 class Aimer {
  public:
-  Aimer(Bench& bench, int tenant, uint32_t traffic) : bench_(bench), tenant_(tenant), traffic_(traffic), direct_(bench) {
+  Aimer(Bench& bench, int tenant, uint32_t traffic)
+      : bench_(bench), tenant_(tenant), traffic_(traffic), direct_(bench) {
     const Options& opt = bench.options();
     one_group_ = plain_spec(opt);
     one_group_.desc.elems = one_group_.desc.group;
