@@ -242,10 +242,10 @@ run that covers it, or says that none exists yet.
        ``spt_rot_checker`` and ``spt_qrd_arb_checker``
    * - 24
      - In the reduced build a front-end group is closed by an overrun vector or a beat of the next
-       job in the cycle in which its group record commits. Neither a release entry nor a cancel
-       was made, so the committed R slot stayed in use until a tenant reset.
+       job in the cycle of its group record's record-done event. Neither a release entry nor a
+       cancel was made, so the committed R slot stayed in use until a tenant reset.
      - medium
-     - A group closed in the cycle of its record's commit gets a release entry for the new slot.
+     - A group closed in the cycle of its record-done event gets a release entry for the new slot.
      - ``top_reduced_record_close``, which fails by the watchdog on the RTL before the fix
    * - 25
      - A cut on one stream puts the a-priori buffer out of step. Flagged job 9 (N = 128) gets its
@@ -369,3 +369,27 @@ run that covers it, or says that none exists yet.
        document.
      - ``make sta`` and ``scripts/pnr_report.py``, which fail without the recovery and removal
        figures
+   * - 37
+     - Tag 1 waits for its a-priori unit while the leading stream closes tags 2 to 63, one of them
+       malformed, with TLAST on their first beat, and then tag 64, which takes queue slot 0 again.
+       The close records of slots 1 and 0 shared a bank address, and with an odd number of jobs
+       without a record between them they also took the same bank, so tag 64's record overwrote
+       tag 1's. Tag 1 was reported with tag 64's fault and accepted count.
+     - high
+     - A bank word holds the records of both slots of a pair in its two halves, written by mask, so
+       every slot has a place of its own.
+     - ``top_wrap_record_<stream>_<older|younger>_<one|three|even>`` with the antenna, channel,
+       both and a-priori streams ahead, their reduced counterparts with the front-end and a-priori
+       streams ahead, the antenna buffer's channel-count lookup tests, and the read-back assertion
+       of ``spt_ingress_jobs_checker``
+   * - 38
+     - Reduced build, one-group jobs of 1 layer of QPSK. Each job's first vector, or the next job's
+       record header, arrives in the cycle before its record's record-done event, while the bit is
+       low. The record had committed a cycle earlier, so the cancel did not stop it, and the front
+       end wrote no release entry. After eight such closes the tenant had no R slot left.
+     - high
+     - The record commits in the cycle before its record-done event, so every earlier cancel stops
+       it, and a close from the record-done cycle on releases the slot.
+     - ``top_reduced_record_commit_close``, ``top_reduced_record_commit_cut``, their runs on
+       tenant 2, and ``top_reduced_record_commit_sweep`` and ``top_reduced_record_commit_sweep_cut``
+       over every offset from the last R row to the cycle after record-done

@@ -2131,8 +2131,8 @@ FAULTS must rise by 63, LAST_DONE must name tag 64, and LAST_FAULT must name the
 that is not malformed, because faults are reported in tag order. The tenant's interrupt is disabled
 at the hold, so nothing reads the fault log during the release. The log must then hold exactly the
 first 16 faults in tag order, FAULT_LOG_STATUS must show the entries lost, and IRQ_STATUS must have
-both bits set. Before the release the log may hold only the faults of malformed jobs. All 33 lines
-pass, 24 in the array list and 9 in the reduced list.
+both bits set. Before the release the log may hold only the faults of malformed jobs. The tests are
+33 lines, 24 in the array list and 9 in the reduced list.
 
 Register port
 -------------
