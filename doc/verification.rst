@@ -24,8 +24,8 @@ process it started, which are also left in ``build/tests/<name>.seconds`` and
 ``build/tests/<name>.cpu``.
 Every top-level test in the array list has a counterpart in the reduced list with the prefix
 ``top_reduced_``, except ``top_chan_ahead``, ``top_chan_far_ahead``, ``top_antenna_next_overrun``,
-``top_channel_next_overrun`` and the three ``top_frontend_share`` runs, which need the antenna or
-channel stream and the QR and rotation of the array build.
+``top_channel_next_overrun``, the nine ``top_wrap_lookup`` runs and the three ``top_frontend_share``
+runs, which need the antenna or channel stream and the QR and rotation of the array build.
 ``top_reduced_format``, ``top_reduced_record_last``, ``top_reduced_cut_record``,
 ``top_reduced_cut_slots_full``, ``top_reduced_cut_last_credit``,
 ``top_reduced_frontend_next_overrun`` and ``top_reduced_weak_center_directed`` have no array
@@ -467,6 +467,10 @@ checker assertion ``a_share_bound`` is on in all of them, so a row that rests on
      - ``top_wrap_record_antenna_*``, ``top_wrap_record_channel_*``,
        ``top_wrap_record_antenna_channel_*``, ``top_wrap_record_apri_*``
      - ``top_reduced_wrap_record_fe_*``, ``top_reduced_wrap_record_apri_*``
+   * - an antenna element that looks up its job's channel count after the channel stream has closed
+       the 63 jobs after it, past an odd or even number of malformed jobs
+     - ``top_wrap_lookup_*``
+     - none, because the reduced build has no antenna buffer
    * - a job's first beat 8 cycles after its SUBMIT write is answered, with no job before it and
        after a close from 2 cycles before that answer to the cycle before the beat
      - ``top_first_beat_at_8``
@@ -2133,6 +2137,50 @@ at the hold, so nothing reads the fault log during the release. The log must the
 first 16 faults in tag order, FAULT_LOG_STATUS must show the entries lost, and IRQ_STATUS must have
 both bits set. Before the release the log may hold only the faults of malformed jobs. The tests are
 33 lines, 24 in the array list and 9 in the reduced list.
+
+The wrap-lookup tests (``top_wrap_lookup_*``) reach the same slot pair from the antenna buffer, which
+looks up a job's channel count for an element whose job has already closed on the channel stream.
+Job tag 0 of tenant 0 completes alone, and tags 1 to 64 are then submitted, each 1 layer of QPSK,
+N = 1, G = 8, L = 2, K = 0 and budget 16. Tag 2 is malformed in every run, tag 33 as well in the
+``two`` run, and tags 33 and 63 in the ``three`` runs. The channel stream sends tag 1's matrix
+whole and one beat with TLAST (code 8) for every later job that is not malformed, while the antenna
+stream holds tag 1's element. Every later job then sends its element whole, which the block must
+discard because its matrix never came. In the ``after`` runs tag 1's element goes 100 cycles after
+tag 64's channel close. In the ``before_g`` runs it goes 100 cycles after the channel close of the
+job before tag 64, and tag 64's channel beat follows the element's last beat after g idle cycles
+(g = 0, 1 or 16). In the ``tenants`` runs tenant 1 runs 96 jobs of two elements at the same time,
+one or more of them open when tag 1's element goes, and starts no matrix from 16 cycles before the
+element until tag 64 has closed, so that tag 64's beat can take its cycle. A run fails when the
+element or tag 64's beat missed its cycle.
+
+Tag 1 must deliver its element with the model's LLRs and complete without a fault, every other job
+of tenant 0 must complete with code 8, or 1 when malformed, and no element, and every job of tenant
+1 must deliver all its elements. FAULTS must rise by 63 and ELEMS_IN by 1, LAST_DONE and LAST_FAULT
+must name tag 64, and every fault-log entry must be one that the model predicts.
+
+.. list-table:: Wrap-lookup results
+   :header-rows: 1
+   :widths: 36 32 32
+
+   * - Runs
+     - Slots 2i and 2i+1 at one address of a bank
+     - Each slot in its own half of a bank word
+   * - ``one_after``, ``three_after``, ``one_after_tenants``
+     - fail: ``spt_ingress_jobs_checker`` fires at tag 64's channel close, and tag 1 completes with
+       code 8 and no element although ELEMS_IN counted it
+     - pass
+   * - ``one_before_0``, ``three_before_0``, ``three_before_tenants``
+     - fail: tag 1's element is counted in ELEMS_IN and never leaves, ``spt_ingress_ant_checker``
+       fires, and the tenant hangs with 64 jobs open
+     - pass
+   * - ``two_after``, ``one_before_1``, ``one_before_16``
+     - pass
+     - pass
+
+The three runs that pass on both are kept because each checks a case that the others miss. In
+``two_after`` the close records of tags 1 and 64 take different banks. In ``one_before_1`` tag 64's
+channel beat comes one cycle later than in ``one_before_0``, and in ``one_before_16`` it comes while
+tag 1's element is still inside the block.
 
 Register port
 -------------

@@ -54,7 +54,7 @@ int run_wrap_lookup(Bench& bench, const LookupCase& item) {
   JobSpec plain = short_spec(opt, 1, 1, 0, false);
   plain.scenario_driven = false;
   Job& first = bench.add_job(kOwner, plain);
-  bench.run_until([&] { return bench.tenant_idle(kOwner); }, opt.max_cycles, "job tag 0");
+  bench.run_until([&] { return first.done; }, opt.max_cycles, "job tag 0 alone");
   expect_whole(bench, first, "job tag 0");
   Counters before = bench.model_counters(kOwner);
 
@@ -62,7 +62,7 @@ int run_wrap_lookup(Bench& bench, const LookupCase& item) {
   for (uint32_t tag = 1; tag <= kQueueDepth; ++tag) {
     JobSpec spec = plain;
     if (is_malformed(item, tag)) spec.desc.elems = 0;
-    if (tag != 1) spec.chan.early_last = 0;
+    if (tag != 1) stream_injection(spec, Stream::channel).early_last = 0;
     jobs.push_back(&bench.add_job(kOwner, spec));
   }
   Job& older = *jobs.front();
@@ -105,9 +105,11 @@ int run_wrap_lookup(Bench& bench, const LookupCase& item) {
 
   uint32_t other_open = 0;
   for (const Job* job : other_jobs) other_open += job->submitted && !job->done;
-  if (item.other && !other_open) bench.fail("tenant 1 had no job open when tag 1's element was released");
-  std::printf("tag 1's element released in cycle %llu, %u jobs of tenant 1 open\n", (unsigned long long)bench.now(),
-              other_open);
+  std::printf("tag 1's element released in cycle %llu\n", (unsigned long long)bench.now());
+  if (item.other) {
+    std::printf("%u jobs of tenant 1 open at the release\n", other_open);
+    if (!other_open) bench.fail("tenant 1 had no job open when tag 1's element was released");
+  }
 
   finish(bench, "channel-count lookup at the wrap of the queue slots");
   bench.hold_stream(Stream::antenna, kOwner, nullptr);
@@ -116,11 +118,10 @@ int run_wrap_lookup(Bench& bench, const LookupCase& item) {
   bench.hold_units(Stream::channel, kOther, nullptr);
 
   // the order of the closes that the case needs, as sent
-  for (size_t index = 0; index < jobs.size(); ++index) {
-    if (!jobs[index]->submitted || jobs[index]->outcome.tag != int(index + 1)) {
-      bench.fail("job " + std::to_string(index + 1) + " did not take the tag of its place");
-      return bench.errors();
-    }
+  auto placed = [](const Job* job) { return job->submitted && job->outcome.tag == job->index; };
+  if (!std::all_of(jobs.begin(), jobs.end(), placed)) {
+    bench.fail("tags 1 to 64 did not go to the jobs submitted after tag 0, in order");
+    return bench.errors();
   }
   const uint64_t element_end = older.closed_at[kAntenna];
   const uint64_t younger_close = younger.closed_at[kChannel];
@@ -157,8 +158,8 @@ int run_wrap_lookup(Bench& bench, const LookupCase& item) {
   expect_change(bench, before.elems_in, after.elems_in, older.spec.desc.elems, "ELEMS_IN");
   expect_change(bench, before.dropped, after.dropped, 0, "DROPPED");
 
-  // A job closed early faults once its antenna stream closes, after every malformed job's submit,
-  // so tag 64 is both the last completion and the last fault.
+  // Stream faults are reported in tag order once every older job has closed, and a malformed job's
+  // at its submit, so tag 64 is both the last completion and the last fault.
   expect_last_reports(bench, younger, &younger);
   if (item.other) expect_last_reports(bench, *other_jobs.back(), nullptr);
   std::printf("tag 1 %u of %u elements out, %llu LLR mismatches\n", older.received, older.spec.desc.elems,
