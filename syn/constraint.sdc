@@ -132,6 +132,10 @@ switch -- $design {
       desc_ing_rd_valid_i} {lookup_take_o ing_desc_close_valid_o fetch_take_o fetch_job_o
       fetch_valid_o}
   }
+  spt_ingress_rec {
+    # a cancel from the front end stops the record's slot writes and commit in its cycle
+    feedthrough record_cancel_i {ing_sto_slot_commit_o ing_sto_slot_wr_en_o}
+  }
   spt_ingress_track {
     # a flushed tenant's fetch request falls in the cycle of the flush
     feedthrough flush_i fetch_req_o
