@@ -380,8 +380,8 @@ run that covers it, or says that none exists yet.
        every slot has a place of its own.
      - ``top_wrap_record_<stream>_<older|younger>_<one|three|even>`` with the antenna, channel,
        both and a-priori streams ahead, their reduced counterparts with the front-end and a-priori
-       streams ahead, the ``top_wrap_lookup_*`` tests of the antenna buffer's channel-count lookup, and the read-back assertion
-       of ``spt_ingress_jobs_checker``
+       streams ahead, the ``top_wrap_lookup_*`` tests of the antenna buffer's channel-count
+       lookup, and the read-back assertion of ``spt_ingress_jobs_checker``
    * - 38
      - Reduced build, one-group jobs of 1 layer of QPSK. Each job's first vector, or the next job's
        record header, arrives in the cycle before its record's record-done event, while the bit is

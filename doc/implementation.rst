@@ -154,6 +154,9 @@ flops.
    * - ``spt_ingress_jobs``, ``spt_ingress_track``
      - lookup and fetch takes, fetched job, close valid, fetch request (requests, grants, flush)
      - requests are taken, and descriptor reads returned, in their cycle
+   * - ``spt_ingress_rec``
+     - slot write enable and commit (``record_cancel_i``)
+     - a cancel from the front end stops the record's writes and commit in its cycle
    * - ``spt_qrd``, ``spt_qrd_load``
      - channel and descriptor reads, Q and slot writes and commits, matrix pop (``cfg_i``,
        ``sto_slot_avail_i``)

@@ -17,9 +17,8 @@ one 384 MHz clock.
 ```
 
 Both builds contain every feature of the requirements' first release and pass their test lists except
-the listed known issues. One of them hangs a tenant of the reduced build: a front-end job closed in
-the cycle before its group record is done keeps the record's R slot. The release criteria are not yet met, so this is not a
-release. Still missing are a passing `make pnr` for every unit or part (seventeen units and parts passed
+the listed known issues. The release criteria are not yet met, so this is not a release. Still
+missing are a passing `make pnr` for every unit or part (seventeen units and parts passed
 under the earlier port budgets; under the current ones `spt_csr` passes, `spt_desc` fails in global
 routing, and the rest were not run), a layout of the rotation's Q buffer part,
 whose write and read pins miss hold before layout, and CI within half an hour. Known issues lists each.
@@ -146,7 +145,6 @@ runner reads.
 | Item | Reason |
 | --- | --- |
 | `top_frontend_share` fails | Judged per unit at each unit's refills, as the specification states the share, no 100,000-cycle window is backlogged at either unit, because its 4-layer tenant (G = 32) is limited by the QR and its 8-layer tenant by the rotation. `top_frontend_share_qr` judges the QR (worst 0.990 of the weighted share) and `top_frontend_share_rotation` the rotation (1.000), and both pass. |
-| `top_reduced_record_commit_close` fails, and a tenant of the reduced build can hang | A close of a front-end job in the cycle before its group record's record-done event, for example by an overrun first vector, cancels the record without giving its R slot back. After 8 such closes the tenant has no R slot, its front-end bit stays low and its later jobs wait until a tenant reset. The specification cancels the record there and its slot must come back. The test shows it after 8 closes. Not mended. |
 | `top_vector_credit` fails | With the reset quotas the 1-layer victim's vector queue never fills, so no read finds its writer out of credit. `top_vector_credit_small_quota` reaches that state and passes. |
 | `top_reduced_vector_credit_small_quota` fails | 24 of the 32 required reads find the writer out of credit, because the front-end source refills the victim's queue more slowly than the rotation. `top_reduced_vector_credit` passes with 45. |
 | `top_tenant_reconfig` and `top_reduced_tenant_reconfig` fail | The reconfigured tenant holds its whole quota of 64 contexts at a refill in every window, so by the specification it is not contending and no window can be judged. With a quota of 96, `top_tenant_reconfig_large_quota` and `top_reduced_tenant_reconfig_large_quota` judge 20 windows each and pass. `top_reduced_tenant_reconfig` passed while every window was judged. |
@@ -167,6 +165,6 @@ runner reads.
 | Units that miss the half-period port budgets | Every unit and part now gets half a period at each port and a quarter period on each path between two ports, and many paths that met the earlier quarter-period budgets no longer do. `make sta` fails for `spt_sched` (-101.6 ps at WC, a flush bit through the round-robin pick to the issue outputs, port to port), `spt_ingress_chan` (-175.6 ps, a beat judged against the tracker's current job to the close record, port to port), `spt_ingress_ant_table` (-512.4 ps, the a-priori unit's match over every buffered element to `apri_accepted_o`), `spt_ingress_ant_stream` (-978.3 ps at WC and -140.6 ps at BC, the flush through the beat judgement and coverage to `elem_in_o`), `spt_qrd_seq` (-63.7 ps, a dot result into its square) and `spt_rot` (-31.9 ps, the input element's tag through the head classification and the grant into the arbiter's deficit), and before layout for hold at RAM pins driven straight from input ports (`spt_rstore`, `spt_ingress_chan`, `spt_ingress_ant_stream`, `spt_ingress_track`, -20.0 ps). `spt_qrd` passes with +165.7 ps at WC and `spt_egress` with +77.0 ps, under the 260 ps margin. Most of these inputs come from flops of the driving unit, and the tops, which time the same paths whole, meet them (Results), so a budget by port, with small delays on registered ports, would bound them, and is not written. The block's own ports take the same half period, which the specification does not state, and both tops fail at their ports: the reduced build's front-end stream enters without an input register. Each path between two ports of a unit takes a quarter period beyond the cycle and is bounded only where `make sta` sees both of its ends. The reset copies and their nets sit in `spt_core` and are timed by `make sta` of the tops without wires (removal +16.8 ps at WC). The reset port's minimum delay of 45 ps over-promises by about 10 ps at BC against the copy's own 34.4 ps. The delays are taken from the clock at the first flop the constraint file finds, so skew inside a unit is not counted. The figures are in `doc/implementation.rst`. |
 | Coverage is line and branch only | Toggle and expression coverage are not collected. |
 | Power-up cycle of the tenant-ready bits not compared | The model is not compared in the first simulated cycle, before the first clock edge, where the asynchronous reset has not yet acted on flops that start at random values in Verilator. |
-| `top_reduced_record_close` catches only a full leak | It closes a front-end group in the cycle of its record's commit eight times and fails when the tenant's R slots are then gone. A fault that leaks on some of these closes but not all would pass. A close by a beat of the next job in that cycle is not tested, because the harness cannot send an overrun of a job that is not yet open on the source. |
+| The record-close tests catch only a full leak | `top_reduced_record_close` and the record commit tests close front-end groups in the cycles around their records' record-done events and fail when the tenant's 8 R slots are then gone. A fault that leaks a slot on some of these closes but not all would pass. |
 | Link runs in CI are short | `top_link` judges 32 blocks a build, so its margin of two blocks dominates, and the link isolation runs in `make test` judge 10,000-cycle windows. The 512-block and 100,000-cycle runs are under `make link`, outside CI. `top_link_soft` runs its soft pass at 2 layers, while `link_soft` runs the 4-layer condition, of which 48 blocks took 374 s. |
 | CI over the half-hour aim | `.ci/run` on a clean clone of commit 2642bef with an empty HOME, with nothing else running, took 3,593 s from the start of lint with 27,618 CPU seconds, against the aim of 1,800 s and the 2,144 s of an earlier commit, and ended with `279 passed, 0 failed` (lists 273 passed with the seven listed known issues failing, the mutants as the table records them, coverage as in Results). Two changes aimed at the 2,144 s were measured: the build changes (harness at -Os, which a paired run on a quiet machine showed neither faster nor slower than -O2 in simulation, unused precompiled headers only preprocessed, and mutant copies that miss the cache compiled without optimization) gave 4,611 s and 29,693 CPU seconds on commit a69b6e3, and handing the mutants' slots to the lists when the last mutant ends gave this run. The lists alone took 18,723 CPU seconds here, against 7,109 on commit 4174f50; the cause of that rise was not found, and the 2,144 s is missed |
