@@ -8,7 +8,8 @@ budgets. Synthesis
 reads the RTL with slang (``SYNTH_ARGS = -noabc``), and with an empty ``ADDER_MAP_FILE`` arithmetic
 maps through the generic flow rather than the platform's adder cells. With ``SPT_ASAP7_MACROS`` defined, the RAM wrapper maps every array of more than
 4,096 bits to the platform's ``fakeregfile`` and ``fakeram7`` macros, which have no simulation models
-of their own, so ``dv/netlist`` holds behavioural ones.
+of their own, so ``dv/netlist`` holds behavioural ones. The wrapper's unit test runs once on its
+flop arrays and once on these models (``make unit UNIT=spt_ram UNIT_MACROS=1``), with masked writes.
 
 Every figure below names the make target that measured it. A figure that is not given was not
 measured on the current RTL. Figures of commits before the port budgets below were measured with a
@@ -1009,7 +1010,13 @@ and a Yosys equivalence check shows every output and register equal to the searc
 path left runs from ``flush_i`` through the close requests to ``lookup_take_o``, a port-to-port
 path with a quarter of the period, and is 20.3 ps short of the margin of 260 ps. The next is
 ``ing_desc_close_valid_o`` with +528.9 ps. The close records now pass a register and two banks a
-stream (see the microarchitecture), which left the macro count at 24. ``make sta DESIGN=spt_ingress_track`` fails on hold at
+stream (see the microarchitecture), which left the macro count at 24. Since commit 1c72a8b each bank
+word holds the records of a slot pair in two halves written by mask. Synthesis leaves the net from a
+bank's half select to the 92 mask pins of its four macros unbuffered, so ``make sta`` fails there
+before layout (-6,750.9 ps at WC and -4,999.6 ps at BC), and the layout buffers it and meets setup
+(below). Outside the mask pins the worst setup path at WC has +236.4 ps, at a read-address pin of
+the lookup stream's macros, by an OpenSTA query on the same netlist and constraints that is not
+kept in the tree. ``make sta DESIGN=spt_ingress_track`` fails on hold at
 the 126 write pins of its two list macros, which take the learn inputs straight from the ports, so
 the input minimum of 30 ps is 20.0 ps short of the macro's hold time of 50 ps at both corners. A
 register ahead of the write port would still miss at BC before layout, as in ``spt_rot_qbuf``, so
@@ -1051,6 +1058,22 @@ radix-4 step of the divider (``div_e1_q`` to ``div_rem_q``).
      - +450.1 ps
      - +11.1 ps
      - +12.8 ps
+     - +1317.8 ps, +1309.2 ps
+     - +16.8 ps, +28.1 ps
+   * - ``spt_ingress_jobs`` (1c72a8b)
+     - 19,628 with 24 macros
+     - -6,750.9 ps
+     - -4,999.6 ps
+     - +11.1 ps
+     - +10.0 ps
+     - +1317.8 ps, +1309.2 ps
+     - +16.8 ps, +28.1 ps
+   * - ``spt_ingress_rec`` (483525c)
+     - 36,994 with 6 macros
+     - +397.0 ps
+     - +591.7 ps
+     - -20.0 ps
+     - -20.0 ps
      - +1317.8 ps, +1309.2 ps
      - +16.8 ps, +28.1 ps
    * - ``spt_lvlconst`` (03c28a9)
@@ -1363,10 +1386,18 @@ routing then ended with 118 overflows (``GRT-0116``), so its layout has no route
 and +786.0 ps at BC, hold +41.4 ps at WC and +9.7 ps at BC, recovery +957.5 ps at WC and
 +1127.7 ps at BC, removal +41.4 ps at WC and +40.4 ps at BC, 0 DRC and 0 unrouted nets. Its hold
 repair met the list macros' write pins, which ``make sta`` before layout fails by 20.0 ps.
-``spt_ingress_jobs`` passes on the RTL of commit 5e1ed3e, with the two record banks a stream
-(3 cores beside other builds, 2 h 54 min, 7.9 GB peak): 22,173 cells and 24 macros, 5,024.7 um^2,
-setup +68.3 ps at WC and +362.4 ps at BC, hold +39.7 ps at WC and +6.7 ps at BC, recovery +831.8 ps
-at WC and +1047.2 ps at BC, removal +39.7 ps at WC and +43.1 ps at BC, 0 DRC and 0 unrouted nets.
+``spt_ingress_jobs`` passes on the RTL of commit 1c72a8b, with the records of a slot pair in the two
+halves of a bank word (laid out from commit 70e872b, 3 cores beside other builds, 1 h 7 min, 8.0 GB
+peak): 21,751 cells and 24 macros, 5,060.0 um^2, setup +101.8 ps at WC and +394.5 ps at BC, hold
++28.8 ps at WC and +25.2 ps at BC, recovery +846.8 ps at WC and +1055.5 ps at BC, removal +39.5 ps
+at WC and +42.3 ps at BC, 0 DRC and 0 unrouted nets. Its repair buffered the mask nets that
+``make sta`` finds unbuffered before layout.
+``spt_ingress_rec`` passes on the RTL of commit 483525c, with the record commit in the cycle before
+record-done and its cancel path as a feedthrough (3 cores, 1 h 6 min, 11.4 GB peak): 37,867 cells and
+6 macros, 5,830.0 um^2, setup +299.3 ps at WC and +557.5 ps at BC, hold +26.9 ps at WC and +2.2 ps
+at BC, recovery +1101.7 ps at WC and +1188.8 ps at BC, removal +49.6 ps at WC and +43.4 ps at BC,
+0 DRC and 0 unrouted nets. Its hold repair met the row RAM's write pins, which ``make sta`` before
+layout fails by 20.0 ps. No ECO or metal change was used for either part.
 ``spt_lvlconst`` passes on the RTL of commit 5d0df28 (3 cores,
 45 min, 9.6 GB peak): 30,958 cells, 4,444.4 um^2, setup +676.9 ps at WC and +1121.3 ps at BC, hold
 +42.7 ps at WC and +30.1 ps at BC, recovery +1045.3 ps at WC and +1154.9 ps at BC, removal +42.7 ps
@@ -1383,8 +1414,9 @@ out by its parts (``PNR_PARTS_<unit>``), each as a design of its own in ``build/
 unit fails if any part fails. Its own logic outside the parts is not laid out, and
 ``make synth-glue DESIGN=<unit>`` gives its size. A part synthesized alone keeps every port, so it is
 larger than inside its unit. The array build has one ``spt_ingress_track`` for each input stream,
-with the same ports and no parameters, so one layout covers both. ``spt_ingress_fe`` and
-``spt_ingress_rec`` belong to the reduced build only and are not laid out. A unit or part in
+with the same ports and no parameters, so one layout covers both. ``spt_ingress_fe`` belongs to the
+reduced build only and is not laid out. ``spt_ingress_rec``, the reduced build's record writer with
+its own level-constant unit, is in both file lists and is laid out alone. A unit or part in
 ``PNR_OVERSIZE`` is past the size with no parameter or part list that brings it under, and
 ``make pnr`` fails it at once.
 
