@@ -122,7 +122,7 @@ Clock figures assume 384 MHz. Figures of the test lists come from the last compl
 | The same through each build, 1,024 elements a condition | at least 99 % of bits | 100 % in all four runs, largest error 1 LSB; unclipped 60.4 % and 68.2 % (array), 59.0 % and 67.7 % (reduced) | `make test` (`top_accuracy_apri_16qam`, `top_accuracy_apri_256qam` and their reduced counterparts) |
 | QR from group start to last write, 64 x 4 and 64 x 8 | at most 200 and 640 cycles | 187 and 471 cycles, seeds 1 to 4 | `make unit UNIT=spt_qrd SEEDS="1 2 3 4"` |
 | Rotation interval at n layers | every 4 cycles at 4 layers, every 8 at 8 | max(4, n) cycles at every n | `make unit UNIT=spt_rot` |
-| Line and branch-arm coverage of `rtl/` over both builds' top-level tests | at least 90 %, every cover point hit | lines 99.5 %, branch arms 98.0 %, 42 of 42 cover points, and every checker cover point hit | `make coverage-merge` in `.ci/run` (commit 2642bef) |
+| Line and branch-arm coverage of `rtl/` over both builds' top-level tests | at least 90 %, every cover point hit | lines 99.5 %, branch arms 98.0 %, 42 of 42 cover points, and every checker cover point hit | `make coverage-merge` in `.ci/run` (commit feb1ab7) |
 | Mutants (35 drawn one-line faults and nine placed by hand) | every one killed, proved equivalent or waived (at most two) | 42 killed, 1 proved equivalent by eqy (m06), 1 waived (m51, an enable of data flops that every reader takes only with their valid bit), as `dv/mutants/mutants.tsv` records them. m54 is placed on the bank of a cycle's second close record and is killed by `top_reduced_double_close_fe`, m55 on the half of a bank word that a close record takes (killed by `top_bringup`) and m56 on the cycle of a group record's commit (killed by `top_reduced_record_commit_close`) | `make mutants` in `.ci/run`; `python3 dv/mutants/run.py --units ingress m54 m55 m56 m51` |
 | Timing of `spt_engine`, netlist without wires, RTL of commit 14998cb (the engine's RTL on this landing) | no negative slack at 384 MHz at WC and BC, and at least 260 ps of setup slack at WC | setup +302.2 ps (WC, into the product register of `spt_rts_apri`) and +946.9 ps (BC, from an input port), hold +11.1 ps (WC) and +8.1 ps (BC), recovery +1317.8 ps (WC) and +1309.2 ps (BC), removal +16.8 ps (WC) and +8.1 ps (BC), 306,565 cells; +232.7 ps (WC) on commit ff56248, +283.7 ps on commit f6aaeef and +335.5 ps on commit 3323385 | `make synth DESIGN=spt_engine`, `make sta DESIGN=spt_engine` |
 | Timing of `spt_qrd` alone, RTL of commit 14998cb (the level constants changed after it only in the form of a struct) | the same | setup +165.7 ps (WC, from the weight bits of `cfg_i` to the quantum credit of the QR's arbiter, below the 260 ps margin, known issue) and +497.5 ps (BC), hold +2.2 ps (WC) and +8.5 ps (BC), recovery +1314.5 ps (WC) and +1309.0 ps (BC), removal +2.2 ps (WC) and +19.2 ps (BC), 545,549 cells; +309.7 ps (WC) on commit 95ba67d under the quarter-period port budgets | `make synth DESIGN=spt_qrd`, `make sta DESIGN=spt_qrd` |
@@ -168,4 +168,4 @@ runner reads.
 | Power-up cycle of the tenant-ready bits not compared | The model is not compared in the first simulated cycle, before the first clock edge, where the asynchronous reset has not yet acted on flops that start at random values in Verilator. |
 | The record-close tests catch only a full leak | `top_reduced_record_close` and the record commit tests close front-end groups in the cycles around their records' record-done events and fail when the tenant's 8 R slots are then gone. A fault that leaks a slot on some of these closes but not all would pass. |
 | Link runs in CI are short | `top_link` judges 32 blocks a build, so its margin of two blocks dominates, and the link isolation runs in `make test` judge 10,000-cycle windows. The 512-block and 100,000-cycle runs are under `make link`, outside CI. `top_link_soft` runs its soft pass at 2 layers, while `link_soft` runs the 4-layer condition, of which 48 blocks took 374 s. |
-| CI over the half-hour aim | `.ci/run` on a clean clone of commit 2642bef with an empty HOME, with nothing else running, took 3,593 s from the start of lint with 27,618 CPU seconds, against the aim of 1,800 s and the 2,144 s of an earlier commit, and ended with `279 passed, 0 failed` (lists 273 passed with the seven listed known issues failing, the mutants as the table records them, coverage as in Results). Two changes aimed at the 2,144 s were measured: the build changes (harness at -Os, which a paired run on a quiet machine showed neither faster nor slower than -O2 in simulation, unused precompiled headers only preprocessed, and mutant copies that miss the cache compiled without optimization) gave 4,611 s and 29,693 CPU seconds on commit a69b6e3, and handing the mutants' slots to the lists when the last mutant ends gave this run. The lists alone took 18,723 CPU seconds here, against 7,109 on commit 4174f50; the cause of that rise was not found, and the 2,144 s is missed |
+| CI over the half-hour aim | `.ci/run` on a clean clone of commit feb1ab7 with an empty HOME, with nothing else running, took 1,821 s from the start of lint with 14,120 CPU seconds, 21 s over the aim of 1,800 s, and ended with `328 passed, 0 failed` (lists 322 passed with the six listed known issues failing, the mutants as the table records them, coverage as in Results). The test lists took 1,813 s and 8,374 CPU seconds, with the mutants' 1,765 s and 5,339 CPU seconds beside them. A run of commit 2642bef in an earlier session took 3,593 s with 27,618 CPU seconds; the two runs were not repeated on one machine, so how much of the difference the tree accounts for is not known. |
