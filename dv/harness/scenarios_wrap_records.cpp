@@ -19,7 +19,6 @@ constexpr int kZeroElements = 1;
 constexpr uint32_t kQueueDepth = 64;
 constexpr uint32_t kQueueFull = 0x100;
 constexpr uint64_t kHeldCycles = 100;
-constexpr uint32_t kRecordMask = 0x80000FFFu;
 constexpr size_t kFaultLogDepth = 16;
 constexpr uint32_t kLogLost = 0x100;
 // three layers of 64-QAM, so an a-priori unit is two beats and a TLAST on its first is early
@@ -175,7 +174,6 @@ int run_wrap_record(Bench& bench, const WrapCase& item) {
   uint32_t faults = 0;
   uint32_t elements = 0;
   const Job* last_faulted = nullptr;
-  JobDone last_fault;
   std::vector<uint32_t> reported;
   for (size_t index = 0; index < jobs.size(); ++index) {
     const Job& job = *jobs[index];
@@ -197,7 +195,6 @@ int run_wrap_record(Bench& bench, const WrapCase& item) {
     JobDone done;
     if (bench.completion(kOwner, job.outcome.tag, done) && done.fault) {
       last_faulted = &job;
-      last_fault = done;
       reported.push_back(log_entry(done.tag, done.fault));
     }
   }
@@ -228,17 +225,7 @@ int run_wrap_record(Bench& bench, const WrapCase& item) {
 
   // Faults are reported in tag order as jobs close on every stream, and a malformed job at its
   // submit, so the last report is that of the youngest faulted job that was not malformed.
-  JobDone done;
-  if (bench.completion(kOwner, younger.outcome.tag, done)) {
-    bench.expect_read(page + reg::last_done, (1u << 31) | (uint32_t(done.fault) << 8) | uint32_t(done.tag),
-                      "LAST_DONE", kRecordMask);
-  }
-  if (last_faulted) {
-    bench.expect_read(page + reg::last_fault,
-                      (1u << 31) | (uint32_t(last_fault.fault) << 8) | uint32_t(last_fault.tag), "LAST_FAULT",
-                      kRecordMask);
-  }
-  bench.axil_settle();
+  expect_last_reports(bench, younger, last_faulted);
   std::printf("tag 1 %u of %u elements out, %llu LLR mismatches\n", older.received, older.spec.desc.elems,
               (unsigned long long)bench.stats(kOwner).mismatches);
   return bench.errors();
